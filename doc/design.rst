@@ -1,0 +1,529 @@
+Euclase-EMB design
+==================
+
+The engine is a control plane shared by all ports and one port slice per AXI
+port. The control plane (``emb_csr``, ``emb_tdt``, ``emb_cq``, ``emb_idx``
+and ``emb_out``) fetches commands, stamps jobs and expands bags. A bag is
+fetched and reduced entirely inside one slice (``emb_rd``, ``emb_rob``,
+``emb_deq``, ``emb_red``), so each slice is an independent in-order pipeline
+of ``LANES`` FP32 lanes, and only ``emb_out`` merges the slices.
+
+.. code-block:: text
+
+   APB --> emb_csr <--> emb_tdt (descriptors, versions, epochs)
+              |             |
+   rings --> emb_cq ---> emb_idx --(tokens, steered by bag)--> slice p = 0..P-1
+   (control reads via      |                                   emb_rd --> AXI AR/R
+    port 0)                |                                     |
+                           |                                   emb_rob (512 beats, in order)
+                           |                                     |
+                           |                                   emb_deq --> emb_red
+                           |                                                  |
+                           +--(bag reservations)--> emb_out <--(output words)-+
+                                                    stream, AXI AW/W/B, completions
+
+The cache slice ``emb_rc`` will sit between ``emb_idx`` and ``emb_rd`` at the
+slice request interface. Until it exists every row piece goes to ``emb_rd``
+as a non-allocating read.
+
+Conventions
+-----------
+
+* One clock ``clk`` and one active-low asynchronous reset ``rst_n``, released
+  through ``emb_rst_sync`` in ``emb_top``. Every unit gets the synchronized
+  reset and ``init_done``, which ``emb_csr`` raises 1,024 cycles after reset.
+  A unit neither accepts nor issues a transfer at the top-level ports while
+  ``init_done`` is low, and may use those cycles to clear its RAMs.
+* Handshakes are valid/ready. A payload is held stable while valid is high
+  and ready is low. Interfaces marked *no ready* must always be accepted,
+  because the receiver reserved space before the request was made.
+* Shared widths and encodings come from ``rtl/include/emb_defs.vh``, which
+  includes the build's ``emb_build.vh`` (selected by the ``+incdir+`` of the
+  file list).
+* RAMs are instances of ``emb_ram_1p`` or ``emb_ram_1r1w``. Both read with
+  one cycle of latency and have no reset. Arrays over 4,096 bits map to
+  ASAP7 fakeram or fakeregfile macros in synthesis.
+* Per-slice signals of the control plane are flat vectors, slice ``p`` in
+  bits ``[p*w +: w]``.
+
+Leaf modules
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Ports
+   * - ``emb_ram_1p``
+     - ``WIDTH``, ``DEPTH``, ``ADDR_W``
+     - ``clk``, ``en``, ``we``, ``addr``, ``wdata``, ``rdata``
+   * - ``emb_ram_1r1w``
+     - ``WIDTH``, ``DEPTH``, ``ADDR_W``
+     - ``clk``, ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``,
+       ``rd_data``. A read of the address written in the same cycle returns
+       the old data
+   * - ``emb_fifo``
+     - ``WIDTH``, ``DEPTH`` (power of two), ``ADDR_W``
+     - ``clk``, ``rst_n``, ``in_valid``, ``in_ready``, ``in_data``,
+       ``out_valid``, ``out_ready``, ``out_data``, ``level``. Flops, first
+       word out combinationally
+   * - ``emb_rst_sync``
+     - none
+     - ``clk``, ``rst_n_in``, ``rst_n_out``
+   * - ``emb_rr_arb``
+     - ``N``
+     - ``clk``, ``rst_n``, ``req``, ``take``, ``grant``. ``grant`` is
+       one-hot and combinational. The priority moves past the granted
+       requester when ``take`` is high
+   * - ``emb_fp32_add``
+     - none
+     - ``clk``, ``en``, ``a``, ``b``, ``sum``. Three stages, the pipeline
+       moves when ``en`` is high
+   * - ``emb_fp32_mul``
+     - none
+     - ``clk``, ``en``, ``a``, ``b``, ``prod``. Two stages
+   * - ``emb_fp32_max``
+     - none
+     - ``a``, ``b``, ``max``. Combinational
+   * - ``emb_fp16_to_fp32``, ``emb_bf16_to_fp32``
+     - none
+     - ``in``, ``out``. Combinational
+   * - ``emb_fp32_to_fp16``, ``emb_fp32_to_bf16``
+     - none
+     - ``in``, ``out``. Combinational, round to nearest even
+   * - ``emb_recip_u32``
+     - none
+     - ``clk``, ``en``, ``n``, ``recip``. ``1 / n`` rounded to FP32,
+       pipelined, latency given in the module. ``n`` = 0 gives +0
+
+Dispatch: emb_cq to emb_idx
+---------------------------
+
+Forward jobs that passed the dispatch checks. Other commands complete inside
+``emb_cq``. The handshake cycle is the dispatch cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``dsp_valid``, ``dsp_ready``
+     - 1
+     - handshake
+   * - ``dsp_tag``
+     - ``TAG_W``
+     - job tag
+   * - ``dsp_ring``
+     - ``RING_W``
+     - ring
+   * - ``dsp_cmd``
+     - 512
+     - the command as read from memory
+   * - ``dsp_base``, ``dsp_rows``, ``dsp_dim``, ``dsp_stride``
+     - 48, 32, 11, 20
+     - descriptor snapshot
+   * - ``dsp_fmt``, ``dsp_scale``, ``dsp_policy``, ``dsp_class``
+     - 3, 1, 1, 3
+     - descriptor snapshot
+   * - ``dsp_version``, ``dsp_epoch``
+     - 2, 32
+     - stamps
+
+Job status between the control units
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - From, to
+     - Meaning
+   * - ``idx_done_valid``, ``idx_done_tag``, ``idx_done_bags``
+     - 1, 4, 32
+     - emb_idx to emb_cq, no ready
+     - the expander has finished the job (every bag reserved and every token
+       sent, or the job was cut) and reserved this many bags
+   * - ``idx_tag_busy``
+     - 16
+     - emb_idx to emb_cq
+     - the tag has control reads outstanding
+   * - ``cq_cancel``, ``cq_cancel_abort``
+     - 16, 16
+     - emb_cq to emb_idx and every emb_rd
+     - the tag is faulted or aborted (``cq_cancel_abort`` tells which).
+       Held until the tag is dispatched again
+   * - ``rd_tag_busy``
+     - 16 per slice
+     - emb_rd to emb_cq
+     - the tag has row pieces queued in the slice or reads outstanding
+   * - ``out_tag_busy``
+     - 16
+     - emb_out to emb_cq
+     - the tag has reserved bags not yet streamed, or memory writes
+       without their write response
+   * - ``out_first_seq``
+     - 16 x 32
+     - emb_out to emb_cq
+     - stream sequence number given to the first bag of the job
+   * - ``out_stream_seq``
+     - 32
+     - emb_out to emb_csr
+     - bags sent on the stream since reset
+
+A job retires in ``emb_cq`` once ``idx_done`` has been seen for it and its
+tag is clear in ``idx_tag_busy``, ``out_tag_busy`` and every slice's
+``rd_tag_busy``.
+
+Control reads
+-------------
+
+Commands, offsets, indices and weights are read through port 0 with AXI IDs
+0xC0 to 0xFF. ``emb_cq`` uses control IDs 0 to 7 and ``emb_idx`` 8 to 63.
+``emb_crd_arb`` merges the two requesters into ``emb_rd`` of port 0 and
+returns each beat to the owner of its ID. The requester reserves room for
+the whole burst before it asks, so returns have no ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``crd_req_valid``, ``crd_req_ready``
+     - 1
+     - request handshake
+   * - ``crd_req_addr``
+     - 48
+     - beat-aligned address
+   * - ``crd_req_len``
+     - 8
+     - beats minus one. No burst crosses 4 KB
+   * - ``crd_req_id``
+     - 6
+     - control ID, AXI ID is 0xC0 + ID
+   * - ``crd_ret_valid``
+     - 1
+     - return beat, no ready
+   * - ``crd_ret_id``, ``crd_ret_data``, ``crd_ret_resp``, ``crd_ret_last``
+     - 6, ``DATA_W``, 2, 1
+     - return beat payload
+
+Slice request: emb_idx to a slice
+---------------------------------
+
+``emb_idx`` sends one token per cycle. The payload is shared by all slices
+and ``sreq_valid`` has one bit per slice. A token is a row piece (at most
+one 256-byte line of a row, one INCR burst), a zero row, or a bag end. Every
+token carries the bag fields, which the slice keeps per bag slot from the
+bag's first token.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``sreq_valid``, ``sreq_ready``
+     - ``NUM_PORTS`` each
+     - handshake per slice
+   * - ``sreq_kind``
+     - 2
+     - ``KIND_ROW``, ``KIND_ZERO`` (out-of-range index, zero policy) or
+       ``KIND_END`` (bag end without a row, for an empty or cut bag)
+   * - ``sreq_addr``
+     - 48
+     - byte address of the piece
+   * - ``sreq_beats``
+     - 4
+     - beats of the piece, 1 to ``PIECE_BEATS``. 0 for ZERO and END
+   * - ``sreq_row_last``
+     - 1
+     - last piece of the row. Set on ZERO and END
+   * - ``sreq_row_beats``
+     - 8
+     - beats of the whole row
+   * - ``sreq_tag``, ``sreq_slot``
+     - 4, 2
+     - job tag and bag slot
+   * - ``sreq_bag_first``, ``sreq_bag_last``
+     - 1, 1
+     - first and last token of the bag
+   * - ``sreq_weight``
+     - 32
+     - per-sample weight, 0x3F800000 when the mode has none
+   * - ``sreq_pos``
+     - 32
+     - index position ``k``
+   * - ``sreq_flags``
+     - 3
+     - END: empty, error or aborted. ZERO: error. ROW: zero
+   * - ``sreq_bag``, ``sreq_bag_len``
+     - 32, 32
+     - bag number in the job and its number of indices ``n``
+   * - ``sreq_out_addr``
+     - 9
+     - output buffer word address reserved for the bag
+   * - ``sreq_fmt``, ``sreq_scale``, ``sreq_dim``, ``sreq_policy``
+     - 3, 1, 11, 1
+     - descriptor fields
+   * - ``sreq_pool``, ``sreq_ofmt``
+     - 2, 2
+     - pooling mode and output format
+
+Pieces of one row go to one slice back to back. ``emb_idx`` allocates bag
+slots per slice. A slot is busy from its bag's first token until
+``emb_red`` frees it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - From, to
+     - Meaning
+   * - ``slc_free_beats``
+     - 10 per slice
+     - emb_rob to emb_idx
+     - free ROB beats less the beats of pieces queued before the ROB, used
+       to steer a bag to the slice with the most
+   * - ``red_slot_free``, ``red_slot_id``
+     - 1, 2 per slice
+     - emb_red to emb_idx, no ready
+     - the bag slot is free again
+
+Inside a slice: emb_rd and emb_rob
+----------------------------------
+
+``emb_rd`` takes tokens, allocates ROB beats in token order through
+``emb_rob`` and issues one AR per row piece under 256 IDs (192 on port 0).
+R beats of any ID, in any order and interleaving, are written to their ROB
+beats. ``emb_rob`` keeps the row tokens in order and delivers a row only when
+every beat of it is present. A row with any beat not ``OKAY`` is delivered as
+one ZERO token with its error flag and an error record, or under the fault
+policy with ``dlv_cut`` set and an error record with the fault bit. Pieces of
+a cancelled job that have not issued their AR are not read and their row is
+delivered with ``dlv_cut`` set. The unit-internal split between ``emb_rd``
+and ``emb_rob`` is described with the units below.
+
+Delivery: emb_rob to emb_deq
+----------------------------
+
+One beat per cycle. For INT8 and INT4 rows the beat or two beats that hold
+the scale and bias come first with ``dlv_meta`` set, then every beat of the
+row in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``dlv_valid``, ``dlv_ready``
+     - 1
+     - handshake
+   * - ``dlv_data``
+     - ``DATA_W``
+     - the beat
+   * - ``dlv_kind``
+     - 2
+     - ROW beat, ZERO token or END token (one cycle each, no data)
+   * - ``dlv_meta``
+     - 1
+     - scale and bias beat of a quantized row, delivered first
+   * - ``dlv_row_first``, ``dlv_row_last``
+     - 1, 1
+     - first and last data beat of the row (not counting meta beats)
+   * - ``dlv_offset``
+     - 6
+     - byte offset of the row in its first beat (strides of 8 to 32 bytes)
+   * - ``dlv_cut``, ``dlv_flags``
+     - 1, 3
+     - the bag must be closed as zeros, and the flags this token adds
+   * - ``dlv_tag``, ``dlv_slot``, ``dlv_bag_first``, ``dlv_bag_last``
+     - 4, 2, 1, 1
+     - as on the slice request
+   * - ``dlv_weight``, ``dlv_bag_len``, ``dlv_out_addr``
+     - 32, 32, 9
+     - as on the slice request
+   * - ``dlv_fmt``, ``dlv_scale``, ``dlv_dim``, ``dlv_pool``, ``dlv_ofmt``
+     - 3, 1, 11, 2, 2
+     - as on the slice request
+
+Chunks: emb_deq to emb_red
+--------------------------
+
+A chunk is ``LANES`` FP32 elements of one row. Chunk ``c`` holds elements
+``c x LANES`` to ``c x LANES + LANES - 1``. ``emb_deq`` sends at most one
+chunk per cycle, and the chunks of a row in order. A ZERO token becomes
+``ceil(dim / LANES)`` chunks of +0 and an END token one chunk with
+``chk_kind`` END.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``chk_valid``, ``chk_ready``
+     - 1
+     - handshake
+   * - ``chk_data``
+     - ``LANES x 32``
+     - FP32 elements, lane ``l`` in bits ``[32l +: 32]``
+   * - ``chk_mask``
+     - ``LANES``
+     - lanes that hold elements of the row
+   * - ``chk_index``
+     - 6
+     - chunk number ``c``
+   * - ``chk_row_first``, ``chk_row_last``
+     - 1, 1
+     - first and last chunk of the row
+   * - ``chk_kind``, ``chk_cut``, ``chk_flags``
+     - 2, 1, 3
+     - as on delivery
+   * - ``chk_tag``, ``chk_slot``, ``chk_bag_first``, ``chk_bag_last``
+     - 4, 2, 1, 1
+     - as on delivery
+   * - ``chk_weight``, ``chk_bag_len``, ``chk_out_addr``
+     - 32, 32, 9
+     - as on delivery
+   * - ``chk_dim``, ``chk_pool``, ``chk_ofmt``
+     - 11, 2, 2
+     - as on delivery
+
+Output words: emb_red to emb_out
+--------------------------------
+
+``emb_red`` packs the finished bag into 512-bit words in the stream layout
+and writes them in order to the words reserved for the bag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``ow_valid``, ``ow_ready``
+     - 1 per slice
+     - handshake
+   * - ``ow_addr``
+     - 9 per slice
+     - output buffer word, the bag's reserved address plus the word number,
+       modulo 512
+   * - ``ow_data``
+     - 512 per slice
+     - the word
+   * - ``ow_last``
+     - 1 per slice
+     - last word of the bag
+   * - ``ow_flags``
+     - 3 per slice
+     - bag flags (empty, error, aborted), the same on every word
+
+Bag reservation: emb_idx to emb_out
+-----------------------------------
+
+Before the first token of a bag, ``emb_idx`` reserves its words in the output
+buffer. Reservations are in global bag order, which is the order of output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``res_valid``, ``res_ready``
+     - 1
+     - handshake. Ready when the buffer has room for ``res_words``
+   * - ``res_words``
+     - 7
+     - words of the bag, 1 to 64
+   * - ``res_tag``, ``res_ring``, ``res_port``
+     - 4, 3, ``PORT_W``
+     - job, ring and the slice that reduces the bag
+   * - ``res_mem``, ``res_mem_addr``
+     - 1, 48
+     - memory output and the bag's address
+   * - ``res_first``
+     - 1
+     - first bag of the job
+   * - ``res_addr``
+     - 9
+     - emb_out to emb_idx: word address given to the bag, valid with
+       ``res_valid``
+
+Completion records: emb_cq to emb_out
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``cpl_valid``, ``cpl_ready``
+     - 1
+     - handshake
+   * - ``cpl_addr``, ``cpl_data``
+     - 48, 256
+     - record address and contents
+   * - ``cpl_done``, ``cpl_done_err``
+     - 1, 1
+     - emb_out to emb_cq, no ready: a record's write response returned, in
+       the order the records were accepted
+
+Error events
+------------
+
+Every source of an error record drives one event port into ``emb_csr``,
+which adds the ring, table and cookie from the job table and keeps the log.
+``emb_cq`` watches the same accepted events to count zero rows and to fault
+jobs. Sources, in the order of the flat vectors: 0 ``emb_cq``, 1
+``emb_idx``, 2 ``emb_out``, then one per slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``ev_valid``, ``ev_ready``
+     - 1
+     - handshake
+   * - ``ev_code``
+     - 8
+     - error record code
+   * - ``ev_tag``, ``ev_ring``
+     - 4, 3
+     - job tag, ring (used by command fetch errors, which have no tag)
+   * - ``ev_bag``, ``ev_pos``
+     - 32, 32
+     - bag number (command index for a fetch error) and index position
+   * - ``ev_fault``
+     - 1
+     - the error faults the job
+   * - ``ev_zero``
+     - 1
+     - a row was replaced by zeros
+
+Backward path interfaces
+------------------------
+
+The backward units are not built yet. Their boundaries are fixed so that the
+forward units leave room for them.
+
+* ``emb_idx`` has a second expander for backward jobs. It sends tokens
+  (tag, bag, row index, weight or ``1 / n``) in batch order to ``emb_bwd``.
+* ``emb_bwd`` reads each bag's pooled gradient through the control read port,
+  combines duplicate rows in a CAM-indexed store, and sends each segment's
+  distinct rows in first-occurrence order to ``emb_opt`` with the combined
+  gradient and, for Adagrad, its sum of squares.
+* ``emb_opt`` admits a row through its 64-entry hazard table, reads the row
+  and the Adagrad state word through a slice chosen by a hash of the row
+  (the ROB of that slice, tokens of kind ROW), and writes the result through
+  ``emb_out``'s write engine of the same port with byte strobes. A row whose
+  read had an error is not written.

@@ -1,0 +1,795 @@
+Euclase-EMB interface specification
+===================================
+
+Euclase-EMB gathers rows of embedding tables from memory, pools each bag of
+rows into one vector and sends the vectors to a stream port or to memory.
+Software places commands in rings in memory, rings a doorbell per ring over
+APB, and reads completion records that the engine writes back to memory.
+Table descriptors, cache-class way masks and ring enables and weights are
+written to shadow registers and applied together by a commit.
+
+Everything a verifier needs is in this document. The numbers that differ
+between the two builds are listed once, in the next section.
+
+Builds
+------
+
+The build is selected by the file list. Both builds have the same registers,
+formats and behaviour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+   * - AXI4 manager ports
+     - 4
+     - 1
+   * - AXI data width (``DATA_W``)
+     - 512
+     - 256
+   * - FP32 lanes per slice (``LANES = DATA_W / 16``)
+     - 32
+     - 16
+   * - Cache
+     - 256 KB
+     - 32 KB
+   * - Tables
+     - 64
+     - 16
+   * - Rings
+     - 8
+     - 4
+   * - Reorder buffer beats, read IDs, MSHRs per port
+     - 512, 256, 64
+     - 512, 256, 64
+   * - Job tags
+     - 16
+     - 16
+   * - Stream data width
+     - 512
+     - 512
+
+Ports
+-----
+
+One clock ``clk`` drives every port. ``rst_n`` is an active-low asynchronous
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Use
+   * - ``clk``
+     - 1
+     - in
+     - clock, 400 MHz
+   * - ``rst_n``
+     - 1
+     - in
+     - asynchronous reset, active low, released synchronously inside
+   * - ``m_axi_*``
+     - per port
+     - \-
+     - AXI4 manager ports, flattened as described below
+   * - ``s_apb_*``
+     - \-
+     - \-
+     - APB4 subordinate
+   * - ``m_axis_tdata``
+     - 512
+     - out
+     - pooled vectors
+   * - ``m_axis_tkeep``
+     - 64
+     - out
+     - byte enables, all ones except on the last beat of a bag
+   * - ``m_axis_tlast``
+     - 1
+     - out
+     - last beat of a bag
+   * - ``m_axis_tid``
+     - 3
+     - out
+     - ring of the job
+   * - ``m_axis_tuser``
+     - 8
+     - out
+     - job tag and bag flags
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - 1
+     - out, in
+     - handshake
+   * - ``irq``
+     - 1
+     - out
+     - level interrupt, ``|(INT_STATUS & INT_ENABLE)``
+
+AXI4 manager ports
+~~~~~~~~~~~~~~~~~~
+
+Each AXI signal is one flat vector holding all ports, port 0 in the lowest
+bits. For a signal of width ``w`` port ``p`` occupies bits
+``[p*w +: w]``. The signals are ``m_axi_awid`` (8), ``awaddr`` (48),
+``awlen`` (8), ``awsize`` (3), ``awburst`` (2), ``awlock`` (1),
+``awcache`` (4), ``awprot`` (3), ``awqos`` (4), ``awvalid``, ``awready``,
+``wdata`` (``DATA_W``), ``wstrb`` (``DATA_W/8``), ``wlast``, ``wvalid``,
+``wready``, ``bid`` (8), ``bresp`` (2), ``bvalid``, ``bready``, ``arid``
+(8), ``araddr`` (48), ``arlen`` (8), ``arsize`` (3), ``arburst`` (2),
+``arlock`` (1), ``arcache`` (4), ``arprot`` (3), ``arqos`` (4),
+``arvalid``, ``arready``, ``rid`` (8), ``rdata`` (``DATA_W``), ``rresp``
+(2), ``rlast``, ``rvalid`` and ``rready``.
+
+The engine issues INCR bursts of full-width beats (``AxSIZE`` = log2 of the
+beat bytes), with ``AxCACHE`` = 0011, ``AxPROT`` = 000, ``AxLOCK`` = 0 and
+``AxQOS`` = 0. No burst crosses a 4 KB boundary. Read addresses are aligned
+to the beat, except a row read of a table whose stride is 8, 16 or 32 bytes,
+whose address is the row's own address. Write addresses are aligned to the
+beat. The memory may return read bursts of different IDs in any order and
+may interleave their beats. ``SLVERR`` and ``DECERR`` are handled as listed
+under Errors. ``EXOKAY`` is treated as ``OKAY``.
+
+Port 0 carries the control reads (commands, offsets, indices, weights) with
+IDs 0xC0 to 0xFF and row reads with IDs 0x00 to 0xBF. The other ports carry
+row reads with any ID. Memory output of a bag is written through the port of
+the slice that reduced it. Completion records are written through port 0.
+Write IDs are not specified.
+
+APB4 subordinate
+~~~~~~~~~~~~~~~~
+
+``s_apb_paddr`` (16, byte address), ``psel``, ``penable``, ``pwrite``,
+``pwdata`` (32), ``pstrb`` (4), ``pprot`` (3), ``prdata`` (32), ``pready``
+and ``pslverr``. Registers are 32 bits wide and word aligned. A write with
+``pstrb`` other than 1111 writes only the enabled bytes. ``pprot`` is
+ignored. Every access completes in one wait state or none after the
+initialization sweep. ``pslverr`` is raised, and nothing changes, for an
+undefined address, a write to a read-only register, and the refused writes
+listed with the registers.
+
+Stream output
+~~~~~~~~~~~~~
+
+Each bag leaves as ``ceil(dim x osize / 64)`` beats, where ``osize`` is 4 for
+FP32 output and 2 for FP16 and BF16 output. Element ``e`` is at byte
+``e x osize`` of the bag, little-endian, so element 0 starts at
+``TDATA[7:0]``. ``TKEEP`` is all ones except on the last beat, where it
+marks the bytes that hold elements. ``TLAST`` marks the last beat. Bags
+leave in the order of the global bag sequence, which is the order in which
+the engine started them. Bags of one job are consecutive in that sequence
+and in job order. ``TID`` holds the ring, and ``TUSER`` holds on every beat
+of the bag:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 3:0
+     - job tag
+   * - 4
+     - empty: the bag had no indices, its elements are +0
+   * - 5
+     - error: a row of the bag was replaced by zeros, or the bag was cut by
+       a job fault
+   * - 6
+     - aborted: the bag was cut by an abort of its ring
+   * - 7
+     - first beat of the bag
+
+The ``STREAM_SEQ`` register counts the bags sent on the stream since reset.
+The completion record of a stream job gives the sequence number of its first
+bag, so a consumer can give every bag to its job from the sequence number
+alone, or from ``TID`` and ``TUSER``.
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is high while any bit of ``INT_STATUS & INT_ENABLE`` is set.
+
+Reset and initialization
+------------------------
+
+The block has one clock and one reset domain. ``rst_n`` clears every control
+register, ring pointer, descriptor (shadow and active), epoch counter, queue
+and the error log, and it cancels every job without a completion record.
+While ``rst_n`` is low, and for the initialization sweep of 1,024 cycles
+after its synchronized release, no port accepts or issues a transfer:
+``pready``, every ``AxVALID``, ``WVALID``, ``RREADY``, ``BREADY`` and
+``TVALID`` are low and ``irq`` is low. An APB access started during the sweep
+waits with ``pready`` low and completes in the first cycle after the sweep.
+``STATUS.init_done`` is set from that cycle on, and from then every register
+access, including a doorbell, is accepted. The memory and the stream
+consumer are expected to be reset with the engine. A burst in flight at
+reset is abandoned.
+
+Register map
+------------
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x454D4231
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - [7:0] ports, [15:8] lanes per slice, [23:16] tables, [31:24] rings
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - [0] init_done, [1] commit_pending, [2] idle (no job in flight)
+   * - 0x00C
+     - ``COMMIT``
+     - WO
+     - any write requests a commit. Refused while a commit is pending
+   * - 0x010
+     - ``EPOCH``
+     - RO
+     - current epoch, 0 after reset, +1 per applied commit
+   * - 0x014
+     - ``OLDEST_EPOCH``
+     - RO
+     - oldest epoch that a job in flight was stamped with, or ``EPOCH`` when
+       no job is in flight
+   * - 0x018
+     - ``INT_STATUS``
+     - RW1C
+     - interrupt causes, below
+   * - 0x01C
+     - ``INT_ENABLE``
+     - RW
+     - one enable per ``INT_STATUS`` bit
+   * - 0x020
+     - ``ERR_LEVEL``
+     - RO
+     - records in the error log, 0 to 64
+   * - 0x024
+     - ``ERR_OVERFLOW``
+     - RW
+     - records dropped because the log was full, saturating. Any write
+       clears it
+   * - 0x028 to 0x034
+     - ``ERR_DATA0`` to ``ERR_DATA3``
+     - RO
+     - the oldest record, zero when the log is empty
+   * - 0x038
+     - ``ERR_POP``
+     - WO
+     - any write removes the oldest record (no effect when empty)
+   * - 0x03C
+     - ``STREAM_SEQ``
+     - RO
+     - bags sent on the stream since reset, modulo 2\ :sup:`32`
+   * - 0x040
+     - ``SEGCAP_DIM``
+     - RW
+     - [10:0] a dimension
+   * - 0x044
+     - ``SEGCAP``
+     - RO
+     - combining-segment capacity in rows for ``SEGCAP_DIM``
+   * - 0x048
+     - ``CACHE_KB``
+     - RO
+     - cache size in KB
+   * - 0x080 + 4c
+     - ``CLASS_MASK[c]`` shadow
+     - RW
+     - [7:0] ways that cache class ``c`` may allocate, c = 0 to 7
+   * - 0x0A0 + 4c
+     - ``CLASS_MASK[c]`` active
+     - RO
+     - as committed. Reset value 0xFF
+
+``INT_STATUS`` bits. Bits of rings that the build does not have read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Cause
+   * - [r], r = 0 to 7
+     - ring ``r`` wrote a completion record of a command with the IRQ flag
+   * - [8 + r]
+     - ring ``r`` stopped on a command fetch error
+   * - [16 + r]
+     - ring ``r`` is stopped and has no job in flight after a drain or abort
+   * - 24
+     - a record was added to the error log
+   * - 25
+     - a record was dropped because the log was full
+   * - 26
+     - a commit was applied
+
+Ring registers
+~~~~~~~~~~~~~~
+
+Ring ``r`` has its registers at 0x100 + 0x40 x r.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00, 0x04
+     - ``CMD_BASE_LO``, ``CMD_BASE_HI``
+     - RW
+     - command ring address, 64-byte aligned (bits [5:0] read as zero),
+       HI holds bits [47:32]
+   * - 0x08, 0x0C
+     - ``CPL_BASE_LO``, ``CPL_BASE_HI``
+     - RW
+     - completion ring address, 32-byte aligned (bits [4:0] read as zero)
+   * - 0x10
+     - ``SIZE``
+     - RW
+     - [3:0] log2 of the entries, 1 to 15 (0 is taken as 1)
+   * - 0x14
+     - ``PI``
+     - RW
+     - [15:0] producer index written by software (the doorbell)
+   * - 0x18
+     - ``CI``
+     - RW
+     - [15:0] commands dispatched. Writable only while the ring is idle and
+       its active enable is clear, and a write also sets ``CPL_PI``
+   * - 0x1C
+     - ``CPL_PI``
+     - RO
+     - [15:0] completion records written
+   * - 0x20
+     - ``CTRL`` shadow
+     - RW
+     - [0] enable, [15:8] weight (0 is taken as 1), applied by a commit
+   * - 0x24
+     - ``CTRL`` active
+     - RO
+     - as committed
+   * - 0x28
+     - ``RING_CMD``
+     - WO
+     - [0] drain, [1] abort, [2] resume
+   * - 0x2C
+     - ``RSTATUS``
+     - RO
+     - [0] stopped, [1] busy (a job of the ring is in flight),
+       [2] fetch error
+
+The base and size registers are refused while the ring's active enable is
+set. Indices are free-running 16-bit counters. Command ``k`` lives at
+``CMD_BASE + 64 x (k mod 2^SIZE)`` and its completion record at
+``CPL_BASE + 32 x (k mod 2^SIZE)``. The ring holds ``PI - CI`` (modulo
+2\ :sup:`16`) commands, at most ``2^SIZE``. Software may reuse the slot of
+command ``k`` once ``CPL_PI`` has passed ``k``.
+
+Table registers
+~~~~~~~~~~~~~~~
+
+Table ``t`` has a shadow window at 0x1000 + 0x20 x t (RW) and an active
+window at 0x2000 + 0x20 x t (RO, as committed).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00, 0x04
+     - ``BASE_LO``, ``BASE_HI``
+     - table address, bits [47:0]
+   * - 0x08
+     - ``ROWS``
+     - number of rows, 0 to 2\ :sup:`32` - 1
+   * - 0x0C
+     - ``DIM``
+     - [10:0] dimension
+   * - 0x10
+     - ``STRIDE``
+     - [19:0] bytes from one row to the next
+   * - 0x14
+     - ``CONFIG``
+     - [2:0] format, [4] scale layout, [8] error policy, [18:16] cache class
+   * - 0x18
+     - ``VERSION``
+     - active window only: [1:0] current version slot, [8] valid
+
+Formats: 0 FP32, 1 FP16, 2 BF16, 3 INT8, 4 INT4. Scale layout: 0 FP16 scale
+and bias, 1 FP32 scale and bias. Error policy: 0 zero and log, 1 fault the
+job.
+
+A descriptor is valid when its base is 4 KB aligned, its dimension is 4 to
+1,024, its format is 0 to 4, its stride is 8, 16, 32 or a non-zero multiple
+of 64, and its stride is at least its row size. The row size is
+``4 x dim`` (FP32), ``2 x dim`` (FP16, BF16), ``dim + s`` (INT8) or
+``ceil(dim / 2) + s`` (INT4), where ``s`` is 4 for the FP16 scale layout and
+8 for the FP32 one. Validity is checked when the commit applies. After reset
+every table is invalid.
+
+Commit
+~~~~~~
+
+A write to a table's shadow window, to a shadow ``CLASS_MASK`` or to a ring's
+shadow ``CTRL`` marks that item dirty. A write to ``COMMIT`` captures the
+dirty set and clears the marks. The commit then applies the captured set in
+one cycle and increments ``EPOCH``. From that cycle the new descriptors are
+used by jobs dispatched afterwards, and the new masks, enables and weights
+act. The commit is pending (``STATUS.commit_pending``) from the ``COMMIT``
+write until it applies. It applies in the cycle after the write unless a
+committed table has no free version slot, in which case it waits. While a
+commit is pending, writes to shadow windows, shadow ``CLASS_MASK``, shadow
+``CTRL`` and ``COMMIT`` are refused with ``pslverr``. A commit with an empty
+dirty set still increments ``EPOCH``.
+
+Every table has four version slots. A committed table takes a free slot for
+its new version. The slot it leaves is free again when no job stamped with it
+is in flight (and, once the cache exists, after the cache has swept it). At
+most three old versions of a table can have jobs in flight, so a commit waits
+only when one table is committed four times while jobs of all three older
+versions are still running. The number of live epochs is not limited.
+
+Commands
+--------
+
+A command is 64 bytes, little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Size
+     - Field
+   * - 0x00
+     - 1
+     - opcode: 0 no operation, 1 forward, 2 backward
+   * - 0x01
+     - 1
+     - flags: [0] barrier, [1] INT64 indices and offsets, [2] weights
+       present, [3] output to memory (else stream), [4] IRQ on completion
+   * - 0x02
+     - 1
+     - table
+   * - 0x03
+     - 1
+     - mode: [1:0] pooling (0 sum, 1 weighted sum, 2 mean, 3 max),
+       [3:2] output format (0 FP32, 1 FP16, 2 BF16), [4] optimizer
+       (0 SGD, 1 row-wise Adagrad)
+   * - 0x04
+     - 4
+     - number of bags ``B``
+   * - 0x08
+     - 8
+     - offsets address
+   * - 0x10
+     - 8
+     - indices address
+   * - 0x18
+     - 8
+     - per-sample weights address (FP32)
+   * - 0x20
+     - 8
+     - forward: output address. Backward: gradient address
+   * - 0x28
+     - 4
+     - forward: output stride in bytes. Backward: gradient stride
+   * - 0x2C
+     - 4
+     - cookie, returned in the completion record
+   * - 0x30
+     - 4
+     - backward: learning rate (FP32)
+   * - 0x34
+     - 4
+     - backward: Adagrad epsilon (FP32)
+   * - 0x38
+     - 8
+     - backward: Adagrad state base address
+
+The offsets are ``B + 1`` elements of the index type (INT32, or INT64 when
+flag 1 is set). Bag ``b`` holds index positions ``offsets[b]`` to
+``offsets[b+1] - 1``, and ``offsets[0]`` need not be zero. Index ``k`` is at
+``indices + k x isize`` and its weight at ``weights + 4k``. Indices are
+signed. Offsets must be non-negative and below 2\ :sup:`32`, and must not
+decrease.
+
+A command is checked when it is dispatched. It completes at once, with no
+bags, with status ``BAD_TABLE`` when its table number is outside the build
+or its table's active descriptor is invalid, ``BAD_COMMAND`` when an address
+is not aligned to its element (offsets and indices to the index size,
+weights to 4 bytes, the output address and stride to 64 bytes), the output
+stride is below the bag's output size for memory output, the pooling mode is
+weighted sum without flag 2, or the output format is 3, and
+``UNSUPPORTED`` for an opcode other than 0, 1 and 2. A backward command
+completes with ``UNSUPPORTED`` until the backward path is built. A no
+operation completes with ``OK`` and no bags. Weights are read only in the
+weighted-sum mode. The barrier flag holds a command until every earlier job
+of its ring has retired.
+
+A memory-output job writes bag ``b`` at ``output + b x stride`` with the
+stream layout of the bag. Only the bytes of the bag are written.
+
+Completion records
+------------------
+
+Every dispatched command gets one 32-byte completion record, written in
+command order within its ring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Size
+     - Field
+   * - 0x00
+     - 1
+     - status
+   * - 0x01
+     - 1
+     - ring
+   * - 0x02
+     - 1
+     - job tag
+   * - 0x03
+     - 1
+     - [0] some row was replaced by zeros, [7] phase: bit ``SIZE`` of the
+       command index
+   * - 0x04
+     - 4
+     - cookie
+   * - 0x08
+     - 4
+     - epoch the job was stamped with
+   * - 0x0C
+     - 4
+     - bags output
+   * - 0x10
+     - 4
+     - rows replaced by zeros
+   * - 0x14
+     - 4
+     - stream sequence number of the job's first bag (stream jobs with at
+       least one bag output; 0 otherwise)
+   * - 0x18
+     - 2
+     - command index
+   * - 0x1A
+     - 1
+     - table
+   * - 0x1B
+     - 1
+     - version slot
+   * - 0x1C
+     - 4
+     - zero
+
+Status codes: 0 ``OK``, 1 ``INDEX_FAULT``, 2 ``ROW_FAULT``, 3
+``CTRL_ERROR``, 4 ``WRITE_ERROR``, 5 ``ABORTED``, 6 ``UNSUPPORTED``, 7
+``BAD_TABLE``, 8 ``BAD_COMMAND``, 9 ``BAD_OFFSETS``. When several apply,
+the first one detected is reported. ``CPL_PI`` advances once the record's
+write response has returned.
+
+Error log records
+-----------------
+
+The error log holds 64 records of four words. When it is full a new record is
+dropped and ``ERR_OVERFLOW`` counts it. Records of different jobs, and of
+rows of one job in different slices, enter the log in any order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Fields
+   * - ``ERR_DATA0``
+     - [7:0] code, [11:8] job tag, [15:12] ring, [23:16] table, [24] the job
+       was faulted by this error
+   * - ``ERR_DATA1``
+     - cookie of the job
+   * - ``ERR_DATA2``
+     - bag number within the job (command index for a command fetch error)
+   * - ``ERR_DATA3``
+     - index position ``k`` of the row (0 when there is none)
+
+Codes: 1 index out of range, 2 row read ``SLVERR``, 3 row read ``DECERR``, 4
+control read ``SLVERR``, 5 control read ``DECERR``, 6 write error, 7 command
+fetch error, 8 bad offsets.
+
+Numerics
+--------
+
+FP32 is IEEE 754 binary32 with subnormal inputs and outputs and round to
+nearest even. Every NaN produced by the engine, including a NaN passed
+through, is the canonical quiet NaN: 0x7FC00000 in FP32, 0x7E00 in FP16 and
+0x7FC0 in BF16. Products are rounded before they are added (no fused
+multiply-add). The sum of two zeros of opposite sign is +0, and the sum of
+two -0 is -0. Infinity minus infinity is NaN.
+
+Row conversion
+~~~~~~~~~~~~~~
+
+* FP32 elements are taken as they are, except that a NaN becomes the
+  canonical NaN.
+* FP16 and BF16 elements convert exactly to FP32 (FP16 subnormals become
+  normal FP32 values). A NaN becomes the canonical NaN.
+* INT8 and INT4 elements are unsigned codes ``q`` (0 to 255, or 0 to 15).
+  INT4 element ``2j`` is the low nibble of byte ``j`` and element ``2j + 1``
+  its high nibble. The value is ``add(mul(scale, q), bias)`` with both
+  operations rounded. ``scale`` and ``bias`` follow the codes at byte
+  ``dim`` (INT8) or ``ceil(dim / 2)`` (INT4) of the row: two FP16 values
+  (scale then bias), each converted exactly to FP32, or two FP32 values.
+  There is no padding between the codes and the scale.
+
+Pooling
+~~~~~~~
+
+A bag's rows are combined in index order, element by element. Let ``x_i`` be
+the converted row of the bag's ``i``-th index, ``i`` = 0 to ``n - 1``.
+
+* Sum: ``acc = x_0``, then ``acc = add(acc, x_i)``.
+* Weighted sum: the contribution is ``c_i = mul(w_i, x_i)``. ``acc = c_0``,
+  then ``acc = add(acc, c_i)``.
+* Mean: the sum as above, then ``mul(acc, r)``, where ``r`` is ``1 / n``
+  rounded to FP32 nearest even.
+* Max: ``acc = x_0`` (canonical when NaN), then ``acc = max(acc, x_i)``. The
+  maximum is NaN when either operand is NaN, and -0 is below +0.
+
+A row that is replaced by zeros (an out-of-range index or a row read error
+under the zero policy) contributes +0 in every element, whatever its weight,
+and counts in ``n``. An empty bag (``n`` = 0) outputs +0 in every element
+with the empty flag.
+
+Output
+~~~~~~
+
+The result is written as FP32, or rounded to FP16 or BF16 to nearest even
+with overflow to infinity and with FP16 subnormal results.
+
+Backward numerics
+~~~~~~~~~~~~~~~~~
+
+These rules fix the results of the backward path, which is not built yet.
+
+* Combining: each index ``i`` of bag ``b`` contributes ``g_b`` scaled by
+  ``w_i`` (weighted sum) or by ``r_b = 1 / n_b`` rounded (mean), or ``g_b``
+  itself (sum). Contributions to one row are added in index order into a
+  combining store. A segment closes when the store holds as many distinct
+  rows as ``SEGCAP`` gives for the dimension, or at the end of the job. Each
+  segment's distinct rows are updated in order of first occurrence, one
+  update per row per segment.
+* SGD: ``row = add(row, mul(-lr, G))`` element by element.
+* Row-wise Adagrad: ``s = sum over elements of mul(G_e, G_e)`` formed as an
+  add tree over each chunk of ``LANES`` elements (pairs of adjacent lanes,
+  then pairs of those sums) and the chunk sums added in chunk order.
+  ``state = add(state, mul(s, 1 / dim))`` where ``1 / dim`` is rounded to
+  FP32. ``row = add(row, mul(mul(-lr, rsqrt(add(state, eps))), G))``.
+* Reciprocal square root of a positive normal ``x``: let ``x = m x 2^e`` with
+  ``m`` in [1, 2). The seed is ``T[i] x 2^(-floor(e / 2))``, where ``i`` is
+  the parity of ``e`` followed by the top 11 fraction bits of ``x``, and
+  ``T[i]`` is ``1 / sqrt(v)`` rounded to FP32, with ``v`` the midpoint of
+  the interval of ``m x 2^(e mod 2)`` that ``i`` selects. One Newton step
+  follows: ``y = mul(y0, sub(1.5, mul(mul(0.5 x, y0), y0)))``. The result is
+  within 2 ulp of ``1 / sqrt(x)`` in double precision. Zero gives infinity,
+  a negative value or NaN gives NaN, infinity gives +0, and a subnormal is
+  scaled by 2\ :sup:`24` first and the result by 2\ :sup:`12`.
+
+Jobs, dispatch and retirement
+-----------------------------
+
+The engine fetches commands of enabled rings ahead into per-ring buffers. It
+dispatches jobs one at a time to the forward expander by weighted
+round-robin: the arbiter stays on a ring for up to ``weight`` dispatches and
+then moves to the next ring that can dispatch. A ring can dispatch when it is
+enabled and not stopped, its next command has been fetched, a job tag is
+free, its completion queue has room, and its barrier condition holds. A ring
+that cannot dispatch is skipped, so one blocked ring never stalls another.
+
+At dispatch the job takes a tag (16 in flight), the current epoch and the
+current version slot of its table, and a copy of that version's descriptor.
+The job runs on that copy whatever is committed later. The forward expander
+works on one job at a time, in dispatch order, so the bags of a job are
+consecutive in the global bag sequence.
+
+A job retires when all its bags have been output (streamed, or written with
+their write responses), every read it issued has returned, and, for a job
+that was aborted or faulted, its cut bags have been closed. Retiring frees
+the tag and the job's epoch and version counts and queues the completion
+record in its ring's completion queue, from which records are written in
+command order.
+
+Ordering
+--------
+
+* A commit and a dispatch in the same cycle: the job is stamped with the
+  epoch and descriptors from before the commit.
+* A shadow write, a ``CLASS_MASK`` or ``CTRL`` shadow write, or a ``COMMIT``
+  write while a commit is pending: refused with ``pslverr``, the shadow is
+  unchanged and the pending commit applies the set captured at its write.
+* A doorbell and an abort of the same ring in the same cycle: the abort acts
+  on the jobs already dispatched. The new producer index is kept, and the
+  commands it adds dispatch after ``RESUME``.
+* Drain, then abort: the abort cancels the jobs still in flight. The ring
+  reports stopped once they have retired. Abort, then drain: the drain has no
+  further effect.
+* Two jobs writing one output address: the writes of different jobs are not
+  ordered against each other, and the memory holds one of them. Within one
+  job, bags are written in bag order.
+* A forward read of a row that a backward job is updating, without a
+  barrier: the forward job may see the row before or after the update, but
+  never a mix within one row. With a barrier it sees the update.
+* Bags of two rings on the stream: the rings' jobs interleave job by job,
+  never bag by bag, in dispatch order.
+* Completion records of one ring are written in command order, whatever the
+  order in which the jobs retire. Records of different rings are not
+  ordered.
+* Two reads of one row within one bag, or in different bags: each is a
+  separate row read and each contributes once.
+* Error records of one job from different slices: their order in the log is
+  free.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - Index negative or not below ``ROWS``, zero policy
+     - the row contributes zeros, the bag's error flag is set, an error
+       record (code 1) is logged, the record's zero-row count is increased
+   * - Same, fault policy
+     - an error record (code 1, fault bit) is logged, the job faults with
+       ``INDEX_FAULT``
+   * - ``SLVERR`` or ``DECERR`` on any beat of a row read, zero policy
+     - the whole row contributes zeros, error flag, record (code 2 or 3)
+   * - Same, fault policy
+     - record with fault bit, the job faults with ``ROW_FAULT``
+   * - Error on an offset, index or weight read
+     - record (code 4 or 5, fault bit), the job faults with ``CTRL_ERROR``
+   * - Decreasing offsets or an offset of 2\ :sup:`32` or more
+     - record (code 8, fault bit), the job faults with ``BAD_OFFSETS``
+   * - Error on a command fetch
+     - record (code 7), the ring stops with ``RSTATUS.fetch_error`` and
+       ``INT_STATUS`` bit 8 + r. The command is not dispatched and ``CI``
+       does not pass it
+   * - Write error on a bag of a memory-output job
+     - record (code 6, fault bit), the job completes with ``WRITE_ERROR``.
+       Its other bags are still written
+   * - Write error on a completion record
+     - record (code 6), the record is counted as written
+
+A faulted job issues no further row reads. Bags that it had started and not
+finished are closed: their elements are +0 and their error flag is set. Its
+later bags are not started. The bag that holds a faulting row or index is
+always closed this way. A bag finished before the fault was raised is output
+as computed, so each bag of a faulted job is either exact or closed, and the
+bags output are the job's first bags, as many as the completion record
+gives. The same holds for an aborted job, with the aborted flag instead of
+the error flag.
+
+Drain and abort
+~~~~~~~~~~~~~~~
+
+``RING_CMD.drain`` stops dispatch from the ring. The ring reports stopped
+(``RSTATUS.stopped``) at once, and ``INT_STATUS`` bit 16 + r is set when it
+has no job in flight. ``RING_CMD.abort`` does the same and also cancels the
+ring's jobs in flight: their reads still return and are discarded, and each
+completes with ``ABORTED``. Prefetched commands that were not dispatched are
+dropped and fetched again later. ``RING_CMD.resume`` clears the stopped state
+and the fetch error, and dispatch continues from ``CI``. Other rings are not
+affected.
