@@ -442,6 +442,9 @@ buffer. Reservations are in global bag order, which is the order of output.
    * - ``res_words``
      - 7
      - words of the bag, 1 to 64
+   * - ``res_bytes``
+     - 13
+     - bytes of the bag, ``dim x osize``, for ``TKEEP`` and write strobes
    * - ``res_tag``, ``res_ring``, ``res_port``
      - 4, 3, ``PORT_W``
      - job, ring and the slice that reduces the bag
@@ -509,6 +512,23 @@ jobs. Sources, in the order of the flat vectors: 0 ``emb_cq``, 1
    * - ``ev_zero``
      - 1
      - a row was replaced by zeros
+
+Cache rules
+-----------
+
+The cache slice is not built yet. These rules bind it.
+
+* A piece looks up (table, version slot, line). A hit reads its sectors into
+  the piece's ROB beats. A miss allocates a way allowed by its class mask and
+  a free MSHR, and the fill writes the ROB beats and the line.
+* A miss to a line being filled merges into that MSHR only when the MSHR's
+  stamped backward generation equals the version's current generation.
+  Otherwise, and when no MSHR or way is free, the miss is a non-allocating
+  read.
+* A fill with any beat not ``OKAY`` installs nothing, and every request
+  merged into it takes the error.
+* A fill installs only if no backward job on its (table, version) was in
+  flight at any time since its read was issued.
 
 Backward path interfaces
 ------------------------

@@ -281,7 +281,9 @@ Global registers
    * - 0x044
      - ``SEGCAP``
      - RO
-     - combining-segment capacity in rows for ``SEGCAP_DIM``
+     - combining-segment capacity in rows for ``SEGCAP_DIM``:
+       ``min(512, floor(16384 / (LANES x ceil(dim / LANES))))`` for a
+       dimension of 4 to 1,024, else 0
    * - 0x048
      - ``CACHE_KB``
      - RO
@@ -677,6 +679,9 @@ These rules fix the results of the backward path, which is not built yet.
   then pairs of those sums) and the chunk sums added in chunk order.
   ``state = add(state, mul(s, 1 / dim))`` where ``1 / dim`` is rounded to
   FP32. ``row = add(row, mul(mul(-lr, rsqrt(add(state, eps))), G))``.
+* A row update whose row read or Adagrad state read returns an error writes
+  neither the row nor the state. The error is logged, and under the fault
+  policy it faults the job.
 * Reciprocal square root of a positive normal ``x``: let ``x = m x 2^e`` with
   ``m`` in [1, 2). The seed is ``T[i] x 2^(-floor(e / 2))``, where ``i`` is
   the parity of ``e`` followed by the top 11 fraction bits of ``x``, and

@@ -27,6 +27,36 @@ uint32_t emb_recip_u32(uint32_t n);
 /* table seed plus one Newton step */
 uint32_t emb_rsqrt(uint32_t x);
 
+/* seed table entry, index is the exponent parity then the top 11 fraction bits */
+uint32_t emb_rsqrt_seed(uint32_t index);
+
+/* row bytes of a table format to dim FP32 elements */
+void emb_row_to_f32(const uint8_t *row, uint32_t fmt, uint32_t scale_layout,
+                    uint32_t dim, uint32_t *out);
+
+/* one bag, pool as in the command mode field, rows n x dim FP32 */
+/* zero[i] set replaces row i by +0, zero and weights may be NULL */
+/* returns 1 for an empty bag */
+int emb_pool(uint32_t pool, const uint32_t *rows, const uint32_t *weights,
+             const uint8_t *zero, uint32_t n, uint32_t dim, uint32_t *out);
+
+/* elementwise over arrays */
+enum emb_num_op {
+  EMB_OP_ADD,
+  EMB_OP_MUL,
+  EMB_OP_MAX,
+  EMB_OP_F16_TO_F32,
+  EMB_OP_BF16_TO_F32,
+  EMB_OP_F32_TO_F16,
+  EMB_OP_F32_TO_BF16,
+  EMB_OP_DEQUANT, /* a code, b scale, c bias */
+  EMB_OP_RECIP,
+  EMB_OP_RSQRT
+};
+
+void emb_num_array(uint32_t op, const uint32_t *a, const uint32_t *b,
+                   const uint32_t *c, uint32_t *out, uint64_t count);
+
 #ifdef __cplusplus
 }
 #endif

@@ -1,4 +1,6 @@
 // Shared widths, encodings and field layouts
+// Every module includes the whole set, so most names are unused in any one of them.
+/* verilator lint_off UNUSEDPARAM */
 `include "emb_build.vh"
 
 // EXTERNAL INTERFACES
@@ -66,6 +68,7 @@ localparam ROW_BEATS_W     = 8;       // beats of one row, at most 4104 bytes
 localparam OUT_WORDS       = 512;     // 512-bit words
 localparam OUT_ADDR_W      = 9;
 localparam BAG_WORDS_W     = 7;       // 1..64 words per bag
+localparam BAG_BYTES_W     = 13;      // 8..4096 bytes per bag
 
 // CONTROL PLANE SIZES
 localparam CMD_BYTES       = 64;
@@ -238,3 +241,4 @@ localparam INT_STOP_LSB    = 16;    // one bit per ring
 localparam INT_ERRLOG      = 24;
 localparam INT_ERRLOG_OVF  = 25;
 localparam INT_COMMIT      = 26;
+/* verilator lint_on UNUSEDPARAM */

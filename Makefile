@@ -1,0 +1,40 @@
+# Euclase-EMB build and check targets.
+
+PYTHON    ?= python3
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+BUILDS    := large small
+BUILD_DIR := build
+
+.PHONY: all lint elab test help
+all: lint elab test
+
+help:
+	@echo "lint   Verilator -Wall and slang on both builds"
+	@echo "elab   Yosys elaboration checks on both builds"
+	@echo "test   numerics cross-check, unit and top-level tests"
+
+# LINT
+LINT_TARGETS := $(addprefix lint-,$(BUILDS))
+.PHONY: $(LINT_TARGETS)
+lint: $(LINT_TARGETS)
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall --top-module emb_top -f rtl/emb_$*.f
+	$(SLANG) --quiet --top emb_top -f rtl/emb_$*.f
+
+# ELABORATION
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+.PHONY: $(ELAB_TARGETS)
+elab: $(ELAB_TARGETS)
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl -- rtl/emb_$*.f
+
+# TESTS
+include dv/unit.mk
+include dv/dv.mk
+
+test: crosscheck test-top-large test-top-small

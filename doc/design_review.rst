@@ -1,0 +1,168 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second reading of the plan added the
+cases B1 to B4. The table keeps each fault, its severity, the fix that the
+design carries, and the test or run that covers it. A test that does not
+exist yet is marked as not yet written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A backward write invalidates row R, and a forward miss on R issued
+       just before the write lands installs the old row as a valid line.
+       Later jobs behind a barrier hit it.
+     - high
+     - A fill installs only if no backward job on its (table, version) was
+       in flight at any time since its read was issued (a per-version
+       backward generation stamped on the MSHR). Misses on a version with a
+       backward job in flight neither allocate nor merge.
+     - not yet written (needs the cache and the backward path)
+   * - R2
+     - An aborted job retires while its miss fill is still in memory. Its
+       version slot dies, is swept and reused, and the late fill installs
+       old data under the new version.
+     - high
+     - A job retires only when every read it issued has returned, aborted
+       and faulted jobs included.
+     - ``commit_abort_reuse`` (abort with reads outstanding, then commits
+       until the slot is reused, no bag mixes versions)
+   * - R3
+     - A commit of tables A and B is pending while software writes table
+       C's shadow. The commit applies between two of those writes and C goes
+       live half written.
+     - high
+     - The dirty set is captured at the ``COMMIT`` write and a shadow write
+       while a commit is pending is refused with ``pslverr``.
+     - ``commit_pending_pslverr``
+   * - R4
+     - A fill returns ``SLVERR`` on its third beat. The ROB zeroes the row,
+       but the line is installed and a later hit reads garbage without an
+       error record.
+     - high
+     - A fill with any beat not ``OKAY`` installs nothing, and every request
+       merged into it takes the error.
+     - ``corner_read_error`` covers the ROB side. The cache side is not yet
+       written
+   * - R5
+     - A backward job is aborted with 40 rows admitted to the optimizer.
+       Their hazard entries are never released, the job never retires, and
+       commits of its table pend forever.
+     - high
+     - A hazard entry is released when the discarded read of an aborted row
+       returns. An aborted backward job retires when every admitted row is
+       written or discarded, and its open segment is dropped.
+     - not yet written (backward path)
+   * - R6
+     - Row R appears in two combining segments of one backward job and gets
+       two updates, which for Adagrad is not the same as one update with the
+       summed gradient.
+     - high, partly accepted
+     - Whole-batch combining needs a sort or an unbounded store, so segments
+       stay. The segment rule is deterministic, ``SEGCAP`` gives the capacity
+       per dimension, and a job that fits one segment is combined exactly as
+       the whole batch. The reference model follows the same rule.
+     - not yet written (backward path)
+   * - R7
+     - Two rings stream at once, and a consumer that counts bags gives one
+       job's vectors to the other, because the dispatch order depends on
+       memory latency.
+     - high
+     - ``TID`` carries the ring and ``TUSER`` the job tag on every beat, and
+       each completion record gives the stream sequence number of the job's
+       first bag.
+     - ``rings_two_stream``
+   * - R8
+     - A long backward job occupies the only expander and no forward bag of
+       any ring is expanded meanwhile.
+     - medium
+     - Separate forward and backward expanders, and the arbiter skips rings
+       whose head cannot dispatch.
+     - not yet written (backward path)
+   * - R9
+     - FP16 rows of dimension 64 on the large build are two chunks, too few
+       for the three-stage add loop, and the slice runs at two thirds.
+     - medium
+     - Up to four bags are kept open per slice and their rows are issued
+       round-robin whenever a row occupies the reducer for fewer than three
+       cycles.
+     - ``throughput`` (dimension 64 and 16 figures beside dimension 128)
+   * - R10
+     - Jobs stamped when they took a tag lived far longer than the four
+       version slots and the epoch window allowed, so commits every 2,000
+       cycles could not keep up.
+     - high
+     - Jobs are stamped when the expander takes them, and per-version job
+       counts decide slot reuse.
+     - ``commit_swap`` (every commit applied within 2,000 cycles)
+   * - R11
+     - Adagrad needs a sum-of-squares pass before the update pass and misses
+       the backward target.
+     - high
+     - The sum of squares is formed in ``emb_bwd`` as each combined row
+       leaves the store, so ``emb_opt`` makes one pass.
+     - not yet written (backward path)
+   * - R12
+     - The latency budget for eight cache-hit rows adds up to 50 or more
+       cycles against 48.
+     - high
+     - Index bypass of the empty stream buffer, weight-stage bypass in
+       unweighted modes, head-bag cut-through, and a narrow address
+       multiply. The design document keeps the cycle table.
+     - not yet written (needs the cache)
+   * - R13
+     - With no R stalls and weighted INT64 jobs, control bursts queue behind
+       row bursts, and buffers sized for exactly 400 cycles leave no margin.
+     - medium
+     - Stream buffers cover at least 800 cycles at one index per cycle, and
+       the target counts row-data beats only.
+     - ``throughput`` (weighted INT64 figure)
+   * - B1
+     - A row read of a backward update returns ``SLVERR``. The ROB zeroes
+       the row and the optimizer writes back a value computed from zero,
+       destroying a trained row. An error on the Adagrad state word resets
+       the state.
+     - high
+     - The ROB carries the error flag to the optimizer. When the row or the
+       state read fails, neither is written, the hazard entry is released
+       after both reads return, and the error is logged or faults the job as
+       the table's policy says.
+     - not yet written (backward path)
+   * - B2
+     - A forward miss merges into an MSHR whose read was issued before a
+       backward update completed, and so returns the old row to a job that
+       was dispatched behind the update with a barrier.
+     - high
+     - A miss merges only when the MSHR's stamped backward generation equals
+       the version's current generation. Otherwise it is issued as a
+       separate non-allocating read.
+     - not yet written (needs the cache and the backward path)
+   * - B3
+     - Finished forward jobs queued behind a long backward job of the same
+       ring keep their tags until its completion record is written, so all
+       16 tags are held and every ring stops.
+     - high
+     - A job frees its tag and its epoch and version counts when its work
+       is done. Its record waits in the ring's completion queue, reserved at
+       dispatch, and only that ring stops when its queue is full.
+     - ``rings_tag_release`` (a long job on one ring, short jobs behind it,
+       and another ring that must keep dispatching)
+   * - B4
+     - One long job keeps its dispatch epoch live while another table is
+       committed every 2,000 cycles, and a 16-epoch window fills and stops
+       the commits.
+     - high
+     - Seventeen retire counters, each tagged with a full epoch number, are
+       reused as they drain, so the number of live epochs is not limited.
+       With 16 job tags they cannot run out.
+     - ``commit_long_job`` (commits to one table every 2,000 cycles while a
+       long job on another runs, each applied within 2,000 cycles)

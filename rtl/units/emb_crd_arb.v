@@ -1,0 +1,90 @@
+// Control read arbiter between the command fetcher and the expander.
+module emb_crd_arb (
+    clk,
+    rst_n,
+    cq_req_valid,
+    cq_req_ready,
+    cq_req_addr,
+    cq_req_len,
+    cq_req_id,
+    cq_ret_valid,
+    idx_req_valid,
+    idx_req_ready,
+    idx_req_addr,
+    idx_req_len,
+    idx_req_id,
+    idx_ret_valid,
+    req_valid,
+    req_ready,
+    req_addr,
+    req_len,
+    req_id,
+    ret_valid,
+    ret_id
+);
+
+`include "emb_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire cq_req_valid;
+  output wire cq_req_ready;
+  input wire [ADDR_W-1:0] cq_req_addr;
+  input wire [AXI_LEN_W-1:0] cq_req_len;
+  input wire [CTRL_ID_W-1:0] cq_req_id;
+  output wire cq_ret_valid;
+  input wire idx_req_valid;
+  output wire idx_req_ready;
+  input wire [ADDR_W-1:0] idx_req_addr;
+  input wire [AXI_LEN_W-1:0] idx_req_len;
+  input wire [CTRL_ID_W-1:0] idx_req_id;
+  output wire idx_ret_valid;
+  output wire req_valid;
+  input wire req_ready;
+  output wire [ADDR_W-1:0] req_addr;
+  output wire [AXI_LEN_W-1:0] req_len;
+  output wire [CTRL_ID_W-1:0] req_id;
+  input wire ret_valid;
+  input wire [CTRL_ID_W-1:0] ret_id;
+
+  // REQUEST ARBITRATION
+  wire [1:0] crd_grant_arb;
+  wire [1:0] crd_grant;
+  reg  [1:0] crd_hold_q;  // grant held while a request waits for ready
+
+  emb_rr_arb #(
+      .N(2)
+  ) u_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  ({idx_req_valid, cq_req_valid}),
+      .take (req_valid && req_ready),
+      .grant(crd_grant_arb)
+  );
+
+  assign crd_grant = (|crd_hold_q) ? crd_hold_q : crd_grant_arb;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_hold_q <= 2'b00;
+    end else if (req_valid && !req_ready) begin
+      crd_hold_q <= crd_grant;
+    end else begin
+      crd_hold_q <= 2'b00;
+    end
+  end
+
+  assign req_valid     = cq_req_valid || idx_req_valid;
+  assign req_addr      = crd_grant[0] ? cq_req_addr : idx_req_addr;
+  assign req_len       = crd_grant[0] ? cq_req_len : idx_req_len;
+  assign req_id        = crd_grant[0] ? cq_req_id : idx_req_id;
+  assign cq_req_ready  = req_ready && crd_grant[0];
+  assign idx_req_ready = req_ready && crd_grant[1];
+
+  // RETURN ROUTING BY ID RANGE
+  wire crd_ret_to_cq = (ret_id < CQ_CTRL_IDS[CTRL_ID_W-1:0]);
+
+  assign cq_ret_valid  = ret_valid && crd_ret_to_cq;
+  assign idx_ret_valid = ret_valid && !crd_ret_to_cq;
+
+endmodule
