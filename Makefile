@@ -17,7 +17,7 @@ help:
 
 # LINT
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
-.PHONY: $(LINT_TARGETS)
+
 lint: $(LINT_TARGETS)
 
 lint-%:
@@ -26,7 +26,7 @@ lint-%:
 
 # ELABORATION
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
-.PHONY: $(ELAB_TARGETS)
+
 elab: $(ELAB_TARGETS)
 
 elab-%:

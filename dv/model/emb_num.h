@@ -34,24 +34,23 @@ uint32_t emb_rsqrt_seed(uint32_t index);
 void emb_row_to_f32(const uint8_t *row, uint32_t fmt, uint32_t scale_layout,
                     uint32_t dim, uint32_t *out);
 
-/* one bag, pool as in the command mode field, rows n x dim FP32 */
-/* zero[i] set replaces row i by +0, zero and weights may be NULL */
-/* returns 1 for an empty bag */
+/* One bag of n converted rows of dim FP32 elements, pool as in the command
+   mode field. zero[i] set replaces row i by +0. Returns 1 for an empty bag. */
 int emb_pool(uint32_t pool, const uint32_t *rows, const uint32_t *weights,
              const uint8_t *zero, uint32_t n, uint32_t dim, uint32_t *out);
 
 /* elementwise over arrays */
 enum emb_num_op {
-  EMB_OP_ADD,
-  EMB_OP_MUL,
-  EMB_OP_MAX,
-  EMB_OP_F16_TO_F32,
-  EMB_OP_BF16_TO_F32,
-  EMB_OP_F32_TO_F16,
-  EMB_OP_F32_TO_BF16,
-  EMB_OP_DEQUANT, /* a code, b scale, c bias */
-  EMB_OP_RECIP,
-  EMB_OP_RSQRT
+  EMB_NUM_ADD,
+  EMB_NUM_MUL,
+  EMB_NUM_MAX,
+  EMB_NUM_F16_TO_F32,
+  EMB_NUM_BF16_TO_F32,
+  EMB_NUM_F32_TO_F16,
+  EMB_NUM_F32_TO_BF16,
+  EMB_NUM_DEQUANT, /* a code, b scale, c bias */
+  EMB_NUM_RECIP,
+  EMB_NUM_RSQRT
 };
 
 void emb_num_array(uint32_t op, const uint32_t *a, const uint32_t *b,

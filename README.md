@@ -1,0 +1,64 @@
+# Euclase-EMB
+
+Euclase-EMB is an embedding gather, reduction and update engine for
+recommendation inference and training. It sits beside HBM, fetches table rows
+over AXI4, pools each bag of rows into one FP32 vector in its reduction lanes,
+and sends the vectors to an AXI4-Stream port or to memory. Tables can be
+swapped under traffic: descriptors are written to shadow registers and
+committed atomically, and jobs in flight finish on the version they were
+dispatched with.
+
+```
+ APB --> emb_csr <--> emb_tdt (descriptors, versions, epochs)
+            |             |
+ rings --> emb_cq ---> emb_idx --(bags, steered)--> port slice p = 0..P-1
+ (control reads          |                            emb_rd --> AXI AR/R
+  on port 0)             |                            emb_rob (512 beats)
+                         |                            emb_deq --> emb_red
+                         |                                           |
+                         +--(bag reservations)--> emb_out <--(words)-+
+                                                  AXI4-Stream, AXI AW/W/B,
+                                                  completion records
+```
+
+## Builds
+
+| | large | small |
+|---|---|---|
+| AXI4 ports | 4 x 512-bit | 1 x 256-bit |
+| FP32 reduction lanes | 128 (32 per port) | 16 |
+| tables, rings | 64, 8 | 16, 4 |
+| file list | `rtl/emb_large.f` | `rtl/emb_small.f` |
+
+Both builds have the same registers and formats. The specification of the
+ports, registers, commands and numerics is `doc/interface.rst`, the
+microarchitecture is `doc/design.rst`, and `sw/emb_regs.h` is the register
+header.
+
+## Features that work today
+
+To be filled in as units are integrated.
+
+## Checks
+
+| target | what it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make elab` | Yosys (read_slang) elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
+| `make test` | NumPy/ml-dtypes cross-check of the C model's numerics, unit testbenches and top-level tests on both builds |
+
+The test command, which CI runs through `.ci/run`, is:
+
+```
+make lint elab test
+```
+
+## Measured results
+
+None yet.
+
+## Known issues
+
+- The cache slice (`emb_rc`), the backward path (`emb_bwd`, `emb_opt`) and
+  the backward expander are not built. A backward command completes with
+  status `UNSUPPORTED`.
