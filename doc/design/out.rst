@@ -1,0 +1,149 @@
+Output unit
+===========
+
+``emb_out`` holds every finished bag until its turn, then sends it on the
+stream or writes it to memory. It also owns the AXI write channels of every
+port, and it writes the completion records through port 0. The unit is split
+into ``emb_out`` (buffer, head, stream, record issue, tag status) and one
+``emb_out_wr`` per port (bursts, write data, responses).
+
+Output buffer
+-------------
+
+The buffer is one ``emb_ram_1r1w`` of 512 words. Each word holds 512 bits of
+data and the three bag flags. Bags reserve consecutive words from the tail in
+global bag order, and ``res_ready`` is high only while the free count covers
+``res_words``. A word is freed as soon as the head reads it, so a bag's words
+can be reserved again while the bag is still leaving.
+
+The fields of each reserved bag (words, bytes in the last word, tag, ring,
+memory flag, port, bag number, address) go into a second 512-entry RAM in
+reservation order. A bag always holds at least one word, so 512 entries
+cannot overflow. A four-entry prefetch FIFO in front of the head keeps the
+next bag's fields in flops, so bags follow each other without a gap.
+
+We number stream bags at reservation. ``out_first_seq[tag]`` takes the
+number of a job's first bag when it is reserved (0 for a memory job). Stream
+bags leave in reservation order and every reserved bag leaves, so this is
+the ``STREAM_SEQ`` value at which the bag is sent. ``out_stream_seq`` counts
+accepted ``TLAST`` beats.
+
+Word writes
+-----------
+
+One slice word is written per cycle. The slice that reduces the head bag
+wins when it has a word, and the others take turns in round-robin order, so
+the head never waits behind words of later bags. The winner is registered
+and written one cycle later, and its present bit is set in the same cycle.
+The 512 present bits are flops, set by a write and cleared by the head's
+read.
+
+Head
+----
+
+The head walks the buffer one word per cycle in bag order. It reads the word
+at its pointer when the present bit is set and the word's sink has room.
+The sink is the stream FIFO for a stream bag and the port's write-data FIFO
+for a memory bag. Both are four entries deep, and the room check counts the
+read still in flight, so the head never overruns them and still issues
+every cycle while the sink drains every cycle.
+
+A stream bag therefore cuts through as soon as its first word is present.
+From the cycle a slice word is accepted to the cycle it is offered on the
+stream takes four cycles when the head is waiting for it. The stream FIFO
+drives the stream outputs, and ``TKEEP``, ``TLAST``, ``TID`` and ``TUSER``
+are held at zero while ``TVALID`` is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value on a beat of bag word ``i``
+   * - ``TKEEP``
+     - all ones, except on the last word, where the low ``((res_bytes - 1) mod 64) + 1`` bytes
+   * - ``TLAST``
+     - ``i`` is the last word
+   * - ``TID``
+     - ``res_ring``
+   * - ``TUSER``
+     - ``{i == 0, ow_flags of the word, res_tag}``
+
+Memory output
+-------------
+
+When a memory bag reaches the head, one entry goes into the address FIFO of
+port ``res_port`` and one into that port's bag tracker. The address stage
+splits the entry at the 4 KB boundary into at most two INCR bursts. The bag
+address is 64-byte aligned, so the split always falls between words. The
+words then follow into the write-data FIFO in order. On the large build a
+word is one beat. On the small build it is two 256-bit beats, or one when
+the last word holds 32 bytes or fewer, so a bag takes
+``ceil(res_bytes / 32)`` beats. Strobes cover exactly the bag's bytes.
+
+Write data is queued in the order in which the bursts were queued, and
+every burst's data comes from one source, so W never interleaves. W may be
+offered before its AW is accepted. The AW stage never waits for W.
+
+Completion records
+------------------
+
+A record is held in one register (``cpl_ready`` is low while it is full)
+and is written on port 0 as one beat. On the large build the address is
+rounded down to the 64-byte beat and the strobes select the record's half.
+On the small build the record is one full beat. The record and a port 0 bag
+contend for the next burst on port 0, and the winner alternates. A record
+never enters while a port 0 bag has queued its bursts but not all its words,
+because that would break the data order.
+
+Responses
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - ``AWID``
+     - On the last response
+   * - Bag burst
+     - 0x00
+     - the bag is done, its tag's count drops, and an error event is raised
+       when any of its bursts returned ``SLVERR`` or ``DECERR``
+   * - Completion record
+     - 0x01
+     - ``cpl_done`` pulses, with ``cpl_done_err`` for ``SLVERR`` or
+       ``DECERR``, and an error event without the fault bit is raised
+
+Each kind keeps its own ID, so responses of one kind return in order and
+match the trackers (32 bags and 8 records per port). B is registered before
+use, and ``bready`` drops when the port's four-entry event FIFO could not
+take another event. ``EXOKAY`` counts as ``OKAY``.
+
+Error events carry ``ERR_WRITE``. A bag event gives the tag, the bag number
+within the job, and the fault bit. A record event gives the record's tag and
+ring from its bytes 1 and 2, and its command index in the bag field. Events
+of the ports are merged round-robin into one output register.
+
+Tag status
+----------
+
+A counter per tag counts bags from reservation until the stream accepts
+their ``TLAST`` or the last write response of a memory bag returns.
+``out_tag_busy`` is the counter being non-zero. The count falls one cycle
+after the write response because responses are registered.
+
+Initialization
+--------------
+
+``res_ready``, ``cpl_ready`` and ``bready`` are low until ``init_done``.
+Nothing can enter the buffer before then, so no ``TVALID``, ``AWVALID`` or
+``WVALID`` is raised.
+
+Checks
+------
+
+The bound checker (``dv/sva/emb_out_sva.sv``) asserts, among others, that a
+word is written only into a reserved and empty slot, that the head reads
+only present words and that ``ow_last`` agrees with the reservation, that no
+internal FIFO is pushed when full, that tag counters never underflow, that
+stream and AXI payloads hold while stalled, that bursts stay inside 4 KB and
+that every burst gets exactly ``AWLEN + 1`` data beats.

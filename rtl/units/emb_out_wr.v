@@ -1,0 +1,400 @@
+// AXI write engine of one port for bag bursts and completion records.
+module emb_out_wr (
+    clk,
+    rst_n,
+    init_done,
+    bag_push,
+    bag_room,
+    bag_addr,
+    bag_beats_a,
+    bag_beats_b,
+    bag_tag,
+    bag_number,
+    rec_push,
+    rec_room,
+    rec_addr,
+    rec_tag,
+    rec_ring,
+    rec_index,
+    w_push,
+    w_in_ready,
+    w_data,
+    w_strb,
+    w_single,
+    w_last,
+    w_level,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready,
+    bag_done,
+    bag_done_tag,
+    cpl_done,
+    cpl_done_err,
+    ev_valid,
+    ev_ready,
+    ev_entry
+);
+
+  parameter HAS_RECORDS = 1;
+
+  `include "emb_defs.vh"
+
+  localparam BEATS_W = AXI_LEN_W;
+  localparam STAGE_DEPTH = 4;
+  localparam STAGE_ADDR_W = 2;
+  localparam EV_W = TAG_W + TID_W + BAG_W + 1;
+  localparam PAGE_W = ADDR_W - 12;
+
+  input wire clk;
+  input wire rst_n;
+  input wire init_done;
+
+  // BURSTS FROM THE HEAD BAG
+  input wire bag_push;
+  output wire bag_room;
+  input wire [ADDR_W-1:0] bag_addr;
+  input wire [BEATS_W-1:0] bag_beats_a;
+  input wire [BEATS_W-1:0] bag_beats_b;
+  input wire [TAG_W-1:0] bag_tag;
+  input wire [BAG_W-1:0] bag_number;
+
+  // COMPLETION RECORDS
+  input wire rec_push;
+  output wire rec_room;
+  input wire [ADDR_W-1:0] rec_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Unused on a port without records.
+  input wire [TAG_W-1:0] rec_tag;
+  input wire [TID_W-1:0] rec_ring;
+  input wire [RING_IDX_W-1:0] rec_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // WRITE DATA, ONE 512-BIT WORD PER ENTRY
+  input wire w_push;
+  output wire w_in_ready;
+  input wire [STREAM_W-1:0] w_data;
+  input wire [STREAM_KEEP_W-1:0] w_strb;
+  input wire w_single;
+  input wire w_last;
+  output wire [STAGE_ADDR_W:0] w_level;
+
+  // AXI WRITE CHANNELS
+  output wire [AXI_ID_W-1:0] m_axi_awid;
+  output wire [ADDR_W-1:0] m_axi_awaddr;
+  output wire [AXI_LEN_W-1:0] m_axi_awlen;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [DATA_W-1:0] m_axi_wdata;
+  output wire [STRB_W-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  input wire [AXI_ID_W-1:0] m_axi_bid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // EXOKAY counts as OKAY, so bit 0 of the response is never read.
+  input wire [1:0] m_axi_bresp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+
+  // RESULTS
+  output wire bag_done;
+  output wire [TAG_W-1:0] bag_done_tag;
+  output wire cpl_done;
+  output wire cpl_done_err;
+  output wire ev_valid;
+  input wire ev_ready;
+  output wire [EV_W-1:0] ev_entry;
+
+  // One ID per kind keeps each kind's responses in order.
+  localparam [AXI_ID_W-1:0] BAG_AWID = 8'h00;
+  localparam [AXI_ID_W-1:0] REC_AWID = 8'h01;
+  localparam AW_ENTRY_W = 1 + ADDR_W + 2 * BEATS_W;
+  localparam TRACK_W = TAG_W + BAG_W + 1;
+  localparam TRACK_DEPTH = 32;
+  localparam TRACK_ADDR_W = 5;
+  localparam REC_TRACK_W = TAG_W + TID_W + RING_IDX_W;
+  localparam REC_DEPTH = 8;
+  localparam REC_ADDR_W = 3;
+  localparam W_ENTRY_W = 2 + STREAM_KEEP_W + STREAM_W;
+
+  // BURST QUEUE
+  wire                  aw_in_ready;
+  wire                  aw_fifo_valid;
+  wire                  aw_fifo_pop;
+  wire [AW_ENTRY_W-1:0] aw_fifo_entry;
+  wire                  trk_in_ready;
+  wire                  rtrk_in_ready;
+  wire [STAGE_ADDR_W:0] aw_level_unused;
+
+  assign bag_room = aw_in_ready && trk_in_ready;
+  assign rec_room = aw_in_ready && rtrk_in_ready;
+
+  emb_fifo #(
+      .WIDTH (AW_ENTRY_W),
+      .DEPTH (STAGE_DEPTH),
+      .ADDR_W(STAGE_ADDR_W)
+  ) u_aw_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(bag_push || rec_push),
+      .in_ready(aw_in_ready),
+      .in_data  (rec_push ? {1'b1, rec_addr, 8'd1, 8'd0} : {1'b0, bag_addr, bag_beats_a, bag_beats_b}),
+      .out_valid(aw_fifo_valid),
+      .out_ready(aw_fifo_pop),
+      .out_data(aw_fifo_entry),
+      .level(aw_level_unused)
+  );
+
+  // ADDRESS CHANNEL
+  // A bag that crosses a 4 KB boundary leaves as two bursts from one entry.
+  reg                aw_valid_q;
+  reg                aw_rec_q;
+  reg  [ ADDR_W-1:0] aw_addr_q;
+  reg  [BEATS_W-1:0] aw_len_q;
+  reg  [BEATS_W-1:0] aw_rest_q;  // beats of the second burst
+  wire               aw_fire = aw_valid_q && m_axi_awready;
+  wire               aw_idle = !aw_valid_q || (aw_fire && (aw_rest_q == {BEATS_W{1'b0}}));
+  wire               aw_next_rec;
+  wire [ ADDR_W-1:0] aw_next_addr;
+  wire [BEATS_W-1:0] aw_next_a;
+  wire [BEATS_W-1:0] aw_next_b;
+  wire [ PAGE_W-1:0] aw_next_page = aw_addr_q[ADDR_W-1:12] + 1'b1;
+
+  assign {aw_next_rec, aw_next_addr, aw_next_a, aw_next_b} = aw_fifo_entry;
+  assign aw_fifo_pop = aw_fifo_valid && aw_idle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+      aw_rec_q   <= 1'b0;
+      aw_addr_q  <= {ADDR_W{1'b0}};
+      aw_len_q   <= {BEATS_W{1'b0}};
+      aw_rest_q  <= {BEATS_W{1'b0}};
+    end else if (aw_fire && (aw_rest_q != {BEATS_W{1'b0}})) begin
+      aw_addr_q <= {aw_next_page, 12'd0};
+      aw_len_q  <= aw_rest_q - 1'b1;
+      aw_rest_q <= {BEATS_W{1'b0}};
+    end else if (aw_idle) begin
+      aw_valid_q <= aw_fifo_valid;
+      if (aw_fifo_valid) begin
+        aw_rec_q  <= aw_next_rec;
+        aw_addr_q <= aw_next_addr;
+        aw_len_q  <= aw_next_a - 1'b1;
+        aw_rest_q <= aw_next_b;
+      end
+    end
+  end
+
+  assign m_axi_awvalid = aw_valid_q;
+  assign m_axi_awid    = aw_rec_q ? REC_AWID : BAG_AWID;
+  assign m_axi_awaddr  = aw_addr_q;
+  assign m_axi_awlen   = aw_len_q;
+
+  // DATA CHANNEL
+  wire                     w_valid;
+  wire                     w_pop;
+  wire [    W_ENTRY_W-1:0] w_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Every word is one beat on the wide build.
+  wire                     w_entry_single;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     w_entry_last;
+  wire [STREAM_KEEP_W-1:0] w_entry_strb;
+  wire [     STREAM_W-1:0] w_entry_data;
+
+  emb_fifo #(
+      .WIDTH (W_ENTRY_W),
+      .DEPTH (STAGE_DEPTH),
+      .ADDR_W(STAGE_ADDR_W)
+  ) u_w_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (w_push),
+      .in_ready (w_in_ready),
+      .in_data  ({w_single, w_last, w_strb, w_data}),
+      .out_valid(w_valid),
+      .out_ready(w_pop),
+      .out_data (w_entry),
+      .level    (w_level)
+  );
+
+  assign {w_entry_single, w_entry_last, w_entry_strb, w_entry_data} = w_entry;
+  assign m_axi_wvalid = w_valid;
+
+  generate
+    if (DATA_W == STREAM_W) begin : g_wide
+      // One beat per word.
+      assign m_axi_wdata = w_entry_data;
+      assign m_axi_wstrb = w_valid ? w_entry_strb : {STRB_W{1'b0}};
+      assign m_axi_wlast = w_valid && w_entry_last;
+      assign w_pop       = w_valid && m_axi_wready;
+    end else begin : g_narrow
+      // Two beats per word, or one for a word that holds at most one beat of bytes.
+      reg w_upper_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          w_upper_q <= 1'b0;
+        end else if (w_valid && m_axi_wready) begin
+          w_upper_q <= !w_upper_q && !w_entry_single;
+        end
+      end
+
+      assign m_axi_wdata = w_upper_q ? w_entry_data[DATA_W+:DATA_W] : w_entry_data[0+:DATA_W];
+      assign m_axi_wstrb = !w_valid ? {STRB_W{1'b0}}
+          : (w_upper_q ? w_entry_strb[STRB_W+:STRB_W] : w_entry_strb[0+:STRB_W]);
+      assign m_axi_wlast = w_valid && w_entry_last && (w_upper_q || w_entry_single);
+      assign w_pop = w_valid && m_axi_wready && (w_upper_q || w_entry_single);
+    end
+  endgenerate
+
+  // RESPONSE STAGE
+  // Responses are registered before use. bready also leaves room in the event
+  // queue for the response already in the register.
+  wire [STAGE_ADDR_W:0] ev_level;
+  reg                   b_valid_q;
+  reg                   b_rec_q;
+  reg                   b_err_q;
+
+  assign m_axi_bready = init_done && (ev_level < 3'd3);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+      b_rec_q   <= 1'b0;
+      b_err_q   <= 1'b0;
+    end else begin
+      b_valid_q <= m_axi_bvalid && m_axi_bready;
+      b_rec_q   <= (HAS_RECORDS != 0) && (m_axi_bid == REC_AWID);
+      b_err_q   <= m_axi_bresp[1];
+    end
+  end
+
+  // BAG TRACKER
+  // One entry per bag in burst order. A bag of two bursts is done at its second response.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Tracker and event queue states are checked by the bound checker.
+  wire                  trk_valid;
+  wire                  rtrk_valid;
+  wire                  ev_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  trk_pop;
+  wire [   TRACK_W-1:0] trk_entry;
+  wire [     TAG_W-1:0] trk_tag;
+  wire [     BAG_W-1:0] trk_bag;
+  wire                  trk_two;
+  wire [TRACK_ADDR_W:0] trk_level_unused;
+  reg                   trk_seen_q;  // first response of a two-burst bag received
+  reg                   trk_err_q;
+  wire                  trk_resp = b_valid_q && !b_rec_q;
+  wire                  trk_err = trk_err_q || b_err_q;
+
+  assign {trk_tag, trk_bag, trk_two} = trk_entry;
+  assign trk_pop = trk_resp && (!trk_two || trk_seen_q);
+
+  emb_fifo #(
+      .WIDTH (TRACK_W),
+      .DEPTH (TRACK_DEPTH),
+      .ADDR_W(TRACK_ADDR_W)
+  ) u_tracker (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bag_push),
+      .in_ready (trk_in_ready),
+      .in_data  ({bag_tag, bag_number, bag_beats_b != {BEATS_W{1'b0}}}),
+      .out_valid(trk_valid),
+      .out_ready(trk_pop),
+      .out_data (trk_entry),
+      .level    (trk_level_unused)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_seen_q <= 1'b0;
+      trk_err_q  <= 1'b0;
+    end else if (trk_pop) begin
+      trk_seen_q <= 1'b0;
+      trk_err_q  <= 1'b0;
+    end else if (trk_resp) begin
+      trk_seen_q <= 1'b1;
+      trk_err_q  <= trk_err;
+    end
+  end
+
+  assign bag_done     = trk_pop;
+  assign bag_done_tag = trk_tag;
+
+  // RECORD TRACKER
+  wire [REC_TRACK_W-1:0] rtrk_entry;
+  wire                   rec_resp = b_valid_q && b_rec_q;
+
+  generate
+    if (HAS_RECORDS != 0) begin : g_records
+      wire [REC_ADDR_W:0] rtrk_level_unused;
+
+      emb_fifo #(
+          .WIDTH (REC_TRACK_W),
+          .DEPTH (REC_DEPTH),
+          .ADDR_W(REC_ADDR_W)
+      ) u_rec_tracker (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (rec_push),
+          .in_ready (rtrk_in_ready),
+          .in_data  ({rec_tag, rec_ring, rec_index}),
+          .out_valid(rtrk_valid),
+          .out_ready(rec_resp),
+          .out_data (rtrk_entry),
+          .level    (rtrk_level_unused)
+      );
+    end else begin : g_no_records
+      assign rtrk_in_ready = 1'b0;
+      assign rtrk_valid    = 1'b0;
+      assign rtrk_entry    = {REC_TRACK_W{1'b0}};
+    end
+  endgenerate
+
+  assign cpl_done     = rec_resp;
+  assign cpl_done_err = rec_resp && b_err_q;
+
+  // ERROR EVENTS
+  // A bag raises one event however many of its bursts failed. A record error
+  // names the record's command index in the bag field and does not fault.
+  wire [TAG_W-1:0] rtrk_tag;
+  wire [TID_W-1:0] rtrk_ring;
+  wire [RING_IDX_W-1:0] rtrk_index;
+  wire ev_push_bag = trk_pop && trk_err;
+  wire ev_push_rec = rec_resp && b_err_q;
+
+  assign {rtrk_tag, rtrk_ring, rtrk_index} = rtrk_entry;
+
+  emb_fifo #(
+      .WIDTH (EV_W),
+      .DEPTH (STAGE_DEPTH),
+      .ADDR_W(STAGE_ADDR_W)
+  ) u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ev_push_bag || ev_push_rec),
+      .in_ready(ev_in_ready),
+      .in_data  (ev_push_rec ? {rtrk_tag, rtrk_ring, {(BAG_W - RING_IDX_W) {1'b0}}, rtrk_index, 1'b0}
+                             : {trk_tag, {TID_W{1'b0}}, trk_bag, 1'b1}),
+      .out_valid(ev_valid),
+      .out_ready(ev_ready),
+      .out_data(ev_entry),
+      .level(ev_level)
+  );
+
+endmodule
