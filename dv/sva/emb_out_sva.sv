@@ -216,7 +216,6 @@ module emb_out_wr_sva #(
     input logic        trk_valid,
     input logic        rtrk_valid,
     input logic        ev_push_bag,
-    input logic        ev_push_rec,
     input logic        ev_in_ready,
     input logic        ev_valid,
     input logic        ev_ready
@@ -236,9 +235,8 @@ module emb_out_wr_sva #(
   a_w_room :
   assert property (w_push |-> w_in_ready);
   a_ev_room :
-  assert property (ev_push_bag || ev_push_rec |-> ev_in_ready);
+  assert property (ev_push_bag |-> ev_in_ready);
   a_ev_one :
-  assert property (!(ev_push_bag && ev_push_rec));
 
   // AXI HANDSHAKES
   a_aw_stable :

@@ -337,7 +337,10 @@ module emb_out_wr (
   assign bag_done_tag = trk_tag;
 
   // RECORD TRACKER
+  // The tracker bounds the records in flight, and its fields are kept for the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [REC_TRACK_W-1:0] rtrk_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                   rec_resp = b_valid_q && b_rec_q;
 
   generate
@@ -370,15 +373,9 @@ module emb_out_wr (
   assign cpl_done_err = rec_resp && b_err_q;
 
   // ERROR EVENTS
-  // A bag raises one event however many of its bursts failed. A record error
-  // names the record's command index in the bag field and does not fault.
-  wire [TAG_W-1:0] rtrk_tag;
-  wire [TID_W-1:0] rtrk_ring;
-  wire [RING_IDX_W-1:0] rtrk_index;
+  // A bag raises one event however many of its bursts failed. Record write
+  // errors leave through cpl_done_err, and emb_cq logs them with the job's fields.
   wire ev_push_bag = trk_pop && trk_err;
-  wire ev_push_rec = rec_resp && b_err_q;
-
-  assign {rtrk_tag, rtrk_ring, rtrk_index} = rtrk_entry;
 
   emb_fifo #(
       .WIDTH (EV_W),
@@ -387,10 +384,9 @@ module emb_out_wr (
   ) u_events (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(ev_push_bag || ev_push_rec),
+      .in_valid(ev_push_bag),
       .in_ready(ev_in_ready),
-      .in_data  (ev_push_rec ? {rtrk_tag, rtrk_ring, {(BAG_W - RING_IDX_W) {1'b0}}, rtrk_index, 1'b0}
-                             : {trk_tag, {TID_W{1'b0}}, trk_bag, 1'b1}),
+      .in_data({trk_tag, {TID_W{1'b0}}, trk_bag, 1'b1}),
       .out_valid(ev_valid),
       .out_ready(ev_ready),
       .out_data(ev_entry),
