@@ -1,0 +1,191 @@
+Port slice read path
+====================
+
+A port slice is ``emb_slice``. It holds the read engine ``emb_rd``, the
+reorder buffer ``emb_rob``, the converter ``emb_deq`` and the reducer
+``emb_red``, and it has no logic of its own. This note covers ``emb_rd`` and
+``emb_rob``. The slice request, delivery and control read interfaces are
+described in the design specification.
+
+Token flow
+----------
+
+We take one token per cycle from the slice request into a four-entry intake
+queue. ``sreq_ready`` is low until ``init_done``. The token at the head of the
+queue is given reorder buffer space in token order:
+
+* A row piece takes ``sreq_beats`` consecutive beats of the 512-beat buffer.
+  Pieces of one row follow each other, so a row always occupies one
+  contiguous run of beats. The first piece of a row also takes a row entry.
+* A ZERO or END token takes a row entry and no beats.
+
+A row entry is one of 256 places in the row queue, which is kept in token
+order. Allocation waits until the beats and the row entry are free, so
+``rready`` stays high from ``init_done`` on. ``slc_free_beats`` is the free
+beat count less the beats of pieces still in the intake queue, and it is
+registered.
+
+Allocated pieces wait in a four-entry issue queue. The piece at its head takes
+the oldest free ID from the free ID list and is sent as one INCR burst at
+``sreq_addr`` with ``ARLEN`` = beats - 1. The address is used as given, so a
+row of an 8, 16 or 32-byte stride goes out at its own address and its byte
+offset in the beat is delivered on ``dlv_offset``. The free ID list is filled
+with IDs 0x00 to 0xBF on port 0, or 0x00 to 0xFF on the other ports, during
+the initialization sweep, and an ID returns to it with the last beat of its
+burst.
+
+On port 0 a control read request is arbitrated round-robin with the row
+pieces for the AR register, and goes out with ID ``CTRL_ID_BASE`` +
+``crd_req_id``. R beats with IDs from 0xC0 up leave on ``crd_ret_*`` one cycle
+after they are taken. On the other ports ``crd_req_ready`` and every
+``crd_ret_*`` output are zero.
+
+Read returns
+------------
+
+A row beat is registered at the port, looks up its ID in a 256-entry table of
+next beat address and row entry, and is written one cycle later. The table
+entry is written at issue and its beat address steps on every beat, so bursts
+of different IDs may interleave freely. ``EXOKAY`` counts as ``OKAY``.
+
+The beat storage is eight banks of 64 beats (``emb_ram_1p``), selected by the
+low three bits of the beat address. A delivery read and an R beat write go to
+the banks in the same cycle. When both want one bank, the read goes ahead and
+the written beat waits in that bank's one-beat write buffer, which drains in
+the next cycle that the bank is not read. Only when the buffer is still full
+and another beat for the same bank arrives is the read held for one cycle. A
+read of a beat that still sits in the buffer takes it from the buffer.
+
+Row completion
+--------------
+
+Every row entry has a counter of missing beats in flops. Allocation adds the
+piece beats, each written beat takes one away and a cancelled piece takes its
+beats away, all three possibly in the same cycle. A row is complete when its
+counter is zero, which is registered per entry so that the head of the queue
+only needs a 256-to-1 multiplexer. Each entry also records a read error (the
+response of the first errored beat decides between SLVERR and DECERR), a cut
+and whether the cut came from an abort. These flags are cleared when the
+entry is reused.
+
+Pieces are checked against ``cq_cancel`` at the head of the issue queue. A
+piece of a cancelled tag is dropped there without taking an ID, and its row
+entry is marked cut. Pieces that already have their AR are read as usual.
+
+Delivery
+--------
+
+Row entries are prefetched from the row queue RAM into a four-entry head
+queue, so a new row can start in every cycle. The head row is handled as
+follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Head row
+     - Delivered as
+   * - ZERO or END token
+     - one cycle at once, with its own kind and flags
+   * - Row, complete, no error, not cut
+     - the meta beats (INT8, INT4), then every beat, one per cycle
+   * - Row, complete, cut
+     - one ZERO token, ``dlv_cut``, flag aborted (abort) or error (fault),
+       no error event
+   * - Row, complete, error, zero policy
+     - one ZERO token with the error flag, event code 2 or 3 with ``ev_zero``
+   * - Row, complete, error, fault policy
+     - one ZERO token, ``dlv_cut`` and the error flag, event with ``ev_fault``
+
+The meta beat of a quantized row is the beat that holds byte ``offset + dim``
+(INT8) or ``offset + ceil(dim / 2)`` (INT4) of the row. The next beat is also
+sent as a meta beat when the scale and bias (4 or 8 bytes) run past the end
+of the first. Meta beats have ``dlv_row_first`` and ``dlv_row_last`` low.
+Tokens have both set. The bag fields (tag, slot, ``bag_first``, ``bag_last``,
+weight) are held on every item of the row. The descriptor and bag fields
+(``bag_len``, ``out_addr``, format, scale, dimension, pooling, output format)
+come from a per-slot table written by each bag's first token, which is safe
+because a slot is not reused before ``emb_red`` has taken the bag's last
+token.
+
+A row's beats and its row entry are freed in the cycle its last item is read.
+Items pass a one-cycle read stage into a four-entry delivery queue, and a new
+item is read only while the queue and the read stage together have room. The
+error events go through a two-entry queue. A row that needs an event waits
+until it has room.
+
+``rd_tag_busy[t]`` is set from the first token of a row of tag ``t`` until that
+row has been delivered, and also in the cycle that such a token is taken. It
+covers pieces still queued, reads outstanding and rows waiting in the buffer.
+
+Interface between emb_rd and emb_rob
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``slt_write``
+     - 1
+     - rd to rob
+     - a bag's first token is taken, write the slot table from ``sreq_*``
+   * - ``alc_valid``
+     - 1
+     - rd to rob
+     - allocate the head token this cycle, no ready
+   * - ``alc_kind``, ``alc_first``, ``alc_last``
+     - 2, 1, 1
+     - rd to rob
+     - token kind, first and last token of its row
+   * - ``alc_beats``, ``alc_offset``
+     - 4, 6
+     - rd to rob
+     - piece beats (0 for tokens), byte offset of the piece in its beat
+   * - ``alc_tag``, ``alc_slot``, ``alc_bag_first``, ``alc_bag_last``
+     - 4, 2, 1, 1
+     - rd to rob
+     - as on the slice request
+   * - ``alc_weight``, ``alc_pos``, ``alc_flags``
+     - 32, 32, 3
+     - rd to rob
+     - as on the slice request
+   * - ``alc_start``, ``alc_row``
+     - 9, 8
+     - rob to rd
+     - first beat and row entry given to the piece
+   * - ``rob_free_beats``, ``rob_free_rows``
+     - 10, 9
+     - rob to rd
+     - free beats and row entries, registered
+   * - ``cnl_valid``, ``cnl_row``, ``cnl_beats``, ``cnl_abort``
+     - 1, 8, 4, 1
+     - rd to rob
+     - a piece was dropped by a cancel
+   * - ``wr_valid``, ``wr_addr``, ``wr_row``, ``wr_data``, ``wr_resp``
+     - 1, 9, 8, ``DATA_W``, 2
+     - rd to rob
+     - an R beat for a beat of a row, registered, no ready
+   * - ``rel_valid``, ``rel_tag``
+     - 1, 4
+     - rob to rd
+     - a row of the tag has been delivered
+
+``emb_rd`` checks ``alc_beats`` against ``rob_free_beats`` and a new row
+against ``rob_free_rows`` itself. Both counts already include every earlier
+allocation, so the check is exact.
+
+Timing and rates
+----------------
+
+A row beat reaches the write stage two cycles after its R handshake, its row
+can be seen as complete one cycle later, and the read stage and delivery
+queue add two more, so the last beat of a row at the head can be on
+``dlv_valid`` five cycles after its R handshake.
+
+At one R beat per cycle the 512 beats of the buffer are the limit, because a
+beat is held from allocation until every older row has been delivered, which
+is about the longest read latency plus the queueing in the memory. Quantized
+rows add one or two meta beats per row to the delivery, so short INT8 and
+INT4 rows are limited by delivery at one item per cycle.

@@ -1,0 +1,202 @@
+// Bound checker for emb_rd.
+module emb_rd_sva #(
+    parameter PORT_INDEX  = 0,
+    parameter PIECE_BEATS = 4,
+    parameter BEAT_SHIFT  = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic sreq_valid,
+    input logic sreq_ready,
+    input logic [1:0] sreq_kind,
+    input logic [47:0] sreq_addr,
+    input logic [3:0] sreq_beats,
+    input logic sreq_row_last,
+    input logic [3:0] sreq_tag,
+    input logic [1:0] sreq_slot,
+    input logic sreq_bag_first,
+    input logic sreq_bag_last,
+    input logic [9:0] slc_free_beats,
+    input logic [15:0] cq_cancel,
+    input logic [15:0] rd_tag_busy,
+    input logic [7:0] m_axi_arid,
+    input logic [47:0] m_axi_araddr,
+    input logic [7:0] m_axi_arlen,
+    input logic [2:0] m_axi_arsize,
+    input logic [1:0] m_axi_arburst,
+    input logic [3:0] m_axi_arcache,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic m_axi_rready,
+    input logic crd_req_ready,
+    input logic crd_ret_valid,
+    input logic alc_valid,
+    input logic tok_is_row,
+    input logic iss_in_ready,
+    input logic iss_valid,
+    input logic [3:0] iss_tag,
+    input logic cnl_valid,
+    input logic row_take,
+    input logic [7:0] fid_head,
+    input logic fid_push,
+    input logic fid_in_ready,
+    input logic r0_row,
+    input logic r0_last,
+    input logic [7:0] r0_id,
+    input logic rel_valid,
+    input logic [3:0] rel_tag,
+    input logic sreq_row_open_q
+);
+
+  localparam ROW_IDS = (PORT_INDEX == 0) ? 192 : 256;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // INITIALIZATION
+  a_no_ar_before_init :
+  assert property (!init_done |-> !m_axi_arvalid);
+  a_no_rready_before_init :
+  assert property (!init_done |-> !m_axi_rready);
+  a_no_sreq_before_init :
+  assert property (!init_done |-> !sreq_ready);
+
+  // AR CHANNEL
+  a_ar_stable :
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen}
+  ));
+  a_ar_fixed :
+  assert property (m_axi_arvalid |-> m_axi_arburst == 2'b01 && m_axi_arcache == 4'b0011 && m_axi_arsize == 3'(BEAT_SHIFT));
+  a_ar_row_id_range :
+  assert property (m_axi_arvalid && (PORT_INDEX != 0 || m_axi_arid < 8'hC0) |-> {1'b0, m_axi_arid} < 9'(ROW_IDS));
+
+  // SLICE REQUEST INPUT
+  a_sreq_stable :
+  assert property (sreq_valid && !sreq_ready |=> sreq_valid && $stable(
+      {sreq_kind, sreq_addr, sreq_beats, sreq_row_last, sreq_tag, sreq_slot, sreq_bag_first, sreq_bag_last}
+  ));
+  a_sreq_row_beats :
+  assert property (sreq_valid && sreq_kind == 2'd0 |-> sreq_beats != 0 && sreq_beats <= 4'(PIECE_BEATS));
+  a_sreq_token_one_piece :
+  assert property (sreq_valid && sreq_kind != 2'd0 |-> sreq_row_last && !sreq_row_open_q);
+
+  // QUEUES
+  a_iss_room :
+  assert property (alc_valid && tok_is_row |-> iss_in_ready);
+  a_fid_room :
+  assert property (fid_push |-> fid_in_ready);
+  a_free_beats_range :
+  assert property (slc_free_beats <= 10'd512);
+
+  // CANCELLATION
+  a_cancel_only_cancelled :
+  assert property (cnl_valid |-> iss_valid && cq_cancel[iss_tag]);
+  a_no_issue_cancelled :
+  assert property (row_take |-> !cq_cancel[iss_tag]);
+
+  // CONTROL RETURNS ON OTHER PORTS
+  if (PORT_INDEX != 0) begin : g_other_port
+    a_no_ctrl_other_ports :
+    assert property (!crd_ret_valid && !crd_req_ready);
+  end else begin : g_ctrl_port
+    a_ctrl_to_ar :
+    assert property (crd_req_ready |=> m_axi_arvalid && m_axi_arid >= 8'hC0);
+    a_ctrl_not_rob :
+    assert property (crd_ret_valid |-> !r0_row);
+  end
+
+  // ID OWNERSHIP
+  logic [255:0] id_busy_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_busy_q <= '0;
+    end else begin
+      if (row_take) id_busy_q[fid_head] <= 1'b1;
+      if (r0_row && r0_last) id_busy_q[r0_id] <= 1'b0;
+    end
+  end
+
+  a_issue_free_id :
+  assert property (row_take |-> !id_busy_q[fid_head]);
+  a_beat_outstanding_id :
+  assert property (r0_row |-> id_busy_q[r0_id]);
+
+  // TAG BUSY MODEL
+  int busy_rows[16];
+  logic [15:0] busy_model;
+  always_comb begin
+    for (int t = 0; t < 16; t++) begin
+      busy_model[t] = (busy_rows[t] != 0) || (sreq_valid && sreq_ready && !sreq_row_open_q && sreq_tag == 4'(t));
+    end
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < 16; t++) busy_rows[t] <= 0;
+    end else begin
+      for (int t = 0; t < 16; t++) begin
+        busy_rows[t] <= busy_rows[t]
+                      + ((sreq_valid && sreq_ready && !sreq_row_open_q && sreq_tag == 4'(t)) ? 1 : 0)
+                      - ((rel_valid && rel_tag == 4'(t)) ? 1 : 0);
+      end
+    end
+  end
+
+  a_tag_busy_model :
+  assert property (rd_tag_busy == busy_model);
+  a_release_busy_tag :
+  assert property (rel_valid |-> busy_rows[rel_tag] != 0);
+
+endmodule
+
+bind emb_rd emb_rd_sva #(
+    .PORT_INDEX (PORT_INDEX),
+    .PIECE_BEATS(PIECE_BEATS),
+    .BEAT_SHIFT (BEAT_SHIFT)
+) u_emb_rd_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .sreq_valid(sreq_valid),
+    .sreq_ready(sreq_ready),
+    .sreq_kind(sreq_kind),
+    .sreq_addr(sreq_addr),
+    .sreq_beats(sreq_beats),
+    .sreq_row_last(sreq_row_last),
+    .sreq_tag(sreq_tag),
+    .sreq_slot(sreq_slot),
+    .sreq_bag_first(sreq_bag_first),
+    .sreq_bag_last(sreq_bag_last),
+    .slc_free_beats(slc_free_beats),
+    .cq_cancel(cq_cancel),
+    .rd_tag_busy(rd_tag_busy),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_arsize(m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rready(m_axi_rready),
+    .crd_req_ready(crd_req_ready),
+    .crd_ret_valid(crd_ret_valid),
+    .alc_valid(alc_valid),
+    .tok_is_row(tok_is_row),
+    .iss_in_ready(iss_in_ready),
+    .iss_valid(iss_valid),
+    .iss_tag(iss_tag),
+    .cnl_valid(cnl_valid),
+    .row_take(row_take),
+    .fid_head(fid_head),
+    .fid_push(fid_push),
+    .fid_in_ready(fid_in_ready),
+    .r0_row(r0_row),
+    .r0_last(r0_last),
+    .r0_id(r0_id),
+    .rel_valid(rel_valid),
+    .rel_tag(rel_tag),
+    .sreq_row_open_q(sreq_row_open_q)
+);

@@ -1,0 +1,532 @@
+// Slice read engine: token intake, ROB allocation, AR issue and R intake.
+module emb_rd (
+    clk,
+    rst_n,
+    init_done,
+    sreq_valid,
+    sreq_ready,
+    sreq_kind,
+    sreq_addr,
+    sreq_beats,
+    sreq_row_last,
+    sreq_tag,
+    sreq_slot,
+    sreq_bag_first,
+    sreq_bag_last,
+    sreq_weight,
+    sreq_pos,
+    sreq_flags,
+    slc_free_beats,
+    cq_cancel,
+    cq_cancel_abort,
+    rd_tag_busy,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arlock,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arqos,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready,
+    crd_req_valid,
+    crd_req_ready,
+    crd_req_addr,
+    crd_req_len,
+    crd_req_id,
+    crd_ret_valid,
+    crd_ret_id,
+    crd_ret_data,
+    crd_ret_resp,
+    crd_ret_last,
+    slt_write,
+    alc_valid,
+    alc_kind,
+    alc_first,
+    alc_last,
+    alc_beats,
+    alc_offset,
+    alc_tag,
+    alc_slot,
+    alc_bag_first,
+    alc_bag_last,
+    alc_weight,
+    alc_pos,
+    alc_flags,
+    alc_start,
+    alc_row,
+    rob_free_beats,
+    rob_free_rows,
+    cnl_valid,
+    cnl_row,
+    cnl_beats,
+    cnl_abort,
+    wr_valid,
+    wr_addr,
+    wr_row,
+    wr_data,
+    wr_resp,
+    rel_valid,
+    rel_tag
+);
+
+  `include "emb_defs.vh"
+
+  parameter PORT_INDEX = 0;
+  parameter ROW_W = 8;
+
+  localparam FREE_W = ROB_ADDR_W + 1;
+  localparam ROW_IDS = (PORT_INDEX == 0) ? ROW_ID_LIMIT_P0 : NUM_IDS;
+  localparam ID_CNT_W = AXI_ID_W + 1;
+  localparam BUSY_W = ROW_W + 2;
+  localparam TOK_W = KIND_W + ADDR_W + PIECE_BEATS_W + 1 + TAG_W + BAG_SLOT_W + 2 + 32 + POS_W + BFLAG_W;
+  localparam ISS_W = ADDR_W + PIECE_BEATS_W + ROB_ADDR_W + ROW_W + TAG_W;
+  localparam CTRL_PORT = (PORT_INDEX == 0);
+
+  input wire clk;
+  input wire rst_n;
+  input wire init_done;
+
+  // SLICE REQUESTS
+  input wire sreq_valid;
+  output wire sreq_ready;
+  input wire [KIND_W-1:0] sreq_kind;
+  input wire [ADDR_W-1:0] sreq_addr;
+  input wire [PIECE_BEATS_W-1:0] sreq_beats;
+  input wire sreq_row_last;
+  input wire [TAG_W-1:0] sreq_tag;
+  input wire [BAG_SLOT_W-1:0] sreq_slot;
+  input wire sreq_bag_first;
+  input wire sreq_bag_last;
+  input wire [31:0] sreq_weight;
+  input wire [POS_W-1:0] sreq_pos;
+  input wire [BFLAG_W-1:0] sreq_flags;
+  output reg [FREE_W-1:0] slc_free_beats;
+  input wire [NUM_TAGS-1:0] cq_cancel;
+  input wire [NUM_TAGS-1:0] cq_cancel_abort;
+  output wire [NUM_TAGS-1:0] rd_tag_busy;
+
+  // AXI READ CHANNELS
+  output reg [AXI_ID_W-1:0] m_axi_arid;
+  output reg [ADDR_W-1:0] m_axi_araddr;
+  output reg [AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [2:0] m_axi_arsize;
+  output wire [1:0] m_axi_arburst;
+  output wire m_axi_arlock;
+  output wire [3:0] m_axi_arcache;
+  output wire [2:0] m_axi_arprot;
+  output wire [3:0] m_axi_arqos;
+  output reg m_axi_arvalid;
+  input wire m_axi_arready;
+  input wire [AXI_ID_W-1:0] m_axi_rid;
+  input wire [DATA_W-1:0] m_axi_rdata;
+  input wire [1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  input wire m_axi_rvalid;
+  output reg m_axi_rready;
+
+  // CONTROL READS
+  input wire crd_req_valid;
+  output wire crd_req_ready;
+  input wire [ADDR_W-1:0] crd_req_addr;
+  input wire [AXI_LEN_W-1:0] crd_req_len;
+  input wire [CTRL_ID_W-1:0] crd_req_id;
+  output wire crd_ret_valid;
+  output wire [CTRL_ID_W-1:0] crd_ret_id;
+  output wire [DATA_W-1:0] crd_ret_data;
+  output wire [1:0] crd_ret_resp;
+  output wire crd_ret_last;
+
+  // ROB ALLOCATION
+  output wire slt_write;
+  output wire alc_valid;
+  output wire [KIND_W-1:0] alc_kind;
+  output wire alc_first;
+  output wire alc_last;
+  output wire [PIECE_BEATS_W-1:0] alc_beats;
+  output wire [5:0] alc_offset;
+  output wire [TAG_W-1:0] alc_tag;
+  output wire [BAG_SLOT_W-1:0] alc_slot;
+  output wire alc_bag_first;
+  output wire alc_bag_last;
+  output wire [31:0] alc_weight;
+  output wire [POS_W-1:0] alc_pos;
+  output wire [BFLAG_W-1:0] alc_flags;
+  input wire [ROB_ADDR_W-1:0] alc_start;
+  input wire [ROW_W-1:0] alc_row;
+  input wire [FREE_W-1:0] rob_free_beats;
+  input wire [ROW_W:0] rob_free_rows;
+
+  // CANCELLED PIECES
+  output wire cnl_valid;
+  output wire [ROW_W-1:0] cnl_row;
+  output wire [PIECE_BEATS_W-1:0] cnl_beats;
+  output wire cnl_abort;
+
+  // ROB BEAT WRITES
+  output reg wr_valid;
+  output reg [ROB_ADDR_W-1:0] wr_addr;
+  output reg [ROW_W-1:0] wr_row;
+  output reg [DATA_W-1:0] wr_data;
+  output reg [1:0] wr_resp;
+
+  // DELIVERED ROWS
+  input wire rel_valid;
+  input wire [TAG_W-1:0] rel_tag;
+
+  genvar tag;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Queue levels are left to the bound checker, and the free ID list holds every ID, so it never fills.
+  wire [2:0] tok_level;
+  wire [2:0] iss_level;
+  wire fid_in_ready;
+  wire [AXI_ID_W:0] fid_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // TOKEN INTAKE
+  wire sreq_take = sreq_valid && sreq_ready;
+  wire sreq_is_row = (sreq_kind == KIND_ROW);
+  wire tok_in_ready;
+  wire tok_valid;
+  wire tok_pop;
+  wire [TOK_W-1:0] tok_data;
+  wire [KIND_W-1:0] tok_kind;
+  wire [ADDR_W-1:0] tok_addr;
+  wire [PIECE_BEATS_W-1:0] tok_beats;
+  wire tok_row_last;
+  wire [TAG_W-1:0] tok_tag;
+  wire [BAG_SLOT_W-1:0] tok_slot;
+  wire tok_bag_first;
+  wire tok_bag_last;
+  wire [31:0] tok_weight;
+  wire [POS_W-1:0] tok_pos;
+  wire [BFLAG_W-1:0] tok_flags;
+
+  assign sreq_ready = tok_in_ready && init_done;
+  assign slt_write  = sreq_take && sreq_bag_first;
+
+  emb_fifo #(
+      .WIDTH (TOK_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_tok_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(sreq_take),
+      .in_ready(tok_in_ready),
+      .in_data({
+        sreq_kind,
+        sreq_addr,
+        sreq_beats,
+        sreq_row_last,
+        sreq_tag,
+        sreq_slot,
+        sreq_bag_first,
+        sreq_bag_last,
+        sreq_weight,
+        sreq_pos,
+        sreq_flags
+      }),
+      .out_valid(tok_valid),
+      .out_ready(tok_pop),
+      .out_data(tok_data),
+      .level(tok_level)
+  );
+
+  assign {tok_kind, tok_addr, tok_beats, tok_row_last, tok_tag, tok_slot, tok_bag_first,
+          tok_bag_last, tok_weight, tok_pos, tok_flags} = tok_data;
+
+  // Beats of pieces taken but not yet given ROB space.
+  reg [FREE_W-1:0] rd_queued_beats_q;
+  wire [FREE_W-1:0] rd_queued_add = (sreq_take && sreq_is_row) ? {{(FREE_W - PIECE_BEATS_W) {1'b0}}, sreq_beats} : {FREE_W{1'b0}};
+  wire [FREE_W-1:0] rd_queued_sub;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_queued_beats_q <= {FREE_W{1'b0}};
+      slc_free_beats    <= {FREE_W{1'b0}};
+    end else begin
+      rd_queued_beats_q <= rd_queued_beats_q + rd_queued_add - rd_queued_sub;
+      slc_free_beats    <= (rob_free_beats > rd_queued_beats_q) ? rob_free_beats - rd_queued_beats_q : {FREE_W{1'b0}};
+    end
+  end
+
+  // ROB ALLOCATION
+  reg  rd_alc_open_q;  // a row has pieces allocated and its last piece is still to come
+  wire tok_is_row = (tok_kind == KIND_ROW);
+  wire iss_in_ready;
+  wire alc_beats_ok = ({{(FREE_W - PIECE_BEATS_W) {1'b0}}, tok_beats} <= rob_free_beats);
+  wire alc_rows_ok = rd_alc_open_q || (rob_free_rows != {(ROW_W + 1) {1'b0}});
+
+  assign alc_valid = tok_valid && alc_rows_ok && (!tok_is_row || (alc_beats_ok && iss_in_ready));
+  assign tok_pop = alc_valid;
+  assign alc_kind = tok_kind;
+  assign alc_first = !rd_alc_open_q;
+  assign alc_last = tok_row_last || !tok_is_row;
+  assign alc_beats = tok_is_row ? tok_beats : {PIECE_BEATS_W{1'b0}};
+  assign alc_offset = {{(6 - BEAT_SHIFT) {1'b0}}, tok_addr[BEAT_SHIFT-1:0]};
+  assign alc_tag = tok_tag;
+  assign alc_slot = tok_slot;
+  assign alc_bag_first = tok_bag_first;
+  assign alc_bag_last = tok_bag_last;
+  assign alc_weight = tok_weight;
+  assign alc_pos = tok_pos;
+  assign alc_flags = tok_flags;
+  assign rd_queued_sub = alc_valid ? {{(FREE_W - PIECE_BEATS_W) {1'b0}}, alc_beats} : {FREE_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_alc_open_q <= 1'b0;
+    end else if (alc_valid) begin
+      rd_alc_open_q <= !alc_last;
+    end
+  end
+
+  // ISSUE QUEUE
+  wire iss_valid;
+  wire iss_pop;
+  wire [ISS_W-1:0] iss_data;
+  wire [ADDR_W-1:0] iss_addr;
+  wire [PIECE_BEATS_W-1:0] iss_beats;
+  wire [ROB_ADDR_W-1:0] iss_start;
+  wire [ROW_W-1:0] iss_row;
+  wire [TAG_W-1:0] iss_tag;
+
+  emb_fifo #(
+      .WIDTH (ISS_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_iss_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (alc_valid && tok_is_row),
+      .in_ready (iss_in_ready),
+      .in_data  ({tok_addr, tok_beats, alc_start, alc_row, tok_tag}),
+      .out_valid(iss_valid),
+      .out_ready(iss_pop),
+      .out_data (iss_data),
+      .level    (iss_level)
+  );
+
+  assign {iss_addr, iss_beats, iss_start, iss_row, iss_tag} = iss_data;
+
+  // Pieces of a cancelled job are dropped here, before they take an ID.
+  wire iss_cancel = cq_cancel[iss_tag];
+
+  assign cnl_valid = iss_valid && iss_cancel;
+  assign cnl_row   = iss_row;
+  assign cnl_beats = iss_beats;
+  assign cnl_abort = cq_cancel_abort[iss_tag];
+
+  // FREE ID LIST
+  // The list is filled with every row ID during the initialization sweep.
+  reg  [ID_CNT_W-1:0] rd_fill_q;
+  wire                rd_fill_active = (rd_fill_q != ROW_IDS[ID_CNT_W-1:0]);
+  wire                fid_valid;
+  wire                fid_pop;
+  wire [AXI_ID_W-1:0] fid_head;
+  reg                 r0_valid;
+  reg  [AXI_ID_W-1:0] r0_id;
+  reg  [  DATA_W-1:0] r0_data;
+  reg  [         1:0] r0_resp;
+  reg                 r0_last;
+  wire                r0_ctrl = CTRL_PORT && (r0_id >= CTRL_ID_BASE);
+  wire                r0_row = r0_valid && !r0_ctrl;
+  wire                fid_push = rd_fill_active || (r0_row && r0_last);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_fill_q <= {ID_CNT_W{1'b0}};
+    end else if (rd_fill_active) begin
+      rd_fill_q <= rd_fill_q + 1'b1;
+    end
+  end
+
+  emb_fifo #(
+      .WIDTH (AXI_ID_W),
+      .DEPTH (NUM_IDS),
+      .ADDR_W(AXI_ID_W)
+  ) u_fid_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fid_push),
+      .in_ready (fid_in_ready),
+      .in_data  (rd_fill_active ? rd_fill_q[AXI_ID_W-1:0] : r0_id),
+      .out_valid(fid_valid),
+      .out_ready(fid_pop),
+      .out_data (fid_head),
+      .level    (fid_level)
+  );
+
+  // AR ARBITRATION
+  wire [1:0] ar_req;
+  wire [1:0] ar_grant;
+  wire       ar_free = !m_axi_arvalid || m_axi_arready;
+  wire       ar_load = ar_free && (|ar_req);
+  wire       row_take = ar_load && ar_grant[0];
+  wire       crd_take = ar_load && ar_grant[1];
+
+  assign ar_req[0] = init_done && !rd_fill_active && iss_valid && !iss_cancel && fid_valid;
+  assign ar_req[1] = CTRL_PORT && init_done && crd_req_valid;
+  assign iss_pop = cnl_valid || row_take;
+  assign fid_pop = row_take;
+  assign crd_req_ready = CTRL_PORT && ar_free && ar_grant[1];
+
+  emb_rr_arb #(
+      .N(2)
+  ) u_ar_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (ar_req),
+      .take (ar_load),
+      .grant(ar_grant)
+  );
+
+  // AR REGISTER
+  assign m_axi_arsize  = AXI_SIZE[2:0];
+  assign m_axi_arburst = 2'b01;
+  assign m_axi_arlock  = 1'b0;
+  assign m_axi_arcache = 4'b0011;
+  assign m_axi_arprot  = 3'b000;
+  assign m_axi_arqos   = 4'b0000;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axi_arvalid <= 1'b0;
+      m_axi_arid    <= {AXI_ID_W{1'b0}};
+      m_axi_araddr  <= {ADDR_W{1'b0}};
+      m_axi_arlen   <= {AXI_LEN_W{1'b0}};
+    end else if (ar_free) begin
+      m_axi_arvalid <= ar_load;
+      if (row_take) begin
+        m_axi_arid   <= fid_head;
+        m_axi_araddr <= iss_addr;
+        m_axi_arlen  <= {{(AXI_LEN_W - PIECE_BEATS_W) {1'b0}}, iss_beats - 1'b1};
+      end else if (crd_take) begin
+        m_axi_arid   <= CTRL_ID_BASE | {{(AXI_ID_W - CTRL_ID_W) {1'b0}}, crd_req_id};
+        m_axi_araddr <= crd_req_addr;
+        m_axi_arlen  <= crd_req_len;
+      end
+    end
+  end
+
+  // ID TABLE
+  // Next ROB beat and row of every outstanding row read, written at issue.
+  reg [ROB_ADDR_W-1:0] id_beat_q[0:NUM_IDS-1];
+  reg [     ROW_W-1:0] id_row_q [0:NUM_IDS-1];
+
+  always @(posedge clk) begin
+    if (row_take) begin
+      id_beat_q[fid_head] <= iss_start;
+      id_row_q[fid_head]  <= iss_row;
+    end
+    if (r0_row) begin
+      id_beat_q[r0_id] <= id_beat_q[r0_id] + 1'b1;
+    end
+  end
+
+  // R INTAKE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axi_rready <= 1'b0;
+      r0_valid     <= 1'b0;
+      r0_id        <= {AXI_ID_W{1'b0}};
+      r0_resp      <= 2'b00;
+      r0_last      <= 1'b0;
+    end else begin
+      m_axi_rready <= init_done;
+      r0_valid     <= m_axi_rvalid && m_axi_rready;
+      if (m_axi_rvalid && m_axi_rready) begin
+        r0_id   <= m_axi_rid;
+        r0_resp <= m_axi_rresp;
+        r0_last <= m_axi_rlast;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_rvalid && m_axi_rready) begin
+      r0_data <= m_axi_rdata;
+    end
+  end
+
+  // ROB WRITE REGISTER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid <= 1'b0;
+      wr_addr  <= {ROB_ADDR_W{1'b0}};
+      wr_row   <= {ROW_W{1'b0}};
+      wr_resp  <= 2'b00;
+    end else begin
+      wr_valid <= r0_row;
+      if (r0_row) begin
+        wr_addr <= id_beat_q[r0_id];
+        wr_row  <= id_row_q[r0_id];
+        wr_resp <= r0_resp;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r0_row) begin
+      wr_data <= r0_data;
+    end
+  end
+
+  // CONTROL RETURNS
+  generate
+    if (CTRL_PORT) begin : g_crd_ret
+      assign crd_ret_valid = r0_valid && r0_ctrl;
+      assign crd_ret_id    = r0_id[CTRL_ID_W-1:0];
+      assign crd_ret_data  = r0_data;
+      assign crd_ret_resp  = r0_resp;
+      assign crd_ret_last  = r0_last;
+    end else begin : g_no_crd_ret
+      assign crd_ret_valid = 1'b0;
+      assign crd_ret_id    = {CTRL_ID_W{1'b0}};
+      assign crd_ret_data  = {DATA_W{1'b0}};
+      assign crd_ret_resp  = 2'b00;
+      assign crd_ret_last  = 1'b0;
+    end
+  endgenerate
+
+  // TAG BUSY
+  // A row counts from its first token until emb_rob has delivered it.
+  reg sreq_row_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sreq_row_open_q <= 1'b0;
+    end else if (sreq_take) begin
+      sreq_row_open_q <= sreq_is_row && !sreq_row_last;
+    end
+  end
+
+  generate
+    for (tag = 0; tag < NUM_TAGS; tag = tag + 1) begin : g_tag_busy
+      reg  [BUSY_W-1:0] busy_rows_q;
+      wire              busy_inc = sreq_take && !sreq_row_open_q && (sreq_tag == tag);
+      wire              busy_dec = rel_valid && (rel_tag == tag);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          busy_rows_q <= {BUSY_W{1'b0}};
+        end else if (busy_inc != busy_dec) begin
+          busy_rows_q <= busy_inc ? busy_rows_q + 1'b1 : busy_rows_q - 1'b1;
+        end
+      end
+
+      assign rd_tag_busy[tag] = (busy_rows_q != {BUSY_W{1'b0}}) || busy_inc;
+    end
+  endgenerate
+
+endmodule
