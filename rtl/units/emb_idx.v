@@ -1,0 +1,817 @@
+// Forward expander: offset and index fetch, bounds checks, bag steering.
+module emb_idx (
+    clk,
+    rst_n,
+    init_done,
+    dsp_valid,
+    dsp_ready,
+    dsp_tag,
+    dsp_ring,
+    dsp_cmd,
+    dsp_base,
+    dsp_rows,
+    dsp_dim,
+    dsp_stride,
+    dsp_fmt,
+    dsp_scale,
+    dsp_policy,
+    dsp_class,
+    dsp_version,
+    dsp_epoch,
+    idx_done_valid,
+    idx_done_tag,
+    idx_done_bags,
+    idx_tag_busy,
+    cq_cancel,
+    cq_cancel_abort,
+    crd_req_valid,
+    crd_req_ready,
+    crd_req_addr,
+    crd_req_len,
+    crd_req_id,
+    crd_ret_valid,
+    crd_ret_id,
+    crd_ret_data,
+    crd_ret_resp,
+    crd_ret_last,
+    sreq_valid,
+    sreq_ready,
+    sreq_kind,
+    sreq_addr,
+    sreq_beats,
+    sreq_row_last,
+    sreq_row_beats,
+    sreq_tag,
+    sreq_slot,
+    sreq_bag_first,
+    sreq_bag_last,
+    sreq_weight,
+    sreq_pos,
+    sreq_flags,
+    sreq_bag,
+    sreq_bag_len,
+    sreq_out_addr,
+    sreq_fmt,
+    sreq_scale,
+    sreq_dim,
+    sreq_policy,
+    sreq_pool,
+    sreq_ofmt,
+    slc_free_beats,
+    red_slot_free,
+    red_slot_id,
+    res_valid,
+    res_ready,
+    res_words,
+    res_bytes,
+    res_tag,
+    res_ring,
+    res_port,
+    res_mem,
+    res_mem_addr,
+    res_first,
+    res_addr,
+    ev_valid,
+    ev_ready,
+    ev_code,
+    ev_tag,
+    ev_ring,
+    ev_bag,
+    ev_pos,
+    ev_fault,
+    ev_zero
+);
+
+  `include "emb_defs.vh"
+
+  localparam FREE_W = ROB_ADDR_W + 1;
+  localparam EPOS_W = 11;  // element ring position with wrap bit
+  localparam ENTRIES = 4;
+  localparam ENTRY_W = 2;
+  localparam EV_W = ERR_CODE_W + TAG_W + TID_W + BAG_W + POS_W + 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire init_done;
+
+  // DISPATCH
+  input wire dsp_valid;
+  output wire dsp_ready;
+  input wire [TAG_W-1:0] dsp_tag;
+  input wire [RING_W-1:0] dsp_ring;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Backward, table and cookie fields of the command are not used by the forward expander.
+  input wire [CMD_W-1:0] dsp_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [ADDR_W-1:0] dsp_base;
+  input wire [ROWS_W-1:0] dsp_rows;
+  input wire [DIM_W-1:0] dsp_dim;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Strides are 8, 16, 32 or multiples of 64, so the low bits are not needed.
+  input wire [STRIDE_W-1:0] dsp_stride;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [FMT_W-1:0] dsp_fmt;
+  input wire dsp_scale;
+  input wire dsp_policy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The cache class and the stamps travel in the job table, not with the tokens.
+  input wire [CLASS_W-1:0] dsp_class;
+  input wire [VER_W-1:0] dsp_version;
+  input wire [EPOCH_W-1:0] dsp_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // JOB STATUS
+  output reg idx_done_valid;
+  output reg [TAG_W-1:0] idx_done_tag;
+  output reg [BAG_W-1:0] idx_done_bags;
+  output wire [NUM_TAGS-1:0] idx_tag_busy;
+  input wire [NUM_TAGS-1:0] cq_cancel;
+  input wire [NUM_TAGS-1:0] cq_cancel_abort;
+
+  // CONTROL READS
+  output wire crd_req_valid;
+  input wire crd_req_ready;
+  output wire [ADDR_W-1:0] crd_req_addr;
+  output wire [AXI_LEN_W-1:0] crd_req_len;
+  output wire [CTRL_ID_W-1:0] crd_req_id;
+  input wire crd_ret_valid;
+  input wire [CTRL_ID_W-1:0] crd_ret_id;
+  input wire [DATA_W-1:0] crd_ret_data;
+  input wire [1:0] crd_ret_resp;
+  input wire crd_ret_last;
+
+  // SLICE REQUESTS
+  output wire [NUM_PORTS-1:0] sreq_valid;
+  input wire [NUM_PORTS-1:0] sreq_ready;
+  output wire [KIND_W-1:0] sreq_kind;
+  output wire [ADDR_W-1:0] sreq_addr;
+  output wire [PIECE_BEATS_W-1:0] sreq_beats;
+  output wire sreq_row_last;
+  output wire [ROW_BEATS_W-1:0] sreq_row_beats;
+  output wire [TAG_W-1:0] sreq_tag;
+  output wire [BAG_SLOT_W-1:0] sreq_slot;
+  output wire sreq_bag_first;
+  output wire sreq_bag_last;
+  output wire [31:0] sreq_weight;
+  output wire [POS_W-1:0] sreq_pos;
+  output wire [BFLAG_W-1:0] sreq_flags;
+  output wire [BAG_W-1:0] sreq_bag;
+  output wire [BAG_W-1:0] sreq_bag_len;
+  output wire [OUT_ADDR_W-1:0] sreq_out_addr;
+  output wire [FMT_W-1:0] sreq_fmt;
+  output wire sreq_scale;
+  output wire [DIM_W-1:0] sreq_dim;
+  output wire sreq_policy;
+  output wire [POOL_W-1:0] sreq_pool;
+  output wire [OFMT_W-1:0] sreq_ofmt;
+  input wire [NUM_PORTS*FREE_W-1:0] slc_free_beats;
+  input wire [NUM_PORTS-1:0] red_slot_free;
+  input wire [NUM_PORTS*BAG_SLOT_W-1:0] red_slot_id;
+
+  // BAG RESERVATIONS
+  output wire res_valid;
+  input wire res_ready;
+  output wire [BAG_WORDS_W-1:0] res_words;
+  output wire [BAG_BYTES_W-1:0] res_bytes;
+  output wire [TAG_W-1:0] res_tag;
+  output wire [TID_W-1:0] res_ring;
+  output wire [PORT_W-1:0] res_port;
+  output wire res_mem;
+  output wire [ADDR_W-1:0] res_mem_addr;
+  output wire res_first;
+  input wire [OUT_ADDR_W-1:0] res_addr;
+
+  // ERROR EVENTS
+  output wire ev_valid;
+  input wire ev_ready;
+  output wire [ERR_CODE_W-1:0] ev_code;
+  output wire [TAG_W-1:0] ev_tag;
+  output wire [TID_W-1:0] ev_ring;
+  output wire [BAG_W-1:0] ev_bag;
+  output wire [POS_W-1:0] ev_pos;
+  output wire ev_fault;
+  output wire ev_zero;
+
+  // JOB TABLE, ONE CONTEXT FOR THE EXPANDING JOB AND ONE FOR THE NEXT
+  reg [1:0] job_live;
+  reg [1:0] job_new;  // dispatched last cycle, cancel not sampled yet
+  reg [1:0] job_gen;
+  reg [2*TAG_W-1:0] job_tag;
+  reg [2*TID_W-1:0] job_ring;
+  reg [2*BAG_W-1:0] job_nbags;
+  reg [2*ADDR_W-1:0] job_off_base;
+  reg [2*ADDR_W-1:0] job_idx_base;
+  reg [2*ADDR_W-1:0] job_wgt_base;
+  reg [2*ADDR_W-1:0] job_out_base;
+  reg [2*32-1:0] job_ostride;
+  reg [1:0] job_idx64;
+  reg [1:0] job_weighted;
+  reg [1:0] job_out_mem;
+  reg [2*POOL_W-1:0] job_pool;
+  reg [2*OFMT_W-1:0] job_ofmt;
+  reg [2*ADDR_W-1:0] job_tbase;
+  reg [2*ROWS_W-1:0] job_rows;
+  reg [2*DIM_W-1:0] job_dim;
+  reg [2*FMT_W-1:0] job_fmt;
+  reg [1:0] job_scale;
+  reg [1:0] job_policy;
+  reg [2*14-1:0] job_units;  // stride in 64-byte units, 1 for short strides
+  reg [2*3-1:0] job_shift;
+  reg [1:0] job_small;  // stride of 8, 16 or 32 bytes
+  reg [2*13-1:0] job_row_bytes;
+  reg [2*ROW_BEATS_W-1:0] job_row_beats;
+  reg [1:0] job_short;
+  reg [2*BAG_WORDS_W-1:0] job_res_words;
+  reg [2*BAG_BYTES_W-1:0] job_res_bytes;
+
+  reg [1:0] job_cut;
+  reg [1:0] job_abort;
+  reg [1:0] job_of_done;
+  reg [1:0] job_er_done;
+  reg [1:0] job_cf_started;
+  reg [1:0] job_cf_done;
+  reg [1:0] job_ctrl_pend;
+  reg [2*ERR_CODE_W-1:0] job_ctrl_code;
+
+  reg ctx_in;
+  reg ex_ctx;
+  reg ex_run;
+
+  // DISPATCH DECODE
+  wire dsp_fire = dsp_valid && dsp_ready;
+  wire [7:0] dsp_flags = dsp_cmd[CMD_FLAGS_LSB+:8];
+  wire [POOL_W-1:0] dsp_pool = dsp_cmd[CMD_MODE_LSB+MODE_POOL_LSB+:POOL_W];
+  wire [OFMT_W-1:0] dsp_ofmt = dsp_cmd[CMD_MODE_LSB+MODE_OFMT_LSB+:OFMT_W];
+  wire dsp_small = (dsp_stride[STRIDE_W-1:6] == {(STRIDE_W - 6) {1'b0}});
+  wire [3:0] dsp_meta = dsp_scale ? 4'd8 : 4'd4;
+  reg [12:0] dsp_row_bytes;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the beat count bits of the rounded sizes are used.
+  wire [13:0] dsp_beats_round = {1'b0, dsp_row_bytes} + (BEAT_BYTES[13:0] - 14'd1);
+  wire [  ROW_BEATS_W-1:0] dsp_row_beats =
+      dsp_small ? {{(ROW_BEATS_W - 1) {1'b0}}, 1'b1} : dsp_beats_round[BEAT_SHIFT+:ROW_BEATS_W];
+  wire [DIM_W:0] dsp_chunks_round = {1'b0, dsp_dim} + (LANES[DIM_W:0] - 1'b1);
+  wire [DIM_W:0] dsp_chunks = dsp_chunks_round >> LANE_W;
+  wire dsp_short = (dsp_chunks < 3) && (dsp_row_beats < 3);
+  wire [BAG_BYTES_W-1:0] dsp_res_bytes =
+      (dsp_ofmt == OFMT_FP32) ? {dsp_dim, 2'b00} : {1'b0, dsp_dim, 1'b0};
+  wire [BAG_BYTES_W-1:0] dsp_res_round = dsp_res_bytes + 13'd63;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] dsp_shift;
+
+  always @(*) begin
+    case (dsp_fmt)
+      FMT_FP32: dsp_row_bytes = {dsp_dim, 2'b00};
+      FMT_FP16, FMT_BF16: dsp_row_bytes = {1'b0, dsp_dim, 1'b0};
+      FMT_INT8: dsp_row_bytes = {2'b00, dsp_dim} + {9'd0, dsp_meta};
+      default:
+      dsp_row_bytes = {3'b000, dsp_dim[DIM_W-1:1]} + {12'd0, dsp_dim[0]} + {9'd0, dsp_meta};
+    endcase
+  end
+
+  assign dsp_shift = !dsp_small ? 3'd6 : dsp_stride[5] ? 3'd5 : dsp_stride[4] ? 3'd4 : 3'd3;
+  assign dsp_ready = init_done && !job_live[ctx_in];
+
+  // SUBMODULE WIRING
+  wire of_done_pulse;
+  wire of_done_ctx;
+  wire cf_start_pulse;
+  wire cf_done_pulse;
+  wire cf_ctx;
+  wire cf_done_ctx;
+  wire er_done_ctx;
+  wire er_done_pulse;
+  wire [1:0] off_stop;
+  wire [5:0] off_rd_ptr;
+  wire [5:0] off_commit_ptr;
+  wire [2*6-1:0] off_end_slot;
+  wire off_wr_en;
+  wire [4:0] off_wr_slot;
+  wire [DATA_W-1:0] off_wr_data;
+  wire [1:0] o0_valid;
+  wire [2*32-1:0] o0_value;
+  wire [2*32-1:0] lim_k;
+  wire [1:0] lim_final;
+  wire [2*EPOS_W-1:0] p_base;
+  wire [2*EPOS_W-1:0] p_end;
+  wire [2*32-1:0] commit_k;
+  wire [1:0] chunk_clean;
+  wire [EPOS_W-1:0] tail_p;
+  wire [BEAT_BYTES/4-1:0] buf_wr_idx_en;
+  wire [BEAT_BYTES/4-1:0] buf_wr_wgt_en;
+  wire [(BEAT_BYTES/4)*(10-(BEAT_SHIFT-2))-1:0] buf_wr_addr;
+  wire [(BEAT_BYTES/4)*33-1:0] buf_wr_idx_data;
+  wire [(BEAT_BYTES/4)*32-1:0] buf_wr_wgt_data;
+  wire buf_rd_en;
+  wire [9:0] buf_rd_p;
+  wire [32:0] buf_rd_idx;
+  wire [31:0] buf_rd_wgt;
+  wire err_valid;
+  wire err_ctx;
+  wire err_gen;
+  wire [ERR_CODE_W-1:0] err_code;
+  wire bagq_valid;
+  wire [34:0] bagq_data;
+  wire bagq_pop;
+  wire s0_valid;
+  wire [1:0] s0_kind;
+  wire [ENTRY_W-1:0] s0_entry;
+  wire [31:0] s0_k;
+  wire s0_first;
+  wire s0_last;
+  wire row_credit;
+  wire ld_valid;
+  wire [ENTRY_W-1:0] ld_entry;
+  wire ld_last;
+  wire [ENTRIES*BAG_SLOT_W-1:0] ent_slot;
+  wire [ENTRIES*PORT_W-1:0] ent_slice;
+  wire [ENTRIES*BAG_W-1:0] ent_bag;
+  wire [ENTRIES*BAG_W-1:0] ent_len;
+  wire [ENTRIES*OUT_ADDR_W-1:0] ent_out_addr;
+  wire [ENTRIES-1:0] ent_sent;
+  wire bag_idle;
+  wire row_idle;
+  wire [BAG_W-1:0] bags_reserved;
+  wire bo_req;
+  wire [BAG_W-1:0] bo_bag;
+  wire bo_grant;
+  wire ix_req;
+  wire ix_fault;
+  wire [BAG_W-1:0] ix_bag;
+  wire [POS_W-1:0] ix_pos;
+  wire ix_grant;
+
+  // EVENT QUEUE SIGNALS
+  wire ev_in_ready;
+  wire ev_out_valid;
+  wire [EV_W-1:0] ev_out_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Event space is checked through in_ready.
+  wire [2:0] ev_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ev_ctrl_any = |job_ctrl_pend;
+  wire ev_ctrl_ctx = !job_ctrl_pend[0];
+  wire ev_ctrl_take = ev_ctrl_any && ev_in_ready;
+  reg ev_push;
+  reg [EV_W-1:0] ev_push_data;
+
+  // EXPANDING JOB FIELDS
+  wire ex_cut = job_cut[ex_ctx];
+  wire ex_start = !ex_run && job_live[ex_ctx] && job_cf_started[ex_ctx];
+  wire ev_idle;
+  wire ex_finish = ex_run && bag_idle && row_idle && ev_idle && job_er_done[ex_ctx] &&
+      job_cf_done[ex_ctx] && chunk_clean[ex_ctx];
+
+  // SELF FAULTS AND CANCELS
+  wire                     ctrl_accept = err_valid && job_live[err_ctx] && (job_gen[err_ctx] == err_gen) &&
+      !job_cut[err_ctx];
+  wire bo_fault = bo_req && bo_grant;
+  wire ix_fault_taken = ix_req && ix_fault && ix_grant;
+  reg [1:0] self_fault;
+  reg [1:0] cancel_hit;
+  integer c;
+
+  always @(*) begin
+    for (c = 0; c < 2; c = c + 1) begin
+      cancel_hit[c] = job_live[c] && !job_new[c] && cq_cancel[job_tag[c*TAG_W+:TAG_W]];
+      self_fault[c] = (ctrl_accept && (err_ctx == c[0])) ||
+          ((ex_ctx == c[0]) && ex_run && (bo_fault || ix_fault_taken));
+    end
+  end
+
+  // JOB TABLE UPDATE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_live       <= 2'b00;
+      job_new        <= 2'b00;
+      job_gen        <= 2'b00;
+      job_cut        <= 2'b00;
+      job_abort      <= 2'b00;
+      job_of_done    <= 2'b00;
+      job_er_done    <= 2'b00;
+      job_cf_started <= 2'b00;
+      job_cf_done    <= 2'b00;
+      job_ctrl_pend  <= 2'b00;
+      job_ctrl_code  <= {(2 * ERR_CODE_W) {1'b0}};
+      job_tag        <= {(2 * TAG_W) {1'b0}};
+      job_ring       <= {(2 * TID_W) {1'b0}};
+      job_nbags      <= {(2 * BAG_W) {1'b0}};
+      job_off_base   <= {(2 * ADDR_W) {1'b0}};
+      job_idx_base   <= {(2 * ADDR_W) {1'b0}};
+      job_wgt_base   <= {(2 * ADDR_W) {1'b0}};
+      job_out_base   <= {(2 * ADDR_W) {1'b0}};
+      job_ostride    <= {(2 * 32) {1'b0}};
+      job_idx64      <= 2'b00;
+      job_weighted   <= 2'b00;
+      job_out_mem    <= 2'b00;
+      job_pool       <= {(2 * POOL_W) {1'b0}};
+      job_ofmt       <= {(2 * OFMT_W) {1'b0}};
+      job_tbase      <= {(2 * ADDR_W) {1'b0}};
+      job_rows       <= {(2 * ROWS_W) {1'b0}};
+      job_dim        <= {(2 * DIM_W) {1'b0}};
+      job_fmt        <= {(2 * FMT_W) {1'b0}};
+      job_scale      <= 2'b00;
+      job_policy     <= 2'b00;
+      job_units      <= {(2 * 14) {1'b0}};
+      job_shift      <= {(2 * 3) {1'b0}};
+      job_small      <= 2'b00;
+      job_row_bytes  <= {(2 * 13) {1'b0}};
+      job_row_beats  <= {(2 * ROW_BEATS_W) {1'b0}};
+      job_short      <= 2'b00;
+      job_res_words  <= {(2 * BAG_WORDS_W) {1'b0}};
+      job_res_bytes  <= {(2 * BAG_BYTES_W) {1'b0}};
+      ctx_in         <= 1'b0;
+    end else begin
+      job_new <= 2'b00;
+
+      // stage progress
+      if (of_done_pulse) job_of_done[of_done_ctx] <= 1'b1;
+      if (er_done_pulse) job_er_done[er_done_ctx] <= 1'b1;
+      if (cf_start_pulse) job_cf_started[cf_ctx] <= 1'b1;
+      if (cf_done_pulse) job_cf_done[cf_done_ctx] <= 1'b1;
+
+      // cuts, the first cause decides the bag flag
+      for (c = 0; c < 2; c = c + 1) begin
+        if (!job_cut[c] && (cancel_hit[c] || self_fault[c])) begin
+          job_cut[c] <= 1'b1;
+          job_abort[c] <= cancel_hit[c] && cq_cancel_abort[job_tag[c*TAG_W+:TAG_W]] && !self_fault[c];
+        end
+      end
+
+      // control read errors wait for the event port
+      if (ctrl_accept) begin
+        job_ctrl_pend[err_ctx] <= 1'b1;
+        job_ctrl_code[err_ctx*ERR_CODE_W+:ERR_CODE_W] <= err_code;
+      end
+      if (ev_ctrl_take) job_ctrl_pend[ev_ctrl_ctx] <= 1'b0;
+
+      if (ex_finish) job_live[ex_ctx] <= 1'b0;
+
+      // new job
+      if (dsp_fire) begin
+        ctx_in <= !ctx_in;
+        job_live[ctx_in] <= 1'b1;
+        job_new[ctx_in] <= 1'b1;
+        job_gen[ctx_in] <= !job_gen[ctx_in];
+        job_cut[ctx_in] <= 1'b0;
+        job_abort[ctx_in] <= 1'b0;
+        job_of_done[ctx_in] <= 1'b0;
+        job_er_done[ctx_in] <= 1'b0;
+        job_cf_started[ctx_in] <= 1'b0;
+        job_cf_done[ctx_in] <= 1'b0;
+        job_ctrl_pend[ctx_in] <= 1'b0;
+        job_tag[ctx_in*TAG_W+:TAG_W] <= dsp_tag;
+        job_ring[ctx_in*TID_W+:TID_W] <= {{(TID_W - RING_W) {1'b0}}, dsp_ring};
+        job_nbags[ctx_in*BAG_W+:BAG_W] <= dsp_cmd[CMD_NBAGS_LSB+:BAG_W];
+        job_off_base[ctx_in*ADDR_W+:ADDR_W] <= dsp_cmd[CMD_OFFS_LSB+:ADDR_W];
+        job_idx_base[ctx_in*ADDR_W+:ADDR_W] <= dsp_cmd[CMD_IDX_LSB+:ADDR_W];
+        job_wgt_base[ctx_in*ADDR_W+:ADDR_W] <= dsp_cmd[CMD_WGT_LSB+:ADDR_W];
+        job_out_base[ctx_in*ADDR_W+:ADDR_W] <= dsp_cmd[CMD_OUT_LSB+:ADDR_W];
+        job_ostride[ctx_in*32+:32] <= dsp_cmd[CMD_OSTRIDE_LSB+:32];
+        job_idx64[ctx_in] <= dsp_flags[FLAG_IDX64];
+        job_weighted[ctx_in] <= (dsp_pool == POOL_WSUM);
+        job_out_mem[ctx_in] <= dsp_flags[FLAG_OUT_MEM];
+        job_pool[ctx_in*POOL_W+:POOL_W] <= dsp_pool;
+        job_ofmt[ctx_in*OFMT_W+:OFMT_W] <= dsp_ofmt;
+        job_tbase[ctx_in*ADDR_W+:ADDR_W] <= dsp_base;
+        job_rows[ctx_in*ROWS_W+:ROWS_W] <= dsp_rows;
+        job_dim[ctx_in*DIM_W+:DIM_W] <= dsp_dim;
+        job_fmt[ctx_in*FMT_W+:FMT_W] <= dsp_fmt;
+        job_scale[ctx_in] <= dsp_scale;
+        job_policy[ctx_in] <= dsp_policy;
+        job_units[ctx_in*14+:14] <= dsp_small ? 14'd1 : dsp_stride[STRIDE_W-1:6];
+        job_shift[ctx_in*3+:3] <= dsp_shift;
+        job_small[ctx_in] <= dsp_small;
+        job_row_bytes[ctx_in*13+:13] <= dsp_row_bytes;
+        job_row_beats[ctx_in*ROW_BEATS_W+:ROW_BEATS_W] <= dsp_row_beats;
+        job_short[ctx_in] <= dsp_short;
+        job_res_words[ctx_in*BAG_WORDS_W+:BAG_WORDS_W] <= dsp_res_round[6+:BAG_WORDS_W];
+        job_res_bytes[ctx_in*BAG_BYTES_W+:BAG_BYTES_W] <= dsp_res_bytes;
+      end
+    end
+  end
+
+  // EXPANDER JOB SEQUENCE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ex_ctx         <= 1'b0;
+      ex_run         <= 1'b0;
+      idx_done_valid <= 1'b0;
+      idx_done_tag   <= {TAG_W{1'b0}};
+      idx_done_bags  <= {BAG_W{1'b0}};
+    end else begin
+      idx_done_valid <= 1'b0;
+      if (ex_start) begin
+        ex_run <= 1'b1;
+      end
+      if (ex_finish) begin
+        ex_run         <= 1'b0;
+        ex_ctx         <= !ex_ctx;
+        idx_done_valid <= 1'b1;
+        idx_done_tag   <= job_tag[ex_ctx*TAG_W+:TAG_W];
+        idx_done_bags  <= bags_reserved;
+      end
+    end
+  end
+
+  assign bo_grant = ev_in_ready && !ev_ctrl_any;
+  assign ix_grant = ev_in_ready && !ev_ctrl_any && !bo_req;
+
+  always @(*) begin
+    ev_push      = 1'b0;
+    ev_push_data = {EV_W{1'b0}};
+    if (ev_ctrl_any) begin
+      ev_push = 1'b1;
+      ev_push_data = {
+        job_ctrl_code[ev_ctrl_ctx*ERR_CODE_W+:ERR_CODE_W],
+        job_tag[ev_ctrl_ctx*TAG_W+:TAG_W],
+        job_ring[ev_ctrl_ctx*TID_W+:TID_W],
+        {BAG_W{1'b0}},
+        {POS_W{1'b0}},
+        1'b1,
+        1'b0
+      };
+    end else if (bo_req) begin
+      ev_push = 1'b1;
+      ev_push_data = {
+        ERR_BAD_OFFSETS,
+        job_tag[ex_ctx*TAG_W+:TAG_W],
+        job_ring[ex_ctx*TID_W+:TID_W],
+        bo_bag,
+        {POS_W{1'b0}},
+        1'b1,
+        1'b0
+      };
+    end else if (ix_req) begin
+      ev_push = 1'b1;
+      ev_push_data = {
+        ERR_INDEX_RANGE,
+        job_tag[ex_ctx*TAG_W+:TAG_W],
+        job_ring[ex_ctx*TID_W+:TID_W],
+        ix_bag,
+        ix_pos,
+        ix_fault,
+        !ix_fault
+      };
+    end
+  end
+
+  emb_fifo #(
+      .WIDTH (EV_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_ev_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ev_push),
+      .in_ready (ev_in_ready),
+      .in_data  (ev_push_data),
+      .out_valid(ev_out_valid),
+      .out_ready(ev_ready),
+      .out_data (ev_out_data),
+      .level    (ev_level)
+  );
+
+  assign ev_idle = !ev_out_valid && !job_ctrl_pend[ex_ctx];
+  assign ev_valid = ev_out_valid;
+  assign {ev_code, ev_tag, ev_ring, ev_bag, ev_pos, ev_fault, ev_zero} = ev_out_data;
+
+  // FETCH AND RETURN
+  emb_idx_fetch u_fetch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_live       (job_live),
+      .job_cut        (job_cut),
+      .job_gen        (job_gen),
+      .job_tag        (job_tag),
+      .job_nbags      (job_nbags),
+      .job_off_base   (job_off_base),
+      .job_idx_base   (job_idx_base),
+      .job_wgt_base   (job_wgt_base),
+      .job_idx64      (job_idx64),
+      .job_weighted   (job_weighted),
+      .job_of_done    (job_of_done),
+      .job_cf_done    (job_cf_done),
+      .off_stop       (off_stop),
+      .off_rd_ptr     (off_rd_ptr),
+      .o0_valid       (o0_valid),
+      .o0_value       (o0_value),
+      .lim_k          (lim_k),
+      .lim_final      (lim_final),
+      .tail_p         (tail_p),
+      .of_done_pulse  (of_done_pulse),
+      .of_done_ctx    (of_done_ctx),
+      .off_end_slot   (off_end_slot),
+      .off_commit_ptr (off_commit_ptr),
+      .off_wr_en      (off_wr_en),
+      .off_wr_slot    (off_wr_slot),
+      .off_wr_data    (off_wr_data),
+      .cf_start_pulse (cf_start_pulse),
+      .cf_done_pulse  (cf_done_pulse),
+      .cf_done_ctx    (cf_done_ctx),
+      .cf_ctx         (cf_ctx),
+      .p_base         (p_base),
+      .p_end          (p_end),
+      .commit_k       (commit_k),
+      .chunk_clean    (chunk_clean),
+      .buf_wr_idx_en  (buf_wr_idx_en),
+      .buf_wr_wgt_en  (buf_wr_wgt_en),
+      .buf_wr_addr    (buf_wr_addr),
+      .buf_wr_idx_data(buf_wr_idx_data),
+      .buf_wr_wgt_data(buf_wr_wgt_data),
+      .err_valid      (err_valid),
+      .err_ctx        (err_ctx),
+      .err_gen        (err_gen),
+      .err_code       (err_code),
+      .tag_busy       (idx_tag_busy),
+      .crd_req_valid  (crd_req_valid),
+      .crd_req_ready  (crd_req_ready),
+      .crd_req_addr   (crd_req_addr),
+      .crd_req_len    (crd_req_len),
+      .crd_req_id     (crd_req_id),
+      .crd_ret_valid  (crd_ret_valid),
+      .crd_ret_id     (crd_ret_id),
+      .crd_ret_data   (crd_ret_data),
+      .crd_ret_resp   (crd_ret_resp),
+      .crd_ret_last   (crd_ret_last)
+  );
+
+  // OFFSET STREAM
+  emb_idx_offs u_offs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dsp_fire      (dsp_fire),
+      .dsp_ctx       (ctx_in),
+      .job_live      (job_live),
+      .job_cut       (job_cut),
+      .job_nbags     (job_nbags),
+      .job_off_base  (job_off_base),
+      .job_idx64     (job_idx64),
+      .job_of_done   (job_of_done),
+      .job_er_done   (job_er_done),
+      .off_end_slot  (off_end_slot),
+      .off_commit_ptr(off_commit_ptr),
+      .off_wr_en     (off_wr_en),
+      .off_wr_slot   (off_wr_slot),
+      .off_wr_data   (off_wr_data),
+      .off_rd_ptr    (off_rd_ptr),
+      .off_stop      (off_stop),
+      .o0_valid      (o0_valid),
+      .o0_value      (o0_value),
+      .lim_k         (lim_k),
+      .lim_final     (lim_final),
+      .er_done_pulse (er_done_pulse),
+      .er_done_ctx   (er_done_ctx),
+      .bagq_valid    (bagq_valid),
+      .bagq_data     (bagq_data),
+      .bagq_pop      (bagq_pop)
+  );
+
+  // INDEX AND WEIGHT BUFFER
+  emb_idx_sbuf u_sbuf (
+      .clk        (clk),
+      .wr_idx_en  (buf_wr_idx_en),
+      .wr_wgt_en  (buf_wr_wgt_en),
+      .wr_addr    (buf_wr_addr),
+      .wr_idx_data(buf_wr_idx_data),
+      .wr_wgt_data(buf_wr_wgt_data),
+      .rd_en      (buf_rd_en),
+      .rd_p       (buf_rd_p),
+      .rd_idx     (buf_rd_idx),
+      .rd_wgt     (buf_rd_wgt)
+  );
+
+  // BAGS, STEERING AND ISSUE
+  emb_idx_bag u_bag (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ex_start      (ex_start),
+      .ex_run        (ex_run),
+      .ex_finish     (ex_finish),
+      .ex_nbags      (job_nbags[ex_ctx*BAG_W+:BAG_W]),
+      .ex_short      (job_short[ex_ctx]),
+      .ex_tag        (job_tag[ex_ctx*TAG_W+:TAG_W]),
+      .ex_ring       (job_ring[ex_ctx*TID_W+:TID_W]),
+      .ex_out_mem    (job_out_mem[ex_ctx]),
+      .ex_out_base   (job_out_base[ex_ctx*ADDR_W+:ADDR_W]),
+      .ex_ostride    (job_ostride[ex_ctx*32+:32]),
+      .ex_res_words  (job_res_words[ex_ctx*BAG_WORDS_W+:BAG_WORDS_W]),
+      .ex_res_bytes  (job_res_bytes[ex_ctx*BAG_BYTES_W+:BAG_BYTES_W]),
+      .ex_cut        (ex_cut),
+      .ex_p_base     (p_base[ex_ctx*EPOS_W+:EPOS_W]),
+      .ex_p_end      (p_end[ex_ctx*EPOS_W+:EPOS_W]),
+      .ex_commit_k   (commit_k[ex_ctx*32+:32]),
+      .bagq_valid    (bagq_valid),
+      .bagq_data     (bagq_data),
+      .bagq_pop      (bagq_pop),
+      .slc_free_beats(slc_free_beats),
+      .red_slot_free (red_slot_free),
+      .red_slot_id   (red_slot_id),
+      .res_valid     (res_valid),
+      .res_ready     (res_ready),
+      .res_words     (res_words),
+      .res_bytes     (res_bytes),
+      .res_tag       (res_tag),
+      .res_ring      (res_ring),
+      .res_port      (res_port),
+      .res_mem       (res_mem),
+      .res_mem_addr  (res_mem_addr),
+      .res_first     (res_first),
+      .res_addr      (res_addr),
+      .row_credit    (row_credit),
+      .ld_valid      (ld_valid),
+      .ld_entry      (ld_entry),
+      .ld_last       (ld_last),
+      .s0_valid      (s0_valid),
+      .s0_kind       (s0_kind),
+      .s0_entry      (s0_entry),
+      .s0_k          (s0_k),
+      .s0_first      (s0_first),
+      .s0_last       (s0_last),
+      .buf_rd_en     (buf_rd_en),
+      .buf_rd_p      (buf_rd_p),
+      .ent_slot      (ent_slot),
+      .ent_slice     (ent_slice),
+      .ent_bag       (ent_bag),
+      .ent_len       (ent_len),
+      .ent_out_addr  (ent_out_addr),
+      .ent_sent      (ent_sent),
+      .tail_p        (tail_p),
+      .bag_idle      (bag_idle),
+      .bags_reserved (bags_reserved),
+      .bo_req        (bo_req),
+      .bo_bag        (bo_bag),
+      .bo_grant      (bo_grant)
+  );
+
+  // ROW ADDRESS, PIECES AND SLICE REQUESTS
+  emb_idx_row u_row (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s0_valid      (s0_valid),
+      .s0_kind       (s0_kind),
+      .s0_entry      (s0_entry),
+      .s0_k          (s0_k),
+      .s0_first      (s0_first),
+      .s0_last       (s0_last),
+      .buf_rd_idx    (buf_rd_idx),
+      .buf_rd_wgt    (buf_rd_wgt),
+      .ex_rows       (job_rows[ex_ctx*ROWS_W+:ROWS_W]),
+      .ex_tbase      (job_tbase[ex_ctx*ADDR_W+:ADDR_W]),
+      .ex_units      (job_units[ex_ctx*14+:14]),
+      .ex_shift      (job_shift[ex_ctx*3+:3]),
+      .ex_small      (job_small[ex_ctx]),
+      .ex_row_bytes  (job_row_bytes[ex_ctx*13+:13]),
+      .ex_row_beats  (job_row_beats[ex_ctx*ROW_BEATS_W+:ROW_BEATS_W]),
+      .ex_fmt        (job_fmt[ex_ctx*FMT_W+:FMT_W]),
+      .ex_scale      (job_scale[ex_ctx]),
+      .ex_dim        (job_dim[ex_ctx*DIM_W+:DIM_W]),
+      .ex_policy     (job_policy[ex_ctx]),
+      .ex_pool       (job_pool[ex_ctx*POOL_W+:POOL_W]),
+      .ex_ofmt       (job_ofmt[ex_ctx*OFMT_W+:OFMT_W]),
+      .ex_tag        (job_tag[ex_ctx*TAG_W+:TAG_W]),
+      .ex_weighted   (job_weighted[ex_ctx]),
+      .ex_cut        (ex_cut),
+      .ex_abort      (job_abort[ex_ctx]),
+      .ent_slot      (ent_slot),
+      .ent_slice     (ent_slice),
+      .ent_bag       (ent_bag),
+      .ent_len       (ent_len),
+      .ent_out_addr  (ent_out_addr),
+      .ent_sent      (ent_sent),
+      .row_credit    (row_credit),
+      .ld_valid      (ld_valid),
+      .ld_entry      (ld_entry),
+      .ld_last       (ld_last),
+      .ix_req        (ix_req),
+      .ix_fault      (ix_fault),
+      .ix_bag        (ix_bag),
+      .ix_pos        (ix_pos),
+      .ix_grant      (ix_grant),
+      .row_idle      (row_idle),
+      .sreq_valid    (sreq_valid),
+      .sreq_ready    (sreq_ready),
+      .sreq_kind     (sreq_kind),
+      .sreq_addr     (sreq_addr),
+      .sreq_beats    (sreq_beats),
+      .sreq_row_last (sreq_row_last),
+      .sreq_row_beats(sreq_row_beats),
+      .sreq_tag      (sreq_tag),
+      .sreq_slot     (sreq_slot),
+      .sreq_bag_first(sreq_bag_first),
+      .sreq_bag_last (sreq_bag_last),
+      .sreq_weight   (sreq_weight),
+      .sreq_pos      (sreq_pos),
+      .sreq_flags    (sreq_flags),
+      .sreq_bag      (sreq_bag),
+      .sreq_bag_len  (sreq_bag_len),
+      .sreq_out_addr (sreq_out_addr),
+      .sreq_fmt      (sreq_fmt),
+      .sreq_scale    (sreq_scale),
+      .sreq_dim      (sreq_dim),
+      .sreq_policy   (sreq_policy),
+      .sreq_pool     (sreq_pool),
+      .sreq_ofmt     (sreq_ofmt)
+  );
+
+endmodule
