@@ -20,7 +20,7 @@ close $fh
 
 read_slang {*}$incdirs --top emb_top {*}$files
 hierarchy -check -top emb_top
-proc
+yosys proc
 opt_clean
 
 # No latch may come out of the always blocks
