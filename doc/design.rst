@@ -2,11 +2,12 @@ Euclase-EMB design
 ==================
 
 The engine is a control plane shared by all ports and one port slice per AXI
-port. The control plane (``emb_csr``, ``emb_tdt``, ``emb_cq``, ``emb_idx``
-and ``emb_out``) fetches commands, stamps jobs and expands bags. A bag is
-fetched and reduced entirely inside one slice (``emb_rd``, ``emb_rob``,
-``emb_deq``, ``emb_red``), so each slice is an independent in-order pipeline
-of ``LANES`` FP32 lanes, and only ``emb_out`` merges the slices.
+port. The control plane (``emb_csr``, ``emb_tdt`` and ``emb_cq`` in
+``emb_ctl``, then ``emb_idx`` and ``emb_out``) fetches commands, stamps jobs
+and expands bags. A bag is fetched and reduced entirely inside one slice
+(``emb_rd``, ``emb_rob``, ``emb_deq``, ``emb_red``), so each slice is an
+independent in-order pipeline of ``LANES`` FP32 lanes, and only ``emb_out``
+merges the slices.
 
 .. code-block:: text
 
@@ -49,59 +50,77 @@ Conventions
 Leaf modules
 ------------
 
+Latency is counted in cycles with ``en`` high where a block has ``en``. With
+``en`` held high, the result of inputs presented in cycle *t* is on the
+output in cycle *t* + latency.
+
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Parameters
      - Ports
+     - Latency
    * - ``emb_ram_1p``
      - ``WIDTH``, ``DEPTH``, ``ADDR_W``
      - ``clk``, ``en``, ``we``, ``addr``, ``wdata``, ``rdata``
+     - 1
    * - ``emb_ram_1r1w``
      - ``WIDTH``, ``DEPTH``, ``ADDR_W``
      - ``clk``, ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``,
        ``rd_data``. A read of the address written in the same cycle returns
        the old data
+     - 1
    * - ``emb_fifo``
      - ``WIDTH``, ``DEPTH`` (power of two), ``ADDR_W``
      - ``clk``, ``rst_n``, ``in_valid``, ``in_ready``, ``in_data``,
        ``out_valid``, ``out_ready``, ``out_data``, ``level``. Flops, first
        word out combinationally
+     - 1
    * - ``emb_rst_sync``
      - none
      - ``clk``, ``rst_n_in``, ``rst_n_out``
+     - \-
    * - ``emb_rr_arb``
      - ``N``
      - ``clk``, ``rst_n``, ``req``, ``take``, ``grant``. ``grant`` is
-       one-hot and combinational. The priority moves past the granted
-       requester when ``take`` is high
+       one-hot. The priority moves past the granted requester when ``take``
+       is high
+     - 0
    * - ``emb_fp32_add``
      - none
-     - ``clk``, ``en``, ``a``, ``b``, ``sum``. Three stages, the pipeline
-       moves when ``en`` is high
+     - ``clk``, ``en``, ``a``, ``b``, ``sum``
+     - 3
    * - ``emb_fp32_mul``
      - none
-     - ``clk``, ``en``, ``a``, ``b``, ``prod``. Two stages
+     - ``clk``, ``en``, ``a``, ``b``, ``prod``
+     - 2
    * - ``emb_fp32_max``
      - none
-     - ``a``, ``b``, ``max``. Combinational
+     - ``a``, ``b``, ``max``
+     - 0
    * - ``emb_fp16_to_fp32``, ``emb_bf16_to_fp32``
      - none
-     - ``in``, ``out``. Combinational
+     - ``in``, ``out``
+     - 0
    * - ``emb_fp32_to_fp16``, ``emb_fp32_to_bf16``
      - none
-     - ``in``, ``out``. Combinational, round to nearest even
+     - ``in``, ``out``. Round to nearest even
+     - 0
    * - ``emb_recip_u32``
      - none
-     - ``clk``, ``en``, ``n``, ``recip``. ``1 / n`` rounded to FP32,
-       pipelined, latency given in the module. ``n`` = 0 gives +0
+     - ``clk``, ``en``, ``n``, ``recip``. ``1 / n`` rounded to FP32, and
+       ``n`` = 0 gives +0
+     - 27 (``RECIP_LATENCY``)
 
 Dispatch: emb_cq to emb_idx
 ---------------------------
 
 Forward jobs that passed the dispatch checks. Other commands complete inside
-``emb_cq``. The handshake cycle is the dispatch cycle.
+``emb_cq``. The handshake cycle is the dispatch cycle, in which the job is
+stamped. ``dsp_valid`` is raised only in a cycle in which ``dsp_ready`` is
+high, so ``emb_idx`` must drive ``dsp_ready`` without depending on
+``dsp_valid``.
 
 .. list-table::
    :header-rows: 1
@@ -154,11 +173,13 @@ Job status between the control units
      - 16, 16
      - emb_cq to emb_idx and every emb_rd
      - the tag is faulted or aborted (``cq_cancel_abort`` tells which).
-       Held until the tag is dispatched again
+       Held until the tag is dispatched again, and sampled from the cycle
+       after dispatch
    * - ``rd_tag_busy``
      - 16 per slice
      - emb_rd to emb_cq
-     - the tag has row pieces queued in the slice or reads outstanding
+     - set from the first token of a row of the tag until that row has been
+       delivered
    * - ``out_tag_busy``
      - 16
      - emb_out to emb_cq
@@ -175,7 +196,9 @@ Job status between the control units
 
 A job retires in ``emb_cq`` once ``idx_done`` has been seen for it and its
 tag is clear in ``idx_tag_busy``, ``out_tag_busy`` and every slice's
-``rd_tag_busy``.
+``rd_tag_busy``. A unit that raises an error event for a tag keeps the tag
+busy until the event has been accepted, so a job never retires ahead of its
+own error records.
 
 Control reads
 -------------
@@ -274,8 +297,8 @@ bag's first token.
      - pooling mode and output format
 
 Pieces of one row go to one slice back to back. ``emb_idx`` allocates bag
-slots per slice. A slot is busy from its bag's first token until
-``emb_red`` frees it.
+slots per slice, four per slice. A slot is busy from its bag's first token
+until ``emb_red`` frees it.
 
 .. list-table::
    :header-rows: 1
@@ -294,26 +317,16 @@ slots per slice. A slot is busy from its bag's first token until
      - emb_red to emb_idx, no ready
      - the bag slot is free again
 
-Inside a slice: emb_rd and emb_rob
-----------------------------------
-
-``emb_rd`` takes tokens, allocates ROB beats in token order through
-``emb_rob`` and issues one AR per row piece under 256 IDs (192 on port 0).
-R beats of any ID, in any order and interleaving, are written to their ROB
-beats. ``emb_rob`` keeps the row tokens in order and delivers a row only when
-every beat of it is present. A row with any beat not ``OKAY`` is delivered as
-one ZERO token with its error flag and an error record, or under the fault
-policy with ``dlv_cut`` set and an error record with the fault bit. Pieces of
-a cancelled job that have not issued their AR are not read and their row is
-delivered with ``dlv_cut`` set. The unit-internal split between ``emb_rd``
-and ``emb_rob`` is described with the units below.
-
 Delivery: emb_rob to emb_deq
 ----------------------------
 
-One beat per cycle. For INT8 and INT4 rows the beat or two beats that hold
-the scale and bias come first with ``dlv_meta`` set, then every beat of the
-row in order.
+One item per cycle, and a row's items back to back. For INT8 and INT4 rows
+the beat or two beats that hold the scale and bias come first with
+``dlv_meta`` set and both row flags low, then every beat of the row in
+order. A ZERO or END token, and a row that had a read error or was cut, goes
+out as one item with ``dlv_row_first`` and ``dlv_row_last`` set and
+``dlv_offset`` 0. The tag, slot, ``bag_first``, ``bag_last`` and weight are
+on every item of a row.
 
 .. list-table::
    :header-rows: 1
@@ -359,7 +372,9 @@ A chunk is ``LANES`` FP32 elements of one row. Chunk ``c`` holds elements
 ``c x LANES`` to ``c x LANES + LANES - 1``. ``emb_deq`` sends at most one
 chunk per cycle, and the chunks of a row in order. A ZERO token becomes
 ``ceil(dim / LANES)`` chunks of +0 and an END token one chunk with
-``chk_kind`` END.
+``chk_kind`` END. An END chunk carries valid bag fields (``chk_dim``,
+``chk_pool``, ``chk_ofmt``, ``chk_out_addr``), because ``emb_red`` takes
+them from the bag's end token.
 
 .. list-table::
    :header-rows: 1
@@ -399,7 +414,10 @@ Output words: emb_red to emb_out
 --------------------------------
 
 ``emb_red`` packs the finished bag into 512-bit words in the stream layout
-and writes them in order to the words reserved for the bag.
+and writes them in order to the words reserved for the bag. Bags of one
+slice leave in the order in which their end tokens arrived, which with
+interleaved short rows need not be bag order. ``emb_out`` takes one slice
+word per cycle in all, the slice of the head bag first.
 
 .. list-table::
    :header-rows: 1
@@ -547,3 +565,168 @@ forward units leave room for them.
   (the ROB of that slice, tokens of kind ROW), and writes the result through
   ``emb_out``'s write engine of the same port with byte strobes. A row whose
   read had an error is not written.
+
+Units
+-----
+
+We describe the units in dataflow order, from the control units to the
+output unit.
+
+.. include:: design/ctl.rst
+
+.. include:: design/idx.rst
+
+.. include:: design/slice.rst
+
+.. include:: design/fp_deq.rst
+
+.. include:: design/red.rst
+
+.. include:: design/out.rst
+
+Latency of a cache-hit bag
+--------------------------
+
+The requirement is that a bag of eight cache-hit FP16 rows of dimension 64
+leaves the stream port within 48 cycles of its last index, on the large
+build. We count from the R handshake on port 0 of the beat that holds the
+bag's eight indices (cycle 0) to the handshake of the bag's last stream beat.
+We assume that the bag is already open (offsets read, output words and bag
+slot reserved), sum pooling, FP16 output (two words), ``TREADY`` high and no
+other traffic. Each row is one line piece of two beats and two chunks.
+
+Every figure below is counted from the design and none is measured. The
+cache slice is not built, so the rows marked planned (tag read, compare and
+data read into the ROB) are the figures we plan for it. No make target
+measures this latency yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Unit
+     - Register or event
+     - Basis
+   * - 0
+     - ``emb_rd`` (port 0)
+     - R handshake of the index beat
+     - design
+   * - 1
+     - ``emb_rd``
+     - R input register, beat on ``crd_ret``
+     - design
+   * - 2
+     - ``emb_idx_fetch``
+     - return register, stream buffer write, the index chunk commits
+     - design
+   * - 3
+     - ``emb_idx_bag``
+     - issue stage reads the position of row 0
+     - design
+   * - 4
+     - ``emb_idx_row``
+     - stage A, buffer data
+     - design
+   * - 5
+     - ``emb_idx_row``
+     - stage B, bounds check and partial products
+     - design
+   * - 6
+     - ``emb_idx_row``
+     - stage C, row address, row queue write
+     - design
+   * - 7
+     - ``emb_idx_row``
+     - row queue head loads the slice request register
+     - design
+   * - 8
+     - ``emb_rd``
+     - ``sreq`` handshake into the intake queue
+     - design
+   * - 9
+     - ``emb_rd``, ``emb_rob``
+     - ROB allocation (``alc_valid``)
+     - design
+   * - 10
+     - ``emb_rc``
+     - tag read
+     - planned
+   * - 11
+     - ``emb_rc``
+     - tag compare and way select
+     - planned
+   * - 12
+     - ``emb_rc``
+     - data read of beat 0
+     - planned
+   * - 13, 14
+     - ``emb_rob``
+     - write of beats 0 and 1, as a returning R beat is written
+     - planned
+   * - 15
+     - ``emb_rob``
+     - row seen complete, store read of beat 0
+     - design
+   * - 16
+     - ``emb_rob``
+     - read stage
+     - design
+   * - 17
+     - ``emb_rob``
+     - beat 0 on ``dlv_valid`` and taken
+     - design
+   * - 19
+     - ``emb_deq``
+     - chunk 0 on ``chk_valid`` (2 cycles)
+     - design
+   * - 20
+     - ``emb_red``
+     - chunk 0 of row 0 at the loop entry
+     - design
+   * - 42
+     - ``emb_red``
+     - chunk 1 of row 7 at the loop entry. The rows of one bag enter three
+       cycles apart, so the last entry comes 7 x 3 + 1 = 22 cycles after the
+       first
+     - design
+   * - 50
+     - ``emb_red``
+     - handshake of the bag's last output word (8 cycles after the last
+       entry)
+     - design
+   * - 54
+     - ``emb_out``
+     - last stream beat on ``TVALID`` with ``TLAST``, and its handshake
+       (4 cycles after the word was accepted)
+     - design
+
+The tokens of the eight rows leave ``emb_idx`` in cycles 8 to 15, and their
+data reaches ``emb_red`` well before the loop can take it, so the add loop
+sets the total. The count is 54 cycles, which is six more than the 48
+cycles that the requirement allows, so the design as counted misses the
+latency target. Of the 54 cycles, 20 come before the first loop entry (5 of
+them planned for the cache), 22 are spent in the loop and 12 come after the
+last entry. With FP32 output the bag has four words and the count is 56.
+
+Known limits
+------------
+
+These limits of the design as built have not yet been measured.
+
+* Each slice has four bag slots, and a slot stays busy until its bag's last
+  word has left ``emb_red``. A slice whose four slots all hold bags that are
+  finishing takes no new bag, which may cap throughput for short bags.
+* ``emb_idx`` has one slice request register shared by all slices. A slice
+  that holds ``sreq_ready`` low also holds up the tokens for the other
+  slices.
+* The bag walker opens at most one bag every two cycles, so jobs whose bags
+  hold one row each issue at most one row every two cycles.
+* The next job's offsets and indices are fetched while the current job
+  expands, but its expansion starts only after the current job's
+  ``idx_done``, so the row pipeline of ``emb_idx`` refills at every job
+  boundary.
+* The output buffer and bag field RAMs of ``emb_out`` (512 x 515 and 512 x
+  97 bits, 1R1W) match no macro of the reference flow, whose 1R1W macros
+  are 128 x 64, 64 x 64 and 32 x 46.
+* The latency of a cache-hit bag counts to 54 cycles against the required
+  48 (previous section).

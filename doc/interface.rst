@@ -136,8 +136,10 @@ under Errors. ``EXOKAY`` is treated as ``OKAY``.
 Port 0 carries the control reads (commands, offsets, indices, weights) with
 IDs 0xC0 to 0xFF and row reads with IDs 0x00 to 0xBF. The other ports carry
 row reads with any ID. Memory output of a bag is written through the port of
-the slice that reduced it. Completion records are written through port 0.
-Write IDs are not specified.
+the slice that reduced it, with ``AWID`` 0x00. Completion records are written
+through port 0 with ``AWID`` 0x01, each as one beat. On the large build that
+beat is at the 64-byte-aligned address below the record and has strobes on
+the record's 32 bytes.
 
 APB4 subordinate
 ~~~~~~~~~~~~~~~~
@@ -147,9 +149,22 @@ APB4 subordinate
 and ``pslverr``. Registers are 32 bits wide and word aligned. A write with
 ``pstrb`` other than 1111 writes only the enabled bytes. ``pprot`` is
 ignored. Every access completes in one wait state or none after the
-initialization sweep. ``pslverr`` is raised, and nothing changes, for an
-undefined address, a write to a read-only register, and the refused writes
-listed with the registers.
+initialization sweep. ``pslverr`` is raised, and nothing changes, for:
+
+* an undefined address. These are the addresses with bits [1:0] set, offsets
+  not in the register map, ring and table windows past the build's rings and
+  tables, offsets 0x18 and 0x1C of a shadow table window, offset 0x1C of an
+  active table window and ring offsets 0x30 to 0x3C
+* a write to a read-only register
+* a write to a shadow table window, a shadow ``CLASS_MASK``, a shadow
+  ``CTRL`` or ``COMMIT`` while a commit is pending
+* a write to ``CMD_BASE_*``, ``CPL_BASE_*`` or ``SIZE`` while the ring's
+  active enable is set
+* a write to ``CI`` unless the ring's active enable is clear and the ring is
+  idle, which means that ``CPL_PI`` equals ``CI``, no command fetch is in
+  flight and no command of the ring is being dispatched.
+
+Reads of the write-only registers return zero without an error.
 
 Stream output
 ~~~~~~~~~~~~~
@@ -181,10 +196,12 @@ of the bag:
    * - 7
      - first beat of the bag
 
-The ``STREAM_SEQ`` register counts the bags sent on the stream since reset.
-The completion record of a stream job gives the sequence number of its first
-bag, so a consumer can give every bag to its job from the sequence number
-alone, or from ``TID`` and ``TUSER``.
+The ``STREAM_SEQ`` register counts the bags sent on the stream since reset,
+so the first bag after reset has sequence number 0, and a bag's number is the
+value of ``STREAM_SEQ`` just before the bag is sent. The completion record of
+a stream job gives the sequence number of its first bag, so a consumer can
+give every bag to its job from the sequence number alone, or from ``TID`` and
+``TUSER``.
 
 Interrupt
 ~~~~~~~~~
@@ -231,11 +248,12 @@ Global registers
    * - 0x008
      - ``STATUS``
      - RO
-     - [0] init_done, [1] commit_pending, [2] idle (no job in flight)
+     - [0] init_done, [1] commit_pending, [2] idle (no job tag in use and
+       no completion record waiting to be written)
    * - 0x00C
      - ``COMMIT``
      - WO
-     - any write requests a commit. Refused while a commit is pending
+     - any write requests a commit
    * - 0x010
      - ``EPOCH``
      - RO
@@ -260,8 +278,7 @@ Global registers
    * - 0x024
      - ``ERR_OVERFLOW``
      - RW
-     - records dropped because the log was full, saturating. Any write
-       clears it
+     - records dropped, saturating. Any write clears it
    * - 0x028 to 0x034
      - ``ERR_DATA0`` to ``ERR_DATA3``
      - RO
@@ -313,7 +330,7 @@ Global registers
    * - 24
      - a record was added to the error log
    * - 25
-     - a record was dropped because the log was full
+     - a record was dropped
    * - 26
      - a commit was applied
 
@@ -341,7 +358,8 @@ Ring ``r`` has its registers at 0x100 + 0x40 x r.
    * - 0x10
      - ``SIZE``
      - RW
-     - [3:0] log2 of the entries, 1 to 15 (0 is taken as 1)
+     - [3:0] log2 of the entries, 1 to 15. Reads back as written, and 0
+       acts as 1
    * - 0x14
      - ``PI``
      - RW
@@ -349,8 +367,7 @@ Ring ``r`` has its registers at 0x100 + 0x40 x r.
    * - 0x18
      - ``CI``
      - RW
-     - [15:0] commands dispatched. Writable only while the ring is idle and
-       its active enable is clear, and a write also sets ``CPL_PI``
+     - [15:0] commands dispatched. A write also sets ``CPL_PI``
    * - 0x1C
      - ``CPL_PI``
      - RO
@@ -373,9 +390,9 @@ Ring ``r`` has its registers at 0x100 + 0x40 x r.
      - [0] stopped, [1] busy (a job of the ring is in flight),
        [2] fetch error
 
-The base and size registers are refused while the ring's active enable is
-set. Indices are free-running 16-bit counters. Command ``k`` lives at
-``CMD_BASE + 64 x (k mod 2^SIZE)`` and its completion record at
+A write to a base, size or ``CI`` register drops the commands that the ring
+has fetched ahead. Indices are free-running 16-bit counters. Command ``k``
+lives at ``CMD_BASE + 64 x (k mod 2^SIZE)`` and its completion record at
 ``CPL_BASE + 32 x (k mod 2^SIZE)``. The ring holds ``PI - CI`` (modulo
 2\ :sup:`16`) commands, at most ``2^SIZE``. Software may reuse the slot of
 command ``k`` once ``CPL_PI`` has passed ``k``.
@@ -433,10 +450,8 @@ one cycle and increments ``EPOCH``. From that cycle the new descriptors are
 used by jobs dispatched afterwards, and the new masks, enables and weights
 act. The commit is pending (``STATUS.commit_pending``) from the ``COMMIT``
 write until it applies. It applies in the cycle after the write unless a
-committed table has no free version slot, in which case it waits. While a
-commit is pending, writes to shadow windows, shadow ``CLASS_MASK``, shadow
-``CTRL`` and ``COMMIT`` are refused with ``pslverr``. A commit with an empty
-dirty set still increments ``EPOCH``.
+committed table has no free version slot, in which case it waits. A commit
+with an empty dirty set still increments ``EPOCH``.
 
 Every table has four version slots. A committed table takes a free slot for
 its new version. The slot it leaves is free again when no job stamped with it
@@ -507,23 +522,32 @@ flag 1 is set). Bag ``b`` holds index positions ``offsets[b]`` to
 ``offsets[b+1] - 1``, and ``offsets[0]`` need not be zero. Index ``k`` is at
 ``indices + k x isize`` and its weight at ``weights + 4k``. Indices are
 signed. Offsets must be non-negative and below 2\ :sup:`32`, and must not
-decrease.
+decrease. Bits 63 to 48 of every address field are ignored.
 
-A command is checked when it is dispatched. It completes at once, with no
-bags, with status ``BAD_TABLE`` when its table number is outside the build
-or its table's active descriptor is invalid, ``BAD_COMMAND`` when an address
-is not aligned to its element (offsets and indices to the index size,
-weights to 4 bytes, the output address and stride to 64 bytes), the output
-stride is below the bag's output size for memory output, the pooling mode is
-weighted sum without flag 2, or the output format is 3, and
-``UNSUPPORTED`` for an opcode other than 0, 1 and 2. A backward command
-completes with ``UNSUPPORTED`` until the backward path is built. A no
-operation completes with ``OK`` and no bags. Weights are read only in the
-weighted-sum mode. The barrier flag holds a command until every earlier job
-of its ring has retired.
+A command is checked when it is dispatched, in this order, and the first
+check that fails gives the status. A command that fails completes at once
+with no bags.
+
+#. ``UNSUPPORTED`` for an opcode other than 0 and 1. Backward commands are
+   unsupported until the backward path is built.
+#. A no operation completes with ``OK`` and no bags, without a table check.
+#. ``BAD_TABLE`` when the table number is outside the build or the table's
+   active descriptor is invalid.
+#. ``BAD_COMMAND`` when the offsets or indices address is not aligned to the
+   index size, the pooling mode is weighted sum without flag 2 or with a
+   weights address that is not 4-byte aligned, the output format is 3, or,
+   for memory output, the output address or stride is not a multiple of 64
+   or the stride is below the bag's output size.
+
+Weights are read only in the weighted-sum mode. A forward job with no bags
+(``B`` = 0) that passes the checks reads nothing, not even ``offsets[0]``,
+and completes with ``OK`` and 0 bags. The barrier flag holds a command until
+every earlier job of its ring has retired.
 
 A memory-output job writes bag ``b`` at ``output + b x stride`` with the
-stream layout of the bag. Only the bytes of the bag are written.
+stream layout of the bag. Only the bytes of the bag are written, in
+``ceil(bytes / 64)`` beats on the large build and ``ceil(bytes / 32)`` on the
+small one.
 
 Completion records
 ------------------
@@ -564,8 +588,8 @@ command order within its ring.
      - rows replaced by zeros
    * - 0x14
      - 4
-     - stream sequence number of the job's first bag (stream jobs with at
-       least one bag output; 0 otherwise)
+     - sequence number of the job's first stream bag. 0 for a memory-output
+       job and for a job with no bags
    * - 0x18
      - 2
      - command index
@@ -589,8 +613,9 @@ Error log records
 -----------------
 
 The error log holds 64 records of four words. When it is full a new record is
-dropped and ``ERR_OVERFLOW`` counts it. Records of different jobs, and of
-rows of one job in different slices, enter the log in any order.
+dropped and ``ERR_OVERFLOW`` counts it. Records of completion record write
+errors first wait in a queue of four, and one that finds this queue full is
+dropped and counted in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -603,13 +628,49 @@ rows of one job in different slices, enter the log in any order.
    * - ``ERR_DATA1``
      - cookie of the job
    * - ``ERR_DATA2``
-     - bag number within the job (command index for a command fetch error)
+     - by code, below
    * - ``ERR_DATA3``
-     - index position ``k`` of the row (0 when there is none)
+     - by code, below
 
-Codes: 1 index out of range, 2 row read ``SLVERR``, 3 row read ``DECERR``, 4
-control read ``SLVERR``, 5 control read ``DECERR``, 6 write error, 7 command
-fetch error, 8 bad offsets.
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Event
+     - ``ERR_DATA2``
+     - ``ERR_DATA3``
+   * - 1
+     - index out of range
+     - bag number within the job
+     - index position ``k``
+   * - 2, 3
+     - row read ``SLVERR``, ``DECERR``
+     - bag number
+     - index position ``k``
+   * - 4, 5
+     - control read ``SLVERR``, ``DECERR``
+     - 0
+     - 0
+   * - 6
+     - write error on a bag
+     - bag number
+     - 0
+   * - 6
+     - write error on a completion record
+     - command index
+     - 0
+   * - 7
+     - command fetch error
+     - command index
+     - 0
+   * - 8
+     - bad offsets
+     - the bag that the bad offset would end (0 for ``offsets[0]``)
+     - 0
+
+A command fetch error belongs to no job, so its record has tag, table and
+cookie 0. A completion record write error carries the ring, tag, table and
+cookie of the record's job.
 
 Numerics
 --------
@@ -723,9 +784,9 @@ Ordering
 
 * A commit and a dispatch in the same cycle: the job is stamped with the
   epoch and descriptors from before the commit.
-* A shadow write, a ``CLASS_MASK`` or ``CTRL`` shadow write, or a ``COMMIT``
-  write while a commit is pending: refused with ``pslverr``, the shadow is
-  unchanged and the pending commit applies the set captured at its write.
+* A shadow or ``COMMIT`` write while a commit is pending: the write is
+  refused (see APB4 subordinate), and the pending commit applies the set
+  captured at its own write.
 * A doorbell and an abort of the same ring in the same cycle: the abort acts
   on the jobs already dispatched. The new producer index is kept, and the
   commands it adds dispatch after ``RESUME``.
@@ -745,8 +806,9 @@ Ordering
   ordered.
 * Two reads of one row within one bag, or in different bags: each is a
   separate row read and each contributes once.
-* Error records of one job from different slices: their order in the log is
-  free.
+* Error records of different jobs, and records of one job from different
+  sources (the expander, each slice, the output unit): their order in the
+  log is free.
 
 Errors
 ------
@@ -763,31 +825,41 @@ Errors
      - an error record (code 1, fault bit) is logged, the job faults with
        ``INDEX_FAULT``
    * - ``SLVERR`` or ``DECERR`` on any beat of a row read, zero policy
-     - the whole row contributes zeros, error flag, record (code 2 or 3)
+     - the whole row contributes zeros, error flag, record (code 2 or 3).
+       When several beats fail, the first to arrive gives the code
    * - Same, fault policy
      - record with fault bit, the job faults with ``ROW_FAULT``
    * - Error on an offset, index or weight read
      - record (code 4 or 5, fault bit), the job faults with ``CTRL_ERROR``
+       at once. Further control read errors of a job that is already cut
+       are not logged
    * - Decreasing offsets or an offset of 2\ :sup:`32` or more
      - record (code 8, fault bit), the job faults with ``BAD_OFFSETS``
    * - Error on a command fetch
-     - record (code 7), the ring stops with ``RSTATUS.fetch_error`` and
-       ``INT_STATUS`` bit 8 + r. The command is not dispatched and ``CI``
-       does not pass it
+     - commands fetched before the failed one still dispatch. When the
+       failed command reaches the head of its ring, the ring stops with
+       ``RSTATUS.fetch_error`` and ``INT_STATUS`` bit 8 + r, and a record
+       (code 7) is logged. ``CI`` then equals the failed command's index.
+       Commands after it are dropped and fetched again after ``RESUME``
    * - Write error on a bag of a memory-output job
-     - record (code 6, fault bit), the job completes with ``WRITE_ERROR``.
-       Its other bags are still written
+     - one record (code 6, fault bit) per bag, however many of its bursts
+       failed. The job completes with ``WRITE_ERROR`` but is not cut, so
+       its other bags are still written
    * - Write error on a completion record
-     - record (code 6), the record is counted as written
+     - record (code 6, no fault bit), the record is counted as written
 
-A faulted job issues no further row reads. Bags that it had started and not
-finished are closed: their elements are +0 and their error flag is set. Its
-later bags are not started. The bag that holds a faulting row or index is
-always closed this way. A bag finished before the fault was raised is output
-as computed, so each bag of a faulted job is either exact or closed, and the
-bags output are the job's first bags, as many as the completion record
-gives. The same holds for an aborted job, with the aborted flag instead of
-the error flag.
+Every fault except a write error cuts the job, and so does an abort. A cut
+job issues no further row reads. A row with a read that had not been issued
+is not read further, contributes nothing and logs nothing. The cut never
+splits a reservation: a bag whose output reservation was under way is
+reserved, closed and counted in the bags output. Bags that the job had
+started and not finished are closed: their elements are +0 and their error
+flag is set. Its later bags are not started. The bag that holds a faulting
+row or index is always closed this way. A bag finished before the fault was
+raised is output as computed, so each bag of a faulted job is either exact
+or closed, and the bags output are the job's first bags, as many as the
+completion record gives. The same holds for an aborted job, with the aborted
+flag instead of the error flag.
 
 Drain and abort
 ~~~~~~~~~~~~~~~
@@ -799,4 +871,6 @@ ring's jobs in flight: their reads still return and are discarded, and each
 completes with ``ABORTED``. Prefetched commands that were not dispatched are
 dropped and fetched again later. ``RING_CMD.resume`` clears the stopped state
 and the fetch error, and dispatch continues from ``CI``. Other rings are not
-affected.
+affected. When one write sets several bits they act in the order drain,
+abort, resume, so abort with resume cancels the jobs and lets dispatch
+continue at once.

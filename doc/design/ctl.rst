@@ -1,7 +1,7 @@
-Control plane
-=============
+Control units (emb_ctl)
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The control plane is ``emb_ctl``, which holds three units. ``emb_csr`` owns
+``emb_ctl`` holds three units of the control plane. ``emb_csr`` owns
 the APB port, the global registers, the interrupt, the initialization sweep
 and the error log. ``emb_tdt`` owns the descriptors, the commit, the version
 slots and the epochs. ``emb_cq`` owns the rings, command prefetch, dispatch,
@@ -9,7 +9,7 @@ the job table and the completion records. The units share a small register
 bus, so each one decodes its own addresses.
 
 Register access
----------------
+^^^^^^^^^^^^^^^
 
 Every APB access takes exactly one wait state. The setup cycle captures the
 request, the first access cycle decides it and the second completes it. In the
@@ -18,30 +18,15 @@ each unit answers with a hit, a refusal and, one cycle later, its read data.
 Writes act at the end of the deciding cycle. Table windows are read from the
 descriptor RAM in the deciding cycle and muxed into the completion cycle.
 
-``pslverr`` is raised, and nothing changes, when:
-
-* no unit decodes the address, including an address with bits [1:0] set, a
-  ring window of a ring the build does not have, a table window past the
-  build's tables, offsets 0x18 and 0x1C of a shadow table window and 0x1C of
-  an active one, and ring offsets 0x30 to 0x3C;
-* a read-only register is written (``ID``, ``BUILD``, ``STATUS``,
-  ``EPOCH``, ``OLDEST_EPOCH``, ``ERR_LEVEL``, ``ERR_DATA*``, ``STREAM_SEQ``,
-  ``SEGCAP``, ``CACHE_KB``, active ``CLASS_MASK``, active ``CTRL``,
-  ``CPL_PI``, ``RSTATUS`` and every active table register);
-* a shadow table, shadow ``CLASS_MASK``, shadow ``CTRL`` or ``COMMIT`` is
-  written while a commit is pending;
-* ``CMD_BASE_*``, ``CPL_BASE_*`` or ``SIZE`` is written while the ring's
-  active enable is set;
-* ``CI`` is written while the active enable is set or the ring is not idle.
-  A ring is idle when its completion queue is empty, no command fetch is in
-  flight and no command of it is in the dispatch stages.
-
-Reads of the write-only registers (``COMMIT``, ``ERR_POP``, ``RING_CMD``)
-return zero without an error. An access that starts during the sweep is
+Each unit refuses the writes to its own registers that the interface
+specification lists (section APB4 subordinate), and an address that no unit
+decodes is refused as undefined. For ``CI`` a ring counts as idle when its
+completion queue is empty, no command fetch is in flight and no command of
+it is in the dispatch stages. An access that starts during the sweep is
 decided in its last cycle and reads ``STATUS.init_done`` as 1.
 
 Descriptors and commit
-----------------------
+^^^^^^^^^^^^^^^^^^^^^^
 
 Each table has two descriptor entries in one 1R1W RAM and a pointer to the
 active one. The first shadow write after a commit reads the active entry,
@@ -66,7 +51,7 @@ of the live counters, registered every two levels. It lags the counters by
 four cycles and is never newer than the true oldest epoch.
 
 Rings and prefetch
-------------------
+^^^^^^^^^^^^^^^^^^
 
 Ring ``r`` uses control ID ``r``. Its bursts return in request order, so
 returns fill the ring's four-command buffer in order. A burst holds up to the
@@ -80,7 +65,7 @@ base, size and ``CI`` registers drop the buffer. Commands still in flight are
 then counted and discarded as they return.
 
 Dispatch
---------
+^^^^^^^^
 
 Dispatch runs in three stages: select, check and offer. Select picks a ring
 by weighted round-robin from the rings that can dispatch and reads the head
@@ -89,19 +74,15 @@ registers the status and a free tag. Offer raises ``dsp_valid`` for a forward
 job, or completes any other job at once. A select waits while a job is in the
 stages.
 
-The checks are applied in this order: ``UNSUPPORTED`` (opcode other than 0 and
-1, so backward too), ``OK`` for a no operation, ``BAD_TABLE``, then
-``BAD_COMMAND``. Weight alignment is checked only in the weighted-sum mode,
-and output address and stride only for memory output.
-
-``dsp_valid`` is asserted only in a cycle in which ``dsp_ready`` is high, so
-the offer cycle is the handshake and the stamp cycle. ``emb_idx`` must drive
-``dsp_ready`` without depending on ``dsp_valid``. A commit, or a drain or
-abort of the ring, empties the stages, and the command is taken again. The
-stamps of a job offered in the cycle of a commit are those from before it.
+Check applies the command checks in the order of the interface
+specification (section Commands). Offer raises ``dsp_valid`` only while
+``dsp_ready`` is high, so the offer cycle is the handshake and the stamp
+cycle. A commit, or a drain or abort of the ring, empties the stages, and
+the command is taken again. The stamps of a job offered in the cycle of a
+commit are those from before it.
 
 Jobs, retirement and completions
---------------------------------
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The job table holds for each tag the ring, command index, table, version,
 epoch, epoch counter, cookie, status, zero-row count, bag count and flags.
@@ -120,19 +101,16 @@ job's other bags are still written. Abort raises ``cq_cancel`` and
 ``cq_cancel_abort`` for the ring's jobs in flight and sets ``ABORTED`` where
 the status is still ``OK``. Both stay high until the tag is dispatched again.
 
-``RING_CMD`` bits act in the order drain, abort, resume, so abort with resume
-cancels the jobs and continues at once. ``INT_STATUS`` bit 16 + r is set once
-after a drain or abort, in the first cycle the ring is stopped with no job in
-flight. ``STATUS.idle`` means no tag in use and no record waiting.
+``INT_STATUS`` bit 16 + r is set once after a drain or abort, in the first
+cycle the ring is stopped with no job in flight.
 
 Error log
----------
+^^^^^^^^^
 
 The log arbiter is a round-robin over ``emb_cq`` and the external sources and
 takes one event per cycle. Ring, table and cookie come from the job table one
 cycle later. The log is a 64-entry 1R1W RAM whose head is read every cycle. A
 record written to the head entry is kept aside for one cycle because the RAM
 returns the old word. A record that meets a full log is dropped and counted.
-Completion write errors wait in a four-entry queue inside ``emb_cq``, and one
-that finds it full is counted as dropped too. Their record carries the ring,
-tag, table and cookie of the job and the command index in ``ERR_DATA2``.
+The queue of four for completion write errors is inside ``emb_cq``, and it
+keeps the ring, tag, table, cookie and command index of each record.

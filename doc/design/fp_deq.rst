@@ -1,5 +1,5 @@
 FP32 blocks and row conversion
-==============================
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The FP32 blocks in ``rtl/fp`` are shared by ``emb_deq``, ``emb_red`` and the
 backward units. They implement the rules of the interface specification,
@@ -9,11 +9,11 @@ multiply-add. Pipelined blocks have a clock enable ``en`` and no reset. A
 stage register loads only in a cycle with ``en`` high, so a caller can stall
 the whole pipeline with one signal.
 
-Latencies
----------
+Latency
+^^^^^^^
 
-Latency is counted in cycles with ``en`` high. With ``en`` held high, the
-result of inputs presented in cycle *t* is on the output in cycle *t* + latency.
+The latencies of the shared blocks are in the Leaf modules table, and those
+of ``emb_deq`` are below.
 
 .. list-table::
    :header-rows: 1
@@ -21,21 +21,9 @@ result of inputs presented in cycle *t* is on the output in cycle *t* + latency.
    * - Block
      - Latency
      - Notes
-   * - ``emb_fp32_add``
-     - 3
-     - align, add, normalize and round
-   * - ``emb_fp32_mul``
-     - 2
-     - partial products, then final add, normalize and round
    * - ``emb_deq_qmul``
      - 2
-     - FP32 times an unsigned 8-bit code, inside ``emb_deq``
-   * - ``emb_recip_u32``
-     - 27
-     - ``RECIP_LATENCY`` in the module
-   * - ``emb_fp32_max``, conversions
-     - 0
-     - combinational
+     - FP32 times an unsigned 8-bit code
    * - ``emb_deq``, FP32, FP16, BF16, ZERO and END
      - 2
      - from the ``dlv`` handshake of the beat that completes the chunk to
@@ -45,7 +33,7 @@ result of inputs presented in cycle *t* is on the output in cycle *t* + latency.
      - as above, through the multiply and the add
 
 Stage split
------------
+^^^^^^^^^^^
 
 We size each stage from the slow-corner figures of the reference flow (a
 32-bit add in about 1.1 ns, a 16x16 multiply in about 1.5 ns, of a 2.5 ns
@@ -81,7 +69,7 @@ each step subtracts 33 bits, not the 24 to 26 bits of the significand. One
 step per stage keeps that within a cycle.
 
 emb_deq
--------
+^^^^^^^
 
 ``emb_deq`` takes one delivery beat per cycle and sends at most one chunk per
 cycle. It has one issue stage, a five-stage dequantization path, and a
@@ -112,7 +100,7 @@ slice switches from a quantized row to a row of another format, a ZERO or an
 END token, and nothing otherwise.
 
 Rows and beats
-~~~~~~~~~~~~~~
+""""""""""""""
 
 .. list-table::
    :header-rows: 1
@@ -153,7 +141,7 @@ Rows and beats
   Rows of more than one beat have an offset of 0.
 
 Scale and bias
-~~~~~~~~~~~~~~
+""""""""""""""
 
 The scale and bias (4 bytes in the FP16 layout, 8 in the FP32 layout) start
 at byte ``dlv_offset + dim`` (INT8) or ``dlv_offset + ceil(dim / 2)`` (INT4)
@@ -164,7 +152,7 @@ to be valid on the scale beats as well as on the data beats. FP16 values are
 converted exactly as each data chunk issues.
 
 Dequantization multiplier
-~~~~~~~~~~~~~~~~~~~~~~~~~
+"""""""""""""""""""""""""
 
 ``emb_deq_qmul`` computes ``mul(scale, q)`` with a 24x8 mantissa multiplier
 instead of the 24x24 of ``emb_fp32_mul``. The FP32 value of a code has at
@@ -179,7 +167,7 @@ least one never makes the product smaller than the scale, so the multiplier
 needs no subnormal limit on its shift.
 
 Checks
-------
+^^^^^^
 
 The bound checker ``emb_deq_sva`` holds the payload of both handshakes stable
 while valid is high and ready is low, checks chunk order, row flags, lane

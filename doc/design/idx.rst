@@ -1,5 +1,5 @@
 Forward expander (emb_idx)
-=========================
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The forward expander turns each dispatched forward job into a stream of slice
 tokens, one index per cycle. It reads the offsets, indices and weights of the
@@ -28,7 +28,7 @@ every row as one or more line pieces. The unit is split into six modules.
      - bounds check, row address, line pieces, slice request register
 
 Jobs
-----
+^^^^
 
 The unit holds two job contexts. The expanding job owns one and the next
 dispatched job the other, so the next job's offsets and indices are fetched
@@ -40,11 +40,11 @@ expansion of its job ends, which is also the cycle in which ``idx_done`` is
 pulsed. The bags of one job are expanded only after the previous job's
 ``idx_done``, so every token in flight belongs to one job.
 
-A job with no bags fetches nothing and reports ``idx_done`` with zero bags.
-Offsets ``offsets[0]`` is not read or checked in that case.
+A job with no bags fetches nothing and reports ``idx_done`` with zero bags,
+so ``offsets[0]`` is then neither read nor checked.
 
 Fetch
------
+^^^^^
 
 Offsets are fetched into a 32-beat buffer in bursts of up to 16 beats. The
 offset reader takes them in order, one element per cycle, and checks each
@@ -77,7 +77,7 @@ cancelled job are still written to the positions reserved for them, and the
 positions are released only after the job's last chunk has committed.
 
 Stream buffer
--------------
+^^^^^^^^^^^^^
 
 The index and weight buffer holds 1,024 positions. Positions are allocated
 in order across jobs, and the issue stage frees them from the oldest open
@@ -90,7 +90,7 @@ words are 32 bits. At one index per cycle the buffer covers 1,024 cycles of
 round trip.
 
 Bags
-----
+^^^^
 
 The walker pops one offset per bag from the bag queue. For each bag it picks
 the slice with the most ``slc_free_beats`` among the slices that have a free
@@ -114,7 +114,7 @@ An empty bag issues one ``KIND_END`` token with the empty flag, first and
 last.
 
 Rows
-----
+^^^^
 
 The issue stage reads one position per cycle. A three-stage pipeline then
 does the bounds check (negative or at least ``rows``), two 16 by 14 bit
@@ -138,7 +138,7 @@ output word address) are read from the open bag when the token is loaded.
 weighted-sum mode and on ``KIND_END`` tokens.
 
 Errors and cancel
------------------
+^^^^^^^^^^^^^^^^^
 
 * An index out of range under the zero policy becomes a ``KIND_ZERO`` token
   with the error flag, loaded together with an error event (code 1,
@@ -152,17 +152,16 @@ Errors and cancel
   of code 4 or 5, bag and position 0, when the beat is written. Errors of a
   job that is already cut are dropped.
 
-A job is cut by ``cq_cancel`` of its tag (sampled from the cycle after its
-dispatch), or by one of its own faults. The first cause decides the flag:
-aborted when ``cq_cancel_abort`` is set with the cancel, error otherwise.
-From the cycle after the cut no new bag is opened and no further token of
-the job is loaded, except that a row whose first piece has been loaded
-finishes its pieces. Every open bag whose last token has not been loaded is
-closed with one ``KIND_END`` token that carries the flag and ``bag_last``,
-and ``bag_first`` when none of its tokens was sent. A reservation already
-presented to ``emb_out`` is completed and then closed the same way. The rest
-of the job's offsets and indices are discarded once their bursts have
-returned, and ``idx_done`` reports the bags reserved.
+A job is cut by ``cq_cancel`` of its tag or by one of its own faults. The
+first cause decides the flag: aborted when ``cq_cancel_abort`` is set with
+the cancel, error otherwise. From the cycle after the cut no new bag is
+opened and no further token of the job is loaded, except that a row whose
+first piece has been loaded finishes its pieces. Every open bag whose last
+token has not been loaded is closed with one ``KIND_END`` token that carries
+the flag and ``bag_last``, and ``bag_first`` when none of its tokens was
+sent. A reservation already presented to ``emb_out`` is completed and then
+closed the same way. The rest of the job's offsets and indices are discarded
+once their bursts have returned, and ``idx_done`` reports the bags reserved.
 
 Error events leave through a four-entry queue. Control read errors take it
 first, then bad offsets, then index events. A token that needs an event

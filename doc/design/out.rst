@@ -1,5 +1,5 @@
 Output unit
-===========
+~~~~~~~~~~~
 
 ``emb_out`` holds every finished bag until its turn, then sends it on the
 stream or writes it to memory. It also owns the AXI write channels of every
@@ -8,7 +8,7 @@ into ``emb_out`` (buffer, head, stream, record issue, tag status) and one
 ``emb_out_wr`` per port (bursts, write data, responses).
 
 Output buffer
--------------
+^^^^^^^^^^^^^
 
 The buffer is one ``emb_ram_1r1w`` of 512 words. Each word holds 512 bits of
 data and the three bag flags. Bags reserve consecutive words from the tail in
@@ -29,7 +29,7 @@ the ``STREAM_SEQ`` value at which the bag is sent. ``out_stream_seq`` counts
 accepted ``TLAST`` beats.
 
 Word writes
------------
+^^^^^^^^^^^
 
 One slice word is written per cycle. The slice that reduces the head bag
 wins when it has a word, and the others take turns in round-robin order, so
@@ -39,7 +39,7 @@ The 512 present bits are flops, set by a write and cleared by the head's
 read.
 
 Head
-----
+^^^^
 
 The head walks the buffer one word per cycle in bag order. It reads the word
 at its pointer when the present bit is set and the word's sink has room.
@@ -60,7 +60,8 @@ are held at zero while ``TVALID`` is low.
    * - Output
      - Value on a beat of bag word ``i``
    * - ``TKEEP``
-     - all ones, except on the last word, where the low ``((res_bytes - 1) mod 64) + 1`` bytes
+     - all ones, except on the last word, where the low
+       ``((res_bytes - 1) mod 64) + 1`` bytes
    * - ``TLAST``
      - ``i`` is the last word
    * - ``TID``
@@ -69,7 +70,7 @@ are held at zero while ``TVALID`` is low.
      - ``{i == 0, ow_flags of the word, res_tag}``
 
 Memory output
--------------
+^^^^^^^^^^^^^
 
 When a memory bag reaches the head, one entry goes into the address FIFO of
 port ``res_port`` and one into that port's bag tracker. The address stage
@@ -85,7 +86,7 @@ every burst's data comes from one source, so W never interleaves. W may be
 offered before its AW is accepted. The AW stage never waits for W.
 
 Completion records
-------------------
+^^^^^^^^^^^^^^^^^^
 
 A record is held in one register (``cpl_ready`` is low while it is full)
 and is written on port 0 as one beat. On the large build the address is
@@ -96,7 +97,7 @@ never enters while a port 0 bag has queued its bursts but not all its words,
 because that would break the data order.
 
 Responses
----------
+^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -124,7 +125,7 @@ ring from its bytes 1 and 2, and its command index in the bag field. Events
 of the ports are merged round-robin into one output register.
 
 Tag status
-----------
+^^^^^^^^^^
 
 A counter per tag counts bags from reservation until the stream accepts
 their ``TLAST`` or the last write response of a memory bag returns.
@@ -132,14 +133,14 @@ their ``TLAST`` or the last write response of a memory bag returns.
 after the write response because responses are registered.
 
 Initialization
---------------
+^^^^^^^^^^^^^^
 
 ``res_ready``, ``cpl_ready`` and ``bready`` are low until ``init_done``.
 Nothing can enter the buffer before then, so no ``TVALID``, ``AWVALID`` or
 ``WVALID`` is raised.
 
-Checks
-------
+Bound checker
+^^^^^^^^^^^^^
 
 The bound checker (``dv/sva/emb_out_sva.sv``) asserts, among others, that a
 word is written only into a reserved and empty slot, that the head reads

@@ -1,5 +1,5 @@
 Reducer
-=======
+~~~~~~~
 
 ``emb_red`` pools the chunks of up to four open bags of its slice. Each bag
 slot owns one accumulator per chunk in a 1R1W RAM of ``BAG_SLOTS x
@@ -12,7 +12,7 @@ stream words for ``emb_out``. The finish of one bag runs while the loop
 accumulates the others. ``emb_red_fin`` holds the finish.
 
 Pipeline
---------
+^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -42,7 +42,7 @@ adds +0 whatever its weight. Only the entry point stalls. The loop stages
 always advance, so every distance in the loop is a count of clock cycles.
 
 Add loop and scoreboard
------------------------
+^^^^^^^^^^^^^^^^^^^^^^^
 
 The loop's latency is three cycles, so one (slot, chunk) accumulator can
 enter the adder only every third cycle. Consecutive chunks of one row and
@@ -72,7 +72,7 @@ replaces the adder output. Both kinds of chunk therefore write from the same
 stage and stay in order.
 
 Bag state
----------
+^^^^^^^^^
 
 The reducer tracks bag starts itself. A chunk for a closed slot opens a new
 bag there, and the chunks up to the first ``chk_row_last`` form the bag's
@@ -89,7 +89,7 @@ mean bag waits for it. The bound checker compares the reducer's copy of
 ``RECIP_LATENCY`` with the one in ``emb_recip_u32``.
 
 Finish
-------
+^^^^^^
 
 A bag enters the finish queue when its end marker leaves ``s3``, one cycle
 after its last RAM write. The finish reads chunk after chunk of the head
@@ -124,8 +124,8 @@ the finish and nothing else. ``ow_addr`` is ``chk_out_addr`` plus the word
 number, modulo ``OUT_WORDS``. ``red_slot_free`` pulses one cycle after the
 handshake of the bag's last word.
 
-Latency
--------
+Reducer latency
+^^^^^^^^^^^^^^^
 
 Counted from the stage registers, with the loop idle, ``ow_ready`` high and
 no contention on the read port.

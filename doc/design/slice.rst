@@ -1,14 +1,13 @@
 Port slice read path
-====================
+~~~~~~~~~~~~~~~~~~~~
 
 A port slice is ``emb_slice``. It holds the read engine ``emb_rd``, the
 reorder buffer ``emb_rob``, the converter ``emb_deq`` and the reducer
-``emb_red``, and it has no logic of its own. This note covers ``emb_rd`` and
-``emb_rob``. The slice request, delivery and control read interfaces are
-described in the design specification.
+``emb_red``, and it has no logic of its own. This section covers ``emb_rd``
+and ``emb_rob``, whose outer interfaces are given above.
 
 Token flow
-----------
+^^^^^^^^^^
 
 We take one token per cycle from the slice request into a four-entry intake
 queue. ``sreq_ready`` is low until ``init_done``. The token at the head of the
@@ -41,7 +40,7 @@ after they are taken. On the other ports ``crd_req_ready`` and every
 ``crd_ret_*`` output are zero.
 
 Read returns
-------------
+^^^^^^^^^^^^
 
 A row beat is registered at the port, looks up its ID in a 256-entry table of
 next beat address and row entry, and is written one cycle later. The table
@@ -57,7 +56,7 @@ and another beat for the same bank arrives is the read held for one cycle. A
 read of a beat that still sits in the buffer takes it from the buffer.
 
 Row completion
---------------
+^^^^^^^^^^^^^^
 
 Every row entry has a counter of missing beats in flops. Allocation adds the
 piece beats, each written beat takes one away and a cancelled piece takes its
@@ -73,7 +72,7 @@ piece of a cancelled tag is dropped there without taking an ID, and its row
 entry is marked cut. Pieces that already have their AR are read as usual.
 
 Delivery
---------
+^^^^^^^^
 
 Row entries are prefetched from the row queue RAM into a four-entry head
 queue, so a new row can start in every cycle. The head row is handled as
@@ -96,16 +95,13 @@ follows.
    * - Row, complete, error, fault policy
      - one ZERO token, ``dlv_cut`` and the error flag, event with ``ev_fault``
 
-The meta beat of a quantized row is the beat that holds byte ``offset + dim``
-(INT8) or ``offset + ceil(dim / 2)`` (INT4) of the row. The next beat is also
-sent as a meta beat when the scale and bias (4 or 8 bytes) run past the end
-of the first. Meta beats have ``dlv_row_first`` and ``dlv_row_last`` low.
-Tokens have both set. The bag fields (tag, slot, ``bag_first``, ``bag_last``,
-weight) are held on every item of the row. The descriptor and bag fields
-(``bag_len``, ``out_addr``, format, scale, dimension, pooling, output format)
-come from a per-slot table written by each bag's first token, which is safe
-because a slot is not reused before ``emb_red`` has taken the bag's last
-token.
+The meta beat of a quantized row is the beat that holds byte ``offset +
+dim`` (INT8) or ``offset + ceil(dim / 2)`` (INT4) of the row. The next beat
+is also sent as a meta beat when the scale and bias (4 or 8 bytes) run past
+the end of the first. The descriptor and bag fields (``bag_len``,
+``out_addr``, format, scale, dimension, pooling, output format) come from a
+per-slot table written by each bag's first token, which is safe because a
+slot is not reused before ``emb_red`` has taken the bag's last token.
 
 A row's beats and its row entry are freed in the cycle its last item is read.
 Items pass a one-cycle read stage into a four-entry delivery queue, and a new
@@ -113,12 +109,12 @@ item is read only while the queue and the read stage together have room. The
 error events go through a two-entry queue. A row that needs an event waits
 until it has room.
 
-``rd_tag_busy[t]`` is set from the first token of a row of tag ``t`` until that
-row has been delivered, and also in the cycle that such a token is taken. It
-covers pieces still queued, reads outstanding and rows waiting in the buffer.
+``rd_tag_busy[t]`` is also set in the cycle that a row's first token is
+taken, so it covers pieces still queued, reads outstanding and rows waiting
+in the buffer.
 
 Interface between emb_rd and emb_rob
-------------------------------------
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -177,7 +173,7 @@ against ``rob_free_rows`` itself. Both counts already include every earlier
 allocation, so the check is exact.
 
 Timing and rates
-----------------
+^^^^^^^^^^^^^^^^
 
 A row beat reaches the write stage two cycles after its R handshake, its row
 can be seen as complete one cycle later, and the read stage and delivery
