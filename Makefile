@@ -14,6 +14,8 @@ help:
 	@echo "lint   Verilator -Wall and slang on both builds"
 	@echo "elab   Yosys elaboration checks on both builds"
 	@echo "test   numerics cross-check, unit and top-level tests"
+	@echo "throughput  forward throughput runs against the targets"
+	@echo "mutants     planted one-line faults against their tests"
 
 # LINT
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
@@ -35,6 +37,7 @@ elab-%:
 
 # TESTS
 include dv/unit.mk
+include dv/unit/units.mk
 include dv/dv.mk
 
-test: crosscheck test-top-large test-top-small
+test: crosscheck test-unit-red test-unit-rob test-top-large test-top-small

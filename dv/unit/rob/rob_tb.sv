@@ -1,0 +1,1345 @@
+// Class members are read through handles, which -Wall does not follow.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off DECLFILENAME */
+package rob_tb_pkg;
+
+  // TEST SETTINGS
+  class rob_cfg;
+    string name;
+    int rows;  // row tokens to send
+    int fmts[$];
+    int dims[$];
+    int random_dim_pct;
+    int empty_pct;
+    int bag_min;
+    int bag_max;
+    int zero_pct;
+    int error_pct;  // percent of bursts with an error beat
+    int fault_pct;  // percent of bags under the fault policy
+    int cancels;  // tags cancelled during the test
+    int lat_min;
+    int lat_max;
+    int sreq_gap_pct;
+    int ar_stall_pct;
+    int r_gap_pct;
+    int dlv_stall_pct;
+    int ev_stall_pct;
+    int measure;  // report and check the sustained rate
+
+    function new(string test_name);
+      name = test_name;
+      rows = 400;
+      fmts = '{0, 1, 2, 3, 4};
+      dims = '{4, 17, 64, 128, 1024};
+      random_dim_pct = 20;
+      empty_pct = 3;
+      bag_min = 1;
+      bag_max = 12;
+      zero_pct = 5;
+      error_pct = 0;
+      fault_pct = 0;
+      cancels = 0;
+      lat_min = 5;
+      lat_max = 400;
+      sreq_gap_pct = 20;
+      ar_stall_pct = 20;
+      r_gap_pct = 20;
+      dlv_stall_pct = 20;
+      ev_stall_pct = 30;
+      measure = 0;
+    endfunction
+  endclass
+
+  // ONE SLICE TOKEN WITH ITS EXPECTED DELIVERY
+  class rob_token;
+    int kind;
+    longint addr;
+    int beats;
+    bit row_first;
+    bit row_last;
+    int flags;
+    int row;  // row number in token order
+    int issued;
+    int burst_id;
+  endclass
+
+  class rob_row;
+    int number;
+    int kind;
+    int flags;
+    int tag;
+    int slot;
+    bit bag_first;
+    bit bag_last;
+    int weight;
+    int pos;
+    int bag;
+    int bag_len;
+    int out_addr;
+    int fmt;
+    int scale;
+    int dim;
+    int policy;
+    int pool;
+    int ofmt;
+    longint addr;  // byte address of the row
+    int bytes;
+    int pieces;
+    int pieces_issued;
+    int beats_issued;
+    int error_resp;  // first errored beat's response, 0 when none
+    int beats_seen;
+    bit event_seen;
+  endclass
+
+  class rob_burst;
+    int id;
+    longint addr;
+    int beats;
+    int next;
+    longint due;
+    int error_beat;
+    int error_resp;
+    rob_row row;
+  endclass
+
+endpackage
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on UNUSEDSIGNAL */
+
+module rob_tb;
+
+  import rob_tb_pkg::*;
+
+  `include "emb_defs.vh"
+
+  localparam int PORT = EMB_BUILD_SMALL ? 0 : 1;
+  localparam int ROW_ENTRIES_W = 8;
+  localparam int FREE_BITS = ROB_ADDR_W + 1;
+  localparam int STALL_LIMIT = 4000;
+  localparam int DETAIL_LIMIT = 6;
+  localparam int ROW = 32'(KIND_ROW);
+  localparam int ZERO = 32'(KIND_ZERO);
+  localparam int END = 32'(KIND_END);
+
+  // CLOCK AND RESET
+  bit   clk;
+  logic rst_n;
+  logic init_done;
+
+  always #5 clk = !clk;
+
+  // SLICE REQUEST
+  logic sreq_valid;
+  wire sreq_ready;
+  logic [KIND_W-1:0] sreq_kind;
+  logic [ADDR_W-1:0] sreq_addr;
+  logic [PIECE_BEATS_W-1:0] sreq_beats;
+  logic sreq_row_last;
+  logic [TAG_W-1:0] sreq_tag;
+  logic [BAG_SLOT_W-1:0] sreq_slot;
+  logic sreq_bag_first;
+  logic sreq_bag_last;
+  logic [31:0] sreq_weight;
+  logic [POS_W-1:0] sreq_pos;
+  logic [BFLAG_W-1:0] sreq_flags;
+  logic [BAG_W-1:0] sreq_bag;
+  logic [BAG_W-1:0] sreq_bag_len;
+  logic [OUT_ADDR_W-1:0] sreq_out_addr;
+  logic [FMT_W-1:0] sreq_fmt;
+  logic sreq_scale;
+  logic [DIM_W-1:0] sreq_dim;
+  logic sreq_policy;
+  logic [POOL_W-1:0] sreq_pool;
+  logic [OFMT_W-1:0] sreq_ofmt;
+  wire [FREE_BITS-1:0] slc_free_beats;
+  logic [NUM_TAGS-1:0] cq_cancel;
+  logic [NUM_TAGS-1:0] cq_cancel_abort;
+  wire [NUM_TAGS-1:0] rd_tag_busy;
+
+  // AXI READ
+  wire [AXI_ID_W-1:0] m_axi_arid;
+  wire [ADDR_W-1:0] m_axi_araddr;
+  wire [AXI_LEN_W-1:0] m_axi_arlen;
+  wire [2:0] m_axi_arsize;
+  wire [1:0] m_axi_arburst;
+  wire m_axi_arlock;
+  wire [3:0] m_axi_arcache;
+  wire [2:0] m_axi_arprot;
+  wire [3:0] m_axi_arqos;
+  wire m_axi_arvalid;
+  logic m_axi_arready;
+  logic [AXI_ID_W-1:0] m_axi_rid;
+  logic [DATA_W-1:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic m_axi_rvalid;
+  wire m_axi_rready;
+
+  // CONTROL READS, UNUSED HERE
+  wire crd_req_ready;
+  wire crd_ret_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CTRL_ID_W-1:0] crd_ret_id;  // no control reads are made here
+  wire [DATA_W-1:0] crd_ret_data;
+  wire [1:0] crd_ret_resp;
+  wire crd_ret_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // BETWEEN EMB_RD AND EMB_ROB
+  wire slt_write;
+  wire alc_valid;
+  wire [KIND_W-1:0] alc_kind;
+  wire alc_first;
+  wire alc_last;
+  wire [PIECE_BEATS_W-1:0] alc_beats;
+  wire [5:0] alc_offset;
+  wire [TAG_W-1:0] alc_tag;
+  wire [BAG_SLOT_W-1:0] alc_slot;
+  wire alc_bag_first;
+  wire alc_bag_last;
+  wire [31:0] alc_weight;
+  wire [POS_W-1:0] alc_pos;
+  wire [BFLAG_W-1:0] alc_flags;
+  wire [ROB_ADDR_W-1:0] alc_start;
+  wire [ROW_ENTRIES_W-1:0] alc_row;
+  wire [FREE_BITS-1:0] rob_free_beats;
+  wire [ROW_ENTRIES_W:0] rob_free_rows;
+  wire cnl_valid;
+  wire [ROW_ENTRIES_W-1:0] cnl_row;
+  wire [PIECE_BEATS_W-1:0] cnl_beats;
+  wire cnl_abort;
+  wire wr_valid;
+  wire [ROB_ADDR_W-1:0] wr_addr;
+  wire [ROW_ENTRIES_W-1:0] wr_row;
+  wire [DATA_W-1:0] wr_data;
+  wire [1:0] wr_resp;
+  wire rel_valid;
+  wire [TAG_W-1:0] rel_tag;
+
+  // DELIVERY AND EVENTS
+  wire dlv_valid;
+  logic dlv_ready;
+  wire [DATA_W-1:0] dlv_data;
+  wire [KIND_W-1:0] dlv_kind;
+  wire dlv_meta;
+  wire dlv_row_first;
+  wire dlv_row_last;
+  wire [5:0] dlv_offset;
+  wire dlv_cut;
+  wire [BFLAG_W-1:0] dlv_flags;
+  wire [TAG_W-1:0] dlv_tag;
+  wire [BAG_SLOT_W-1:0] dlv_slot;
+  wire dlv_bag_first;
+  wire dlv_bag_last;
+  wire [31:0] dlv_weight;
+  wire [BAG_W-1:0] dlv_bag_len;
+  wire [OUT_ADDR_W-1:0] dlv_out_addr;
+  wire [FMT_W-1:0] dlv_fmt;
+  wire dlv_scale;
+  wire [DIM_W-1:0] dlv_dim;
+  wire [POOL_W-1:0] dlv_pool;
+  wire [OFMT_W-1:0] dlv_ofmt;
+  wire ev_valid;
+  logic ev_ready;
+  wire [ERR_CODE_W-1:0] ev_code;
+  wire [TAG_W-1:0] ev_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TID_W-1:0] ev_ring;  // the ring is added by emb_csr
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BAG_W-1:0] ev_bag;
+  wire [POS_W-1:0] ev_pos;
+  wire ev_fault;
+  wire ev_zero;
+
+  emb_rd #(
+      .PORT_INDEX(PORT),
+      .ROW_W(ROW_ENTRIES_W)
+  ) u_rd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done),
+      .sreq_valid(sreq_valid),
+      .sreq_ready(sreq_ready),
+      .sreq_kind(sreq_kind),
+      .sreq_addr(sreq_addr),
+      .sreq_beats(sreq_beats),
+      .sreq_row_last(sreq_row_last),
+      .sreq_tag(sreq_tag),
+      .sreq_slot(sreq_slot),
+      .sreq_bag_first(sreq_bag_first),
+      .sreq_bag_last(sreq_bag_last),
+      .sreq_weight(sreq_weight),
+      .sreq_pos(sreq_pos),
+      .sreq_flags(sreq_flags),
+      .slc_free_beats(slc_free_beats),
+      .cq_cancel(cq_cancel),
+      .cq_cancel_abort(cq_cancel_abort),
+      .rd_tag_busy(rd_tag_busy),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock(m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arqos(m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .crd_req_valid(1'b0),
+      .crd_req_ready(crd_req_ready),
+      .crd_req_addr('0),
+      .crd_req_len('0),
+      .crd_req_id('0),
+      .crd_ret_valid(crd_ret_valid),
+      .crd_ret_id(crd_ret_id),
+      .crd_ret_data(crd_ret_data),
+      .crd_ret_resp(crd_ret_resp),
+      .crd_ret_last(crd_ret_last),
+      .slt_write(slt_write),
+      .alc_valid(alc_valid),
+      .alc_kind(alc_kind),
+      .alc_first(alc_first),
+      .alc_last(alc_last),
+      .alc_beats(alc_beats),
+      .alc_offset(alc_offset),
+      .alc_tag(alc_tag),
+      .alc_slot(alc_slot),
+      .alc_bag_first(alc_bag_first),
+      .alc_bag_last(alc_bag_last),
+      .alc_weight(alc_weight),
+      .alc_pos(alc_pos),
+      .alc_flags(alc_flags),
+      .alc_start(alc_start),
+      .alc_row(alc_row),
+      .rob_free_beats(rob_free_beats),
+      .rob_free_rows(rob_free_rows),
+      .cnl_valid(cnl_valid),
+      .cnl_row(cnl_row),
+      .cnl_beats(cnl_beats),
+      .cnl_abort(cnl_abort),
+      .wr_valid(wr_valid),
+      .wr_addr(wr_addr),
+      .wr_row(wr_row),
+      .wr_data(wr_data),
+      .wr_resp(wr_resp),
+      .rel_valid(rel_valid),
+      .rel_tag(rel_tag)
+  );
+
+  emb_rob #(
+      .ROW_W(ROW_ENTRIES_W)
+  ) u_rob (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slt_write(slt_write),
+      .slt_slot(sreq_slot),
+      .slt_bag(sreq_bag),
+      .slt_bag_len(sreq_bag_len),
+      .slt_out_addr(sreq_out_addr),
+      .slt_fmt(sreq_fmt),
+      .slt_scale(sreq_scale),
+      .slt_dim(sreq_dim),
+      .slt_policy(sreq_policy),
+      .slt_pool(sreq_pool),
+      .slt_ofmt(sreq_ofmt),
+      .alc_valid(alc_valid),
+      .alc_kind(alc_kind),
+      .alc_first(alc_first),
+      .alc_last(alc_last),
+      .alc_beats(alc_beats),
+      .alc_offset(alc_offset),
+      .alc_tag(alc_tag),
+      .alc_slot(alc_slot),
+      .alc_bag_first(alc_bag_first),
+      .alc_bag_last(alc_bag_last),
+      .alc_weight(alc_weight),
+      .alc_pos(alc_pos),
+      .alc_flags(alc_flags),
+      .alc_start(alc_start),
+      .alc_row(alc_row),
+      .rob_free_beats(rob_free_beats),
+      .rob_free_rows(rob_free_rows),
+      .cnl_valid(cnl_valid),
+      .cnl_row(cnl_row),
+      .cnl_beats(cnl_beats),
+      .cnl_abort(cnl_abort),
+      .wr_valid(wr_valid),
+      .wr_addr(wr_addr),
+      .wr_row(wr_row),
+      .wr_data(wr_data),
+      .wr_resp(wr_resp),
+      .rel_valid(rel_valid),
+      .rel_tag(rel_tag),
+      .dlv_valid(dlv_valid),
+      .dlv_ready(dlv_ready),
+      .dlv_data(dlv_data),
+      .dlv_kind(dlv_kind),
+      .dlv_meta(dlv_meta),
+      .dlv_row_first(dlv_row_first),
+      .dlv_row_last(dlv_row_last),
+      .dlv_offset(dlv_offset),
+      .dlv_cut(dlv_cut),
+      .dlv_flags(dlv_flags),
+      .dlv_tag(dlv_tag),
+      .dlv_slot(dlv_slot),
+      .dlv_bag_first(dlv_bag_first),
+      .dlv_bag_last(dlv_bag_last),
+      .dlv_weight(dlv_weight),
+      .dlv_bag_len(dlv_bag_len),
+      .dlv_out_addr(dlv_out_addr),
+      .dlv_fmt(dlv_fmt),
+      .dlv_scale(dlv_scale),
+      .dlv_dim(dlv_dim),
+      .dlv_pool(dlv_pool),
+      .dlv_ofmt(dlv_ofmt),
+      .ev_valid(ev_valid),
+      .ev_ready(ev_ready),
+      .ev_code(ev_code),
+      .ev_tag(ev_tag),
+      .ev_ring(ev_ring),
+      .ev_bag(ev_bag),
+      .ev_pos(ev_pos),
+      .ev_fault(ev_fault),
+      .ev_zero(ev_zero)
+  );
+
+  // RUN STATE
+  int seed;
+  string build_name;
+  int tests_passed;
+  int tests_failed;
+  int tests_known;
+  string known_tests;  // comma-separated names of listed known issues
+  string known_text;
+  int errors;
+  int details;
+  longint cycle;
+
+  rob_token pieces[$];  // accepted pieces not yet issued, in token order
+  rob_row expected[$];  // accepted rows not yet delivered, in token order
+  rob_row events[$];  // error events expected, in delivery order
+  rob_burst bursts[$];  // bursts in flight at the memory
+  rob_burst id_owner[NUM_IDS];
+  longint cancel_cycle[NUM_TAGS];
+  int tag_rows[NUM_TAGS];  // rows accepted and not yet delivered
+
+  // HELPERS
+  function automatic bit is_known(string name);
+    string list = {",", known_tests, ","};
+    string key = {",", name, ","};
+    for (int k = 0; k + key.len() <= list.len(); k++)
+    if (list.substr(k, k + key.len() - 1) == key) return 1;
+    return 0;
+  endfunction
+
+  function automatic int pick(int values[$]);
+    return values[$urandom_range(values.size()-1)];
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic void error(string text);
+    errors++;
+    if (details < DETAIL_LIMIT) $display("  ERROR cycle %0d: %s", cycle, text);
+    details++;
+  endfunction
+
+  // Memory contents are a hash of the address, so every beat is known.
+  function automatic logic [DATA_W-1:0] memory_beat(longint addr);
+    logic [DATA_W-1:0] beat;
+    longint aligned = addr & ~longint'(BEAT_BYTES - 1);
+    for (int word = 0; word < DATA_W / 32; word++) begin
+      longint x = aligned + 4 * word;
+      x = x ^ (x >> 29);
+      x = x * 64'h9E37_79B9_7F4A_7C15;
+      x = x ^ (x >> 32);
+      beat[32*word+:32] = x[31:0];
+    end
+    return beat;
+  endfunction
+
+  function automatic int row_bytes(int fmt, int scale, int dim);
+    int meta = scale != 0 ? 8 : 4;
+    case (fmt)
+      0: return 4 * dim;
+      1, 2: return 2 * dim;
+      3: return dim + meta;
+      default: return (dim + 1) / 2 + meta;
+    endcase
+  endfunction
+
+  function automatic string row_text(rob_row row);
+    return $sformatf(
+        "row %0d kind=%0d tag=%0d slot=%0d bag=%0d pos=%0d fmt=%0d scale=%0d dim=%0d policy=%0d addr=%h bytes=%0d pieces=%0d/%0d err=%0d",
+        row.number,
+        row.kind,
+        row.tag,
+        row.slot,
+        row.bag,
+        row.pos,
+        row.fmt,
+        row.scale,
+        row.dim,
+        row.policy,
+        row.addr,
+        row.bytes,
+        row.pieces_issued,
+        row.pieces,
+        row.error_resp
+    );
+  endfunction
+
+  function automatic int first_beat_offset(rob_row row);
+    return int'(row.addr & longint'(BEAT_BYTES - 1));
+  endfunction
+
+  function automatic int row_beat_count(rob_row row);
+    return (first_beat_offset(row) + row.bytes + BEAT_BYTES - 1) / BEAT_BYTES;
+  endfunction
+
+  // TOKEN GENERATION
+  typedef struct {
+    int tag;
+    int bag;
+    int n;
+    int sent;
+    int out_addr;
+    int fmt;
+    int scale;
+    int dim;
+    int policy;
+    int pool;
+    int ofmt;
+    longint base;
+    int stride;
+    bit open;
+    bit closing;
+    bit delivered_last;
+  } bag_state_t;
+
+  bag_state_t slots[BAG_SLOTS];
+  rob_token tokens[$];  // tokens of the current row waiting to be sent
+  rob_row token_rows[$];
+  int rows_made;
+  int bag_counter;
+  bit cancelled[NUM_TAGS];
+
+  function automatic int free_tag();
+    int tags[$];
+    for (int t = 0; t < NUM_TAGS; t++) if (!cancelled[t]) tags.push_back(t);
+    return tags.size() > 0 ? pick(tags) : 0;
+  endfunction
+
+  // The slot number is a full int for indexing, so its upper bits go unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic void open_bag(rob_cfg cfg, int s);
+    int bytes;
+    slots[s].tag = free_tag();
+    slots[s].bag = bag_counter++;
+    slots[s].n = chance(cfg.empty_pct) ? 0 : $urandom_range(cfg.bag_max, cfg.bag_min);
+    slots[s].sent = 0;
+    slots[s].out_addr = $urandom_range(OUT_WORDS - 1);
+    slots[s].fmt = pick(cfg.fmts);
+    slots[s].scale = $urandom_range(1);
+    slots[s].dim = chance(cfg.random_dim_pct) ? $urandom_range(DIM_MAX, DIM_MIN) : pick(cfg.dims);
+    slots[s].policy = chance(cfg.fault_pct) ? 1 : 0;
+    slots[s].pool = $urandom_range(3);
+    slots[s].ofmt = $urandom_range(2);
+    bytes = row_bytes(slots[s].fmt, slots[s].scale, slots[s].dim);
+    if (bytes <= 8 && chance(60)) slots[s].stride = 8;
+    else if (bytes <= 16 && chance(60)) slots[s].stride = 16;
+    else if (bytes <= 32 && chance(60)) slots[s].stride = 32;
+    else slots[s].stride = 64 * ((bytes + 63) / 64 + (chance(20) ? 1 : 0));
+    slots[s].base = (longint'($urandom_range(32'hFFFF)) << 12) + 64'h1_0000_0000;
+    slots[s].open = 1;
+    slots[s].closing = 0;
+    slots[s].delivered_last = 0;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Builds the tokens of the next row of the bag in slot s.
+  function automatic void make_row(rob_cfg cfg, int s);
+    rob_row row = new();
+    int kind;
+    longint start;
+    longint row_end;
+    bit last_row;
+
+    if (slots[s].n == 0 || slots[s].closing) kind = END;
+    else kind = chance(cfg.zero_pct) ? ZERO : ROW;
+    last_row = kind == END || slots[s].sent == slots[s].n - 1;
+
+    row.number = rows_made++;
+    row.kind = kind;
+    row.tag = slots[s].tag;
+    row.slot = s;
+    row.bag_first = slots[s].sent == 0;
+    row.bag_last = last_row;
+    row.weight = $urandom;
+    row.pos = $urandom;
+    row.bag = slots[s].bag;
+    row.bag_len = slots[s].n;
+    row.out_addr = slots[s].out_addr;
+    row.fmt = slots[s].fmt;
+    row.scale = slots[s].scale;
+    row.dim = slots[s].dim;
+    row.policy = slots[s].policy;
+    row.pool = slots[s].pool;
+    row.ofmt = slots[s].ofmt;
+    row.bytes = row_bytes(row.fmt, row.scale, row.dim);
+    row.addr = slots[s].base + longint'($urandom_range(100000)) * slots[s].stride;
+    row.flags = kind == ZERO ? (1 << BFLAG_ERROR) :
+        kind == END ? (slots[s].closing ? (cq_cancel_abort[row.tag] ? (1 << BFLAG_ABORTED) :
+        (1 << BFLAG_ERROR)) : (1 << BFLAG_EMPTY)) : 0;
+
+    if (kind == ROW) begin
+      start   = row.addr;
+      row_end = row.addr + longint'(row.bytes);
+      while (start < row_end) begin
+        rob_token piece = new();
+        longint   line_end = (start / LINE_BYTES + 1) * LINE_BYTES;
+        longint   piece_end = row_end < line_end ? row_end : line_end;
+        longint   aligned = start & ~longint'(BEAT_BYTES - 1);
+        piece.kind = ROW;
+        piece.addr = start;
+        piece.beats = int'((piece_end - aligned + BEAT_BYTES - 1) / BEAT_BYTES);
+        piece.row_first = start == row.addr;
+        piece.row_last = piece_end == row_end;
+        piece.flags = 0;
+        piece.row = row.number;
+        tokens.push_back(piece);
+        row.pieces++;
+        start = piece_end;
+      end
+    end else begin
+      rob_token token = new();
+      token.kind = kind;
+      token.addr = 0;
+      token.beats = 0;
+      token.row_first = 1;
+      token.row_last = 1;
+      token.flags = row.flags;
+      token.row = row.number;
+      tokens.push_back(token);
+    end
+
+    token_rows.push_back(row);
+    slots[s].sent++;
+    if (last_row) slots[s].open = 0;
+  endfunction
+
+  task automatic drive_token(rob_token token, rob_row row);
+    sreq_valid <= 1'b1;
+    sreq_kind <= KIND_W'(token.kind);
+    sreq_addr <= ADDR_W'(token.addr);
+    sreq_beats <= PIECE_BEATS_W'(token.beats);
+    sreq_row_last <= token.row_last;
+    sreq_tag <= TAG_W'(row.tag);
+    sreq_slot <= BAG_SLOT_W'(row.slot);
+    sreq_bag_first <= row.bag_first;
+    sreq_bag_last <= row.bag_last;
+    sreq_weight <= row.weight;
+    sreq_pos <= row.pos;
+    sreq_flags <= BFLAG_W'(token.flags);
+    sreq_bag <= row.bag;
+    sreq_bag_len <= row.bag_len;
+    sreq_out_addr <= OUT_ADDR_W'(row.out_addr);
+    sreq_fmt <= FMT_W'(row.fmt);
+    sreq_scale <= row.scale != 0;
+    sreq_dim <= DIM_W'(row.dim);
+    sreq_policy <= row.policy != 0;
+    sreq_pool <= POOL_W'(row.pool);
+    sreq_ofmt <= OFMT_W'(row.ofmt);
+  endtask
+
+  // AR CHECK
+  task automatic check_ar(rob_cfg cfg, longint ar_rise);
+    rob_token piece;
+    rob_row row;
+    rob_burst burst;
+    int id = int'(m_axi_arid);
+
+    if (!init_done) error("AR before init_done");
+    if (PORT == 0 && id >= ROW_ID_LIMIT_P0) error($sformatf("row read with control ID %h", id));
+    if (id_owner[id] != null) error($sformatf("AR ID %h reused while its burst is in flight", id));
+    if (m_axi_arsize != 3'(AXI_SIZE) || m_axi_arburst != 2'b01 || m_axi_arcache != 4'b0011 ||
+        m_axi_arprot != 3'b000 || m_axi_arlock != 1'b0 || m_axi_arqos != 4'b0000)
+      error($sformatf(
+            "AR attributes size=%0d burst=%0d cache=%b prot=%b lock=%b qos=%0d",
+            m_axi_arsize,
+            m_axi_arburst,
+            m_axi_arcache,
+            m_axi_arprot,
+            m_axi_arlock,
+            m_axi_arqos
+            ));
+
+    // pieces of cancelled tags ahead of this one were dropped
+    while (pieces.size() > 0 && (pieces[0].addr != longint'(m_axi_araddr) ||
+           pieces[0].beats != int'(m_axi_arlen) + 1) && cancelled[find_row(
+        pieces[0].row
+    ).tag])
+      void'(pieces.pop_front());
+    if (pieces.size() == 0 || pieces[0].addr != longint'(m_axi_araddr) ||
+        pieces[0].beats != int'(m_axi_arlen) + 1) begin
+      error($sformatf(
+            "AR addr=%h len=%0d does not match the next piece%s",
+            m_axi_araddr,
+            m_axi_arlen,
+            pieces.size() > 0 ? $sformatf(
+                " (addr=%h beats=%0d)", pieces[0].addr, pieces[0].beats
+            ) : ""
+            ));
+      return;
+    end
+    piece = pieces.pop_front();
+    row   = find_row(piece.row);
+    row.pieces_issued++;
+    row.beats_issued += piece.beats;
+    if (cancelled[row.tag] && ar_rise > cancel_cycle[row.tag] + 4)
+      error($sformatf(
+            "AR of cancelled tag %0d raised %0d cycles after the cancel",
+            row.tag,
+            ar_rise - cancel_cycle[row.tag]
+            ));
+
+    burst = new();
+    burst.id = id;
+    burst.addr = longint'(m_axi_araddr) & ~longint'(BEAT_BYTES - 1);
+    burst.beats = piece.beats;
+    burst.next = 0;
+    burst.due = cycle + longint'($urandom_range(cfg.lat_max, cfg.lat_min));
+    burst.row = row;
+    burst.error_beat = chance(cfg.error_pct) ? $urandom_range(piece.beats - 1) : -1;
+    burst.error_resp = chance(50) ? int'(RESP_SLVERR) : int'(RESP_DECERR);
+    bursts.push_back(burst);
+    id_owner[id] = burst;
+  endtask
+
+  function automatic rob_row find_row(int number);
+    foreach (expected[k]) if (expected[k].number == number) return expected[k];
+    return null;
+  endfunction
+
+  // DELIVERY CHECK
+  int item;  // item number within the head row
+  int rows_cut;
+  int rows_errored;
+  int events_seen;
+  int meta_items;
+
+  task automatic check_item();
+    rob_row row;
+    int metas;
+    int meta_first;
+    int beats;
+    int offset;
+    int form;  // 0 data, 1 error, 2 cut, 3 token
+    bit expect_meta;
+    bit expect_first;
+    bit expect_last;
+    int expect_kind;
+    int expect_flags;
+    bit expect_cut;
+    int beat;
+    bit row_done;
+
+    if (expected.size() == 0) begin
+      error("delivery with no row outstanding");
+      return;
+    end
+    row = expected[0];
+
+    if (row.kind != ROW) form = 3;
+    else if (row.pieces_issued < row.pieces) form = 2;
+    else if (row.error_resp != 0) form = 1;
+    else form = 0;
+
+    // common bag fields on every item
+    if (dlv_tag != TAG_W'(row.tag) || dlv_slot != BAG_SLOT_W'(row.slot) ||
+        dlv_bag_first != row.bag_first || dlv_bag_last != row.bag_last ||
+        dlv_weight != row.weight || dlv_bag_len != row.bag_len ||
+        dlv_out_addr != OUT_ADDR_W'(row.out_addr) || dlv_fmt != FMT_W'(row.fmt) ||
+        dlv_scale != (row.scale != 0) || dlv_dim != DIM_W'(row.dim) ||
+        dlv_pool != POOL_W'(row.pool) || dlv_ofmt != OFMT_W'(row.ofmt))
+      error($sformatf(
+            "seed=%0d build=%s bag fields: tag=%0d slot=%0d first=%0d last=%0d weight=%h len=%0d out=%0d fmt=%0d scale=%0d dim=%0d pool=%0d ofmt=%0d for %s",
+            seed,
+            build_name,
+            dlv_tag,
+            dlv_slot,
+            dlv_bag_first,
+            dlv_bag_last,
+            dlv_weight,
+            dlv_bag_len,
+            dlv_out_addr,
+            dlv_fmt,
+            dlv_scale,
+            dlv_dim,
+            dlv_pool,
+            dlv_ofmt,
+            row_text(
+                row
+            )
+            ));
+
+    offset = first_beat_offset(row);
+    beats = row_beat_count(row);
+    metas = 0;
+    meta_first = 0;
+    if (row.fmt == 3 || row.fmt == 4) begin
+      int codes = row.fmt == 3 ? row.dim : (row.dim + 1) / 2;
+      int meta_bytes = row.scale != 0 ? 8 : 4;
+      meta_first = (offset + codes) / BEAT_BYTES;
+      metas = (offset + codes + meta_bytes - 1) / BEAT_BYTES == meta_first ? 1 : 2;
+    end
+
+    // whole rows only: every beat read for the row has returned
+    if (item == 0 && row.kind == ROW && row.beats_seen != row.beats_issued)
+      error($sformatf(
+            "delivery began with %0d of %0d beats returned for %s",
+            row.beats_seen,
+            row.beats_issued,
+            row_text(
+                row
+            )
+            ));
+
+    if (form == 0) begin
+      expect_meta = item < metas;
+      if (expect_meta) meta_items++;
+      beat = expect_meta ? meta_first + item : item - metas;
+      expect_first = !expect_meta && beat == 0;
+      expect_last = !expect_meta && beat == beats - 1;
+      expect_kind = ROW;
+      expect_flags = 0;
+      expect_cut = 0;
+      row_done = item == metas + beats - 1;
+      if (dlv_data != memory_beat(row.addr + longint'(beat * BEAT_BYTES)))
+        error($sformatf(
+              "seed=%0d build=%s data of beat %0d (item %0d) wrong for %s",
+              seed,
+              build_name,
+              beat,
+              item,
+              row_text(
+                  row
+              )
+              ));
+      if ((expect_meta || expect_first) && dlv_offset != 6'(offset))
+        error(
+            $sformatf(
+            "dlv_offset=%0d expected %0d on item %0d of %s", dlv_offset, offset, item, row_text(row)
+            ));
+    end else begin
+      expect_meta = 0;
+      expect_first = 1;
+      expect_last = 1;
+      row_done = 1;
+      expect_kind = form == 3 ? row.kind : ZERO;
+      expect_flags = form == 3 ? row.flags : form == 1 ? (1 << BFLAG_ERROR) :
+          cq_cancel_abort[row.tag] ? (1 << BFLAG_ABORTED) : (1 << BFLAG_ERROR);
+      expect_cut = form == 2 || (form == 1 && row.policy != 0);
+      if (form == 1 && !row.event_seen) events.push_back(row);
+      if (form == 1) rows_errored++;
+      if (form == 2) rows_cut++;
+    end
+
+    if (int'(dlv_kind) != expect_kind || dlv_meta != expect_meta ||
+        dlv_row_first != expect_first || dlv_row_last != expect_last ||
+        int'(dlv_flags) != expect_flags || dlv_cut != expect_cut)
+      error($sformatf(
+            "seed=%0d build=%s item %0d: kind=%0d meta=%0d first=%0d last=%0d flags=%03b cut=%0d, expected kind=%0d meta=%0d first=%0d last=%0d flags=%03b cut=%0d for %s (form %0d)",
+            seed,
+            build_name,
+            item,
+            dlv_kind,
+            dlv_meta,
+            dlv_row_first,
+            dlv_row_last,
+            dlv_flags,
+            dlv_cut,
+            expect_kind,
+            expect_meta,
+            expect_first,
+            expect_last,
+            expect_flags,
+            expect_cut,
+            row_text(
+                row
+            ),
+            form
+            ));
+
+    if (row_done) begin
+      void'(expected.pop_front());
+      tag_rows[row.tag]--;
+      if (row.bag_last) slots[row.slot].delivered_last = 1;
+      item = 0;
+      // a row's unissued pieces are gone for good
+      if (form == 2)
+        for (int k = pieces.size() - 1; k >= 0; k--)
+        if (pieces[k].row == row.number) pieces.delete(k);
+    end else item++;
+  endtask
+
+  task automatic check_event();
+    rob_row row;
+    int code;
+    row = events.size() > 0 ? events.pop_front() : null;
+    if (row == null)
+      foreach (expected[k])
+        if (expected[k].kind == ROW && expected[k].error_resp != 0 && !expected[k].event_seen &&
+          expected[k].pieces_issued == expected[k].pieces) begin
+          row = expected[k];
+          break;
+        end
+    if (row == null) begin
+      error($sformatf(
+            "error event code=%0d tag=%0d pos=%h with no errored row", ev_code, ev_tag, ev_pos));
+      return;
+    end
+    row.event_seen = 1;
+    events_seen++;
+    code = row.error_resp == int'(RESP_SLVERR) ? int'(ERR_ROW_SLVERR) : int'(ERR_ROW_DECERR);
+    if (int'(ev_code) != code || ev_tag != TAG_W'(row.tag) || ev_bag != row.bag ||
+        ev_pos != row.pos || ev_fault != (row.policy != 0) || ev_zero != (row.policy == 0))
+      error($sformatf(
+            "seed=%0d build=%s event code=%0d tag=%0d bag=%0d pos=%h fault=%0d zero=%0d, expected code=%0d for %s",
+            seed,
+            build_name,
+            ev_code,
+            ev_tag,
+            ev_bag,
+            ev_pos,
+            ev_fault,
+            ev_zero,
+            code,
+            row_text(
+                row
+            )
+            ));
+  endtask
+
+  // ONE TEST
+  task automatic run_test(rob_cfg cfg);
+    int quiet;
+    longint start;
+    rob_burst r_burst;
+    longint ar_rise;
+    bit ar_was_valid;
+    bit token_out;
+    int cancels_done;
+    longint window_start;
+    longint window_end;
+    int r_beats_window;
+    int sreq_stalls_window;
+    int sreq_starved_window;
+    int rob_full_window;
+    int dlv_beats_window;
+    int total_r_beats;
+    bit dlv_hold;
+    logic [DATA_W+14:0] dlv_payload;
+
+    errors  = 0;
+    details = 0;
+    pieces.delete();
+    expected.delete();
+    events.delete();
+    bursts.delete();
+    tokens.delete();
+    token_rows.delete();
+    foreach (id_owner[k]) id_owner[k] = null;
+    foreach (cancelled[t]) begin
+      cancelled[t] = 0;
+      cancel_cycle[t] = 0;
+      tag_rows[t] = 0;
+    end
+    foreach (slots[s]) begin
+      slots[s].open = 0;
+      slots[s].delivered_last = 1;
+    end
+    rows_made = 0;
+    bag_counter = 0;
+    item = 0;
+    rows_cut = 0;
+    rows_errored = 0;
+    events_seen = 0;
+    meta_items = 0;
+    token_out = 0;
+    cancels_done = 0;
+    r_burst = null;
+    ar_was_valid = 0;
+    ar_rise = 0;
+    r_beats_window = 0;
+    sreq_stalls_window = 0;
+    sreq_starved_window = 0;
+    rob_full_window = 0;
+    dlv_beats_window = 0;
+    total_r_beats = 0;
+    dlv_hold = 0;
+    dlv_payload = '0;
+    window_start = 0;
+    window_end = 0;
+
+    // reset and initialization sweep
+    rst_n <= 1'b0;
+    init_done <= 1'b0;
+    sreq_valid <= 1'b0;
+    cq_cancel <= '0;
+    cq_cancel_abort <= '0;
+    m_axi_arready <= 1'b0;
+    m_axi_rvalid <= 1'b0;
+    dlv_ready <= 1'b0;
+    ev_ready <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    m_axi_arready <= 1'b1;
+    repeat (INIT_CYCLES) begin
+      @(posedge clk);
+      cycle++;
+      if (sreq_ready || m_axi_arvalid || dlv_valid)
+        error("sreq_ready, arvalid or dlv_valid before init_done");
+    end
+    init_done <= 1'b1;
+    start = cycle;
+    quiet = 0;
+
+    while (1) begin
+      bit progress = 0;
+
+      @(posedge clk);
+      cycle++;
+
+      // R BEATS
+      if (m_axi_rvalid && m_axi_rready) begin
+        if (r_burst.next == r_burst.error_beat && r_burst.row.error_resp == 0)
+          r_burst.row.error_resp = r_burst.error_resp;
+        r_burst.row.beats_seen++;
+        r_burst.next++;
+        total_r_beats++;
+        if (cycle >= window_start && cycle < window_end) r_beats_window++;
+        if (r_burst.next == r_burst.beats) begin
+          id_owner[r_burst.id] = null;
+          foreach (bursts[k])
+          if (bursts[k] == r_burst) begin
+            bursts.delete(k);
+            break;
+          end
+        end
+        r_burst  = null;
+        progress = 1;
+      end
+      if (r_burst == null || !m_axi_rvalid) begin
+        rob_burst due[$];
+        foreach (bursts[k]) if (bursts[k].due <= cycle) due.push_back(bursts[k]);
+        if (due.size() > 0 && !chance(cfg.r_gap_pct)) begin
+          r_burst = due[$urandom_range(due.size()-1)];
+          m_axi_rvalid <= 1'b1;
+          m_axi_rid <= AXI_ID_W'(r_burst.id);
+          m_axi_rdata <= memory_beat(r_burst.addr + longint'(r_burst.next * BEAT_BYTES));
+          m_axi_rresp <= r_burst.next == r_burst.error_beat ? 2'(r_burst.error_resp) : (chance(
+              10
+          ) ? RESP_EXOKAY : RESP_OKAY);
+          m_axi_rlast <= r_burst.next == r_burst.beats - 1;
+        end else begin
+          r_burst = null;
+          m_axi_rvalid <= 1'b0;
+        end
+      end
+      // RREADY, AR
+      // rready may follow init_done by one register
+      if (!m_axi_rready && cycle > start + 1) error("rready low after init_done");
+      if (crd_ret_valid || (PORT != 0 && crd_req_ready))
+        error("control read outputs active with no control read");
+      if (m_axi_arvalid && !ar_was_valid) ar_rise = cycle;
+      ar_was_valid = m_axi_arvalid && !m_axi_arready;
+      if (m_axi_arvalid && m_axi_arready) begin
+        check_ar(cfg, ar_rise);
+        progress = 1;
+      end
+
+      m_axi_arready <= !chance(cfg.ar_stall_pct);
+
+      // DELIVERY AND EVENTS
+      if (dlv_hold && !(dlv_valid && {dlv_data, dlv_kind, dlv_meta, dlv_row_first, dlv_row_last,
+                                      dlv_cut, dlv_flags, dlv_tag, dlv_slot} ==
+                        dlv_payload))
+        error("delivery payload changed or dlv_valid fell while dlv_ready was low");
+      dlv_hold = dlv_valid && !dlv_ready;
+      dlv_payload = {
+        dlv_data,
+        dlv_kind,
+        dlv_meta,
+        dlv_row_first,
+        dlv_row_last,
+        dlv_cut,
+        dlv_flags,
+        dlv_tag,
+        dlv_slot
+      };
+      if (dlv_valid && dlv_ready) begin
+        if (dlv_kind == KIND_ROW && !dlv_meta && cycle >= window_start && cycle < window_end)
+          dlv_beats_window++;
+        check_item();
+        progress = 1;
+      end
+      if (ev_valid && ev_ready) begin
+        check_event();
+        progress = 1;
+      end
+      dlv_ready <= !chance(cfg.dlv_stall_pct);
+      ev_ready  <= !chance(cfg.ev_stall_pct);
+
+      // BUSY FLAGS
+      for (int t = 0; t < NUM_TAGS; t++)
+      if (tag_rows[t] > 0 && !rd_tag_busy[t])
+        foreach (bursts[k])
+        if (bursts[k].row.tag == t) begin
+          error($sformatf("rd_tag_busy[%0d] low with a read of the tag outstanding", t));
+          break;
+        end
+
+      // SLICE REQUESTS
+      if (cycle >= window_start && cycle < window_end) begin
+        if (sreq_valid && !sreq_ready) sreq_stalls_window++;
+        if (!sreq_valid) sreq_starved_window++;
+        if (int'(slc_free_beats) < 8) rob_full_window++;
+      end
+      if (sreq_valid && sreq_ready) begin
+        rob_token token = tokens.pop_front();
+        rob_row   row = token_rows[0];
+        if (token.kind == ROW) pieces.push_back(token);
+        if (token.row_first) begin
+          expected.push_back(row);
+          tag_rows[row.tag]++;
+        end
+        if (token.row_last) void'(token_rows.pop_front());
+        token_out = 0;
+        progress  = 1;
+      end
+      if (!token_out) begin
+        if (tokens.size() == 0 && rows_made < cfg.rows) begin
+          int choices[$];
+          for (int s = 0; s < BAG_SLOTS; s++) begin
+            if (!slots[s].open && slots[s].delivered_last) open_bag(cfg, s);
+            if (slots[s].open) choices.push_back(s);
+          end
+          if (choices.size() > 0) make_row(cfg, pick(choices));
+        end
+        if (tokens.size() > 0 && !chance(cfg.sreq_gap_pct)) begin
+          drive_token(tokens[0], token_rows[0]);
+          token_out = 1;
+        end else sreq_valid <= 1'b0;
+      end
+
+      // CANCELS
+      if (cancels_done < cfg.cancels && rows_made > (cancels_done + 1) * cfg.rows /
+          (cfg.cancels + 1) && expected.size() > 0) begin
+        int t = expected[expected.size()-1].tag;
+        if (!cancelled[t]) begin
+          bit abort = chance(50);
+          cancelled[t] = 1;
+          cancel_cycle[t] = cycle;
+          cq_cancel[t] <= 1'b1;
+          cq_cancel_abort[t] <= abort;
+          foreach (slots[s]) if (slots[s].open && slots[s].tag == t) slots[s].closing = 1;
+          cancels_done++;
+        end
+      end
+
+      // RATE WINDOW
+      if (cfg.measure != 0 && window_end == 0 && total_r_beats > 1000) begin
+        window_start = cycle;
+        window_end   = cycle + 4000;
+      end
+
+      // END AND WATCHDOG
+      if (rows_made >= cfg.rows && tokens.size() == 0 && expected.size() == 0 &&
+          events.size() == 0 && bursts.size() == 0 && !token_out)
+        break;
+      quiet = progress ? 0 : quiet + 1;
+      if (quiet > STALL_LIMIT) begin
+        error($sformatf(
+              "watchdog: no progress for %0d cycles, %0d rows outstanding, %0d bursts, %0d pieces unissued, slc_free_beats=%0d",
+              quiet,
+              expected.size(),
+              bursts.size(),
+              pieces.size(),
+              slc_free_beats
+              ));
+        if (expected.size() > 0) $display("    head %s", row_text(expected[0]));
+        break;
+      end
+    end
+
+    // TRAILING CYCLES
+    sreq_valid <= 1'b0;
+    dlv_ready  <= 1'b1;
+    ev_ready   <= 1'b1;
+    repeat (20) begin
+      @(posedge clk);
+      cycle++;
+      if (errors == 0 && (dlv_valid || ev_valid || m_axi_arvalid))
+        error("delivery, event or AR after the test ended");
+    end
+    if (errors == 0 && rd_tag_busy != '0)
+      error($sformatf("rd_tag_busy=%h with nothing outstanding", rd_tag_busy));
+    if (errors == 0 && int'(slc_free_beats) != ROB_BEATS)
+      error($sformatf("slc_free_beats=%0d with the buffer empty", slc_free_beats));
+    if (cfg.measure != 0) begin
+      real r_rate = real'(r_beats_window) / 4000.0;
+      real d_rate = real'(dlv_beats_window) / 4000.0;
+      $display(
+          "METRIC %s build=%s r_beats_per_cycle=%.3f dlv_beats_per_cycle=%.3f sreq_stall_cycles=%0d sreq_idle_cycles=%0d rob_nearly_full_cycles=%0d of 4000",
+          cfg.name, build_name, r_rate, d_rate, sreq_stalls_window, sreq_starved_window,
+          rob_full_window);
+      if (window_end == 0 || cycle < window_end) error("rate window did not complete");
+      else if (r_rate < 0.85 || d_rate < 0.85)
+        error($sformatf(
+              "sustained rate below 0.85 beats per cycle (R %.3f, delivery %.3f)", r_rate, d_rate));
+    end
+
+    if (errors == 0) begin
+      tests_passed++;
+      $display(
+          "PASS %s build=%s seed=%0d rows=%0d r_beats=%0d meta=%0d errored=%0d events=%0d cut=%0d cycles=%0d",
+          cfg.name, build_name, seed, rows_made, total_r_beats, meta_items, rows_errored,
+          events_seen, rows_cut, cycle - start);
+    end else begin
+      if (is_known(cfg.name)) begin
+        tests_known++;
+        known_text = {known_text, " ", cfg.name};
+        $display("KNOWN %s build=%s seed=%0d errors=%0d (listed known issue)", cfg.name,
+                 build_name, seed, errors);
+      end else begin
+        tests_failed++;
+        $display("FAIL %s build=%s seed=%0d errors=%0d", cfg.name, build_name, seed, errors);
+      end
+    end
+  endtask
+
+  // TEST LIST
+  initial begin
+    rob_cfg cfg;
+    string  only;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", only)) only = "";
+    if (!$value$plusargs("known=%s", known_tests)) known_tests = "";
+    known_text  = "";
+    tests_known = 0;
+    build_name  = EMB_BUILD_SMALL ? "small" : "large";
+    void'($urandom(seed));
+    tests_passed = 0;
+    tests_failed = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    init_done = 1'b0;
+    sreq_valid = 1'b0;
+    cq_cancel = '0;
+    cq_cancel_abort = '0;
+    m_axi_arready = 1'b0;
+    m_axi_rvalid = 1'b0;
+    dlv_ready = 1'b0;
+    ev_ready = 1'b0;
+
+    cfg = new("plain_rows");
+    cfg.fmts = '{0, 1, 2};
+    cfg.zero_pct = 0;
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    cfg = new("quantized_rows");
+    cfg.fmts = '{3, 4};
+    cfg.dims = '{4, 5, 17, 55, 56, 57, 60, 61, 64, 118, 120, 121, 1024};
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    cfg = new("read_errors");
+    cfg.error_pct = 15;
+    cfg.fault_pct = 40;
+    cfg.dims = '{4, 17, 64, 128};
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    cfg = new("cancel");
+    cfg.cancels = 4;
+    cfg.rows = 600;
+    cfg.dims = '{4, 17, 64, 128};
+    cfg.error_pct = 5;
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    cfg = new("no_stalls");
+    cfg.sreq_gap_pct = 0;
+    cfg.ar_stall_pct = 0;
+    cfg.r_gap_pct = 0;
+    cfg.dlv_stall_pct = 0;
+    cfg.ev_stall_pct = 0;
+    cfg.error_pct = 5;
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    cfg = new("sustained_rate");
+    cfg.fmts = '{1};
+    cfg.dims = '{128};
+    cfg.random_dim_pct = 0;
+    cfg.empty_pct = 0;
+    cfg.bag_min = 32;
+    cfg.bag_max = 32;
+    cfg.zero_pct = 0;
+    cfg.lat_min = 150;
+    cfg.lat_max = 400;
+    cfg.sreq_gap_pct = 0;
+    cfg.ar_stall_pct = 0;
+    cfg.r_gap_pct = 0;
+    cfg.dlv_stall_pct = 0;
+    cfg.ev_stall_pct = 0;
+    cfg.rows = 2500;
+    cfg.measure = 1;
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    // The same stream at short latency separates the pipeline rate from the
+    // bag-slot turnover that long latency adds.
+    cfg = new("short_latency_rate");
+    cfg.fmts = '{1};
+    cfg.dims = '{128};
+    cfg.random_dim_pct = 0;
+    cfg.empty_pct = 0;
+    cfg.bag_min = 32;
+    cfg.bag_max = 32;
+    cfg.zero_pct = 0;
+    cfg.lat_min = 5;
+    cfg.lat_max = 20;
+    cfg.sreq_gap_pct = 0;
+    cfg.ar_stall_pct = 0;
+    cfg.r_gap_pct = 0;
+    cfg.dlv_stall_pct = 0;
+    cfg.ev_stall_pct = 0;
+    cfg.rows = 2500;
+    cfg.measure = 1;
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    cfg = new("random_mix");
+    cfg.rows = 800;
+    cfg.error_pct = 8;
+    cfg.fault_pct = 30;
+    cfg.cancels = 3;
+    cfg.zero_pct = 8;
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    if (tests_known > 0) $display("known issues failing:%s", known_text);
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed > 0 || tests_passed + tests_known == 0)
+      $fatal(1, "emb_rd and emb_rob unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,61 @@
+PYTHON ?= python3
+
+# Keep the including Makefile's default goal, which the first rule below would take.
+UNITS_GOAL := $(.DEFAULT_GOAL)
+
+UNIT_DIR    := build/unit
+UNIT_BUILDS := large small
+UNIT_SEED   ?= 1
+UNIT_JOBS   ?= 4
+UNIT_TIMEOUT ?= 600
+
+UNIT_VERILATE := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	-Wno-TIMESCALEMOD --x-assign unique --x-initial unique -j $(UNIT_JOBS) \
+	-CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/model \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" +incdir+rtl/include
+
+UNIT_LEAVES = rtl/common/*.v rtl/fp/*.v
+
+# Bound checkers are picked up when the unit has one.
+RED_SOURCES = $(UNIT_LEAVES) rtl/units/emb_red*.v $(wildcard dv/sva/emb_red_sva.sv) \
+	dv/unit/red/red_tb.sv dv/unit/red/red_ref.c dv/model/emb_num.c
+
+ROB_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rd.v rtl/units/emb_rob*.v \
+	$(wildcard dv/sva/emb_rd_sva.sv dv/sva/emb_rob_sva.sv) dv/unit/rob/rob_tb.sv
+
+.PHONY: test-unit-red test-unit-rob mutants
+
+# Build and run one unit test in both builds. A failed build or run fails the
+# target only after the other build has run too. Tests listed in the unit's
+# known_issues.list (test, build or both, reason) report KNOWN instead of FAIL.
+# $(1) name, $(2) top module, $(3) sources
+define unit_test
+	@status=0; \
+	for build in $(UNIT_BUILDS); do \
+	  dir=$(UNIT_DIR)/$(1)-$$build; mkdir -p $$dir; \
+	  if ! $(UNIT_VERILATE) +incdir+rtl/build/$$build --top-module $(2) -Mdir $$dir \
+	      -o V$(2) $(3) > $$dir/build.log 2>&1; then \
+	    tail -n 20 $$dir/build.log; echo "FAIL $(1) build=$$build (build error, $$dir/build.log)"; \
+	    status=1; continue; \
+	  fi; \
+	  known=$$(awk -v build=$$build '!/^#/ && NF >= 3 && ($$2 == build || $$2 == "both") \
+	    { printf "%s%s", sep, $$1; sep = "," }' dv/unit/$(1)/known_issues.list 2>/dev/null); \
+	  timeout $(UNIT_TIMEOUT) $$dir/V$(2) +seed=$(UNIT_SEED) +verilator+rand+reset+2 \
+	    +verilator+seed+$(UNIT_SEED) +known=$$known > $$dir/run.log 2>&1; rc=$$?; \
+	  grep -E '^(PASS|FAIL|KNOWN|METRIC|known|  |[0-9]+ passed)|Error|Assertion' $$dir/run.log; \
+	  if [ $$rc -ne 0 ]; then echo "FAIL $(1) build=$$build (exit $$rc, $$dir/run.log)"; status=1; fi; \
+	done; \
+	exit $$status
+endef
+
+test-unit-red:
+	$(call unit_test,red,red_tb,$(RED_SOURCES))
+
+test-unit-rob:
+	$(call unit_test,rob,rob_tb,$(ROB_SOURCES))
+
+# MUTANTS
+mutants:
+	bash dv/mutants/run.sh
+
+.DEFAULT_GOAL := $(UNITS_GOAL)
