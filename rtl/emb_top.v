@@ -191,12 +191,15 @@ module emb_top (
   wire [DATA_W-1:0]                 crd_ret_data;
   wire [1:0]                        crd_ret_resp;
   wire                              crd_ret_last;
+  // Only port 0 carries control reads, so the other slices' outputs here stay unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_PORTS-1:0]              slice_crd_req_ready;
   wire [NUM_PORTS-1:0]              slice_crd_ret_valid;
   wire [NUM_PORTS*CTRL_ID_W-1:0]    slice_crd_ret_id;
   wire [NUM_PORTS*DATA_W-1:0]       slice_crd_ret_data;
   wire [NUM_PORTS*2-1:0]            slice_crd_ret_resp;
   wire [NUM_PORTS-1:0]              slice_crd_ret_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SLICE REQUESTS
   wire [NUM_PORTS-1:0]              sreq_valid;
@@ -526,7 +529,7 @@ module emb_top (
     end
   endgenerate
 
-  // Only port 0 carries control reads, so the other slices' returns stay unused.
+  // CONTROL READ PORT OF SLICE 0
   assign crd_req_ready = slice_crd_req_ready[0];
   assign crd_ret_valid = slice_crd_ret_valid[0];
   assign crd_ret_id    = slice_crd_ret_id[0+:CTRL_ID_W];

@@ -91,7 +91,16 @@ run_one() {
   done
 
   # apply the fault, checking that the line is still the drawn one
+  # Edits above a drawn line move it, so a line that moved is found again by
+  # its text when that text occurs exactly once in the file.
   text=$(sed -n "${line}p" "$dir/$file" 2>/dev/null)
+  if [ -f "$dir/$file" ] && [ "$text" != "$old" ]; then
+    matches=$(OLD="$old" awk '$0 == ENVIRON["OLD"] { print NR }' "$dir/$file")
+    if [ -n "$matches" ] && [ "$(echo "$matches" | wc -l)" -eq 1 ]; then
+      line=$matches
+      text=$old
+    fi
+  fi
   if [ ! -f "$dir/$file" ] || [ "$text" != "$old" ]; then
     echo "stale line $file:$line no longer holds the drawn text" >"$dir/result"
     return

@@ -5,7 +5,10 @@ module emb_rst_sync (
     output wire rst_n_out
 );
 
+  // The second flop samples the first on the same asynchronous reset, which is the intended structure.
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
