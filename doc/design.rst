@@ -269,7 +269,7 @@ bag's first token.
      - 8
      - beats of the whole row
    * - ``sreq_tag``, ``sreq_slot``
-     - 4, 2
+     - 4, 3
      - job tag and bag slot
    * - ``sreq_bag_first``, ``sreq_bag_last``
      - 1, 1
@@ -297,8 +297,12 @@ bag's first token.
      - pooling mode and output format
 
 Pieces of one row go to one slice back to back. ``emb_idx`` allocates bag
-slots per slice, four per slice. A slot is busy from its bag's first token
-until ``emb_red`` frees it.
+slots per slice, eight per slice. A slot is busy from its bag's first token
+until ``emb_red`` frees it. A bag of more than 512 elements takes an aligned
+pair of slots (2k and 2k + 1), because it needs the accumulators of both,
+and is known by the even slot on every interface. The pair is allocated only
+when both slots are free, and the one ``red_slot_free`` of slot 2k frees
+both.
 
 .. list-table::
    :header-rows: 1
@@ -313,7 +317,7 @@ until ``emb_red`` frees it.
      - free ROB beats less the beats of pieces queued before the ROB, used
        to steer a bag to the slice with the most
    * - ``red_slot_free``, ``red_slot_id``
-     - 1, 2 per slice
+     - 1, 3 per slice
      - emb_red to emb_idx, no ready
      - the bag slot is free again
 
@@ -356,7 +360,7 @@ on every item of a row.
      - 1, 3
      - the bag must be closed as zeros, and the flags this token adds
    * - ``dlv_tag``, ``dlv_slot``, ``dlv_bag_first``, ``dlv_bag_last``
-     - 4, 2, 1, 1
+     - 4, 3, 1, 1
      - as on the slice request
    * - ``dlv_weight``, ``dlv_bag_len``, ``dlv_out_addr``
      - 32, 32, 9
@@ -401,7 +405,7 @@ them from the bag's end token.
      - 2, 1, 3
      - as on delivery
    * - ``chk_tag``, ``chk_slot``, ``chk_bag_first``, ``chk_bag_last``
-     - 4, 2, 1, 1
+     - 4, 3, 1, 1
      - as on delivery
    * - ``chk_weight``, ``chk_bag_len``, ``chk_out_addr``
      - 32, 32, 9
@@ -713,9 +717,11 @@ Known limits
 
 These limits of the design as built have not yet been measured.
 
-* Each slice has four bag slots, and a slot stays busy until its bag's last
-  word has left ``emb_red``. A slice whose four slots all hold bags that are
-  finishing takes no new bag, which may cap throughput for short bags.
+* Each slice has eight bag slots, and a slot stays busy until its bag's last
+  word has left ``emb_red``, about 550 cycles after its first token at 150 to
+  400 cycles of memory latency. Bags of more than 512 elements hold two
+  slots each, so a slice keeps at most four of them open, and a slice whose
+  slots all hold bags that are finishing takes no new bag.
 * ``emb_idx`` has one slice request register shared by all slices. A slice
   that holds ``sreq_ready`` low also holds up the tokens for the other
   slices.

@@ -93,12 +93,19 @@ Bags
 ^^^^
 
 The walker pops one offset per bag from the bag queue. For each bag it picks
-the slice with the most ``slc_free_beats`` among the slices that have a free
-bag slot (the lowest slice number wins a tie), takes the lowest free slot and
-presents the reservation to ``emb_out``. The output memory address is kept
-as a running sum of the output stride. When the reservation is accepted the
-bag becomes an open bag with its own cursor. A walker can open one bag every
-two cycles.
+the slice with the most ``slc_free_beats`` among the slices that can take the
+bag (the lowest slice number wins a tie), takes the lowest usable slot there
+and presents the reservation to ``emb_out``. The output memory address is
+kept as a running sum of the output stride. When the reservation is accepted
+the bag becomes an open bag with its own cursor. A walker can open one bag
+every two cycles.
+
+Each slice has eight bag slots. A job whose rows have more than
+``ACC_SLOT_CHUNKS`` chunks (a dimension above 512) needs two slots' worth of
+accumulators in ``emb_red``, so each of its bags takes an aligned pair of
+free slots and its tokens carry the even slot. We mark the pair at
+allocation and free both slots when ``red_slot_free`` names the even one.
+Other bags take any single free slot.
 
 Up to four bags are open, retired in bag order. Whether rows are short is
 decided per job, as ``max(ceil(dim / LANES), row beats) < 3``.

@@ -1,14 +1,19 @@
 Reducer
 ~~~~~~~
 
-``emb_red`` pools the chunks of up to four open bags of its slice. Each bag
-slot owns one accumulator per chunk in a 1R1W RAM of ``BAG_SLOTS x
-CHUNKS_MAX`` words of ``LANES x 32`` bits, addressed by (slot, chunk). Chunks
-pass an optional weight multiply, then the three-stage add loop, which
-reads the accumulator, adds the chunk and writes the sum back. When a bag's
-last chunk has been written, the finish reads its accumulators again, scales
-them for the mean, rounds them to the output format and packs them into
-stream words for ``emb_out``. The finish of one bag runs while the loop
+``emb_red`` pools the chunks of up to eight open bags of its slice. The
+accumulators are a 1R1W RAM of ``BAG_SLOTS x ACC_SLOT_CHUNKS`` words of
+``LANES x 32`` bits (4,096 FP32 values per slice in both builds), and chunk
+``c`` of the bag in slot ``s`` is at word ``s x ACC_SLOT_CHUNKS + c``. A bag
+of more than 512 elements has more chunks than its slot owns. It always
+arrives in an even slot whose odd neighbour ``emb_idx`` keeps empty, so its
+upper chunks run on into the odd slot's words.
+
+Chunks pass an optional weight multiply, then the three-stage add loop,
+which reads the accumulator, adds the chunk and writes the sum back. When a
+bag's last chunk has been written, the finish reads its accumulators again,
+scales them for the mean, rounds them to the output format and packs them
+into stream words for ``emb_out``. The finish of one bag runs while the loop
 accumulates the others. ``emb_red_fin`` holds the finish.
 
 Pipeline
@@ -47,9 +52,10 @@ Add loop and scoreboard
 The loop's latency is three cycles, so one (slot, chunk) accumulator can
 enter the adder only every third cycle. Consecutive chunks of one row and
 chunks of different bags are independent, so the loop takes one of them in
-every cycle. The scoreboard compares the key at the entry point with the
-keys in ``s0`` and ``s1`` and holds the chunk for a match, which inserts one
-or two bubbles.
+every cycle. The scoreboard compares the (slot, chunk) key at the entry
+point with the keys in ``s0`` and ``s1`` and holds the chunk for a match,
+which inserts one or two bubbles. Under the pair rule every key maps to its
+own RAM word, so the key comparison and the word comparison agree.
 
 The value the chunk adds to comes from one of four places:
 

@@ -101,7 +101,9 @@ is also sent as a meta beat when the scale and bias (4 or 8 bytes) run past
 the end of the first. The descriptor and bag fields (``bag_len``,
 ``out_addr``, format, scale, dimension, pooling, output format) come from a
 per-slot table written by each bag's first token, which is safe because a
-slot is not reused before ``emb_red`` has taken the bag's last token.
+slot is not reused before ``emb_red`` has taken the bag's last token. The
+table has an entry for each of the eight slots, and a bag that holds a slot
+pair uses only the entry of its even slot.
 
 A row's beats and its row entry are freed in the cycle its last item is read.
 Items pass a one-cycle read stage into a four-entry delivery queue, and a new
@@ -140,7 +142,7 @@ Interface between emb_rd and emb_rob
      - rd to rob
      - piece beats (0 for tokens), byte offset of the piece in its beat
    * - ``alc_tag``, ``alc_slot``, ``alc_bag_first``, ``alc_bag_last``
-     - 4, 2, 1, 1
+     - 4, 3, 1, 1
      - rd to rob
      - as on the slice request
    * - ``alc_weight``, ``alc_pos``, ``alc_flags``

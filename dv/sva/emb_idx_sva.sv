@@ -1,6 +1,8 @@
 // Bound checker for the forward expander.
 module emb_idx_sva #(
-    parameter PORTS = 4
+    parameter PORTS  = 4,
+    parameter SLOTS  = 8,
+    parameter SLOT_W = 3
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -21,6 +23,11 @@ module emb_idx_sva #(
     input logic [      3:0] sreq_beats,
     input logic             sreq_row_last,
     input logic [     47:0] sreq_addr,
+    input logic [SLOT_W-1:0] sreq_slot,
+    input logic [     10:0] sreq_dim,
+    input logic [PORTS*SLOTS-1:0] slot_busy,
+    input logic [PORTS*SLOTS-1:0] slot_take,
+    input logic [PORTS*SLOTS-1:0] slot_release,
     input logic             res_valid,
     input logic             res_ready,
     input logic [    127:0] res_payload,
@@ -86,6 +93,15 @@ module emb_idx_sva #(
   a_nonrow_shape :
   assert property ((sreq_valid != '0) && (sreq_kind != KIND_ROW) |-> (sreq_beats == 0) && sreq_row_last);
 
+  // BAG SLOTS
+  // A bag whose rows need more than one slot's accumulators holds an aligned pair.
+  a_slot_take_free :
+  assert property ((slot_take & slot_busy) == '0);
+  a_slot_release_busy :
+  assert property ((slot_release & ~slot_busy) == '0);
+  a_pair_slot_even :
+  assert property ((sreq_valid != '0) && (sreq_dim > ACC_SLOT_CHUNKS * LANES) |-> !sreq_slot[0]);
+
   // ROW QUEUE NEVER OVERFLOWS UNDER ITS CREDIT
   a_rowq_room :
   assert property (rowq_push |-> rowq_in_ready);
@@ -102,7 +118,9 @@ module emb_idx_sva #(
 endmodule
 
 bind emb_idx emb_idx_sva #(
-    .PORTS(NUM_PORTS)
+    .PORTS (NUM_PORTS),
+    .SLOTS (BAG_SLOTS),
+    .SLOT_W(BAG_SLOT_W)
 ) u_emb_idx_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -145,6 +163,11 @@ bind emb_idx emb_idx_sva #(
     .sreq_beats(sreq_beats),
     .sreq_row_last(sreq_row_last),
     .sreq_addr(sreq_addr),
+    .sreq_slot(sreq_slot),
+    .sreq_dim(sreq_dim),
+    .slot_busy(u_bag.slot_busy),
+    .slot_take(u_bag.slot_take),
+    .slot_release(u_bag.slot_release),
     .res_valid(res_valid),
     .res_ready(res_ready),
     .res_payload({

@@ -2,7 +2,8 @@
 module emb_rd_sva #(
     parameter PORT_INDEX  = 0,
     parameter PIECE_BEATS = 4,
-    parameter BEAT_SHIFT  = 6
+    parameter BEAT_SHIFT  = 6,
+    parameter SLOT_W      = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +15,7 @@ module emb_rd_sva #(
     input logic [3:0] sreq_beats,
     input logic sreq_row_last,
     input logic [3:0] sreq_tag,
-    input logic [1:0] sreq_slot,
+    input logic [SLOT_W-1:0] sreq_slot,
     input logic sreq_bag_first,
     input logic sreq_bag_last,
     input logic [9:0] slc_free_beats,
@@ -154,7 +155,8 @@ endmodule
 bind emb_rd emb_rd_sva #(
     .PORT_INDEX (PORT_INDEX),
     .PIECE_BEATS(PIECE_BEATS),
-    .BEAT_SHIFT (BEAT_SHIFT)
+    .BEAT_SHIFT (BEAT_SHIFT),
+    .SLOT_W     (BAG_SLOT_W)
 ) u_emb_rd_sva (
     .clk(clk),
     .rst_n(rst_n),

@@ -29,6 +29,7 @@ module emb_red_sva (
     red_slot_id,
     red_dispatch,
     red_hd_slot,
+    red_hd_index,
     red_hd_end,
     red_hd_dim,
     red_valid_m1,
@@ -49,6 +50,7 @@ module emb_red_sva (
     red_fwd3_s0,
     red_fwd4_s0,
     red_first_s0,
+    red_slot_open_q,
     red_slot_mean_q,
     red_slot_recip_ready_q,
     fin_queue_ready,
@@ -97,6 +99,7 @@ module emb_red_sva (
   input wire [BAG_SLOT_W-1:0] red_slot_id;
   input wire red_dispatch;
   input wire [BAG_SLOT_W-1:0] red_hd_slot;
+  input wire [CHUNK_W-1:0] red_hd_index;
   input wire red_hd_end;
   input wire [DIM_W-1:0] red_hd_dim;
   input wire red_valid_m1;
@@ -117,6 +120,7 @@ module emb_red_sva (
   input wire red_fwd3_s0;
   input wire red_fwd4_s0;
   input wire red_first_s0;
+  input wire [BAG_SLOTS-1:0] red_slot_open_q;
   input wire [BAG_SLOTS-1:0] red_slot_mean_q;
   input wire [BAG_SLOTS-1:0] red_slot_recip_ready_q;
   input wire fin_queue_ready;
@@ -136,14 +140,23 @@ module emb_red_sva (
   reg sva_in_bag_q;
   reg [OUT_ADDR_W-1:0] sva_next_addr_q;
 
+  // SLOT PAIRS
+  // A bag with chunks past its slot's own accumulators holds an even slot and the odd one above.
+  reg [BAG_SLOTS-1:0] sva_pair_q;
+  wire sva_hd_upper = (red_hd_index >= ACC_SLOT_CHUNKS);
+  wire [BAG_SLOT_W-1:0] sva_hd_partner = red_hd_slot ^ 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sva_closing_q   <= '0;
+      sva_pair_q      <= '0;
       sva_in_bag_q    <= 1'b0;
       sva_next_addr_q <= '0;
     end else begin
       if (red_dispatch && red_hd_end) sva_closing_q[red_hd_slot] <= 1'b1;
       if (red_slot_free) sva_closing_q[red_slot_id] <= 1'b0;
+      if (red_slot_free) sva_pair_q[red_slot_id] <= 1'b0;
+      if (red_dispatch && sva_hd_upper) sva_pair_q[red_hd_slot] <= 1'b1;
       if (ow_valid && ow_ready) begin
         sva_in_bag_q    <= !ow_last;
         sva_next_addr_q <= ow_addr + 1'b1;
@@ -175,6 +188,19 @@ module emb_red_sva (
   a_chk_slot_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
       red_dispatch |-> !sva_closing_q[red_hd_slot]);
+
+  a_pair_even :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      red_dispatch && sva_hd_upper |-> !red_hd_slot[0]);
+
+  a_pair_partner_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      red_dispatch && sva_hd_upper |->
+      !red_slot_open_q[sva_hd_partner] && !sva_closing_q[sva_hd_partner]);
+
+  a_pair_odd_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      red_dispatch && red_hd_slot[0] |-> !sva_pair_q[sva_hd_partner]);
 
   // OUTPUT HANDSHAKE
   a_ow_stable :

@@ -1,6 +1,7 @@
 // Bound checkers for emb_rob and its beat storage.
 module emb_rob_sva #(
-    parameter ROW_W = 8
+    parameter ROW_W  = 8,
+    parameter SLOT_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,7 +36,7 @@ module emb_rob_sva #(
     input logic dlv_row_last,
     input logic dlv_cut,
     input logic [3:0] dlv_tag,
-    input logic [1:0] dlv_slot,
+    input logic [SLOT_W-1:0] dlv_slot,
     input logic dlv_bag_first,
     input logic dlv_bag_last,
     input logic [31:0] dlv_weight,
@@ -177,7 +178,8 @@ endmodule
 /* verilator lint_on DECLFILENAME */
 
 bind emb_rob emb_rob_sva #(
-    .ROW_W(ROW_W)
+    .ROW_W (ROW_W),
+    .SLOT_W(BAG_SLOT_W)
 ) u_emb_rob_sva (
     .clk(clk),
     .rst_n(rst_n),

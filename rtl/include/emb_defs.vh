@@ -54,10 +54,12 @@ localparam ROB_BEATS       = 512;
 localparam ROB_ADDR_W      = 9;
 localparam NUM_IDS         = 256;
 localparam MSHRS           = 64;
-localparam BAG_SLOTS       = 4;       // open bags per slice
-localparam BAG_SLOT_W      = 2;
+localparam BAG_SLOTS       = 8;       // open bags per slice
+localparam BAG_SLOT_W      = 3;
 localparam CHUNKS_MAX      = DIM_MAX / LANES;
 localparam CHUNK_W         = (LANES == 32) ? 5 : 6;   // log2(CHUNKS_MAX)
+localparam ACC_SLOT_CHUNKS = CHUNKS_MAX / 2;          // accumulators per slot, a pair for longer rows
+localparam ACC_ADDR_W      = BAG_SLOT_W + CHUNK_W - 1;
 localparam LINE_BYTES      = 256;
 localparam SECTOR_BYTES    = 64;
 localparam PIECE_BEATS     = LINE_BYTES / BEAT_BYTES; // 4 large, 8 small

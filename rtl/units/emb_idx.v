@@ -221,6 +221,7 @@ module emb_idx (
   reg [2*13-1:0] job_row_bytes;
   reg [2*ROW_BEATS_W-1:0] job_row_beats;
   reg [1:0] job_short;
+  reg [1:0] job_pair;  // more chunks than one slot's accumulators
   reg [2*BAG_WORDS_W-1:0] job_res_words;
   reg [2*BAG_BYTES_W-1:0] job_res_bytes;
 
@@ -253,6 +254,7 @@ module emb_idx (
   wire [DIM_W:0] dsp_chunks_round = {1'b0, dsp_dim} + (LANES[DIM_W:0] - 1'b1);
   wire [DIM_W:0] dsp_chunks = dsp_chunks_round >> LANE_W;
   wire dsp_short = (dsp_chunks < 3) && (dsp_row_beats < 3);
+  wire dsp_pair = (dsp_chunks > ACC_SLOT_CHUNKS[DIM_W:0]);
   wire [BAG_BYTES_W-1:0] dsp_res_bytes =
       (dsp_ofmt == OFMT_FP32) ? {dsp_dim, 2'b00} : {1'b0, dsp_dim, 1'b0};
   wire [BAG_BYTES_W-1:0] dsp_res_round = dsp_res_bytes + 13'd63;
@@ -418,6 +420,7 @@ module emb_idx (
       job_row_bytes  <= {(2 * 13) {1'b0}};
       job_row_beats  <= {(2 * ROW_BEATS_W) {1'b0}};
       job_short      <= 2'b00;
+      job_pair       <= 2'b00;
       job_res_words  <= {(2 * BAG_WORDS_W) {1'b0}};
       job_res_bytes  <= {(2 * BAG_BYTES_W) {1'b0}};
       ctx_in         <= 1'b0;
@@ -485,6 +488,7 @@ module emb_idx (
         job_row_bytes[ctx_in*13+:13] <= dsp_row_bytes;
         job_row_beats[ctx_in*ROW_BEATS_W+:ROW_BEATS_W] <= dsp_row_beats;
         job_short[ctx_in] <= dsp_short;
+        job_pair[ctx_in] <= dsp_pair;
         job_res_words[ctx_in*BAG_WORDS_W+:BAG_WORDS_W] <= dsp_res_round[6+:BAG_WORDS_W];
         job_res_bytes[ctx_in*BAG_BYTES_W+:BAG_BYTES_W] <= dsp_res_bytes;
       end
@@ -690,6 +694,7 @@ module emb_idx (
       .ex_finish     (ex_finish),
       .ex_nbags      (job_nbags[ex_ctx*BAG_W+:BAG_W]),
       .ex_short      (job_short[ex_ctx]),
+      .ex_pair       (job_pair[ex_ctx]),
       .ex_tag        (job_tag[ex_ctx*TAG_W+:TAG_W]),
       .ex_ring       (job_ring[ex_ctx*TID_W+:TID_W]),
       .ex_out_mem    (job_out_mem[ex_ctx]),

@@ -7,6 +7,7 @@ module emb_idx_bag (
     ex_finish,
     ex_nbags,
     ex_short,
+    ex_pair,
     ex_tag,
     ex_ring,
     ex_out_mem,
@@ -67,6 +68,7 @@ module emb_idx_bag (
   localparam EPOS_W = 11;
   localparam ENTRIES = 4;
   localparam ENTRY_W = 2;
+  localparam PAIRS = BAG_SLOTS / 2;
   localparam S0_ELEM = 2'd0;
   localparam S0_EMPTY = 2'd1;
   localparam S0_CLOSE = 2'd2;
@@ -78,6 +80,7 @@ module emb_idx_bag (
   input wire ex_finish;
   input wire [BAG_W-1:0] ex_nbags;
   input wire ex_short;
+  input wire ex_pair;
   input wire [TAG_W-1:0] ex_tag;
   input wire [TID_W-1:0] ex_ring;
   input wire ex_out_mem;
@@ -182,31 +185,49 @@ module emb_idx_bag (
 
   // SLOT STATE PER SLICE
   reg     [NUM_PORTS*BAG_SLOTS-1:0] slot_busy;
+  reg     [    NUM_PORTS*PAIRS-1:0] slot_pair;  // both slots of the pair hold one bag
 
-  // STEERING, MOST FREE ROB BEATS AMONG SLICES WITH A FREE SLOT
-  reg                               steer_ok;
-  reg     [             PORT_W-1:0] steer_slice;
-  reg     [             FREE_W-1:0] steer_free;
-  reg     [         BAG_SLOT_W-1:0] steer_slot;
-  reg     [          BAG_SLOTS-1:0] steer_busy;
+  // SLOTS THE BAG CAN TAKE
+  // A bag of a job with ex_pair takes an aligned pair of free slots and is known by the even
+  // one, whose accumulators run on into the odd one's.
+  reg     [NUM_PORTS*BAG_SLOTS-1:0] slot_usable;
+  reg                               pair_free;
   integer                           s;
+  integer                           k;
+
+  always @(*) begin
+    for (s = 0; s < NUM_PORTS; s = s + 1) begin
+      for (k = 0; k < PAIRS; k = k + 1) begin
+        pair_free = !slot_busy[s*BAG_SLOTS+2*k] && !slot_busy[s*BAG_SLOTS+2*k+1];
+        slot_usable[s*BAG_SLOTS+2*k] = ex_pair ? pair_free : !slot_busy[s*BAG_SLOTS+2*k];
+        slot_usable[s*BAG_SLOTS+2*k+1] = !ex_pair && !slot_busy[s*BAG_SLOTS+2*k+1];
+      end
+    end
+  end
+
+  // STEERING, MOST FREE ROB BEATS AMONG SLICES THAT CAN TAKE THE BAG
+  reg                  steer_ok;
+  reg [    PORT_W-1:0] steer_slice;
+  reg [    FREE_W-1:0] steer_free;
+  reg [BAG_SLOT_W-1:0] steer_slot;
+  reg [ BAG_SLOTS-1:0] steer_usable;
 
   always @(*) begin
     steer_ok    = 1'b0;
     steer_slice = {PORT_W{1'b0}};
     steer_free  = {FREE_W{1'b0}};
     for (s = 0; s < NUM_PORTS; s = s + 1) begin
-      if (!(&slot_busy[s*BAG_SLOTS+:BAG_SLOTS]) &&
+      if ((|slot_usable[s*BAG_SLOTS+:BAG_SLOTS]) &&
           (!steer_ok || (slc_free_beats[s*FREE_W+:FREE_W] > steer_free))) begin
         steer_ok    = 1'b1;
         steer_slice = s[PORT_W-1:0];
         steer_free  = slc_free_beats[s*FREE_W+:FREE_W];
       end
     end
-    steer_busy = slot_busy[steer_slice*BAG_SLOTS+:BAG_SLOTS];
-    steer_slot = {BAG_SLOT_W{1'b0}};
+    steer_usable = slot_usable[steer_slice*BAG_SLOTS+:BAG_SLOTS];
+    steer_slot   = {BAG_SLOT_W{1'b0}};
     for (s = BAG_SLOTS - 1; s >= 0; s = s - 1) begin
-      if (!steer_busy[s]) steer_slot = s[BAG_SLOT_W-1:0];
+      if (steer_usable[s]) steer_slot = s[BAG_SLOT_W-1:0];
     end
   end
 
@@ -314,17 +335,45 @@ module emb_idx_bag (
 
   assign bag_idle = walk_done && !w1_valid && (ent_count == 0);
 
-  // SLOTS
+  // SLOT RELEASE AND ALLOCATION
+  // emb_red frees a pair with the id of its even slot.
+  reg [NUM_PORTS*BAG_SLOTS-1:0] slot_release;
+  reg [NUM_PORTS*BAG_SLOTS-1:0] slot_take;
+  reg [    NUM_PORTS*PAIRS-1:0] pair_release;
+  reg [    NUM_PORTS*PAIRS-1:0] pair_take;
+  reg [         BAG_SLOT_W-1:0] release_id;
+  reg                           release_hit;
+
+  always @(*) begin
+    for (s = 0; s < NUM_PORTS; s = s + 1) begin
+      release_id = red_slot_id[s*BAG_SLOT_W+:BAG_SLOT_W];
+      for (k = 0; k < PAIRS; k = k + 1) begin
+        release_hit = red_slot_free[s] && (release_id[BAG_SLOT_W-1:1] == k[BAG_SLOT_W-2:0]);
+        slot_release[s*BAG_SLOTS+2*k] = release_hit && !release_id[0];
+        slot_release[s*BAG_SLOTS+2*k+1] = release_hit && (release_id[0] || slot_pair[s*PAIRS+k]);
+        pair_release[s*PAIRS+k] = release_hit && !release_id[0];
+      end
+    end
+  end
+
+  always @(*) begin
+    slot_take = {(NUM_PORTS * BAG_SLOTS) {1'b0}};
+    if (open_bag) begin
+      slot_take[steer_slice*BAG_SLOTS+steer_slot] = 1'b1;
+      if (ex_pair) slot_take[steer_slice*BAG_SLOTS+steer_slot+1] = 1'b1;
+    end
+    for (k = 0; k < NUM_PORTS * PAIRS; k = k + 1) begin
+      pair_take[k] = ex_pair && slot_take[2*k];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_busy <= {(NUM_PORTS * BAG_SLOTS) {1'b0}};
+      slot_pair <= {(NUM_PORTS * PAIRS) {1'b0}};
     end else begin
-      for (s = 0; s < NUM_PORTS; s = s + 1) begin
-        if (red_slot_free[s]) begin
-          slot_busy[s*BAG_SLOTS+{30'd0, red_slot_id[s*BAG_SLOT_W+:BAG_SLOT_W]}] <= 1'b0;
-        end
-      end
-      if (open_bag) slot_busy[steer_slice*BAG_SLOTS+steer_slot] <= 1'b1;
+      slot_busy <= (slot_busy & ~slot_release) | slot_take;
+      slot_pair <= (slot_pair & ~pair_release) | pair_take;
     end
   end
 

@@ -77,7 +77,7 @@ module emb_red (
 
   localparam CHUNK_BITS = LANES * 32;
   localparam KEY_W = BAG_SLOT_W + CHUNK_W;
-  localparam ACC_DEPTH = BAG_SLOTS * CHUNKS_MAX;
+  localparam ACC_DEPTH = BAG_SLOTS * ACC_SLOT_CHUNKS;
   localparam FP32_ONE = 32'h3F80_0000;
   localparam FP32_NEG_ZERO = 32'h8000_0000;
   localparam FP32_NEG_INF = 32'hFF80_0000;
@@ -449,8 +449,17 @@ module emb_red (
   end
 
   // ACCUMULATOR RAM
+  // Each slot owns ACC_SLOT_CHUNKS entries. A bag with more chunks holds an even slot and the
+  // odd one above it, so its upper chunks fall into the odd slot's entries.
+  function [ACC_ADDR_W-1:0] acc_addr;
+    input [KEY_W-1:0] key;
+    begin
+      acc_addr = {key[KEY_W-1:CHUNK_W+1], key[CHUNK_W] | key[CHUNK_W-1], key[CHUNK_W-2:0]};
+    end
+  endfunction
+
   wire red_acc_rd_en = red_fin_grant || (red_loop_req && red_enter);
-  wire [KEY_W-1:0] red_acc_rd_addr = red_fin_grant ? red_fin_addr : red_cand_key;
+  wire [ACC_ADDR_W-1:0] red_acc_rd_addr = acc_addr(red_fin_grant ? red_fin_addr : red_cand_key);
   wire [CHUNK_BITS-1:0] red_acc_rd_data;
   wire red_acc_wr_en = red_valid_s3 && red_writer_s3;
   wire [CHUNK_BITS-1:0] red_res_s3;
@@ -458,11 +467,11 @@ module emb_red (
   emb_ram_1r1w #(
       .WIDTH (CHUNK_BITS),
       .DEPTH (ACC_DEPTH),
-      .ADDR_W(KEY_W)
+      .ADDR_W(ACC_ADDR_W)
   ) u_acc_ram (
       .clk    (clk),
       .wr_en  (red_acc_wr_en),
-      .wr_addr(red_key_s3),
+      .wr_addr(acc_addr(red_key_s3)),
       .wr_data(red_res_s3),
       .rd_en  (red_acc_rd_en),
       .rd_addr(red_acc_rd_addr),

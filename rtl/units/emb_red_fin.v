@@ -81,7 +81,7 @@ module emb_red_fin (
   wire [BAG_SLOT_W-1:0] fq_slot;
   /* verilator lint_off UNUSEDSIGNAL */
   wire fq_in_ready;  // never low, a slot is queued once until it is freed
-  wire [2:0] fq_level;
+  wire [BAG_SLOT_W:0] fq_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   emb_fifo #(

@@ -38,7 +38,7 @@ package red_tb_pkg;
       cut_pct = 0;
       gap_pct = 20;
       stall_pct = 20;
-      slots = 4;
+      slots = 8;
     endfunction
   endclass
 
@@ -598,6 +598,7 @@ module red_tb;
         else begin
           bag.freed = 1;
           slot_bag[red_slot_id] = null;
+          if (red_slot_id + 1 < SLOTS && slot_bag[red_slot_id+1] == bag) slot_bag[red_slot_id+1] = null;
         end
         progress = 1;
       end
@@ -626,12 +627,15 @@ module red_tb;
       // OPEN BAGS IN FREE SLOTS
       for (int s = 0; s < cfg.slots; s++)
       if (slot_bag[s] == null && plan.size() > 0 && chance(70)) begin
+        bit pair = plan[0].dim > ACC_SLOT_CHUNKS * LANES;
+        if (pair && (s % 2 != 0 || slot_bag[s+1] != null)) continue;
         if (reserve(plan[0])) begin
           red_bag bag = plan.pop_front();
           open_bag(cfg, bag);
           hold_words(bag);
           bag.slot = s;
           slot_bag[s] = bag;
+          if (pair) slot_bag[s+1] = bag;
           live.push_back(bag);
         end
       end
@@ -641,7 +645,7 @@ module red_tb;
         if (current_slot < 0) begin
           int ready_slots[$];
           for (int s = 0; s < cfg.slots; s++)
-          if (slot_bag[s] != null && !slot_bag[s].all_sent) ready_slots.push_back(s);
+          if (slot_bag[s] != null && slot_bag[s].slot == s && !slot_bag[s].all_sent) ready_slots.push_back(s);
           if (ready_slots.size() > 0) current_slot = pick(ready_slots);
         end
         if (current_slot >= 0 && !chance(cfg.gap_pct)) begin

@@ -950,7 +950,7 @@ module rob_tb;
     int dlv_beats_window;
     int total_r_beats;
     bit dlv_hold;
-    logic [DATA_W+14:0] dlv_payload;
+    logic [DATA_W+12+BAG_SLOT_W:0] dlv_payload;
 
     errors  = 0;
     details = 0;
