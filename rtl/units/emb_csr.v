@@ -79,7 +79,10 @@ module emb_csr (
   output wire init_done;
   input wire [APB_ADDR_W-1:0] s_apb_paddr;
   input wire s_apb_psel;
+  // The access is taken from psel in either phase, so penable is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire s_apb_penable;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire s_apb_pwrite;
   input wire [APB_DATA_W-1:0] s_apb_pwdata;
   input wire [3:0] s_apb_pstrb;
@@ -179,7 +182,8 @@ module emb_csr (
     end else begin
       case (apb_state_q)
         APB_IDLE: begin
-          if (s_apb_psel && !s_apb_penable) begin
+          // An access whose setup phase fell in reset is picked up in its access phase.
+          if (s_apb_psel) begin
             apb_state_q <= APB_PEND;
             apb_addr_q  <= s_apb_paddr;
             apb_write_q <= s_apb_pwrite;
