@@ -236,7 +236,6 @@ module emb_out_wr_sva #(
   assert property (w_push |-> w_in_ready);
   a_ev_room :
   assert property (ev_push_bag |-> ev_in_ready);
-  a_ev_one :
 
   // AXI HANDSHAKES
   a_aw_stable :
