@@ -27,6 +27,7 @@ rtl/units/emb_idx.v
 rtl/units/emb_idx_bag.v
 rtl/units/emb_idx_fetch.v
 rtl/units/emb_idx_offs.v
+rtl/units/emb_idx_ret.v
 rtl/units/emb_idx_row.v
 rtl/units/emb_idx_sbuf.v
 rtl/units/emb_out.v

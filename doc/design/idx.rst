@@ -4,7 +4,7 @@ Forward expander (emb_idx)
 The forward expander turns each dispatched forward job into a stream of slice
 tokens, one index per cycle. It reads the offsets, indices and weights of the
 job through the control read port, opens bags on the port slices and sends
-every row as one or more line pieces. The unit is split into six modules.
+every row as one or more line pieces. The unit is split into seven modules.
 
 .. list-table::
    :header-rows: 1
@@ -15,8 +15,10 @@ every row as one or more line pieces. The unit is split into six modules.
      - job contexts, dispatch, cancel and fault handling, error event queue,
        ``idx_done``
    * - ``emb_idx_fetch``
-     - offset and index fetchers, control read IDs, return path, in-order
-       commit of bursts
+     - offset and index fetchers, control read IDs, in-order commit of
+       bursts
+   * - ``emb_idx_ret``
+     - return register, beat placement per control ID, control read errors
    * - ``emb_idx_offs``
      - offset beat buffer, offset reader and checks, bag queue
    * - ``emb_idx_sbuf``
@@ -64,6 +66,8 @@ and each writes only its own elements.
 
 Control IDs 8 to 15 carry offset bursts and IDs 16 to 63 carry index and
 weight bursts. An ID is held from its allocation until its burst commits.
+The chunk fetcher looks up its free IDs one cycle before it allocates them,
+so an ID freed in that cycle is used from the next chunk on.
 Every return beat is registered, then written to its buffer. Bursts commit in
 issue order, an index chunk when both of its bursts are complete. The
 committed index position of the job is the point up to which indices may be
@@ -95,7 +99,9 @@ Bags
 The walker pops one offset per bag from the bag queue. For each bag it picks
 the slice with the most ``slc_free_beats`` among the slices that can take the
 bag (the lowest slice number wins a tie), takes the lowest usable slot there
-and presents the reservation to ``emb_out``. The output memory address is
+and presents the reservation to ``emb_out``. The slice is chosen one cycle
+ahead and the slot from the current slot state, so a bag waits a cycle when
+the chosen slice has filled up in between. The output memory address is
 kept as a running sum of the output stride. When the reservation is accepted
 the bag becomes an open bag with its own cursor. A walker can open one bag
 every two cycles.

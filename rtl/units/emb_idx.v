@@ -358,7 +358,7 @@ module emb_idx (
   reg [EV_W-1:0] ev_push_data;
 
   // EXPANDING JOB FIELDS
-  wire ex_cut = job_cut[ex_ctx];
+  reg ex_cut;  // job_cut[ex_ctx], kept in its own register
   wire ex_start = !ex_run && job_live[ex_ctx] && job_cf_started[ex_ctx];
   wire ev_idle;
   wire ex_finish = ex_run && bag_idle && row_idle && ev_idle && job_er_done[ex_ctx] &&
@@ -492,6 +492,26 @@ module emb_idx (
         job_res_words[ctx_in*BAG_WORDS_W+:BAG_WORDS_W] <= dsp_res_round[6+:BAG_WORDS_W];
         job_res_bytes[ctx_in*BAG_BYTES_W+:BAG_BYTES_W] <= dsp_res_bytes;
       end
+    end
+  end
+
+  // CUT OF THE EXPANDING JOB
+  // The copy is loaded from the next values of job_cut and ex_ctx, so it never lags them and
+  // the issue pick starts from a register.
+  reg [1:0] cut_next;
+
+  always @(*) begin
+    for (c = 0; c < 2; c = c + 1) begin
+      cut_next[c] = job_cut[c] || cancel_hit[c] || self_fault[c];
+      if (dsp_fire && (ctx_in == c[0])) cut_next[c] = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ex_cut <= 1'b0;
+    end else begin
+      ex_cut <= cut_next[ex_finish?!ex_ctx : ex_ctx];
     end
   end
 

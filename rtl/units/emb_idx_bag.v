@@ -206,25 +206,42 @@ module emb_idx_bag (
   end
 
   // STEERING, MOST FREE ROB BEATS AMONG SLICES THAT CAN TAKE THE BAG
-  reg                  steer_ok;
+  // The slice is chosen a cycle ahead to keep slc_free_beats off the walker, and only the
+  // slot is taken from the current slot state. Steering is a heuristic, so an old choice
+  // costs nothing but a retry when its slice has filled up meanwhile.
+  reg                  best_ok;
+  reg [    PORT_W-1:0] best_slice;
+  reg [    FREE_W-1:0] best_free;
   reg [    PORT_W-1:0] steer_slice;
-  reg [    FREE_W-1:0] steer_free;
+  reg                  steer_ok;
   reg [BAG_SLOT_W-1:0] steer_slot;
   reg [ BAG_SLOTS-1:0] steer_usable;
 
   always @(*) begin
-    steer_ok    = 1'b0;
-    steer_slice = {PORT_W{1'b0}};
-    steer_free  = {FREE_W{1'b0}};
+    best_ok    = 1'b0;
+    best_slice = {PORT_W{1'b0}};
+    best_free  = {FREE_W{1'b0}};
     for (s = 0; s < NUM_PORTS; s = s + 1) begin
       if ((|slot_usable[s*BAG_SLOTS+:BAG_SLOTS]) &&
-          (!steer_ok || (slc_free_beats[s*FREE_W+:FREE_W] > steer_free))) begin
-        steer_ok    = 1'b1;
-        steer_slice = s[PORT_W-1:0];
-        steer_free  = slc_free_beats[s*FREE_W+:FREE_W];
+          (!best_ok || (slc_free_beats[s*FREE_W+:FREE_W] > best_free))) begin
+        best_ok    = 1'b1;
+        best_slice = s[PORT_W-1:0];
+        best_free  = slc_free_beats[s*FREE_W+:FREE_W];
       end
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      steer_slice <= {PORT_W{1'b0}};
+    end else begin
+      steer_slice <= best_slice;
+    end
+  end
+
+  always @(*) begin
     steer_usable = slot_usable[steer_slice*BAG_SLOTS+:BAG_SLOTS];
+    steer_ok     = |steer_usable;
     steer_slot   = {BAG_SLOT_W{1'b0}};
     for (s = BAG_SLOTS - 1; s >= 0; s = s - 1) begin
       if (steer_usable[s]) steer_slot = s[BAG_SLOT_W-1:0];
@@ -475,11 +492,15 @@ module emb_idx_bag (
           ent_started[pick] <= 1'b1;
           rr_ptr            <= pick + 1'b1;
           if (s0_last) ent_issuing[pick] <= 1'b0;
-          if (s0_kind == S0_ELEM) begin
-            ent_k[pick]    <= ent_k[pick] + 32'd1;
-            ent_p[pick]    <= ent_p[pick] + {{(EPOS_W - 1) {1'b0}}, 1'b1};
-            ent_left[pick] <= ent_left[pick] - {{(BAG_W - 1) {1'b0}}, 1'b1};
-          end
+        end
+      end
+
+      // Every entry has its own incrementers, so the pick selects a sum instead of feeding one.
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (s0_fire && (s0_kind == S0_ELEM) && (pick == i[ENTRY_W-1:0])) begin
+          ent_k[i]    <= ent_k[i] + 32'd1;
+          ent_p[i]    <= ent_p[i] + {{(EPOS_W - 1) {1'b0}}, 1'b1};
+          ent_left[i] <= ent_left[i] - {{(BAG_W - 1) {1'b0}}, 1'b1};
         end
       end
 

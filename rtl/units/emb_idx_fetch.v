@@ -111,11 +111,11 @@ module emb_idx_fetch (
   output reg [2*EPOS_W-1:0] p_end;
   output reg [2*32-1:0] commit_k;
   output wire [1:0] chunk_clean;
-  output reg [BANKS-1:0] buf_wr_idx_en;
-  output reg [BANKS-1:0] buf_wr_wgt_en;
-  output reg [BANKS*BANK_AW-1:0] buf_wr_addr;
-  output reg [BANKS*33-1:0] buf_wr_idx_data;
-  output reg [BANKS*32-1:0] buf_wr_wgt_data;
+  output wire [BANKS-1:0] buf_wr_idx_en;
+  output wire [BANKS-1:0] buf_wr_wgt_en;
+  output wire [BANKS*BANK_AW-1:0] buf_wr_addr;
+  output wire [BANKS*33-1:0] buf_wr_idx_data;
+  output wire [BANKS*32-1:0] buf_wr_wgt_data;
   output wire err_valid;
   output wire err_ctx;
   output wire err_gen;
@@ -162,30 +162,17 @@ module emb_idx_fetch (
   // CONTROL ID STATE
   reg [OFF_IDS-1:0] oid_busy;
   reg [OFF_IDS-1:0] oid_done;
-  reg [OFF_IDS-1:0] oid_ctx;
-  reg [OFF_IDS-1:0] oid_gen;
   reg [OFF_IDS*TAG_W-1:0] oid_tag;
-  reg [OFF_IDS*5-1:0] oid_slot;
-  reg [OFF_IDS*4-1:0] oid_cnt;
   reg [CHK_IDS-1:0] cid_busy;
   reg [CHK_IDS-1:0] cid_done;
-  reg [CHK_IDS-1:0] cid_wgt;
-  reg [CHK_IDS-1:0] cid_ctx;
-  reg [CHK_IDS-1:0] cid_gen;
-  reg [CHK_IDS-1:0] cid_i64;
   reg [CHK_IDS*TAG_W-1:0] cid_tag;
-  reg [CHK_IDS*10-1:0] cid_p0;  // ring position of lane 0 of the first beat
-  reg [CHK_IDS*BANK_W-1:0] cid_lane_lo;
-  reg [CHK_IDS*BANK_W-1:0] cid_lane_hi;
-  reg [CHK_IDS*4-1:0] cid_last;
-  reg [CHK_IDS*4-1:0] cid_cnt;
 
   // free ID search, lowest and highest
   reg [2:0] oid_free;
   reg oid_any;
   reg [CHK_ID_W-1:0] cid_low;
   reg [CHK_ID_W-1:0] cid_high;
-  reg [6:0] cid_free_count;
+  reg cid_any;
 
   always @(*) begin
     oid_free = 3'd0;
@@ -196,17 +183,14 @@ module emb_idx_fetch (
         oid_any  = 1'b1;
       end
     end
-    cid_low = {CHK_ID_W{1'b0}};
+    cid_low  = {CHK_ID_W{1'b0}};
     cid_high = {CHK_ID_W{1'b0}};
-    cid_free_count = 7'd0;
+    cid_any  = !(&cid_busy);
     for (i = CHK_IDS - 1; i >= 0; i = i - 1) begin
       if (!cid_busy[i]) cid_low = i[CHK_ID_W-1:0];
     end
     for (i = 0; i < CHK_IDS; i = i + 1) begin
-      if (!cid_busy[i]) begin
-        cid_high = i[CHK_ID_W-1:0];
-        cid_free_count = cid_free_count + 7'd1;
-      end
+      if (!cid_busy[i]) cid_high = i[CHK_ID_W-1:0];
     end
   end
 
@@ -266,6 +250,10 @@ module emb_idx_fetch (
   reg  [         8:0] cf_n;
   reg  [CHK_ID_W-1:0] cf_id_i;
   reg  [CHK_ID_W-1:0] cf_id_w;
+  reg  [CHK_ID_W-1:0] cf_free_low;
+  reg  [CHK_ID_W-1:0] cf_free_high;
+  reg                 cf_free_one;
+  reg                 cf_free_two;
 
   wire                cf_w = job_weighted[cf_ctx];
   wire                cf_i64 = job_idx64[cf_ctx];
@@ -297,7 +285,9 @@ module emb_idx_fetch (
   wire cf_quiet = (commit_k[cf_ctx*32+:32] == cf_k);
   wire cf_want = (cf_min != 11'd0) && ((cf_min >= CHUNK_MIN) || ((cf_min == cf_edge) && (cf_min <= cf_space)) ||
       (({21'd0, cf_min} == cf_avail) && (cf_final || cf_quiet)));
-  wire cf_ids_ok = cf_w ? (cid_free_count >= 7'd2) : (cid_free_count != 7'd0);
+  // The free IDs are taken from CF_CALC2. Only cf_go allocates, and only in CF_CALC3, so
+  // the IDs can only have been freed in between and the copy is safe to use.
+  wire cf_ids_ok = cf_w ? cf_free_two : cf_free_one;
   wire cmt_in_ready;
   wire cf_go = (cf_state == CF_CALC3) && !cf_cut && cf_want && cf_ids_ok && cmt_in_ready;
   wire cf_end = (cf_state == CF_CALC3) && (cf_cut || (cf_final && (cf_avail == 32'd0)));
@@ -357,8 +347,8 @@ module emb_idx_fetch (
   wire [3:0] ocm_level;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [2:0] ocm_head_id = ocm_out_data[8:6];
-  reg r_off_last;  // last beat of an offset burst written this cycle
-  reg [2:0] r_oid;
+  wire r_off_last;
+  wire [2:0] r_oid;
   wire ocm_pop = ocm_out_valid && (oid_done[ocm_head_id] || (r_off_last && (r_oid == ocm_head_id)));
 
   emb_fifo #(
@@ -388,8 +378,8 @@ module emb_idx_fetch (
   wire                cmt_w = cmt_out_data[33];
   wire                cmt_ctx = cmt_out_data[32];
   wire [        31:0] cmt_k = cmt_out_data[31:0];
-  reg                 r_chk_last;
-  reg  [CHK_ID_W-1:0] r_cid;
+  wire                r_chk_last;
+  wire [CHK_ID_W-1:0] r_cid;
   wire                cmt_done_i = cid_done[cmt_id_i] || (r_chk_last && (r_cid == cmt_id_i));
   wire                cmt_done_w = cid_done[cmt_id_w] || (r_chk_last && (r_cid == cmt_id_w));
   wire                cmt_pop = cmt_out_valid && cmt_done_i && (!cmt_w || cmt_done_w);
@@ -413,149 +403,58 @@ module emb_idx_fetch (
   assign chunk_clean[0] = (commit_k[31:0] == cf_end_k[31:0]);
   assign chunk_clean[1] = (commit_k[63:32] == cf_end_k[63:32]);
 
-  // RETURN INPUT REGISTER
-  reg                 r_valid;
-  reg                 r_is_off;
-  reg  [  DATA_W-1:0] r_data;
-  reg  [         1:0] r_resp;
-  reg  [         3:0] r_cnt;
-  reg  [         4:0] r_slot;
-  reg                 r_ctx;
-  reg                 r_gen;
-  reg                 r_wgt;
-  reg                 r_i64;
-  reg  [         9:0] r_p0;
-  reg  [  BANK_W-1:0] r_lane_lo;
-  reg  [  BANK_W-1:0] r_lane_hi;
-  reg  [         3:0] r_lastbeat;
-
-  wire                ret_off = (crd_ret_id < CHK_ID_BASE[CTRL_ID_W-1:0]);
-  wire [         2:0] ret_oid = crd_ret_id[2:0];
-  wire [CHK_ID_W-1:0] ret_cid = crd_ret_id - CHK_ID_BASE[CTRL_ID_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r_valid    <= 1'b0;
-      r_is_off   <= 1'b0;
-      r_resp     <= 2'b00;
-      r_cnt      <= 4'd0;
-      r_slot     <= 5'd0;
-      r_ctx      <= 1'b0;
-      r_gen      <= 1'b0;
-      r_wgt      <= 1'b0;
-      r_i64      <= 1'b0;
-      r_p0       <= 10'd0;
-      r_lane_lo  <= {BANK_W{1'b0}};
-      r_lane_hi  <= {BANK_W{1'b0}};
-      r_lastbeat <= 4'd0;
-      r_oid      <= 3'd0;
-      r_cid      <= {CHK_ID_W{1'b0}};
-      r_off_last <= 1'b0;
-      r_chk_last <= 1'b0;
-    end else begin
-      r_valid    <= crd_ret_valid;
-      r_off_last <= crd_ret_valid && crd_ret_last && ret_off;
-      r_chk_last <= crd_ret_valid && crd_ret_last && !ret_off;
-      if (crd_ret_valid) begin
-        r_is_off <= ret_off;
-        r_resp   <= crd_ret_resp;
-        r_oid    <= ret_oid;
-        r_cid    <= ret_cid;
-        if (ret_off) begin
-          r_cnt  <= oid_cnt[ret_oid*4+:4];
-          r_slot <= oid_slot[ret_oid*5+:5] + {1'b0, oid_cnt[ret_oid*4+:4]};
-          r_ctx  <= oid_ctx[ret_oid];
-          r_gen  <= oid_gen[ret_oid];
-        end else begin
-          r_cnt      <= cid_cnt[ret_cid*4+:4];
-          r_ctx      <= cid_ctx[ret_cid];
-          r_gen      <= cid_gen[ret_cid];
-          r_wgt      <= cid_wgt[ret_cid];
-          r_i64      <= cid_i64[ret_cid];
-          r_p0       <= cid_p0[ret_cid*10+:10];
-          r_lane_lo  <= cid_lane_lo[ret_cid*BANK_W+:BANK_W];
-          r_lane_hi  <= cid_lane_hi[ret_cid*BANK_W+:BANK_W];
-          r_lastbeat <= cid_last[ret_cid*4+:4];
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (crd_ret_valid) r_data <= crd_ret_data;
-  end
-
-  // OFFSET BEAT WRITE
-  assign off_wr_en   = r_valid && r_is_off;
-  assign off_wr_slot = r_slot;
-  assign off_wr_data = r_data;
-
-  // INDEX AND WEIGHT BEAT WRITE, ROTATED ONTO THE BANKS
-  wire [9:0] r_pb = r_p0 + (r_i64 && !r_wgt ? ({6'd0, r_cnt} << (BANK_W - 1)) : ({6'd0, r_cnt} << BANK_W));
-  reg [BANK_W-1:0] bank_lane;
-  reg [BANK_W:0] bank_pos;
-  reg bank_ok;
-  reg [63:0] bank_v64;
-  reg [31:0] bank_v32;
-
-  always @(*) begin
-    buf_wr_idx_en   = {BANKS{1'b0}};
-    buf_wr_wgt_en   = {BANKS{1'b0}};
-    buf_wr_addr     = {(BANKS * BANK_AW) {1'b0}};
-    buf_wr_idx_data = {(BANKS * 33) {1'b0}};
-    buf_wr_wgt_data = {(BANKS * 32) {1'b0}};
-    for (i = 0; i < BANKS; i = i + 1) begin
-      bank_lane = i[BANK_W-1:0] - r_pb[BANK_W-1:0];
-      bank_ok = (r_wgt || !r_i64 || !bank_lane[BANK_W-1]) &&
-          ((r_cnt != 4'd0) || (bank_lane >= r_lane_lo)) &&
-          ((r_cnt != r_lastbeat) || (bank_lane <= r_lane_hi));
-      bank_pos = {1'b0, r_pb[BANK_W-1:0]} + {1'b0, bank_lane};
-      buf_wr_addr[i*BANK_AW+:BANK_AW] = r_pb[9:BANK_W] + {{(BANK_AW - 1) {1'b0}}, bank_pos[BANK_W]};
-      bank_v64 = r_data[{bank_lane[BANK_W-2:0], 6'd0}+:64];
-      bank_v32 = r_data[{bank_lane, 5'd0}+:32];
-      buf_wr_idx_data[i*33+:33] = r_i64 ? {(|bank_v64[63:32]), bank_v64[31:0]} : {bank_v32[31], bank_v32};
-      buf_wr_wgt_data[i*32+:32] = bank_v32;
-      buf_wr_idx_en[i] = r_valid && !r_is_off && !r_wgt && bank_ok;
-      buf_wr_wgt_en[i] = r_valid && !r_is_off && r_wgt && bank_ok;
-    end
-  end
-
-  // CONTROL READ ERRORS
-  assign err_valid = r_valid && r_resp[1];
-  assign err_ctx   = r_ctx;
-  assign err_gen   = r_gen;
-  assign err_code  = r_resp[0] ? ERR_CTRL_DECERR : ERR_CTRL_SLVERR;
+  // RETURN PATH
+  emb_idx_ret u_ret (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_gen        (job_gen),
+      .oid_wr_en      (of_issue),
+      .oid_wr_id      (oid_free),
+      .oid_wr_ctx     (of_ctx),
+      .oid_wr_slot    (off_alloc[4:0]),
+      .cid_wr_en      ((cf_state == CF_ISSUE_I) || (cf_state == CF_ISSUE_W)),
+      .cid_wr_id      ((cf_state == CF_ISSUE_W) ? cf_id_w : cf_id_i),
+      .cid_wr_ctx     (cf_ctx),
+      .cid_wr_wgt     (cf_state == CF_ISSUE_W),
+      .cid_wr_i64     ((cf_state == CF_ISSUE_I) && cf_i64),
+      .cid_wr_p0      ((cf_state == CF_ISSUE_W) ? cf_p0_w : cf_p0_i),
+      .cid_wr_lane_lo ((cf_state == CF_ISSUE_W) ? cf_lane_w : cf_lane_i),
+      .cid_wr_lane_hi ((cf_state == CF_ISSUE_W) ? cf_hi_w : cf_hi_i),
+      .cid_wr_last    ((cf_state == CF_ISSUE_W) ? cf_beats_w[3:0] : cf_beats_i[3:0]),
+      .crd_ret_valid  (crd_ret_valid),
+      .crd_ret_id     (crd_ret_id),
+      .crd_ret_data   (crd_ret_data),
+      .crd_ret_resp   (crd_ret_resp),
+      .crd_ret_last   (crd_ret_last),
+      .off_wr_en      (off_wr_en),
+      .off_wr_slot    (off_wr_slot),
+      .off_wr_data    (off_wr_data),
+      .buf_wr_idx_en  (buf_wr_idx_en),
+      .buf_wr_wgt_en  (buf_wr_wgt_en),
+      .buf_wr_addr    (buf_wr_addr),
+      .buf_wr_idx_data(buf_wr_idx_data),
+      .buf_wr_wgt_data(buf_wr_wgt_data),
+      .err_valid      (err_valid),
+      .err_ctx        (err_ctx),
+      .err_gen        (err_gen),
+      .err_code       (err_code),
+      .r_off_last     (r_off_last),
+      .r_oid          (r_oid),
+      .r_chk_last     (r_chk_last),
+      .r_cid          (r_cid)
+  );
 
   // ID TABLES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      oid_busy    <= {OFF_IDS{1'b0}};
-      oid_done    <= {OFF_IDS{1'b0}};
-      oid_ctx     <= {OFF_IDS{1'b0}};
-      oid_gen     <= {OFF_IDS{1'b0}};
-      oid_tag     <= {(OFF_IDS * TAG_W) {1'b0}};
-      oid_slot    <= {(OFF_IDS * 5) {1'b0}};
-      oid_cnt     <= {(OFF_IDS * 4) {1'b0}};
-      cid_busy    <= {CHK_IDS{1'b0}};
-      cid_done    <= {CHK_IDS{1'b0}};
-      cid_wgt     <= {CHK_IDS{1'b0}};
-      cid_ctx     <= {CHK_IDS{1'b0}};
-      cid_gen     <= {CHK_IDS{1'b0}};
-      cid_i64     <= {CHK_IDS{1'b0}};
-      cid_tag     <= {(CHK_IDS * TAG_W) {1'b0}};
-      cid_p0      <= {(CHK_IDS * 10) {1'b0}};
-      cid_lane_lo <= {(CHK_IDS * BANK_W) {1'b0}};
-      cid_lane_hi <= {(CHK_IDS * BANK_W) {1'b0}};
-      cid_last    <= {(CHK_IDS * 4) {1'b0}};
-      cid_cnt     <= {(CHK_IDS * 4) {1'b0}};
+      oid_busy <= {OFF_IDS{1'b0}};
+      oid_done <= {OFF_IDS{1'b0}};
+      oid_tag  <= {(OFF_IDS * TAG_W) {1'b0}};
+      cid_busy <= {CHK_IDS{1'b0}};
+      cid_done <= {CHK_IDS{1'b0}};
+      cid_tag  <= {(CHK_IDS * TAG_W) {1'b0}};
     end else begin
-      // beat counters
-      if (crd_ret_valid && ret_off) begin
-        oid_cnt[ret_oid*4+:4] <= crd_ret_last ? 4'd0 : oid_cnt[ret_oid*4+:4] + 4'd1;
-      end
-      if (crd_ret_valid && !ret_off) begin
-        cid_cnt[ret_cid*4+:4] <= crd_ret_last ? 4'd0 : cid_cnt[ret_cid*4+:4] + 4'd1;
-      end
+      // burst ends
       if (r_off_last) oid_done[r_oid] <= 1'b1;
       if (r_chk_last) cid_done[r_cid] <= 1'b1;
 
@@ -576,37 +475,14 @@ module emb_idx_fetch (
       // allocation
       if (of_issue) begin
         oid_busy[oid_free]             <= 1'b1;
-        oid_ctx[oid_free]              <= of_ctx;
-        oid_gen[oid_free]              <= job_gen[of_ctx];
         oid_tag[oid_free*TAG_W+:TAG_W] <= job_tag[of_ctx*TAG_W+:TAG_W];
-        oid_slot[oid_free*5+:5]        <= off_alloc[4:0];
       end
       if (cf_go) begin
-        cid_busy[cid_low] <= 1'b1;
-        if (cf_w) cid_busy[cid_high] <= 1'b1;
+        cid_busy[cf_free_low] <= 1'b1;
+        if (cf_w) cid_busy[cf_free_high] <= 1'b1;
       end
-      if (cf_state == CF_ISSUE_I) begin
-        cid_wgt[cf_id_i]                    <= 1'b0;
-        cid_ctx[cf_id_i]                    <= cf_ctx;
-        cid_gen[cf_id_i]                    <= job_gen[cf_ctx];
-        cid_i64[cf_id_i]                    <= cf_i64;
-        cid_tag[cf_id_i*TAG_W+:TAG_W]       <= job_tag[cf_ctx*TAG_W+:TAG_W];
-        cid_p0[cf_id_i*10+:10]              <= cf_p0_i;
-        cid_lane_lo[cf_id_i*BANK_W+:BANK_W] <= cf_lane_i;
-        cid_lane_hi[cf_id_i*BANK_W+:BANK_W] <= cf_hi_i;
-        cid_last[cf_id_i*4+:4]              <= cf_beats_i[3:0];
-      end
-      if (cf_state == CF_ISSUE_W) begin
-        cid_wgt[cf_id_w]                    <= 1'b1;
-        cid_ctx[cf_id_w]                    <= cf_ctx;
-        cid_gen[cf_id_w]                    <= job_gen[cf_ctx];
-        cid_i64[cf_id_w]                    <= 1'b0;
-        cid_tag[cf_id_w*TAG_W+:TAG_W]       <= job_tag[cf_ctx*TAG_W+:TAG_W];
-        cid_p0[cf_id_w*10+:10]              <= cf_p0_w;
-        cid_lane_lo[cf_id_w*BANK_W+:BANK_W] <= cf_lane_w;
-        cid_lane_hi[cf_id_w*BANK_W+:BANK_W] <= cf_hi_w;
-        cid_last[cf_id_w*4+:4]              <= cf_beats_w[3:0];
-      end
+      if (cf_state == CF_ISSUE_I) cid_tag[cf_id_i*TAG_W+:TAG_W] <= job_tag[cf_ctx*TAG_W+:TAG_W];
+      if (cf_state == CF_ISSUE_W) cid_tag[cf_id_w*TAG_W+:TAG_W] <= job_tag[cf_ctx*TAG_W+:TAG_W];
     end
   end
 
@@ -721,6 +597,10 @@ module emb_idx_fetch (
       cf_n           <= 9'd0;
       cf_id_i        <= {CHK_ID_W{1'b0}};
       cf_id_w        <= {CHK_ID_W{1'b0}};
+      cf_free_low    <= {CHK_ID_W{1'b0}};
+      cf_free_high   <= {CHK_ID_W{1'b0}};
+      cf_free_one    <= 1'b0;
+      cf_free_two    <= 1'b0;
       cf_start_pulse <= 1'b0;
       cf_done_pulse  <= 1'b0;
       cf_done_ctx    <= 1'b0;
@@ -767,6 +647,10 @@ module emb_idx_fetch (
           cf_room_w <= {BANKS[4:0], 4'd0} - {{(11 - BEAT_SHIFT) {1'b0}}, cf_addr_w[BEAT_SHIFT-1:2]};
           cf_to4k_w <= cf_gap_w[12:2];
           cf_space <= ELEMS[10:0] - cf_used;
+          cf_free_low <= cid_low;
+          cf_free_high <= cid_high;
+          cf_free_one <= cid_any;
+          cf_free_two <= cid_any && (cid_low != cid_high);
           cf_state <= CF_CALC3;
         end
         CF_CALC3: begin
@@ -779,8 +663,8 @@ module emb_idx_fetch (
             cf_state                     <= CF_IDLE;
           end else if (cf_go) begin
             cf_n     <= cf_min[8:0];
-            cf_id_i  <= cid_low;
-            cf_id_w  <= cid_high;
+            cf_id_i  <= cf_free_low;
+            cf_id_w  <= cf_free_high;
             cf_state <= CF_ISSUE_I;
           end else begin
             cf_state <= CF_CALC1;

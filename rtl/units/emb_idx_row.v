@@ -236,6 +236,8 @@ module emb_idx_row (
   wire [ADDR_W-1:0] h_addr = rq_data[ADDR_W-1:0];
 
   // PIECE SPLIT AT LINE BOUNDARIES
+  // Every piece but the last ends at a line boundary, so the next piece starts on the next
+  // line and its address needs no adder after the piece size.
   reg pc_active;  // a row is part way through its pieces
   reg [ADDR_W-1:0] pc_addr;
   reg [12:0] pc_rem;
@@ -361,7 +363,7 @@ module emb_idx_row (
 
       if (h_load && (h_kind == RK_ROW)) begin
         pc_active <= !piece_last;
-        pc_addr   <= cur_addr + {{(ADDR_W - 13) {1'b0}}, piece_bytes};
+        pc_addr   <= {cur_addr[ADDR_W-1:8] + {{(ADDR_W - 9) {1'b0}}, 1'b1}, 8'd0};
         pc_rem    <= cur_rem - piece_bytes;
       end
     end
