@@ -161,8 +161,11 @@ module emb_red (
   wire [CHUNK_W-1:0] red_hd_index = red_in_head[IN_INDEX_LSB+:CHUNK_W];
   wire red_hd_row_last = red_in_head[IN_ROW_LAST];
   wire [KIND_W-1:0] red_hd_kind = red_in_head[IN_KIND_LSB+:KIND_W];
-  wire red_hd_cut = red_in_head[IN_CUT];
   wire [BFLAG_W-1:0] red_hd_flags = red_in_head[IN_FLAGS_LSB+:BFLAG_W];
+
+  // emb_idx closes a cut bag with an END token that carries the error or aborted flag.
+  wire red_hd_cut = red_in_head[IN_CUT] || ((red_in_head[IN_KIND_LSB+:KIND_W] == KIND_END) &&
+      (red_hd_flags[BFLAG_ERROR] || red_hd_flags[BFLAG_ABORTED]));
   wire [BAG_SLOT_W-1:0] red_hd_slot = red_in_head[IN_SLOT_LSB+:BAG_SLOT_W];
   wire red_hd_bag_last = red_in_head[IN_BAG_LAST];
   wire [31:0] red_hd_weight = red_in_head[IN_WEIGHT_LSB+:32];
