@@ -765,6 +765,16 @@ then moves to the next ring that can dispatch. A ring can dispatch when it is
 enabled and not stopped, its next command has been fetched, a job tag is
 free, its completion queue has room, and its barrier condition holds. A ring
 that cannot dispatch is skipped, so one blocked ring never stalls another.
+Every ring has a completion queue of 16 entries, one per job tag, reserved
+at dispatch, so the weights decide the shares even when one ring holds many
+jobs in flight.
+
+A forward job is dispatched only when the forward expander can take it. The
+expander holds the job it is expanding and one job waiting behind it, so
+while a long job is being expanded no further forward job of any ring is
+dispatched. A command that completes without expansion (no operation,
+unsupported or rejected) does not need the expander, but it waits behind a
+forward job that is waiting for it, because dispatch is one queue.
 
 At dispatch the job takes a tag (16 in flight), the current epoch and the
 current version slot of its table, and a copy of that version's descriptor.

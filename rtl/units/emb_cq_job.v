@@ -69,8 +69,8 @@ module emb_cq_job (
 
   localparam EPOCH_SLOT_W = 5;
   localparam SIZE_W = 4;
-  localparam CQ_SLOT_W = 2;
-  localparam CQ_CNT_W = 3;  // 0 to CPL_QUEUE
+  localparam CQ_SLOT_W = CPL_QUEUE_W;
+  localparam CQ_CNT_W = CPL_QUEUE_W + 1;  // 0 to CPL_QUEUE
   localparam JOBS_W = 3;
   localparam CQ_ADDR_W = RING_W + CQ_SLOT_W;
   localparam CQ_DEPTH = NUM_RINGS * CPL_QUEUE;
@@ -401,7 +401,7 @@ module emb_cq_job (
   always @* begin
     snd_grant_ring = {RING_W{1'b0}};
     for (r = 0; r < NUM_RINGS; r = r + 1) begin
-      snd_candidate[r] = cq_filled_q[r*CPL_QUEUE+{30'd0, cq_send_q[r*CQ_SLOT_W+:CQ_SLOT_W]}];
+      snd_candidate[r] = cq_filled_q[r*CPL_QUEUE+{{(32 - CQ_SLOT_W) {1'b0}}, cq_send_q[r*CQ_SLOT_W+:CQ_SLOT_W]}];
       if (snd_grant[r]) begin
         snd_grant_ring = r[RING_W-1:0];
       end
