@@ -620,7 +620,7 @@ measures this latency yet.
      - R input register, beat on ``crd_ret``
      - design
    * - 2
-     - ``emb_idx_fetch``
+     - ``emb_idx_ret``
      - return register, stream buffer write, the index chunk commits
      - design
    * - 3

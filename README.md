@@ -37,7 +37,26 @@ header.
 
 ## Features that work today
 
-To be filled in as units are integrated.
+- Command rings in memory with doorbells, command prefetch, weighted
+  round-robin dispatch, barriers, drain, abort and resume of one ring, and
+  completion records written in command order.
+- Forward jobs over INT32 or INT64 offsets and indices, with optional FP32
+  per-sample weights: sum, weighted sum, mean and max pooling, FP32, FP16 or
+  BF16 output, to the stream (TID and TUSER identify the job on every beat)
+  or to memory.
+- Tables in FP32, FP16, BF16 and row-wise quantized INT8 and INT4 with FP16 or
+  FP32 scale and bias, dimensions 4 to 1,024, strides of 8, 16, 32 or a
+  multiple of 64 bytes.
+- Bit-exact FP32 accumulation in index order with round to nearest even,
+  interleaved through the three-stage add loop.
+- Shadow descriptors with atomic commit, four version slots per table, and
+  unlimited live epochs. Jobs finish on the descriptors they were dispatched
+  with.
+- Out-of-range indices and row read errors either contribute zeros with an
+  error record or fault the job, per table. Errors on control reads, command
+  fetches and writes are reported as the specification says.
+- An on-chip error log, interrupt status with enables, and an initialization
+  sweep after reset during which no port is active.
 
 ## Checks
 
