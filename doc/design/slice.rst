@@ -9,8 +9,11 @@ and ``emb_rob``, whose outer interfaces are given above.
 Token flow
 ^^^^^^^^^^
 
-We take one token per cycle from the slice request into a four-entry intake
-queue. ``sreq_ready`` is low until ``init_done``. The token at the head of the
+We take one token per cycle from the slice request into a 32-entry intake
+queue. ``sreq_ready`` is low until ``init_done``. The queue holds a whole bag
+of one-piece rows while the reorder buffer is full, because ``emb_idx`` has
+one request register for all slices and would otherwise wait on this slice
+instead of sending the next bag to another. The token at the head of the
 queue is given reorder buffer space in token order:
 
 * A row piece takes ``sreq_beats`` consecutive beats of the 512-beat buffer.

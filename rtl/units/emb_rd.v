@@ -89,6 +89,8 @@ module emb_rd (
   localparam BUSY_W = ROW_W + 2;
   localparam TOK_W = KIND_W + ADDR_W + PIECE_BEATS_W + 1 + TAG_W + BAG_SLOT_W + 2 + 32 + POS_W + BFLAG_W;
   localparam ISS_W = ADDR_W + PIECE_BEATS_W + ROB_ADDR_W + ROW_W + TAG_W;
+  localparam TOK_DEPTH = 32;  // a whole bag of one-piece rows
+  localparam TOK_ADDR_W = 5;
   localparam CTRL_PORT = (PORT_INDEX == 0);
 
   input wire clk;
@@ -186,7 +188,7 @@ module emb_rd (
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Queue levels are left to the bound checker, and the free ID list holds every ID, so it never fills.
-  wire [2:0] tok_level;
+  wire [TOK_ADDR_W:0] tok_level;
   wire [2:0] iss_level;
   wire fid_in_ready;
   wire [AXI_ID_W:0] fid_level;
@@ -214,10 +216,12 @@ module emb_rd (
   assign sreq_ready = tok_in_ready && init_done;
   assign slt_write  = sreq_take && sreq_bag_first;
 
+  // The queue takes a whole bag while the ROB is full, so emb_idx, which has one request
+  // register for all slices, can go on to the next bag of another slice.
   emb_fifo #(
       .WIDTH (TOK_W),
-      .DEPTH (4),
-      .ADDR_W(2)
+      .DEPTH (TOK_DEPTH),
+      .ADDR_W(TOK_ADDR_W)
   ) u_tok_fifo (
       .clk(clk),
       .rst_n(rst_n),
