@@ -108,7 +108,9 @@ module emb_cq_fetch_sva #(
 endmodule
 
 module emb_cq_job_sva #(
-    parameter NUM_RINGS = 8
+    parameter NUM_RINGS = 8,
+    parameter CPL_QUEUE = 16,
+    parameter CNT_W = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -124,8 +126,8 @@ module emb_cq_job_sva #(
     input logic out_valid_q,
     input logic cpl_ready,
     input logic cpl_done,
-    input logic [NUM_RINGS*3-1:0] cq_count_q,
-    input logic [NUM_RINGS*3-1:0] cq_jobs_q,
+    input logic [NUM_RINGS*CNT_W-1:0] cq_count_q,
+    input logic [NUM_RINGS*CNT_W-1:0] cq_jobs_q,
     input logic [NUM_RINGS-1:0] ring_cq_room
 );
 
@@ -158,9 +160,9 @@ module emb_cq_job_sva #(
   generate
     for (r = 0; r < NUM_RINGS; r = r + 1) begin : g_ring
       a_queue_max :
-      assert property (@(posedge clk) disable iff (!rst_n) cq_count_q[r*3+:3] <= 3'd4);
+      assert property (@(posedge clk) disable iff (!rst_n) cq_count_q[r*CNT_W+:CNT_W] <= CNT_W'(CPL_QUEUE));
       a_jobs_reserved :
-      assert property (@(posedge clk) disable iff (!rst_n) cq_jobs_q[r*3+:3] <= cq_count_q[r*3+:3]);
+      assert property (@(posedge clk) disable iff (!rst_n) cq_jobs_q[r*CNT_W+:CNT_W] <= cq_count_q[r*CNT_W+:CNT_W]);
     end
   endgenerate
 
@@ -172,4 +174,8 @@ bind emb_cq_fetch emb_cq_fetch_sva #(
     .RING_W(RING_W),
     .BEAT_SHIFT(BEAT_SHIFT)
 ) u_cq_fetch_sva (.*);
-bind emb_cq_job emb_cq_job_sva #(.NUM_RINGS(NUM_RINGS)) u_cq_job_sva (.*);
+bind emb_cq_job emb_cq_job_sva #(
+    .NUM_RINGS(NUM_RINGS),
+    .CPL_QUEUE(CPL_QUEUE),
+    .CNT_W(CPL_QUEUE_W + 1)
+) u_cq_job_sva (.*);

@@ -193,8 +193,12 @@ module emb_deq_sva (
   a_chk_held :
   assert property (@(posedge clk) disable iff (!rst_n) chk_stall |=> chk_valid);
 
+  // Flops hold their random start values until the first edge in reset, so the check starts one edge later.
+  logic reset_held;
+  always @(posedge clk) reset_held <= !rst_n;
+
   a_chk_reset :
-  assert property (@(posedge clk) !rst_n |-> !chk_valid);
+  assert property (@(posedge clk) !rst_n && reset_held |-> !chk_valid);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({chk_valid, dlv_ready}));

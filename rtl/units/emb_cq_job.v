@@ -71,7 +71,7 @@ module emb_cq_job (
   localparam SIZE_W = 4;
   localparam CQ_SLOT_W = CPL_QUEUE_W;
   localparam CQ_CNT_W = CPL_QUEUE_W + 1;  // 0 to CPL_QUEUE
-  localparam JOBS_W = 3;
+  localparam JOBS_W = CPL_QUEUE_W + 1;  // 0 to CPL_QUEUE jobs of a ring
   localparam CQ_ADDR_W = RING_W + CQ_SLOT_W;
   localparam CQ_DEPTH = NUM_RINGS * CPL_QUEUE;
   localparam REC_W = 224;  // record bytes 0x00 to 0x1B, the rest is zero
