@@ -194,7 +194,7 @@ module emb_deq_sva (
   assert property (@(posedge clk) disable iff (!rst_n) chk_stall |=> chk_valid);
 
   // Flops hold their random start values until the first edge in reset, so the check starts one edge later.
-  logic reset_held;
+  logic reset_held = 1'b0;
   always @(posedge clk) reset_held <= !rst_n;
 
   a_chk_reset :
