@@ -1,0 +1,14 @@
+PYTHON  ?= python3
+DV_JOBS ?=
+DV_ARGS := $(if $(DV_JOBS),-j $(DV_JOBS))
+
+.PHONY: test-top-large test-top-small throughput
+
+test-top-large:
+	$(PYTHON) dv/run_tests.py --build large $(DV_ARGS)
+
+test-top-small:
+	$(PYTHON) dv/run_tests.py --build small $(DV_ARGS)
+
+throughput:
+	$(PYTHON) dv/run_tests.py --build both --list dv/tests/throughput.list $(DV_ARGS)

@@ -1,0 +1,205 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import glob
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TB_FILES = [
+    "dv/tb/emb_dpi_pkg.sv",
+    "dv/tb/emb_apb_drv.sv",
+    "dv/tb/emb_axi_mem.sv",
+    "dv/tb/emb_axis_sink.sv",
+    "dv/tb/emb_tb_checks.sv",
+    "dv/tb/emb_tb.sv",
+]
+C_FILES = ["dv/model/emb_model.c", "dv/model/emb_num.c"]
+RUN_TIMEOUT = 1800
+
+
+def read_list(path):
+    runs = []
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            if len(fields) < 3 or fields[1] not in ("large", "small", "both"):
+                sys.exit(f"{path}:{number}: cannot parse '{line}'")
+            builds = ["large", "small"] if fields[1] == "both" else [fields[1]]
+            for build in builds:
+                for seed in fields[2].split(","):
+                    runs.append((fields[0], build, int(seed), fields[3:]))
+    return runs
+
+
+def read_known(path):
+    known = {}
+    if not os.path.exists(path):
+        return known
+    with open(path) as f:
+        for line in f:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 3)
+            if len(fields) < 4:
+                sys.exit(f"{path}: cannot parse '{line}'")
+            known[(fields[0], fields[1], fields[2])] = fields[3]
+    return known
+
+
+def is_known(known, name, build, seed):
+    for key in ((name, build, str(seed)), (name, build, "*"), (name, "both", str(seed)),
+                (name, "both", "*")):
+        if key in known:
+            return known[key]
+    return None
+
+
+def file_list(build, flist_override=None, sva=True):
+    flist = os.path.join(ROOT, "rtl", f"emb_{build}.f")
+    if flist_override:
+        flist = os.path.join(ROOT, flist_override.replace("{build}", build))
+    args = []
+    with open(flist) as f:
+        for line in f:
+            line = line.strip()
+            if not line or line.startswith("//") or line.startswith("#"):
+                continue
+            args.append(line)
+    if sva:
+        args += sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "dv/sva/*.sv")))
+    return args
+
+
+def build(build_name, jobs, flist_override=None, sva=True):
+    obj = os.path.join(ROOT, "build", build_name, "obj")
+    os.makedirs(obj, exist_ok=True)
+    cmd = [
+        "verilator", "--binary", "--timing", "--assert", "--top-module", "emb_tb",
+        "--x-assign", "unique", "--x-initial", "unique",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
+        "--output-split", "10000", "--output-split-cfuncs", "1000",
+        "-j", str(jobs), "-Mdir", obj, "-o", "Vemb_tb",
+        "-CFLAGS", f"-I{ROOT}/dv/model",
+        # -O1 on the evaluation code builds in about 60% of the -O2 time and runs about 7% slower
+        "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+        "+incdir+dv/tb", "+incdir+dv/tests", "+incdir+dv/model",
+    ]
+    cmd += file_list(build_name, flist_override, sva) + TB_FILES + C_FILES
+    log = os.path.join(ROOT, "build", build_name, "build.log")
+    start = time.time()
+    with open(log, "w") as f:
+        result = subprocess.run(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
+    print(f"build {build_name}: {'ok' if result.returncode == 0 else 'FAILED'} "
+          f"({time.time() - start:.0f} s, log {os.path.relpath(log, ROOT)})", flush=True)
+    return result.returncode == 0
+
+
+def run_one(name, build_name, seed, extra):
+    binary = os.path.join(ROOT, "build", build_name, "obj", "Vemb_tb")
+    args = [binary, f"+test={name}", f"+seed={seed}", "+verilator+rand+reset+2",
+            f"+verilator+seed+{seed}"] + extra
+    if any(a.startswith("+test=") for a in extra):
+        args = [a for a in args if a != f"+test={name}"]
+    logdir = os.path.join(ROOT, "build", build_name, "logs")
+    os.makedirs(logdir, exist_ok=True)
+    log = os.path.join(logdir, f"{name}_{seed}.log")
+    start = time.time()
+    try:
+        result = subprocess.run(args, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                timeout=RUN_TIMEOUT)
+        out = result.stdout.decode(errors="replace")
+        code = result.returncode
+    except subprocess.TimeoutExpired as e:
+        out = (e.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
+        code = -1
+    with open(log, "w") as f:
+        f.write(out)
+    metrics = [line for line in out.splitlines() if line.startswith("METRIC ")]
+    verdict = [line for line in out.splitlines() if line.startswith(("PASS ", "FAIL "))]
+    passed = code == 0 and len(verdict) == 1 and verdict[0].startswith("PASS ")
+    if passed:
+        reason = ""
+    elif verdict:
+        reason = verdict[-1]
+    else:
+        errors = [line for line in out.splitlines() if "Error" in line or "ERROR" in line]
+        reason = errors[0] if errors else f"exit code {code}, no verdict"
+    return name, build_name, seed, passed, reason, metrics, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="both", choices=["large", "small", "both"])
+    parser.add_argument("--list", default="dv/tests/tests.list")
+    parser.add_argument("--known", default="dv/tests/known_issues.list")
+    parser.add_argument("--only", default=None, help="run only this test name")
+    parser.add_argument("--seed", type=int, default=None)
+    parser.add_argument("--no-build", action="store_true")
+    parser.add_argument("--no-sva", action="store_true", help="leave out the bound unit checkers")
+    parser.add_argument("--flist", default=None, help="file list instead of rtl/emb_<build>.f, {build} expands")
+    parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+
+    runs = read_list(os.path.join(ROOT, args.list))
+    known = read_known(os.path.join(ROOT, args.known))
+    builds = ["large", "small"] if args.build == "both" else [args.build]
+    runs = [r for r in runs if r[1] in builds]
+    if args.only:
+        runs = [r for r in runs if r[0] == args.only]
+    if args.seed is not None:
+        runs = [r for r in runs if r[2] == args.seed]
+
+    failed_builds = set()
+    if not args.no_build:
+        with concurrent.futures.ThreadPoolExecutor(len(builds)) as pool:
+            per_build = max(1, args.j // len(builds))
+            results = dict(zip(builds, pool.map(lambda b: build(b, per_build, args.flist, not args.no_sva), builds)))
+        failed_builds = {b for b, ok in results.items() if not ok}
+
+    passed = failed = 0
+    known_failures = []
+    outcomes = []
+    for name, build_name, seed, extra in runs:
+        if build_name in failed_builds:
+            outcomes.append((name, build_name, seed, False, "build failed", [], 0.0, ""))
+    todo = [r for r in runs if r[1] not in failed_builds]
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.j)) as pool:
+        futures = [pool.submit(run_one, *r) for r in todo]
+        for future in concurrent.futures.as_completed(futures):
+            outcome = future.result()
+            outcomes.append(outcome)
+            name, build_name, seed, ok, reason, metrics, seconds, log = outcome
+            for m in metrics:
+                print(f"  {build_name:5} {m}")
+            state = "PASS" if ok else "FAIL"
+            print(f"{state} {name:18} {build_name:5} seed {seed:<4} {seconds:6.1f} s"
+                  + ("" if ok else f"  {reason}"), flush=True)
+    for name, build_name, seed, ok, reason, metrics, seconds, log in outcomes:
+        if ok:
+            passed += 1
+            continue
+        why = is_known(known, name, build_name, seed)
+        if why:
+            known_failures.append(f"{name} {build_name} seed {seed}: {why}")
+        else:
+            failed += 1
+            if reason == "build failed":
+                print(f"FAIL {name:18} {build_name:5} seed {seed:<4} build failed")
+    if known_failures:
+        print(f"known issues ({len(known_failures)} failed, not counted below):")
+        for line in known_failures:
+            print(f"  {line}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or failed_builds else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1041 @@
+  // SHARED STEPS
+  function automatic int plusarg_int(input string name, input int fallback);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  task automatic js_basic(input int tbl, input int nbags, input int len_min, input int len_max);
+    emb_js_clear();
+    emb_js_set("table", tbl);
+    emb_js_set("nbags", nbags);
+    emb_js_set("len_min", len_min);
+    emb_js_set("len_max", len_max);
+  endtask
+
+  task automatic wait_ci(input int r, input int value);
+    int ci;
+    longint start = cycle;
+    do begin
+      rd(ring_reg(r, 'h18), ci);
+      if (cycle - start > 50000) begin
+        fail($sformatf("ring %0d CI stayed at %0d, waiting for %0d", r, ci, value));
+        return;
+      end
+    end while ((ci & 'hFFFF) < value);
+  endtask
+
+  task automatic wait_int(input int bit_index, input longint limit);
+    int status;
+    longint start = cycle;
+    do begin
+      rd('h018, status);
+      if (cycle - start > limit) begin
+        fail($sformatf("INT_STATUS bit %0d not set after %0d cycles", bit_index, limit));
+        return;
+      end
+    end while (!status[bit_index]);
+  endtask
+
+  task automatic ring_pending(input int r, output int pending);
+    int size_entries = 1 << emb_ring_word(r, 4);
+    pending = size_entries - emb_ring_space(r);
+  endtask
+
+  // SMOKE
+  task automatic test_regs();
+    int status, value;
+    int segcap_dims[4] = '{4, 100, 128, 1024};
+    rd('h000, value);
+    if (value != 32'h454D_4231) fail($sformatf("ID reads 0x%08h", value));
+    rd('h004, value);
+    if (value != (NUM_PORTS | (LANES << 8) | (NUM_TABLES << 16) | (NUM_RINGS << 24)))
+      fail($sformatf("BUILD reads 0x%08h", value));
+    begin
+      bit err;
+      apb.read('h04C, value, err);
+      if (!err) fail("read of an undefined address without PSLVERR");
+    end
+    wr_refused('h000, 1);
+    wr_refused('h010, 1);
+    table_cfg(0, FMT_FP16, 64, 1000, 0, 0, 0, 0);
+    ring_cfg(0, 4, 1);
+    commit();
+    wr_refused(ring_reg(0, 'h00), emb_ring_word(0, 0));
+    wr_refused(ring_reg(0, 'h10), 4);
+    rd(table_reg(0, 2) + 'h1000, value);
+    if (value != 1000) fail($sformatf("active ROWS of table 0 reads %0d", value));
+    rd('h00C, value);
+    if (value != 0) fail("COMMIT reads non-zero");
+    foreach (segcap_dims[i]) begin
+      int dim = segcap_dims[i], chunks = (dim + LANES - 1) / LANES, want;
+      want = 16384 / (LANES * chunks);
+      if (want > 512) want = 512;
+      wr('h040, dim);
+      rd('h044, value);
+      if (value != want) fail($sformatf("SEGCAP for dimension %0d reads %0d, expected %0d", dim, value, want));
+    end
+  endtask
+
+  task automatic test_smoke();
+    int status;
+    table_cfg(0, FMT_FP16, 64, 1000, 0, 0, 0, 0);
+    ring_cfg(0, 4, 1);
+    commit();
+
+    js_basic(0, 4, 1, 6);
+    submit(0);
+    wait_done(50000);
+
+    emb_js_set("mem", 1);
+    emb_js_set("irq", 1);
+    wr('h01C, 1);
+    submit(0);
+    wait_done(50000);
+    for (int i = 0; i < 200 && irq !== 1'b1; i++) @(posedge clk);
+    if (irq !== 1'b1) fail("irq low after a completion with the IRQ flag");
+    rd('h018, status);
+    if (!status[0]) fail($sformatf("INT_STATUS 0x%08h without the ring 0 completion bit", status));
+    wr('h018, 1);
+    repeat (4) @(posedge clk);
+    if (irq !== 1'b0) fail("irq still high after INT_STATUS was cleared");
+    wr('h01C, 0);
+  endtask
+
+  // FORMATS
+  task automatic test_formats();
+    int dims[4] = '{4, 64, 128, 1024};
+    int table_count = NUM_TABLES < 20 ? NUM_TABLES : 20;
+    int table_fmt[64];
+    int table_dim[64];
+    set_fast();
+    for (int t = 0; t < table_count; t++) begin
+      int fmt = t % 5;
+      int dim = dims[(t / 5 + seed + emb_rand(2)) % 4];
+      int scale = (t / 5 + seed) % 2;
+      int stride = emb_rand(3) == 0 ? -1 - emb_rand(2) : 0;
+      int mix = (t % 4 == 3) ? 1 : 0;
+      if (dim == 4 && emb_rand(2) == 0) dim = 4 + emb_rand(61);
+      table_fmt[t] = fmt;
+      table_dim[t] = dim;
+      table_cfg(t, fmt, dim, 200 + emb_rand(3000), stride, scale, 0, mix);
+    end
+    ring_cfg(0, 6, 1);
+    ring_cfg(1, 6, 2);
+    commit();
+
+    for (int fmt = 0; fmt < 5; fmt++) begin
+      for (int pool = 0; pool < 4; pool++) begin
+        for (int ofmt = 0; ofmt < 3; ofmt++) begin
+          int t, dim;
+          do t = emb_rand(table_count); while (table_fmt[t] != fmt);
+          dim = table_dim[t];
+          js_basic(t, 1 + emb_rand(4), 0, dim >= 512 ? 4 : 9);
+          emb_js_set("empty_pct", 10);
+          emb_js_set("pool", pool);
+          emb_js_set("ofmt", ofmt);
+          emb_js_set("idx64", emb_rand(2));
+          emb_js_set("wflag", pool == 1 ? 1 : emb_rand(2));
+          emb_js_set("wmix", emb_rand(4) == 0);
+          emb_js_set("repeat_pct", 10);
+          emb_js_set("off0", emb_rand(3) == 0 ? emb_rand(50) : 0);
+          if (emb_rand(4) == 0) begin
+            emb_js_set("mem", 1);
+            emb_js_set("ostride", (emb_rand(2) + 1) * 4096);
+          end
+          submit(emb_rand(2));
+        end
+      end
+    end
+    wait_done(400000);
+  endtask
+
+  // CORNERS
+  task automatic test_corners();
+    longint row_addr, addr;
+    int k, status, beat_bytes = DATA_W / 8;
+    int f32_vals[8] = '{32'h0000_0000, 32'h8000_0000, 32'h7F80_0001, 32'h3F80_0000,
+                        32'hBF80_0000, 32'h7F80_0000, 32'hFF80_0000, 32'h0000_0003};
+    set_fast();
+    table_cfg(0, FMT_FP32, 64, 1000, 0, 0, 0, 0);   // zero policy
+    table_cfg(1, FMT_FP32, 64, 1000, 0, 0, 1, 0);   // fault policy
+    table_cfg(2, FMT_FP16, 32, 500, 0, 0, 0, 1);    // special values
+    table_cfg(3, FMT_INT8, 64, 500, 0, 0, 0, 1);    // subnormal FP16 scales
+    table_cfg(4, FMT_INT8, 33, 500, 0, 1, 0, 1);    // subnormal FP32 scales
+    table_cfg(5, FMT_FP32, 16, 8, 0, 0, 0, 1);      // directed rows
+    table_cfg(6, FMT_INT4, 31, 500, 0, 0, 0, 1);
+    ring_cfg(0, 6, 1);
+    ring_cfg(1, 2, 1);
+    commit();
+
+    // directed rows: +0, -0, NaN, mixed
+    for (int e = 0; e < 16; e++) begin
+      emb_mem_w32(emb_row_addr(5, 0) + 4 * e, 32'h0000_0000);
+      emb_mem_w32(emb_row_addr(5, 1) + 4 * e, 32'h8000_0000);
+      emb_mem_w32(emb_row_addr(5, 2) + 4 * e, e[0] ? 32'hFFC0_0001 : 32'h7F80_0001);
+      emb_mem_w32(emb_row_addr(5, 3) + 4 * e, f32_vals[e%8]);
+    end
+
+    // max and sum over NaN, -0 and +0
+    for (int pool = 0; pool < 4; pool += 3) begin
+      int patterns[18] = '{0, 1, 2, 1, 0, 2, 2, 0, 1, 1, 1, 0, 3, 0, 1, 0, 3, 2};
+      for (int ofmt = 0; ofmt < 3; ofmt++) begin
+        js_basic(5, 6, 3, 3);
+        emb_js_set("pool", pool);
+        emb_js_set("ofmt", ofmt);
+        for (int i = 0; i < 18; i++) emb_js_force(i, patterns[i]);
+        submit(0);
+      end
+    end
+
+    // empty bags, repeated rows, special values, quantized rows with subnormal scales
+    for (int t = 0; t < 7; t++) begin
+      if (t == 1 || t == 5) continue;
+      for (int pool = 0; pool < 4; pool++) begin
+        js_basic(t, 6, 0, 6);
+        emb_js_set("empty_pct", 30);
+        emb_js_set("repeat_pct", 40);
+        emb_js_set("pool", pool);
+        emb_js_set("wflag", pool == 1);
+        emb_js_set("ofmt", emb_rand(3));
+        submit(0);
+      end
+    end
+    wait_done(200000);
+
+    corner_read_error_part();
+
+    // out-of-range indices under both policies
+    js_basic(0, 5, 1, 6);
+    emb_js_set("oor_pct", 25);
+    submit(0);
+    js_basic(1, 4, 5, 5);
+    emb_js_force(6, -5);
+    submit(0);
+    js_basic(1, 4, 5, 5);
+    emb_js_force(12, 1000);
+    emb_js_set("idx64", 1);
+    submit(0);
+    wait_done(100000);
+
+    // control read errors: index, offset, weight
+    js_basic(0, 3, 4, 4);
+    submit_only(0, k);
+    addr = emb_job_field(0, k, "idx") + 4 * 5;
+    emb_mem_err_rule(addr, addr + 4, 2, 0);
+    doorbell(0);
+    js_basic(0, 3, 4, 4);
+    submit_only(0, k);
+    addr = emb_job_field(0, k, "offs") + 4 * 2;
+    emb_mem_err_rule(addr, addr + 4, 3, 0);
+    doorbell(0);
+    js_basic(0, 3, 4, 4);
+    emb_js_set("pool", 1);
+    emb_js_set("wflag", 1);
+    submit_only(0, k);
+    addr = emb_job_field(0, k, "wgt") + 4 * 6;
+    emb_mem_err_rule(addr, addr + 4, 2, 0);
+    doorbell(0);
+    wait_done(100000);
+
+    // write error on one bag of a memory-output job
+    js_basic(0, 4, 2, 4);
+    emb_js_set("mem", 1);
+    emb_js_set("ostride", 4096);
+    submit_only(0, k);
+    addr = emb_job_field(0, k, "out") + 2 * 4096;
+    emb_mem_err_rule(addr, addr + 64, 2, 1);
+    doorbell(0);
+    wait_done(100000);
+
+    // dispatch checks and offsets that decrease
+    js_basic(0, 2, 2, 2);
+    emb_js_set("op", 0);
+    submit(0);
+    js_basic(0, 2, 2, 2);
+    emb_js_set("op", 2);
+    submit(0);
+    js_basic(0, 2, 2, 2);
+    emb_js_set("op", 7);
+    submit(0);
+    js_basic(NUM_TABLES - 1, 2, 2, 2);
+    submit(0);
+    for (int m = 1; m <= 4; m++) begin
+      js_basic(0, 2, 2, 2);
+      emb_js_set("misalign", m);
+      emb_js_set("mem", m >= 3);
+      submit(0);
+    end
+    js_basic(0, 2, 2, 2);
+    emb_js_set("pool", 1);
+    submit(0);
+    js_basic(0, 2, 2, 2);
+    emb_js_set("ofmt", 3);
+    submit(0);
+    js_basic(0, 5, 2, 4);
+    emb_js_set("bad_offsets", 3);
+    submit(0);
+    js_basic(0, 5, 2, 4);
+    emb_js_set("idx64", 1);
+    emb_js_set("big_offset", 2);
+    submit(0);
+    wait_done(100000);
+
+    // an error injected by count on one burst of the last port
+    cfg_err_port = NUM_PORTS - 1;
+    cfg_err_beat = 0;
+    cfg_err_resp = 2;
+    cfg_err_burst = 40;
+    for (int i = 0; i < 6; i++) begin
+      js_basic(0, 4, 4, 8);
+      emb_js_set("pool", emb_rand(4));
+      emb_js_set("wflag", 1);
+      submit(0);
+    end
+    wait_done(100000);
+    cfg_err_burst = 0;
+
+    // command fetch error stops the ring, resume fetches the command again
+    wr('h01C, 1 << 9);
+    js_basic(0, 2, 2, 2);
+    submit_only(1, k);
+    addr = emb_cmd_addr(1, k);
+    emb_mem_err_rule(addr, addr + 64, 2, 0);
+    emb_expect_rec(7, 1, k);
+    doorbell(1);
+    wait_int(9, 20000);
+    rd(ring_reg(1, 'h2C), status);
+    if (status[2:0] != 3'b101)
+      fail($sformatf("RSTATUS 0x%0h after a command fetch error, stopped and fetch_error expected", status));
+    if (irq !== 1'b1) fail("irq low with the enabled fetch error cause set");
+    drain_errlog();
+    emb_mem_err_clear();
+    wr('h018, 1 << 9);
+    wr('h01C, 0);
+    wr(ring_reg(1, 'h28), 4);
+    wait_done(50000);
+    rd(ring_reg(1, 'h2C), status);
+    if (status[0] || status[2]) fail($sformatf("RSTATUS 0x%0h after resume", status));
+  endtask
+
+  // CORNER: READ ERROR
+  // A read error on the third beat of a row in mid-bag, the row repeated later in the bag and in a
+  // later job. Tables 0 (zero policy) and 1 (fault policy) are FP32 rows of dimension 64.
+  task automatic corner_read_error_part();
+    longint row_addr;
+    int beat_bytes = DATA_W / 8;
+
+    // zero policy, SLVERR
+    row_addr = emb_row_addr(0, 77);
+    emb_mem_err_rule(row_addr + 2 * beat_bytes, row_addr + 2 * beat_bytes + 1, 2, 0);
+    js_basic(0, 3, 5, 5);
+    emb_js_force(7, 77);
+    emb_js_force(9, 77);
+    emb_js_force(12, 77);
+    submit(0);
+    js_basic(0, 2, 4, 4);
+    emb_js_force(0, 77);
+    emb_js_force(6, 77);
+    emb_js_set("pool", 2);
+    submit(0);
+
+    // fault policy, DECERR
+    row_addr = emb_row_addr(1, 55);
+    emb_mem_err_rule(row_addr + 2 * beat_bytes, row_addr + 2 * beat_bytes + 1, 3, 0);
+    js_basic(1, 3, 5, 5);
+    emb_js_force(7, 55);
+    emb_js_force(9, 55);
+    submit(0);
+    js_basic(1, 3, 4, 4);
+    emb_js_force(5, 55);
+    emb_js_set("pool", 3);
+    submit(0);
+    wait_done(100000);
+    emb_mem_err_clear();
+  endtask
+
+  task automatic test_corner_read_error();
+    set_fast();
+    table_cfg(0, FMT_FP32, 64, 1000, 0, 0, 0, 0);
+    table_cfg(1, FMT_FP32, 64, 1000, 0, 0, 1, 0);
+    ring_cfg(0, 6, 1);
+    commit();
+    corner_read_error_part();
+  endtask
+
+  // RINGS
+  task automatic test_rings();
+    int first, n0, n1, k, ci0, ci1, status, last0;
+    longint t4_base;
+    set_fast();
+    cfg_lat_max = 200;
+    cfg_tready = 50;
+    table_cfg(0, FMT_FP16, 64, 2000, 0, 0, 0, 0);
+    table_cfg(1, FMT_FP32, 32, 2000, 0, 0, 0, 0);
+    table_cfg(2, FMT_FP32, 64, 64, 256, 0, 0, 0);
+    t4_base = emb_tbl_prepare(4, FMT_FP16, 128, 4096, 0, 0, 0, 0, 0);
+    table_write(4);
+    emb_mem_lat_rule(t4_base, t4_base + 4096 * 256 + 4096, 800, 1200);
+    ring_cfg(0, 6, 1);
+    ring_cfg(1, 6, 1);
+    commit();
+
+    rings_two_stream_part(12);
+
+    // weighted round-robin, weights 1 and 3
+    cfg_lat_max = 40;
+    cfg_tready = 100;
+    wr(ring_reg(0, 'h20), 1 | (1 << 8));
+    wr(ring_reg(1, 'h20), 1 | (3 << 8));
+    commit();
+    rd(ring_reg(1, 'h24), status);
+    if (status[15:0] != 16'h0301) fail($sformatf("ring 1 active CTRL reads 0x%0h after the commit", status));
+    first = emb_stream_bags();
+    for (int i = 0; i < 24; i++) begin
+      js_basic(0, 1, 16, 16);
+      submit_only(0, k);
+      js_basic(1, 1, 16, 16);
+      submit_only(1, k);
+    end
+    doorbell(0);
+    doorbell(1);
+    wait_done(200000);
+    n0 = 0;
+    n1 = 0;
+    for (int s = first + 4; s < first + 48; s++) begin
+      if (emb_stream_tid(s) == 0) n0++;
+      else n1++;
+      if (n0 == 20 || n1 == 20) break;
+    end
+    $display("METRIC wrr_share_ring1_over_ring0 %0.2f 3.00", real'(n1) / real'(n0 ? n0 : 1));
+    if (n0 == 0 || real'(n1) / real'(n0) < 2.5 || real'(n1) / real'(n0) > 3.5)
+      fail($sformatf("weighted round-robin 1:3 gave %0d:%0d", n0, n1));
+    wr(ring_reg(1, 'h20), 1 | (1 << 8));
+    commit();
+
+    // barrier: job B reads what job A wrote
+    begin
+      longint t2_base = emb_row_addr(2, 0), out;
+      int ka;
+      emb_mem_lat_rule(t2_base, t2_base + 64 * 256 + 4096, 600, 800);
+      js_basic(2, 8, 4, 4);
+      emb_js_set("mem", 1);
+      emb_js_set("ostride", 256);
+      submit_only(0, ka);
+      out = emb_job_field(0, ka, "out");
+      void'(emb_tbl_prepare_at(3, out, FMT_FP32, 64, 8, 256, 0));
+      table_write(3);
+      commit();
+      js_basic(3, 8, 1, 3);
+      emb_js_set("barrier", 1);
+      submit_only(0, k);
+      doorbell(0);
+      wait_done(100000);
+    end
+
+    // drain of ring 0 while ring 1 runs
+    cfg_lat_min = 50;
+    cfg_lat_max = 300;
+    for (int i = 0; i < 10; i++) begin
+      js_basic(0, 4, 4, 8);
+      submit_only(0, k);
+      js_basic(1, 4, 4, 8);
+      submit_only(1, k);
+    end
+    doorbell(0);
+    doorbell(1);
+    repeat (1500) @(posedge clk);
+    wr(ring_reg(0, 'h28), 1);
+    rd(ring_reg(0, 'h2C), status);
+    if (!status[0]) fail("RSTATUS.stopped clear right after a drain");
+    wait_int(16, 50000);
+    rd(ring_reg(0, 'h18), ci0);
+    rd(ring_reg(1, 'h18), ci1);
+    repeat (2000) @(posedge clk);
+    rd(ring_reg(0, 'h18), status);
+    if (status != ci0) fail($sformatf("drained ring 0 dispatched: CI %0d then %0d", ci0, status));
+    wr('h018, 1 << 16);
+    wr(ring_reg(0, 'h28), 4);
+    wait_done(200000);
+
+    // abort of ring 0 in mid-bag while ring 1 keeps running
+    for (int i = 0; i < 6; i++) begin
+      js_basic(4, 6, 12, 16);
+      emb_js_set("pool", emb_rand(4));
+      emb_js_set("wflag", 1);
+      submit_only(0, k);
+      js_basic(0, 4, 4, 8);
+      submit_only(1, k);
+    end
+    last0 = k;
+    doorbell(0);
+    doorbell(1);
+    repeat (1400) @(posedge clk);
+    emb_ring_abort_ok(0, 1);
+    wr(ring_reg(0, 'h28), 2);
+    emb_watch(t4_base, t4_base + 4096 * 256 + 4096, cycle + 8);
+    wait_int(16, 50000);
+    if (emb_watch_violations() != 0)
+      fail($sformatf("ring 0 reported idle with %0d reads of its jobs outstanding", emb_watch_violations()));
+    emb_watch(0, 0, -1);
+    wr('h018, 1 << 16);
+    wr(ring_reg(0, 'h28), 4);
+    js_basic(0, 2, 2, 4);
+    submit_only(0, k);
+    doorbell(0);
+    wait_done(300000);
+    if (emb_rec_field(0, k, "status") != 0) fail("job after resume did not complete OK");
+  endtask
+
+  // RINGS: TWO STREAMS
+  // Rings 0 and 1 stream at once. The stream is parsed as a consumer would, from TID, the tag in
+  // TUSER and the sequence numbers in the records, with each ring's jobs taken in command order.
+  task automatic rings_two_stream_part(input int jobs);
+    int first, k, tag, remaining[2], current[2];
+    int pending_k[2][$];
+    first = emb_stream_bags();
+    for (int i = 0; i < jobs; i++) begin
+      js_basic(0, 1 + emb_rand(3), 1, 8);
+      emb_js_set("pool", emb_rand(4));
+      emb_js_set("wflag", 1);
+      emb_js_set("empty_pct", 10);
+      submit_only(0, k);
+      pending_k[0].push_back(k);
+      js_basic(1, 1 + emb_rand(3), 1, 8);
+      emb_js_set("ofmt", emb_rand(3));
+      submit_only(1, k);
+      pending_k[1].push_back(k);
+      if (emb_rand(4) == 0) begin
+        doorbell(0);
+        doorbell(1);
+      end
+    end
+    doorbell(0);
+    doorbell(1);
+    wait_done(200000);
+
+    remaining = '{0, 0};
+    current = '{-1, -1};
+    for (int seq = first; seq < emb_stream_bags(); seq++) begin
+      int tid = emb_stream_tid(seq), tuser = emb_stream_tuser(seq);
+      if (tid > 1) begin
+        fail($sformatf("stream bag %0d carries TID %0d, only rings 0 and 1 run", seq, tid));
+        break;
+      end
+      if (remaining[1 - tid] != 0) begin
+        fail($sformatf("stream bag %0d of ring %0d falls inside a job of ring %0d", seq, tid, 1 - tid));
+        break;
+      end
+      if (remaining[tid] == 0) begin
+        if (pending_k[tid].size() == 0) begin
+          fail($sformatf("stream bag %0d of ring %0d after its last job", seq, tid));
+          break;
+        end
+        current[tid] = pending_k[tid].pop_front();
+        remaining[tid] = int'(emb_job_field(tid, current[tid], "nbags"));
+        if (emb_rec_field(tid, current[tid], "seq") != seq)
+          fail($sformatf("ring %0d cmd %0d: record gives sequence %0d, its first bag is %0d", tid,
+                         current[tid], emb_rec_field(tid, current[tid], "seq"), seq));
+      end
+      tag = int'(emb_rec_field(tid, current[tid], "tag"));
+      if ((tuser & 15) != tag)
+        fail($sformatf("stream bag %0d of ring %0d cmd %0d carries tag %0d, record tag %0d", seq, tid,
+                       current[tid], tuser & 15, tag));
+      remaining[tid]--;
+    end
+    for (int r = 0; r < 2; r++)
+      if (remaining[r] != 0 || pending_k[r].size() != 0)
+        fail($sformatf("ring %0d: %0d jobs and %0d bags of the stream missing", r, pending_k[r].size(),
+                       remaining[r]));
+  endtask
+
+  task automatic test_rings_two_stream();
+    set_fast();
+    cfg_lat_max = 300;
+    cfg_r_stall = 20;
+    cfg_tready = 50;
+    table_cfg(0, FMT_FP16, 64, 2000, 0, 0, 0, 0);
+    table_cfg(1, FMT_FP32, 32, 2000, 0, 0, 0, 0);
+    ring_cfg(0, 6, 1);
+    ring_cfg(1, 6, 1);
+    commit();
+    rings_two_stream_part(24);
+  endtask
+
+  // RINGS: TAG RELEASE
+  // The first job of ring 0 writes its bags to memory whose write responses are held, so its
+  // record blocks the ring's completion queue. The jobs behind it finish and free their tags, ring 1
+  // keeps running on those tags, and ring 0 stops when its 16-entry queue is full.
+  task automatic test_rings_tag_release();
+    int k, value, jobs_b = 40;
+    longint out, start;
+    set_fast();
+    table_cfg(0, FMT_FP16, 64, 2000, 0, 0, 0, 0);
+    table_cfg(1, FMT_FP32, 32, 2000, 0, 0, 0, 0);
+    ring_cfg(0, 6, 1);
+    ring_cfg(1, 6, 1);
+    commit();
+    js_basic(0, 2, 4, 4);
+    emb_js_set("mem", 1);
+    submit_only(0, k);
+    out = emb_job_field(0, k, "out");
+    emb_mem_wlat_rule(out, out + 2 * 4096, 12000, 12500);
+    doorbell(0);
+    for (int i = 0; i < 24; i++) begin
+      js_basic(0, 1, 1, 4);
+      submit_only(0, k);
+    end
+    doorbell(0);
+    start = cycle;
+    for (int i = 0; i < jobs_b; i++) begin
+      js_basic(1, 1 + emb_rand(2), 1, 4);
+      submit(1);
+    end
+    do begin
+      repeat (50) @(posedge clk);
+      rd(ring_reg(1, 'h1C), value);
+    end while ((value & 'hFFFF) < jobs_b && cycle - start < 10000);
+    if ((value & 'hFFFF) != jobs_b)
+      fail($sformatf("ring 1 completed %0d of %0d jobs while ring 0 held its first job", value & 'hFFFF, jobs_b));
+    $display("METRIC tag_release_ring1_cycles %0d none", cycle - start);
+    rd(ring_reg(0, 'h1C), value);
+    if ((value & 'hFFFF) != 0) fail($sformatf("ring 0 CPL_PI %0d with its first job in flight", value & 'hFFFF));
+    rd(ring_reg(0, 'h18), value);
+    if ((value & 'hFFFF) != 16)
+      fail($sformatf("ring 0 dispatched %0d jobs with its first record held, 16 expected", value & 'hFFFF));
+    rd('h008, value);
+    if (value[2]) fail("STATUS.idle set with ring 0's records waiting");
+    wait_done(100000);
+    emb_mem_lat_clear();
+  endtask
+
+  // COMMIT
+  task automatic commit_version(input int t, input int fmt, input int dim, input int rows,
+                                input int slow);
+    longint base;
+    base = emb_tbl_prepare(t, fmt, dim, rows, 0, 0, 0, 0, 0);
+    if (slow) emb_mem_lat_rule(base, base + longint'(rows) * 256 + 4096, 2500, 3000);
+    table_write(t);
+  endtask
+
+  bit storm_run;
+  int storm_commits;
+  longint storm_worst;
+
+  // One commit, applied within limit cycles of its write: EPOCH moves and commit_pending clears
+  task automatic commit_within(input longint limit, input string label);
+    int status, epoch_before, epoch_now;
+    longint start;
+    rd('h010, epoch_before);
+    wr('h00C, 1);
+    start = cycle;
+    do begin
+      rd('h008, status);
+      rd('h010, epoch_now);
+      if (cycle - start > 200000) break;
+    end while (status[1] || epoch_now == epoch_before);
+    if (cycle - start > storm_worst) storm_worst = cycle - start;
+    if (epoch_now != epoch_before + 1 || status[1])
+      fail($sformatf("%s: EPOCH %0d to %0d, commit_pending %0d", label, epoch_before, epoch_now, status[1]));
+    else if (cycle - start > limit)
+      fail($sformatf("%s took %0d cycles to apply, limit %0d", label, cycle - start, limit));
+  endtask
+
+  task automatic storm(input int t, input int count);
+    for (int i = 0; i < count; i++) begin
+      repeat (2000) @(posedge clk);
+      commit_version(t, i % 2 ? FMT_BF16 : FMT_FP16, i % 3 ? 64 : 32, 512, 0);
+      commit_within(2000, $sformatf("commit %0d of table %0d", i, t));
+      storm_commits++;
+    end
+    storm_run = 1'b0;
+  endtask
+
+  // A commit pends while three older versions of table 0 have jobs in flight. Their bags are
+  // written to memory whose write responses are held, so the jobs stay in flight after expansion.
+  task automatic commit_pending_part();
+    int status, epoch0, epoch1, value, k, slot_new;
+    int slots[4];
+    longint start, out;
+    commit_version(0, FMT_FP16, 64, 512, 0);
+    table_cfg(1, FMT_FP32, 32, 512, 0, 0, 0, 0);
+    for (int r = 0; r < 4; r++) ring_cfg(r, 5, 1);
+    commit();
+    for (int v = 0; v < 4; v++) begin
+      js_basic(0, 2, 4, 4);
+      emb_js_set("mem", 1);
+      submit_only(v, k);
+      out = emb_job_field(v, k, "out");
+      if (v < 3) emb_mem_wlat_rule(out, out + 2 * 4096, 9000, 9500);
+      doorbell(v);
+      wait_ci(v, 1);
+      if (v < 3) begin
+        commit_version(0, FMT_FP16, 64, 512, 0);
+        commit();
+      end
+    end
+    repeat (300) @(posedge clk);
+    rd('h010, epoch0);
+    rd('h008, status);
+    if (status[1]) fail("commit_pending set before the fourth commit");
+    commit_version(0, FMT_BF16, 64, 512, 0);
+    wr('h00C, 1);
+    start = cycle;
+    rd('h008, status);
+    rd('h010, epoch1);
+    if (!status[1])
+      fail($sformatf("COMMIT of a table with no free version slot did not pend (%0d jobs pending)",
+                     emb_jobs_pending()));
+    if (epoch1 != epoch0) fail("EPOCH moved while the commit should pend");
+
+    // refused writes while pending
+    rd(table_reg(1, 2), value);
+    wr_refused(table_reg(1, 2), value + 7);
+    wr_refused(table_reg(0, 0), 0);
+    rd(table_reg(1, 2), status);
+    if (status != value) fail("a refused shadow write changed the shadow");
+    wr_refused('h00C, 1);
+    wr_refused('h080, 'h0F);
+    wr_refused(ring_reg(1, 'h20), 1 | (5 << 8));
+    rd(ring_reg(1, 'h20), value);
+    if (value != (1 | (1 << 8))) fail($sformatf("ring 1 shadow CTRL reads 0x%0h after a refused write", value));
+
+    // still pending while the old jobs wait for their write responses
+    repeat (3000) @(posedge clk);
+    rd('h008, status);
+    rd('h010, epoch1);
+    if (!status[1] || epoch1 != epoch0)
+      fail($sformatf("commit applied %0d cycles after its write with every older version busy",
+                     cycle - start));
+
+    // applies once a slot frees
+    do begin
+      rd('h008, status);
+      rd('h010, epoch1);
+      if (cycle - start > 30000) begin
+        fail("pending commit never applied");
+        break;
+      end
+    end while (status[1] || epoch1 == epoch0);
+    if (epoch1 != epoch0 + 1) fail($sformatf("EPOCH %0d after the pending commit, %0d expected", epoch1, epoch0 + 1));
+    $display("METRIC commit_pending_cycles %0d none", cycle - start);
+    rd(table_reg(0, 6) + 'h1000, value);
+    slot_new = value & 3;
+    if (!value[8]) fail("table 0 invalid after the pending commit applied");
+    rd(table_reg(0, 3) + 'h1000, value);
+    if (value != 64) fail($sformatf("active DIM of table 0 reads %0d", value));
+    js_basic(0, 2, 4, 4);
+    submit(0);
+    wait_done(100000);
+    for (int v = 0; v < 4; v++) slots[v] = int'(emb_rec_field(v, 0, "slot"));
+    if (slot_new == slots[3] || !(slot_new == slots[0] || slot_new == slots[1] || slot_new == slots[2]))
+      fail($sformatf("new version took slot %0d, old jobs had slots %0d %0d %0d and current %0d", slot_new,
+                     slots[0], slots[1], slots[2], slots[3]));
+    emb_mem_lat_clear();
+  endtask
+
+  // A commit every 2,000 cycles to table 5 while tables 2 to 4 stream
+  task automatic commit_storm_part(input bit setup_rings);
+    table_cfg(2, FMT_FP16, 128, 2000, 0, 0, 0, 0);
+    table_cfg(3, FMT_BF16, 64, 2000, 0, 0, 0, 0);
+    table_cfg(4, FMT_INT8, 64, 2000, 0, 0, 0, 0);
+    commit_version(5, FMT_FP16, 64, 512, 0);
+    if (setup_rings) for (int r = 0; r < 4; r++) ring_cfg(r, 5, 1);
+    commit();
+    storm_run = 1'b1;
+    storm_commits = 0;
+    fork
+      storm(5, 8);
+    join_none
+    while (storm_run) begin
+      int pending;
+      for (int r = 1; r < 4; r++) begin
+        ring_pending(r, pending);
+        if (pending < 4) begin
+          js_basic(r == 3 ? 5 : r + 1, 3, 4, 12);
+          emb_js_set("pool", emb_rand(4));
+          emb_js_set("wflag", 1);
+          emb_js_set("mem", emb_rand(5) == 0);
+          submit(r);
+        end
+      end
+      repeat (100) @(posedge clk);
+    end
+    wait_done(200000);
+  endtask
+
+  // Abort with reads outstanding, then commits until the version slot of the aborted jobs is reused
+  task automatic commit_abort_part(input bit setup_rings);
+    longint base;
+    int value, slot_old, ci;
+    base = emb_tbl_prepare(6, FMT_FP16, 64, 512, 0, 0, 0, 0, 0);
+    emb_mem_lat_rule(base, base + 512 * 128 + 4096, 1500, 2000);
+    table_write(6);
+    if (setup_rings) begin
+      ring_cfg(0, 5, 1);
+      ring_cfg(1, 5, 1);
+    end
+    commit();
+    rd(table_reg(6, 6) + 'h1000, value);
+    slot_old = value & 3;
+    for (int i = 0; i < 4; i++) begin
+      js_basic(6, 4, 6, 8);
+      submit(0);
+    end
+    repeat (700) @(posedge clk);
+
+    // Versions 1 to 3 hold the other slots: 1 and 2 keep jobs in flight on slow rows and 3 is
+    // current, so the fourth commit can only take the slot of the aborted jobs, once their reads
+    // have returned. Every version is a new region, so a bag that mixed versions would not match
+    // its descriptors.
+    for (int v = 1; v <= 4; v++) begin
+      commit_version(6, v % 2 ? FMT_BF16 : FMT_FP16, 64, 512, v < 3);
+      commit();
+      if (v == 1) begin
+        emb_ring_abort_ok(0, 1);
+        wr(ring_reg(0, 'h28), 2);
+        emb_watch(base, base + 512 * 128 + 4096, cycle + 8);
+      end
+      if (v == 4) begin
+        rd(table_reg(6, 6) + 'h1000, value);
+        if ((value & 3) != slot_old)
+          fail($sformatf("fourth commit took slot %0d, only slot %0d of the aborted jobs could free", value & 3,
+                         slot_old));
+        else if (emb_watch_violations() != 0)
+          fail($sformatf("slot %0d reused with %0d reads of the aborted jobs outstanding", slot_old,
+                         emb_watch_violations()));
+      end
+
+      // the job must be stamped with this version before the next commit
+      rd(ring_reg(1, 'h18), ci);
+      js_basic(6, 3, 4, 8);
+      emb_js_set("repeat_pct", 30);
+      submit(1);
+      wait_ci(1, (ci & 'hFFFF) + 1);
+    end
+    wait_int(16, 50000);
+    if (emb_watch_violations() != 0) fail("aborted ring idle with its reads outstanding");
+    emb_watch(0, 0, -1);
+    wr('h018, 1 << 16);
+    wr(ring_reg(0, 'h28), 4);
+    wait_done(200000);
+    emb_ring_abort_ok(0, 0);
+    emb_mem_lat_clear();
+  endtask
+
+  task automatic test_commit();
+    set_fast();
+    commit_pending_part();
+    commit_storm_part(0);
+    commit_abort_part(0);
+  endtask
+
+  task automatic test_commit_pending_pslverr();
+    set_fast();
+    commit_pending_part();
+  endtask
+
+  task automatic test_commit_abort_reuse();
+    set_fast();
+    commit_abort_part(1);
+  endtask
+
+  // A long forward job on table 0 while table 1 is committed every 2,000 cycles
+  task automatic test_commit_long_job();
+    int value, epoch0, commits = 8;
+    int nbags = EMB_BUILD_SMALL ? 110 : 700;
+    set_fast();
+    cfg_tready = 100;
+    table_cfg(0, FMT_FP16, 128, 1 << 20, 0, 0, 0, 0);
+    commit_version(1, FMT_FP16, 64, 512, 0);
+    ring_cfg(0, 4, 1);
+    ring_cfg(1, 4, 1);
+    commit();
+    rd('h010, epoch0);
+    js_basic(0, nbags, 32, 32);
+    submit(0);
+    wait_ci(0, 1);
+    storm_run = 1'b1;
+    storm(1, commits);
+    rd(ring_reg(0, 'h1C), value);
+    if ((value & 'hFFFF) != 0) fail("the long job completed before the last commit, the case was not reached");
+    rd('h014, value);
+    if (value != epoch0) fail($sformatf("OLDEST_EPOCH %0d with the job of epoch %0d in flight", value, epoch0));
+    rd('h010, value);
+    if (value != epoch0 + commits) fail($sformatf("EPOCH %0d after %0d commits from %0d", value, commits, epoch0));
+    $display("METRIC commit_long_job_worst_apply %0d 2000", storm_worst);
+    js_basic(1, 3, 2, 6);
+    submit(1);
+    wait_done(400000);
+    if (emb_rec_field(0, 0, "epoch") != epoch0) fail("the long job's record has another epoch");
+  endtask
+
+  // Throughput of table 0 with and without a commit of table 1 every 2,000 cycles
+  task automatic test_commit_swap();
+    test_throughput_body(1, 0);
+  endtask
+
+  // RESET
+  task automatic test_reset();
+    int k, status, after;
+    longint done;
+    set_fast();
+    table_cfg(0, FMT_FP16, 64, 2000, 0, 0, 0, 0);
+    table_cfg(1, FMT_FP32, 128, 2000, 0, 0, 0, 0);
+    ring_cfg(0, 5, 1);
+    ring_cfg(1, 5, 1);
+    commit();
+    for (int i = 0; i < 10; i++) begin
+      js_basic(i % 2, 4, 4, 12);
+      emb_js_set("mem", i % 3 == 0);
+      submit(i % 2);
+    end
+    errlog_poll = 1'b0;
+    repeat (1500) @(posedge clk);
+
+    // reset in mid-traffic, memory and sink reset with the engine
+    drain_errlog();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    emb_model_reset();
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = cycle;
+
+    // prepare commands while the sweep runs, then ring the doorbell during it
+    emb_ring_prepare(0, 4);
+    emb_ring_adopt(0);
+    void'(emb_tbl_prepare(0, FMT_BF16, 32, 3000, 0, 0, 0, 0, 0));
+    for (int i = 0; i < 3; i++) begin
+      js_basic(0, 3, 2, 6);
+      submit_only(0, k);
+    end
+    repeat (300) @(posedge clk);
+    wr(ring_reg(0, 'h14), emb_ring_pi(0));
+    done = cycle - release_cycle;
+    rd('h008, status);
+    $display("METRIC reset_first_access_cycle %0d 1024", done);
+    if (done < 1024 || done > 1032)
+      fail($sformatf("APB access started in the sweep completed %0d cycles after reset release", done));
+    if (!status[0]) fail("STATUS.init_done clear after the sweep");
+    rd(ring_reg(0, 'h14), after);
+    if ((after & 'hFFFF) != 3) fail($sformatf("PI reads %0d after the doorbell in the first cycle", after));
+    rd('h010, after);
+    if (after != 0) fail("EPOCH not zero after reset");
+    for (int w = 0; w < 5; w++) wr(ring_reg(0, 4 * w), emb_ring_word(0, w));
+    wr(ring_reg(0, 'h20), 1 | (1 << 8));
+    table_write(0);
+    commit();
+    wait_done(100000);
+    errlog_poll = 1'b1;
+  endtask
+
+  // THROUGHPUT
+  bit tp_running;
+  bit side_run;
+
+  task automatic tp_feed(input int rings, input int tbl, input int bags, input int wsum,
+                         input int idx64);
+    while (tp_running) begin
+      int pending;
+      for (int r = 0; r < rings; r++) begin
+        ring_pending(r, pending);
+        if (pending < 6) begin
+          js_basic(tbl, bags, 32, 32);
+          emb_js_set("pool", wsum ? 1 : 0);
+          emb_js_set("wflag", wsum);
+          emb_js_set("idx64", idx64);
+          submit(r);
+        end
+      end
+      repeat (64) @(posedge clk);
+    end
+  endtask
+
+  // Row-data beats over the window as a share of the bandwidth left by R stalls, all rows and the
+  // rows in the counted range
+  task automatic tp_measure(input int window, output real figure, output real counted);
+    longint beats0 = 0, beats1 = 0, range0, start;
+    real available;
+    for (int p = 0; p < NUM_PORTS; p++) beats0 += row_beats[p];
+    range0 = emb_count_beats();
+    start = cycle;
+    repeat (window) @(posedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) beats1 += row_beats[p];
+    available = real'(NUM_PORTS) * real'(cycle - start) * (1.0 - real'(cfg_r_stall) / 100.0);
+    figure = real'(beats1 - beats0) / available;
+    counted = real'(emb_count_beats() - range0) / available;
+  endtask
+
+  task automatic test_throughput();
+    test_throughput_body(plusarg_int("tp_swap", 0), 1);
+  endtask
+
+  task automatic test_throughput_body(input int swap, input bit absolute);
+    int dim = plusarg_int("tp_dim", 128);
+    int stall = plusarg_int("tp_stall", 20);
+    int window = plusarg_int("tp_window", 20000);
+    int warm = plusarg_int("tp_warm", 4000);
+    int wsum = plusarg_int("tp_wsum", 0);
+    int idx64 = plusarg_int("tp_idx64", 0);
+    int bags = plusarg_int("tp_bags", 16);
+    int rings = 2;
+    real steady, swapped, steady0, swapped0;
+    longint base0;
+    string name;
+    cfg_lat_min = 150;
+    cfg_lat_max = 400;
+    cfg_r_stall = stall;
+    cfg_ar_bp = 0;
+    cfg_aw_bp = 0;
+    cfg_w_bp = 0;
+    cfg_interleave = 30;
+    cfg_tready = 100;
+    base0 = emb_tbl_prepare(0, FMT_FP16, dim, 4194304, 0, 0, 0, 0, 0);
+    table_write(0);
+    emb_count_range(base0, base0 + longint'(4194304) * longint'(emb_tbl_word(0, 4)));
+    commit_version(1, FMT_FP16, 64, 4096, 0);
+    for (int r = 0; r < rings + 1; r++) ring_cfg(r, 6, 1);
+    commit();
+    tp_running = 1'b1;
+    side_run = swap != 0;
+    fork
+      tp_feed(rings, 0, bags, wsum, idx64);
+      while (side_run) begin
+        int pending;
+        ring_pending(rings, pending);
+        if (pending < 2) begin
+          js_basic(1, 2, 4, 8);
+          submit(rings);
+        end
+        repeat (200) @(posedge clk);
+      end
+    join_none
+    repeat (warm) @(posedge clk);
+    tp_measure(window, steady, steady0);
+    name = $sformatf("fwd_fp16_d%0d_stall%0d%s%s", dim, stall, wsum ? "_wsum" : "", idx64 ? "_int64" : "");
+    // the requirement sets 0.85 for dimension 128, other dimensions are reported only
+    if (dim == 128 && absolute) begin
+      $display("METRIC %s %0.3f 0.85", name, steady);
+      if (steady < 0.85) fail($sformatf("%s %0.3f below 0.85", name, steady));
+    end else begin
+      $display("METRIC %s %0.3f none", name, steady);
+    end
+    if (swap) begin
+      storm_run = 1'b1;
+      fork
+        storm(1, window / 2000 + 2);
+      join_none
+      repeat (1000) @(posedge clk);
+      tp_measure(window, swapped, swapped0);
+      // table 1 jobs run in both windows, so the ratio counts the rows of table 0 alone
+      $display("METRIC swap_over_steady %0.3f 0.95", swapped0 / steady0);
+      $display("METRIC swap_commit_worst_apply %0d 2000", storm_worst);
+      if (swapped0 / steady0 < 0.95)
+        fail($sformatf("table 0 throughput under commits %0.3f of steady", swapped0 / steady0));
+      while (storm_run) @(posedge clk);
+      side_run = 1'b0;
+    end
+    tp_running = 1'b0;
+    wait_done(400000);
+  endtask

@@ -74,10 +74,49 @@ make lint elab test
 
 ## Measured results
 
-None yet.
+Throughput is row-data R beats accepted on all ports over ports x cycles
+(x 0.8 with 20% R stalls), FP16 rows, 32 rows per bag, indices uniform over
+four million rows, bursts returned out of order after 150 to 400 cycles.
+Measured by `make throughput` (seed 1).
+
+| run | target | large | small |
+|---|---|---|---|
+| dimension 128, 20% R stalls | 0.85 | TP_L_S20 | TP_S_S20 |
+| dimension 128, no R stalls | 0.85 | TP_L_S0 | TP_S_S0 |
+| dimension 128, weighted INT64 jobs, no R stalls | 0.85 | TP_L_W | TP_S_W |
+| dimension 64, 20% R stalls | reported | TP_L_64 | TP_S_64 |
+| dimension 16, 20% R stalls | reported | TP_L_16 | TP_S_16 |
+| other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | TP_L_SW | TP_S_SW |
+
+| check | result | target |
+|---|---|---|
+| `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
+| `make mutants` (units whose own tests pass) | 5 killed, 0 survived | all killed or waived |
+| timing survey of each unit at 2.5 ns, ASAP7 slow corner, no wires (not a make target) | every unit meets, worst +549 ps in `emb_idx` | 400 MHz |
+
+The bag latency target (48 cycles for eight cache-hit FP16 rows of dimension
+64) needs the cache and is not measured. The cycle count in
+`doc/design.rst` comes to 54 from the design.
 
 ## Known issues
 
+- Forward throughput on the large build is below target (figures above). The
+  slices' reorder buffers run about 85% full with in-order delivery, and the
+  next job's indices arrive late at a job start because the expander holds
+  two jobs.
 - The cache slice (`emb_rc`), the backward path (`emb_bwd`, `emb_opt`) and
   the backward expander are not built. A backward command completes with
-  status `UNSUPPORTED`.
+  status `UNSUPPORTED`. The bag latency target depends on the cache.
+- The Murphi models (`make model`), `coverage`, `formal`, `synth` and `pnr`
+  targets do not exist yet.
+- Of the 30 mutants in `dv/mutants/mutants.tsv`, only those of `emb_red`,
+  `emb_fp32_add`, `emb_rd` and `emb_rob` run (in CI). The other 25 belong to
+  units whose own tests are the top-level tests, and a mutant run per
+  top-level suite does not yet fit the CI budget.
+- `emb_out`'s two 512-word 1R1W RAMs match no ASAP7 macro in the flow and
+  will need banking before layout.
+- Yosys warns about loop indices and function locals assigned inside
+  clocked blocks with asynchronous reset (no state is inferred, and `make
+  elab` passes).
+- The slice intake queue is 32 tokens of flops per slice (about 17k flops on
+  the large build). A RAM would be smaller.
