@@ -95,7 +95,8 @@ exist yet is marked as not yet written.
      - Up to four bags are kept open per slice and their rows are issued
        round-robin whenever a row occupies the reducer for fewer than three
        cycles.
-     - ``throughput`` (dimension 64 and 16 figures beside dimension 128)
+     - ``tp_d64`` and ``tp_d16`` in ``make throughput``, reported beside the
+       dimension-128 figures
    * - R10
      - Jobs stamped when they took a tag lived far longer than the four
        version slots and the epoch window allowed, so commits every 2,000
@@ -103,7 +104,8 @@ exist yet is marked as not yet written.
      - high
      - Jobs are stamped when the expander takes them, and per-version job
        counts decide slot reuse.
-     - ``commit_swap`` (every commit applied within 2,000 cycles)
+     - ``commit_swap_short`` in ``make test`` and ``commit_swap`` in ``make
+       throughput`` (every commit applied within 2,000 cycles)
    * - R11
      - Adagrad needs a sum-of-squares pass before the update pass and misses
        the backward target.
@@ -125,7 +127,7 @@ exist yet is marked as not yet written.
      - medium
      - Stream buffers cover at least 800 cycles at one index per cycle, and
        the target counts row-data beats only.
-     - ``throughput`` (weighted INT64 figure)
+     - ``tp_wsum_int64`` in ``make throughput``
    * - B1
      - A row read of a backward update returns ``SLVERR``. The ROB zeroes
        the row and the optimizer writes back a value computed from zero,
