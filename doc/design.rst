@@ -715,7 +715,15 @@ last entry. With FP32 output the bag has four words and the count is 56.
 Known limits
 ------------
 
-These limits of the design as built have not yet been measured.
+These are the known limits of the design as built. The throughput figures
+come from ``make throughput``.
+
+* Forward throughput on the large build is 0.766 of the port rate with 20%
+  R stalls and 0.742 without, against 0.85. Every slice's reorder buffer runs
+  about 85% full, because rows leave in order and the memory returns bursts
+  in any order after 150 to 400 cycles, and ``emb_idx`` finds the next job's
+  indices not yet fetched in 8 to 13% of cycles at job starts. The small
+  build meets the target (0.861 and 0.931).
 
 * Each slice has eight bag slots, and a slot stays busy until its bag's last
   word has left ``emb_red``, about 550 cycles after its first token at 150 to
@@ -724,7 +732,8 @@ These limits of the design as built have not yet been measured.
   slots all hold bags that are finishing takes no new bag.
 * ``emb_idx`` has one slice request register shared by all slices. A slice
   that holds ``sreq_ready`` low also holds up the tokens for the other
-  slices.
+  slices. The 32-token intake queue of each slice takes a whole bag of
+  one-piece rows, which removes most of these stalls.
 * The bag walker opens at most one bag every two cycles, so jobs whose bags
   hold one row each issue at most one row every two cycles.
 * The next job's offsets and indices are fetched while the current job

@@ -81,12 +81,12 @@ Measured by `make throughput` (seed 1).
 
 | run | target | large | small |
 |---|---|---|---|
-| dimension 128, 20% R stalls | 0.85 | TP_L_S20 | TP_S_S20 |
-| dimension 128, no R stalls | 0.85 | TP_L_S0 | TP_S_S0 |
-| dimension 128, weighted INT64 jobs, no R stalls | 0.85 | TP_L_W | TP_S_W |
-| dimension 64, 20% R stalls | reported | TP_L_64 | TP_S_64 |
-| dimension 16, 20% R stalls | reported | TP_L_16 | TP_S_16 |
-| other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | TP_L_SW | TP_S_SW |
+| dimension 128, 20% R stalls | 0.85 | 0.766 (below) | 0.861 |
+| dimension 128, no R stalls | 0.85 | 0.742 (below) | 0.931 |
+| dimension 128, weighted INT64 jobs, no R stalls | 0.85 | 0.689 (below) | 0.876 |
+| dimension 64, 20% R stalls | reported | 0.511 | 0.875 |
+| dimension 16, 20% R stalls | reported | 0.276 | 0.433 |
+| other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 1.022, every commit applied within 6 cycles | 0.989, every commit applied within 6 cycles |
 
 | check | result | target |
 |---|---|---|
@@ -115,6 +115,11 @@ The bag latency target (48 cycles for eight cache-hit FP16 rows of dimension
   top-level suite does not yet fit the CI budget.
 - `emb_out`'s two 512-word 1R1W RAMs match no ASAP7 macro in the flow and
   will need banking before layout.
+- The bound checker `emb_cq_sva` (`a_retire_idle`) fires in `commit` on the
+  large build and in `rings_tag_release` on the small build: a tag retires
+  in a cycle where one of its busy inputs was high. The end-to-end checks of
+  bag data, completion records and tags pass in both runs, and the cause has
+  not been found. Both runs are in `dv/tests/known_issues.list`.
 - Yosys warns about loop indices and function locals assigned inside
   clocked blocks with asynchronous reset (no state is inferred, and `make
   elab` passes).
