@@ -65,12 +65,17 @@ header.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys (read_slang) elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
 | `make test` | NumPy/ml-dtypes cross-check of the C model's numerics, unit testbenches and top-level tests on both builds |
+| `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.list` |
+| `make throughput` | the forward throughput runs against the targets (not part of CI) |
 
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
+
+Tests that are known to fail are listed in `dv/tests/known_issues.list`.
+They run and are reported, but do not fail the command.
 
 ## Measured results
 
@@ -92,7 +97,6 @@ Measured by `make throughput` (seed 1).
 |---|---|---|
 | `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
 | `make mutants` (units whose own tests pass) | 5 killed, 0 survived | all killed or waived |
-| timing survey of each unit at 2.5 ns, ASAP7 slow corner, no wires (not a make target) | every unit meets, worst +549 ps in `emb_idx` | 400 MHz |
 
 The bag latency target (48 cycles for eight cache-hit FP16 rows of dimension
 64) needs the cache and is not measured. The cycle count in
@@ -108,7 +112,8 @@ The bag latency target (48 cycles for eight cache-hit FP16 rows of dimension
   the backward expander are not built. A backward command completes with
   status `UNSUPPORTED`. The bag latency target depends on the cache.
 - The Murphi models (`make model`), `coverage`, `formal`, `synth` and `pnr`
-  targets do not exist yet.
+  targets do not exist yet. Timing at 400 MHz has only been estimated unit by
+  unit with Yosys and OpenSTA outside these targets, without wires.
 - Of the 30 mutants in `dv/mutants/mutants.tsv`, only those of `emb_red`,
   `emb_fp32_add`, `emb_rd` and `emb_rob` run (in CI). The other 25 belong to
   units whose own tests are the top-level tests, and a mutant run per
