@@ -13,9 +13,6 @@ module emb_out_wr (
     rec_push,
     rec_room,
     rec_addr,
-    rec_tag,
-    rec_ring,
-    rec_index,
     w_push,
     w_in_ready,
     w_data,
@@ -75,9 +72,6 @@ module emb_out_wr (
   input wire [ADDR_W-1:0] rec_addr;
   /* verilator lint_off UNUSEDSIGNAL */
   // Unused on a port without records.
-  input wire [TAG_W-1:0] rec_tag;
-  input wire [TID_W-1:0] rec_ring;
-  input wire [RING_IDX_W-1:0] rec_index;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // WRITE DATA, ONE 512-BIT WORD PER ENTRY
@@ -124,7 +118,6 @@ module emb_out_wr (
   localparam TRACK_W = TAG_W + BAG_W + 1;
   localparam TRACK_DEPTH = 32;
   localparam TRACK_ADDR_W = 5;
-  localparam REC_TRACK_W = TAG_W + TID_W + RING_IDX_W;
   localparam REC_DEPTH = 8;
   localparam REC_ADDR_W = 3;
   localparam W_ENTRY_W = 2 + STREAM_KEEP_W + STREAM_W;
@@ -336,36 +329,29 @@ module emb_out_wr (
   assign bag_done     = trk_pop;
   assign bag_done_tag = trk_tag;
 
-  // RECORD TRACKER
-  // The tracker bounds the records in flight, and its fields are kept for the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [REC_TRACK_W-1:0] rtrk_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                   rec_resp = b_valid_q && b_rec_q;
+  // RECORDS IN FLIGHT
+  // Record responses return in order on their own ID, so a count is enough.
+  wire rec_resp = b_valid_q && b_rec_q;
 
   generate
     if (HAS_RECORDS != 0) begin : g_records
-      wire [REC_ADDR_W:0] rtrk_level_unused;
+      reg  [REC_ADDR_W:0] rec_count_q;
+      wire                rec_take = rec_push && rtrk_in_ready;
+      wire                rec_free = rec_resp && rtrk_valid;
 
-      emb_fifo #(
-          .WIDTH (REC_TRACK_W),
-          .DEPTH (REC_DEPTH),
-          .ADDR_W(REC_ADDR_W)
-      ) u_rec_tracker (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (rec_push),
-          .in_ready (rtrk_in_ready),
-          .in_data  ({rec_tag, rec_ring, rec_index}),
-          .out_valid(rtrk_valid),
-          .out_ready(rec_resp),
-          .out_data (rtrk_entry),
-          .level    (rtrk_level_unused)
-      );
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rec_count_q <= {(REC_ADDR_W + 1) {1'b0}};
+        end else if (rec_take != rec_free) begin
+          rec_count_q <= rec_take ? rec_count_q + 1'b1 : rec_count_q - 1'b1;
+        end
+      end
+
+      assign rtrk_in_ready = (rec_count_q != REC_DEPTH[REC_ADDR_W:0]);
+      assign rtrk_valid    = (rec_count_q != {(REC_ADDR_W + 1) {1'b0}});
     end else begin : g_no_records
       assign rtrk_in_ready = 1'b0;
       assign rtrk_valid    = 1'b0;
-      assign rtrk_entry    = {REC_TRACK_W{1'b0}};
     end
   endgenerate
 

@@ -164,7 +164,7 @@ module emb_red (
   wire [BFLAG_W-1:0] red_hd_flags = red_in_head[IN_FLAGS_LSB+:BFLAG_W];
 
   // emb_idx closes a cut bag with an END token that carries the error or aborted flag.
-  wire red_hd_cut = red_in_head[IN_CUT] || ((red_in_head[IN_KIND_LSB+:KIND_W] == KIND_END) &&
+  wire red_hd_cut = red_in_head[IN_CUT] || ((red_hd_kind == KIND_END) &&
       (red_hd_flags[BFLAG_ERROR] || red_hd_flags[BFLAG_ABORTED]));
   wire [BAG_SLOT_W-1:0] red_hd_slot = red_in_head[IN_SLOT_LSB+:BAG_SLOT_W];
   wire red_hd_bag_last = red_in_head[IN_BAG_LAST];
