@@ -202,29 +202,32 @@ module emb_top (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SLICE REQUESTS
-  wire [NUM_PORTS-1:0]              sreq_valid;
-  wire [NUM_PORTS-1:0]              sreq_ready;
-  wire [KIND_W-1:0]                 sreq_kind;
-  wire [ADDR_W-1:0]                 sreq_addr;
-  wire [PIECE_BEATS_W-1:0]          sreq_beats;
-  wire                              sreq_row_last;
-  wire [ROW_BEATS_W-1:0]            sreq_row_beats;
-  wire [TAG_W-1:0]                  sreq_tag;
-  wire [BAG_SLOT_W-1:0]             sreq_slot;
-  wire                              sreq_bag_first;
-  wire                              sreq_bag_last;
-  wire [31:0]                       sreq_weight;
-  wire [POS_W-1:0]                  sreq_pos;
-  wire [BFLAG_W-1:0]                sreq_flags;
-  wire [BAG_W-1:0]                  sreq_bag;
-  wire [BAG_W-1:0]                  sreq_bag_len;
-  wire [OUT_ADDR_W-1:0]             sreq_out_addr;
-  wire [FMT_W-1:0]                  sreq_fmt;
-  wire                              sreq_scale;
-  wire [DIM_W-1:0]                  sreq_dim;
-  wire                              sreq_policy;
-  wire [POOL_W-1:0]                 sreq_pool;
-  wire [OFMT_W-1:0]                 sreq_ofmt;
+  wire [NUM_PORTS-1:0]                  sreq_valid;
+  wire [NUM_PORTS-1:0]                  sreq_ready;
+  wire [NUM_PORTS*KIND_W-1:0]           sreq_kind;
+  wire [NUM_PORTS*ADDR_W-1:0]           sreq_addr;
+  wire [NUM_PORTS*PIECE_BEATS_W-1:0]    sreq_beats;
+  wire [NUM_PORTS-1:0]                  sreq_row_last;
+  wire [NUM_PORTS*ROW_BEATS_W-1:0]      sreq_row_beats;
+  wire [NUM_PORTS*TAG_W-1:0]            sreq_tag;
+  wire [NUM_PORTS*BAG_SLOT_W-1:0]       sreq_slot;
+  wire [NUM_PORTS-1:0]                  sreq_bag_first;
+  wire [NUM_PORTS-1:0]                  sreq_bag_last;
+  wire [NUM_PORTS*32-1:0]               sreq_weight;
+  wire [NUM_PORTS*POS_W-1:0]            sreq_pos;
+  wire [NUM_PORTS*BFLAG_W-1:0]          sreq_flags;
+  wire [NUM_PORTS*BAG_W-1:0]            sreq_bag;
+  wire [NUM_PORTS*BAG_W-1:0]            sreq_bag_len;
+  wire [NUM_PORTS*OUT_ADDR_W-1:0]       sreq_out_addr;
+  wire [NUM_PORTS*FMT_W-1:0]            sreq_fmt;
+  wire [NUM_PORTS-1:0]                  sreq_scale;
+  wire [NUM_PORTS*DIM_W-1:0]            sreq_dim;
+  wire [NUM_PORTS-1:0]                  sreq_policy;
+  wire [NUM_PORTS*POOL_W-1:0]           sreq_pool;
+  wire [NUM_PORTS*OFMT_W-1:0]           sreq_ofmt;
+  wire [NUM_PORTS*TABLE_W-1:0]          sreq_table;
+  wire [NUM_PORTS*VER_W-1:0]            sreq_version;
+  wire [NUM_PORTS*CLASS_W-1:0]          sreq_class;
   wire [NUM_PORTS*FREE_W-1:0]       slc_free_beats;
   wire [NUM_PORTS-1:0]              red_slot_free;
   wire [NUM_PORTS*BAG_SLOT_W-1:0]   red_slot_id;
@@ -419,6 +422,9 @@ module emb_top (
       .sreq_policy      (sreq_policy),
       .sreq_pool        (sreq_pool),
       .sreq_ofmt        (sreq_ofmt),
+      .sreq_table       (sreq_table),
+      .sreq_version     (sreq_version),
+      .sreq_class       (sreq_class),
       .slc_free_beats   (slc_free_beats),
       .red_slot_free    (red_slot_free),
       .red_slot_id      (red_slot_id),
@@ -456,27 +462,30 @@ module emb_top (
           .init_done        (init_done),
           .sreq_valid       (sreq_valid[port]),
           .sreq_ready       (sreq_ready[port]),
-          .sreq_kind        (sreq_kind),
-          .sreq_addr        (sreq_addr),
-          .sreq_beats       (sreq_beats),
-          .sreq_row_last    (sreq_row_last),
-          .sreq_row_beats   (sreq_row_beats),
-          .sreq_tag         (sreq_tag),
-          .sreq_slot        (sreq_slot),
-          .sreq_bag_first   (sreq_bag_first),
-          .sreq_bag_last    (sreq_bag_last),
-          .sreq_weight      (sreq_weight),
-          .sreq_pos         (sreq_pos),
-          .sreq_flags       (sreq_flags),
-          .sreq_bag         (sreq_bag),
-          .sreq_bag_len     (sreq_bag_len),
-          .sreq_out_addr    (sreq_out_addr),
-          .sreq_fmt         (sreq_fmt),
-          .sreq_scale       (sreq_scale),
-          .sreq_dim         (sreq_dim),
-          .sreq_policy      (sreq_policy),
-          .sreq_pool        (sreq_pool),
-          .sreq_ofmt        (sreq_ofmt),
+          .sreq_kind        (sreq_kind[port*KIND_W+:KIND_W]),
+          .sreq_addr        (sreq_addr[port*ADDR_W+:ADDR_W]),
+          .sreq_beats       (sreq_beats[port*PIECE_BEATS_W+:PIECE_BEATS_W]),
+          .sreq_row_last    (sreq_row_last[port]),
+          .sreq_row_beats   (sreq_row_beats[port*ROW_BEATS_W+:ROW_BEATS_W]),
+          .sreq_tag         (sreq_tag[port*TAG_W+:TAG_W]),
+          .sreq_slot        (sreq_slot[port*BAG_SLOT_W+:BAG_SLOT_W]),
+          .sreq_bag_first   (sreq_bag_first[port]),
+          .sreq_bag_last    (sreq_bag_last[port]),
+          .sreq_weight      (sreq_weight[port*32+:32]),
+          .sreq_pos         (sreq_pos[port*POS_W+:POS_W]),
+          .sreq_flags       (sreq_flags[port*BFLAG_W+:BFLAG_W]),
+          .sreq_bag         (sreq_bag[port*BAG_W+:BAG_W]),
+          .sreq_bag_len     (sreq_bag_len[port*BAG_W+:BAG_W]),
+          .sreq_out_addr    (sreq_out_addr[port*OUT_ADDR_W+:OUT_ADDR_W]),
+          .sreq_fmt         (sreq_fmt[port*FMT_W+:FMT_W]),
+          .sreq_scale       (sreq_scale[port]),
+          .sreq_dim         (sreq_dim[port*DIM_W+:DIM_W]),
+          .sreq_policy      (sreq_policy[port]),
+          .sreq_pool        (sreq_pool[port*POOL_W+:POOL_W]),
+          .sreq_ofmt        (sreq_ofmt[port*OFMT_W+:OFMT_W]),
+          .sreq_table       (sreq_table[port*TABLE_W+:TABLE_W]),
+          .sreq_version     (sreq_version[port*VER_W+:VER_W]),
+          .sreq_class       (sreq_class[port*CLASS_W+:CLASS_W]),
           .slc_free_beats   (slc_free_beats[port*FREE_W+:FREE_W]),
           .red_slot_free    (red_slot_free[port]),
           .red_slot_id      (red_slot_id[port*BAG_SLOT_W+:BAG_SLOT_W]),

@@ -2,9 +2,12 @@ Forward expander (emb_idx)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The forward expander turns each dispatched forward job into a stream of slice
-tokens, one index per cycle. It reads the offsets, indices and weights of the
-job through the control read port, opens bags on the port slices and sends
-every row as one or more line pieces. The unit is split into seven modules.
+tokens. It reads the offsets, indices and weights of the job through the
+control read port, opens bags on the port slices and sends every row as one
+or more line pieces. On the large build it issues up to two rows per cycle
+(``IDX_LANES`` = 2), on the small build one. Each slice has its own row queue
+and request register, so a slice that holds ``sreq_ready`` low holds up only
+its own bags. The unit is split into seven modules.
 
 .. list-table::
    :header-rows: 1
@@ -13,7 +16,7 @@ every row as one or more line pieces. The unit is split into seven modules.
      - Contents
    * - ``emb_idx``
      - job contexts, dispatch, cancel and fault handling, error event queue,
-       ``idx_done``
+       ``idx_done``, job fields of the tokens in the request registers
    * - ``emb_idx_fetch``
      - offset and index fetchers, control read IDs, in-order commit of
        bursts
@@ -22,25 +25,39 @@ every row as one or more line pieces. The unit is split into seven modules.
    * - ``emb_idx_offs``
      - offset beat buffer, offset reader and checks, bag queue
    * - ``emb_idx_sbuf``
-     - index and weight stream buffer
+     - index and weight stream buffer, one read port per lane
    * - ``emb_idx_bag``
-     - bag walker, slice steering, output reservation, open bags and index
-       issue
+     - bag walker, slice steering, output reservation, open bags and issue
+       on the lanes
    * - ``emb_idx_row``
-     - bounds check, row address, line pieces, slice request register
+     - bounds check and row address per lane, row queue, line pieces and
+       request register per slice
 
 Jobs
 ^^^^
 
-The unit holds two job contexts. The expanding job owns one and the next
-dispatched job the other, so the next job's offsets and indices are fetched
-while the current one is still expanding. ``dsp_ready`` is high when the
-context that the next dispatch will use is free. Each stage (offset fetch,
-offset reader, index fetch, expansion) works on the jobs in dispatch order
-and marks its own progress in the context. A context is freed when the
-expansion of its job ends, which is also the cycle in which ``idx_done`` is
-pulsed. The bags of one job are expanded only after the previous job's
-``idx_done``, so every token in flight belongs to one job.
+The unit holds four job contexts (``IDX_JOBS``), used in dispatch order.
+Each stage (offset fetch, offset reader, index fetch, bag walker, done) works
+on the jobs in that order and marks its own progress in the context. With
+four contexts the offsets and indices of the next two jobs are fetched while
+one job expands, which covers two memory round trips (offsets, then indices)
+at the rate of a job of 512 rows. ``dsp_ready`` is high when the context that
+the next dispatch will use is free.
+
+The walker moves on to the next job as soon as it has reserved the last bag
+of the current one, so the next job's bags open while the previous job's
+rows are still in the row pipeline. Every token carries its context number,
+and the pipeline reads the job fields (table base, stride, rows, format,
+policy, cut and abort flags) by that number. Two or more jobs can therefore
+be in flight between the issue stage and the slices at once.
+
+A job is done, ``idx_done`` is pulsed and its context is freed, when the
+walker has finished it, none of its bags is open, none of its tokens is in
+the lanes, the row queues or the request registers, its fetches have ended
+and the event queue is empty. Jobs are done in dispatch order. The last token
+of a job has been taken by its slice at least one cycle before ``idx_done``,
+and ``rd_tag_busy`` is set combinationally by that handshake, so the job's
+tag is busy without a gap.
 
 A job with no bags fetches nothing and reports ``idx_done`` with zero bags,
 so ``offsets[0]`` is then neither read nor checked.
@@ -64,47 +81,48 @@ burst edge, at the end of the job or when none of the job's chunks is in
 flight. The beat that holds a chunk edge is read by both neighbouring chunks,
 and each writes only its own elements.
 
-Control IDs 8 to 15 carry offset bursts and IDs 16 to 63 carry index and
-weight bursts. An ID is held from its allocation until its burst commits.
-The chunk fetcher looks up its free IDs one cycle before it allocates them,
-so an ID freed in that cycle is used from the next chunk on.
-Every return beat is registered, then written to its buffer. Bursts commit in
-issue order, an index chunk when both of its bursts are complete. The
-committed index position of the job is the point up to which indices may be
-issued. A returned beat that completes the oldest chunk is readable by the
-issue stage two cycles after it arrives, so an empty buffer adds only the
-RAM write and read to the latency.
+Control IDs 8 to 15 carry offset bursts and IDs 16 to 47 carry index and
+weight bursts (IDs 48 to 63 belong to the backward units). An ID is held
+from its allocation until its burst commits. The chunk fetcher looks up its
+free IDs one cycle before it allocates them, so an ID freed in that cycle is
+used from the next chunk on. Every return beat is registered, then written
+to its buffer. Bursts commit in issue order, an index chunk when both of its
+bursts are complete. The committed index position of the job is the point up
+to which indices may be issued. A returned beat that completes the oldest
+chunk is readable by the issue stage two cycles after it arrives.
 
 ``idx_tag_busy`` is the OR over all held IDs of their tags, registered. It
 stays high for a cancelled job until its last burst has returned. Beats of a
-cancelled job are still written to the positions reserved for them, and the
-positions are released only after the job's last chunk has committed.
+cancelled job are still written to the positions reserved for them, so the
+buffer tail does not move while any live job is cut, and the positions are
+released once the cut job is done.
 
 Stream buffer
 ^^^^^^^^^^^^^
 
 The index and weight buffer holds 1,024 positions. Positions are allocated
-in order across jobs, and the issue stage frees them from the oldest open
-bag's cursor. Each position is one word in one of ``BEAT_BYTES / 4`` banks
-(16 in the large build, 8 in the small), so a returning beat is rotated onto
-the banks and written in one cycle, and any position can be read in any
-cycle. The index word is 33 bits: the low 32 bits of the index and a flag
-that is set for a negative INT32 or an INT64 with non-zero upper half. Weight
-words are 32 bits. At one index per cycle the buffer covers 1,024 cycles of
-round trip.
+in order across jobs, and the tail follows the oldest open bag's cursor. Each
+position is one word in one of ``BEAT_BYTES / 4`` banks (16 in the large
+build, 8 in the small), so a returning beat is rotated onto the banks and
+written in one cycle. Each lane reads one position per cycle, and the issue
+stage never gives two lanes the same bank in one cycle. The index word is 33
+bits: the low 32 bits of the index and a flag that is set for a negative
+INT32 or an INT64 with non-zero upper half. Weight words are 32 bits.
 
 Bags
 ^^^^
 
-The walker pops one offset per bag from the bag queue. For each bag it picks
-the slice with the most ``slc_free_beats`` among the slices that can take the
-bag (the lowest slice number wins a tie), takes the lowest usable slot there
-and presents the reservation to ``emb_out``. The slice is chosen one cycle
-ahead and the slot from the current slot state, so a bag waits a cycle when
-the chosen slice has filled up in between. The output memory address is
-kept as a running sum of the output stride. When the reservation is accepted
-the bag becomes an open bag with its own cursor. A walker can open one bag
-every two cycles.
+The walker pops one offset per bag from the bag queue and can open a bag in
+every cycle. For each bag it picks, among the slices that have a usable slot,
+the slice with the fewest open bags, and of those the one with the most
+``slc_free_beats`` (the lowest slice number wins a tie). The count includes
+the bag opened in the same cycle, so bags opened back to back spread over
+the slices. The slice is chosen one cycle ahead and the slot from the current
+slot state, so a bag waits a cycle when the chosen slice has filled up in
+between. The lowest usable slot is taken and the reservation is presented to
+``emb_out``. The output memory address is kept as a running sum of the
+output stride. When the reservation is accepted the bag becomes an open bag
+with its own cursor and its job's context number.
 
 Each slice has eight bag slots. A job whose rows have more than
 ``ACC_SLOT_CHUNKS`` chunks (a dimension above 512) needs two slots' worth of
@@ -113,42 +131,48 @@ free slots and its tokens carry the even slot. We mark the pair at
 allocation and free both slots when ``red_slot_free`` names the even one.
 Other bags take any single free slot.
 
-Up to four bags are open, retired in bag order. Whether rows are short is
-decided per job, as ``max(ceil(dim / LANES), row beats) < 3``.
+Up to eight bags are open (``IDX_BAGS``), retired in bag order. Whether rows
+are short is decided per job, as ``max(ceil(dim / LANES), row beats) < 3``.
+The issue stage finds one candidate bag per slice:
 
-* Rows that are not short: at most two bags are open, and only the oldest
-  bag that still has indices issues. The second bag is reserved in advance so
-  that its first row follows the last row of the previous bag.
-* Short rows: up to four bags are open and issue round-robin, skipping a bag
-  whose next index has not arrived. Rows of different bags interleave, and
-  rows of one bag keep their index order.
+* Rows that are not short: the oldest open bag of the slice that still has
+  tokens to send. Bags of one slice are sent one after the other.
+* Short rows: round-robin over the bags of the slice whose next index has
+  arrived, up to the first bag of the slice whose rows are not short. Rows of
+  different bags interleave, and rows of one bag keep their index order.
 
-An empty bag issues one ``KIND_END`` token with the empty flag, first and
-last.
+The lanes then take up to two candidates of different slices in rotating
+slice order, when the slice's row queue has room. A second element read that
+falls in the same buffer bank as the first waits a cycle. An empty bag issues
+one ``KIND_END`` token with the empty flag, first and last.
 
 Rows
 ^^^^
 
-The issue stage reads one position per cycle. A three-stage pipeline then
-does the bounds check (negative or at least ``rows``), two 16 by 14 bit
-partial products of the index and ``stride / 64`` (or of the index and 1 for
-strides of 8, 16 and 32), and a three-operand add of the table base and the
-shifted products. The result enters an eight-entry row queue. The issue
-stage sends only while the queue and the pipeline hold fewer than eight rows.
+Each lane is a three-stage pipeline: stage A reads the buffer, stage B does
+the bounds check (negative or at least ``rows``) and two 16 by 14 bit partial
+products of the index and ``stride / 64`` (or of the index and 1 for strides
+of 8, 16 and 32), and stage C adds the table base and the shifted products.
+The result enters the eight-entry row queue of the bag's slice. The issue
+stage sends to a slice only while its queue and the lanes hold fewer than
+eight of its rows.
 
-The splitter takes one row from the queue and loads one piece per cycle into
-the slice request register. A row of a table with a stride of 64 or more is
-cut at 256-byte line boundaries, and each piece is one burst of at most
-``PIECE_BEATS`` beats. A row of a table with a stride of 8, 16 or 32 bytes is
-one one-beat piece at its own byte address. The pieces of a row are loaded
-back to back and go to the bag's slice. ``sreq_row_beats`` is
+Each slice has its own splitter, which takes one row from its queue and
+loads one piece per cycle into the slice's request register. A row of a
+table with a stride of 64 or more is cut at 256-byte line boundaries, and
+each piece is one burst of at most ``PIECE_BEATS`` beats. A row of a table
+with a stride of 8, 16 or 32 bytes is one one-beat piece at its own byte
+address. The pieces of a row are loaded back to back. ``sreq_row_beats`` is
 ``ceil(row bytes / BEAT_BYTES)`` (1 for the short strides).
 
-The token fields that do not come from the row (slot, slice, bag, length and
-output word address) are read from the open bag when the token is loaded.
-``sreq_pos`` is the index position and 0 on ``KIND_END`` tokens.
-``sreq_weight`` is 0x3F800000 on every token of a job that is not in the
-weighted-sum mode and on ``KIND_END`` tokens.
+The token fields that do not come from the row (slot, bag, length and output
+word address) are read from the open bag when the token is loaded. The job
+fields (``sreq_tag``, format, dimension, pooling, output format,
+``sreq_table``, ``sreq_version``, ``sreq_class``) are read from the job
+context of the token held in the register. ``sreq_pos`` is the index
+position and 0 on ``KIND_END`` tokens. ``sreq_weight`` is 0x3F800000 on every
+token of a job that is not in the weighted-sum mode and on ``KIND_END``
+tokens.
 
 Errors and cancel
 ^^^^^^^^^^^^^^^^^
@@ -165,17 +189,33 @@ Errors and cancel
   of code 4 or 5, bag and position 0, when the beat is written. Errors of a
   job that is already cut are dropped.
 
-A job is cut by ``cq_cancel`` of its tag or by one of its own faults. The
-first cause decides the flag: aborted when ``cq_cancel_abort`` is set with
-the cancel, error otherwise. From the cycle after the cut no new bag is
-opened and no further token of the job is loaded, except that a row whose
-first piece has been loaded finishes its pieces. Every open bag whose last
-token has not been loaded is closed with one ``KIND_END`` token that carries
-the flag and ``bag_last``, and ``bag_first`` when none of its tokens was
-sent. A reservation already presented to ``emb_out`` is completed and then
-closed the same way. The rest of the job's offsets and indices are discarded
-once their bursts have returned, and ``idx_done`` reports the bags reserved.
+The splitters of the slices offer their index events round-robin. A job is
+cut by ``cq_cancel`` of its tag or by one of its own faults. The first cause
+decides the flag: aborted when ``cq_cancel_abort`` is set with the cancel,
+error otherwise. From the cycle after the cut no new bag is opened and no
+further token of the job is loaded, except that a row whose first piece has
+been loaded finishes its pieces. Every open bag of the job whose last token
+has not been loaded is sent one close token, which leaves as a ``KIND_END``
+token with the flag and ``bag_last``, and ``bag_first`` when none of its
+tokens was sent. A close token whose bag has meanwhile sent its last token
+is dropped, and the bag is freed only when its close token has left, so no
+token is ever read against a reused bag entry. A reservation already
+presented to ``emb_out`` is completed and then closed the same way. The rest
+of the job's offsets and indices are discarded once their bursts have
+returned, and ``idx_done`` reports the bags reserved.
 
 Error events leave through a four-entry queue. Control read errors take it
 first, then bad offsets, then index events. A token that needs an event
 waits for room in the queue. ``idx_done`` waits until the queue is empty.
+
+Known limits
+^^^^^^^^^^^^
+
+* The issue stage finds its candidates by scanning the eight open bags once
+  per slice and the job fields are read through four-way multiplexers by
+  context number. Neither path has been through synthesis timing.
+* The row queues (eight rows of 124 bits per slice) and the job contexts are
+  flops.
+* The return path of the indices is as before: the buffer is always written
+  and read, and the row queue is always passed, so the cache-hit latency
+  gains nothing from this design.

@@ -244,4 +244,10 @@ localparam INT_STOP_LSB    = 16;    // one bit per ring
 localparam INT_ERRLOG      = 24;
 localparam INT_ERRLOG_OVF  = 25;
 localparam INT_COMMIT      = 26;
+// FORWARD EXPANDER
+localparam IDX_JOBS        = 4;       // job contexts, expanding and fetching ahead
+localparam IDX_JOB_W       = 2;
+localparam IDX_LANES       = (NUM_PORTS > 1) ? 2 : 1;   // rows issued per cycle
+localparam IDX_BAGS        = 8;       // open bags
+localparam IDX_BAG_W       = 3;
 /* verilator lint_on UNUSEDPARAM */

@@ -57,6 +57,9 @@ module emb_idx (
     sreq_policy,
     sreq_pool,
     sreq_ofmt,
+    sreq_table,
+    sreq_version,
+    sreq_class,
     slc_free_beats,
     red_slot_free,
     red_slot_id,
@@ -86,8 +89,10 @@ module emb_idx (
 
   localparam FREE_W = ROB_ADDR_W + 1;
   localparam EPOS_W = 11;  // element ring position with wrap bit
-  localparam ENTRIES = 4;
-  localparam ENTRY_W = 2;
+  localparam ENTRIES = IDX_BAGS;
+  localparam ENTRY_W = IDX_BAG_W;
+  localparam JOBS = IDX_JOBS;
+  localparam JOB_W = IDX_JOB_W;
   localparam EV_W = ERR_CODE_W + TAG_W + TID_W + BAG_W + POS_W + 2;
 
   input wire clk;
@@ -113,10 +118,10 @@ module emb_idx (
   input wire [FMT_W-1:0] dsp_fmt;
   input wire dsp_scale;
   input wire dsp_policy;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The cache class and the stamps travel in the job table, not with the tokens.
   input wire [CLASS_W-1:0] dsp_class;
   input wire [VER_W-1:0] dsp_version;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The epoch stamp travels in the job table of emb_cq, not with the tokens.
   input wire [EPOCH_W-1:0] dsp_epoch;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -143,27 +148,30 @@ module emb_idx (
   // SLICE REQUESTS
   output wire [NUM_PORTS-1:0] sreq_valid;
   input wire [NUM_PORTS-1:0] sreq_ready;
-  output wire [KIND_W-1:0] sreq_kind;
-  output wire [ADDR_W-1:0] sreq_addr;
-  output wire [PIECE_BEATS_W-1:0] sreq_beats;
-  output wire sreq_row_last;
-  output wire [ROW_BEATS_W-1:0] sreq_row_beats;
-  output wire [TAG_W-1:0] sreq_tag;
-  output wire [BAG_SLOT_W-1:0] sreq_slot;
-  output wire sreq_bag_first;
-  output wire sreq_bag_last;
-  output wire [31:0] sreq_weight;
-  output wire [POS_W-1:0] sreq_pos;
-  output wire [BFLAG_W-1:0] sreq_flags;
-  output wire [BAG_W-1:0] sreq_bag;
-  output wire [BAG_W-1:0] sreq_bag_len;
-  output wire [OUT_ADDR_W-1:0] sreq_out_addr;
-  output wire [FMT_W-1:0] sreq_fmt;
-  output wire sreq_scale;
-  output wire [DIM_W-1:0] sreq_dim;
-  output wire sreq_policy;
-  output wire [POOL_W-1:0] sreq_pool;
-  output wire [OFMT_W-1:0] sreq_ofmt;
+  output wire [NUM_PORTS*KIND_W-1:0] sreq_kind;
+  output wire [NUM_PORTS*ADDR_W-1:0] sreq_addr;
+  output wire [NUM_PORTS*PIECE_BEATS_W-1:0] sreq_beats;
+  output wire [NUM_PORTS-1:0] sreq_row_last;
+  output wire [NUM_PORTS*ROW_BEATS_W-1:0] sreq_row_beats;
+  output reg [NUM_PORTS*TAG_W-1:0] sreq_tag;
+  output wire [NUM_PORTS*BAG_SLOT_W-1:0] sreq_slot;
+  output wire [NUM_PORTS-1:0] sreq_bag_first;
+  output wire [NUM_PORTS-1:0] sreq_bag_last;
+  output wire [NUM_PORTS*32-1:0] sreq_weight;
+  output wire [NUM_PORTS*POS_W-1:0] sreq_pos;
+  output wire [NUM_PORTS*BFLAG_W-1:0] sreq_flags;
+  output wire [NUM_PORTS*BAG_W-1:0] sreq_bag;
+  output wire [NUM_PORTS*BAG_W-1:0] sreq_bag_len;
+  output wire [NUM_PORTS*OUT_ADDR_W-1:0] sreq_out_addr;
+  output reg [NUM_PORTS*FMT_W-1:0] sreq_fmt;
+  output reg [NUM_PORTS-1:0] sreq_scale;
+  output reg [NUM_PORTS*DIM_W-1:0] sreq_dim;
+  output reg [NUM_PORTS-1:0] sreq_policy;
+  output reg [NUM_PORTS*POOL_W-1:0] sreq_pool;
+  output reg [NUM_PORTS*OFMT_W-1:0] sreq_ofmt;
+  output reg [NUM_PORTS*TABLE_W-1:0] sreq_table;
+  output reg [NUM_PORTS*VER_W-1:0] sreq_version;
+  output reg [NUM_PORTS*CLASS_W-1:0] sreq_class;
   input wire [NUM_PORTS*FREE_W-1:0] slc_free_beats;
   input wire [NUM_PORTS-1:0] red_slot_free;
   input wire [NUM_PORTS*BAG_SLOT_W-1:0] red_slot_id;
@@ -192,50 +200,57 @@ module emb_idx (
   output wire ev_fault;
   output wire ev_zero;
 
-  // JOB TABLE, ONE CONTEXT FOR THE EXPANDING JOB AND ONE FOR THE NEXT
-  reg [1:0] job_live;
-  reg [1:0] job_new;  // dispatched last cycle, cancel not sampled yet
-  reg [1:0] job_gen;
-  reg [2*TAG_W-1:0] job_tag;
-  reg [2*TID_W-1:0] job_ring;
-  reg [2*BAG_W-1:0] job_nbags;
-  reg [2*ADDR_W-1:0] job_off_base;
-  reg [2*ADDR_W-1:0] job_idx_base;
-  reg [2*ADDR_W-1:0] job_wgt_base;
-  reg [2*ADDR_W-1:0] job_out_base;
-  reg [2*32-1:0] job_ostride;
-  reg [1:0] job_idx64;
-  reg [1:0] job_weighted;
-  reg [1:0] job_out_mem;
-  reg [2*POOL_W-1:0] job_pool;
-  reg [2*OFMT_W-1:0] job_ofmt;
-  reg [2*ADDR_W-1:0] job_tbase;
-  reg [2*ROWS_W-1:0] job_rows;
-  reg [2*DIM_W-1:0] job_dim;
-  reg [2*FMT_W-1:0] job_fmt;
-  reg [1:0] job_scale;
-  reg [1:0] job_policy;
-  reg [2*14-1:0] job_units;  // stride in 64-byte units, 1 for short strides
-  reg [2*3-1:0] job_shift;
-  reg [1:0] job_small;  // stride of 8, 16 or 32 bytes
-  reg [2*13-1:0] job_row_bytes;
-  reg [2*ROW_BEATS_W-1:0] job_row_beats;
-  reg [1:0] job_short;
-  reg [1:0] job_pair;  // more chunks than one slot's accumulators
-  reg [2*BAG_WORDS_W-1:0] job_res_words;
-  reg [2*BAG_BYTES_W-1:0] job_res_bytes;
+  // JOB TABLE, ONE CONTEXT PER JOB FROM DISPATCH TO ITS DONE PULSE
+  reg [JOBS-1:0] job_live;
+  reg [JOBS-1:0] job_new;  // dispatched last cycle, cancel not sampled yet
+  reg [JOBS-1:0] job_gen;
+  reg [JOBS*TAG_W-1:0] job_tag;
+  reg [JOBS*TID_W-1:0] job_ring;
+  reg [JOBS*BAG_W-1:0] job_nbags;
+  reg [JOBS*ADDR_W-1:0] job_off_base;
+  reg [JOBS*ADDR_W-1:0] job_idx_base;
+  reg [JOBS*ADDR_W-1:0] job_wgt_base;
+  reg [JOBS*ADDR_W-1:0] job_out_base;
+  reg [JOBS*32-1:0] job_ostride;
+  reg [JOBS-1:0] job_idx64;
+  reg [JOBS-1:0] job_weighted;
+  reg [JOBS-1:0] job_out_mem;
+  reg [JOBS*POOL_W-1:0] job_pool;
+  reg [JOBS*OFMT_W-1:0] job_ofmt;
+  reg [JOBS*ADDR_W-1:0] job_tbase;
+  reg [JOBS*ROWS_W-1:0] job_rows;
+  reg [JOBS*DIM_W-1:0] job_dim;
+  reg [JOBS*FMT_W-1:0] job_fmt;
+  reg [JOBS-1:0] job_scale;
+  reg [JOBS-1:0] job_policy;
+  reg [JOBS*TABLE_W-1:0] job_table;
+  reg [JOBS*VER_W-1:0] job_version;
+  reg [JOBS*CLASS_W-1:0] job_class;
+  reg [JOBS*14-1:0] job_units;  // stride in 64-byte units, 1 for short strides
+  reg [JOBS*3-1:0] job_shift;
+  reg [JOBS-1:0] job_small;  // stride of 8, 16 or 32 bytes
+  reg [JOBS*13-1:0] job_row_bytes;
+  reg [JOBS*ROW_BEATS_W-1:0] job_row_beats;
+  reg [JOBS-1:0] job_short;
+  reg [JOBS-1:0] job_pair;  // more chunks than one slot's accumulators
+  reg [JOBS*BAG_WORDS_W-1:0] job_res_words;
+  reg [JOBS*BAG_BYTES_W-1:0] job_res_bytes;
 
-  reg [1:0] job_cut;
-  reg [1:0] job_abort;
-  reg [1:0] job_of_done;
-  reg [1:0] job_er_done;
-  reg [1:0] job_cf_started;
-  reg [1:0] job_cf_done;
-  reg [1:0] job_ctrl_pend;
-  reg [2*ERR_CODE_W-1:0] job_ctrl_code;
+  reg [JOBS-1:0] job_cut;
+  reg [JOBS-1:0] job_abort;
+  reg [JOBS-1:0] job_of_done;
+  reg [JOBS-1:0] job_er_done;
+  reg [JOBS-1:0] job_cf_started;
+  reg [JOBS-1:0] job_cf_done;
+  reg [JOBS-1:0] job_walked;  // every bag reserved, the walker has moved on
+  reg [JOBS-1:0] job_ctrl_pend;
+  reg [JOBS*ERR_CODE_W-1:0] job_ctrl_code;
+  reg [JOBS*BAG_W-1:0] job_bags;
+  reg [JOBS*6-1:0] job_tokens;  // tokens between issue and the slice queues' heads
 
-  reg ctx_in;
-  reg ex_ctx;
+  reg [JOB_W-1:0] ctx_in;
+  reg [JOB_W-1:0] ex_ctx;
+  reg [JOB_W-1:0] dn_ctx;
   reg ex_run;
 
   // DISPATCH DECODE
@@ -276,63 +291,71 @@ module emb_idx (
 
   // SUBMODULE WIRING
   wire of_done_pulse;
-  wire of_done_ctx;
+  wire [JOB_W-1:0] of_done_ctx;
   wire cf_start_pulse;
   wire cf_done_pulse;
-  wire cf_ctx;
-  wire cf_done_ctx;
-  wire er_done_ctx;
+  wire [JOB_W-1:0] cf_ctx;
+  wire [JOB_W-1:0] cf_done_ctx;
+  wire [JOB_W-1:0] er_done_ctx;
   wire er_done_pulse;
-  wire [1:0] off_stop;
+  wire [JOBS-1:0] off_stop;
   wire [5:0] off_rd_ptr;
   wire [5:0] off_commit_ptr;
-  wire [2*6-1:0] off_end_slot;
+  wire [JOBS*6-1:0] off_end_slot;
   wire off_wr_en;
   wire [4:0] off_wr_slot;
   wire [DATA_W-1:0] off_wr_data;
-  wire [1:0] o0_valid;
-  wire [2*32-1:0] o0_value;
-  wire [2*32-1:0] lim_k;
-  wire [1:0] lim_final;
-  wire [2*EPOS_W-1:0] p_base;
-  wire [2*EPOS_W-1:0] p_end;
-  wire [2*32-1:0] commit_k;
-  wire [1:0] chunk_clean;
+  wire [JOBS-1:0] o0_valid;
+  wire [JOBS*32-1:0] o0_value;
+  wire [JOBS*32-1:0] lim_k;
+  wire [JOBS-1:0] lim_final;
+  wire [JOBS*EPOS_W-1:0] p_base;
+  wire [JOBS*EPOS_W-1:0] p_end;
+  wire [JOBS*32-1:0] commit_k;
+  wire [JOBS-1:0] chunk_clean;
   wire [EPOS_W-1:0] tail_p;
   wire [BEAT_BYTES/4-1:0] buf_wr_idx_en;
   wire [BEAT_BYTES/4-1:0] buf_wr_wgt_en;
   wire [(BEAT_BYTES/4)*(10-(BEAT_SHIFT-2))-1:0] buf_wr_addr;
   wire [(BEAT_BYTES/4)*33-1:0] buf_wr_idx_data;
   wire [(BEAT_BYTES/4)*32-1:0] buf_wr_wgt_data;
-  wire buf_rd_en;
-  wire [9:0] buf_rd_p;
-  wire [32:0] buf_rd_idx;
-  wire [31:0] buf_rd_wgt;
+  wire [IDX_LANES-1:0] buf_rd_en;
+  wire [IDX_LANES*10-1:0] buf_rd_p;
+  wire [IDX_LANES*33-1:0] buf_rd_idx;
+  wire [IDX_LANES*32-1:0] buf_rd_wgt;
   wire err_valid;
-  wire err_ctx;
+  wire [JOB_W-1:0] err_ctx;
   wire err_gen;
   wire [ERR_CODE_W-1:0] err_code;
   wire bagq_valid;
   wire [34:0] bagq_data;
   wire bagq_pop;
-  wire s0_valid;
-  wire [1:0] s0_kind;
-  wire [ENTRY_W-1:0] s0_entry;
-  wire [31:0] s0_k;
-  wire s0_first;
-  wire s0_last;
-  wire row_credit;
-  wire ld_valid;
-  wire [ENTRY_W-1:0] ld_entry;
-  wire ld_last;
+  wire [IDX_LANES-1:0] s0_valid;
+  wire [IDX_LANES*2-1:0] s0_kind;
+  wire [IDX_LANES*ENTRY_W-1:0] s0_entry;
+  wire [IDX_LANES*32-1:0] s0_k;
+  wire [IDX_LANES-1:0] s0_first;
+  wire [IDX_LANES-1:0] s0_last;
+  wire [IDX_LANES*JOB_W-1:0] s0_ctx;
+  wire [IDX_LANES*PORT_W-1:0] s0_slice;
+  wire [NUM_PORTS-1:0] row_credit;
+  wire [NUM_PORTS-1:0] ld_valid;
+  wire [NUM_PORTS*ENTRY_W-1:0] ld_entry;
+  wire [NUM_PORTS-1:0] ld_last;
+  wire [NUM_PORTS-1:0] cl_valid;
+  wire [NUM_PORTS*ENTRY_W-1:0] cl_entry;
+  wire [NUM_PORTS-1:0] pop_valid;
+  wire [NUM_PORTS*JOB_W-1:0] pop_ctx;
+  wire [JOBS-1:0] reg_ctx_busy;
+  wire [NUM_PORTS*JOB_W-1:0] o_ctx;
   wire [ENTRIES*BAG_SLOT_W-1:0] ent_slot;
-  wire [ENTRIES*PORT_W-1:0] ent_slice;
   wire [ENTRIES*BAG_W-1:0] ent_bag;
   wire [ENTRIES*BAG_W-1:0] ent_len;
   wire [ENTRIES*OUT_ADDR_W-1:0] ent_out_addr;
   wire [ENTRIES-1:0] ent_sent;
-  wire bag_idle;
-  wire row_idle;
+  wire [ENTRIES-1:0] ent_ended;
+  wire [JOBS-1:0] ent_ctx_open;
+  wire walk_end;
   wire [BAG_W-1:0] bags_reserved;
   wire bo_req;
   wire [BAG_W-1:0] bo_bag;
@@ -341,6 +364,7 @@ module emb_idx (
   wire ix_fault;
   wire [BAG_W-1:0] ix_bag;
   wire [POS_W-1:0] ix_pos;
+  wire [JOB_W-1:0] ix_ctx;
   wire ix_grant;
 
   // EVENT QUEUE SIGNALS
@@ -351,90 +375,136 @@ module emb_idx (
   // Event space is checked through in_ready.
   wire [2:0] ev_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire ev_ctrl_any = |job_ctrl_pend;
-  wire ev_ctrl_ctx = !job_ctrl_pend[0];
+  reg ev_ctrl_any;
+  reg [JOB_W-1:0] ev_ctrl_ctx;
   wire ev_ctrl_take = ev_ctrl_any && ev_in_ready;
   reg ev_push;
   reg [EV_W-1:0] ev_push_data;
-
-  // EXPANDING JOB FIELDS
-  reg ex_cut;  // job_cut[ex_ctx], kept in its own register
-  wire ex_start = !ex_run && job_live[ex_ctx] && job_cf_started[ex_ctx];
-  wire ev_idle;
-  wire ex_finish = ex_run && bag_idle && row_idle && ev_idle && job_er_done[ex_ctx] &&
-      job_cf_done[ex_ctx] && chunk_clean[ex_ctx];
-
-  // SELF FAULTS AND CANCELS
-  wire                     ctrl_accept = err_valid && job_live[err_ctx] && (job_gen[err_ctx] == err_gen) &&
-      !job_cut[err_ctx];
-  wire bo_fault = bo_req && bo_grant;
-  wire ix_fault_taken = ix_req && ix_fault && ix_grant;
-  reg [1:0] self_fault;
-  reg [1:0] cancel_hit;
   integer c;
 
   always @(*) begin
-    for (c = 0; c < 2; c = c + 1) begin
+    ev_ctrl_any = |job_ctrl_pend;
+    ev_ctrl_ctx = {JOB_W{1'b0}};
+    for (c = JOBS - 1; c >= 0; c = c - 1) begin
+      if (job_ctrl_pend[c]) ev_ctrl_ctx = c[JOB_W-1:0];
+    end
+  end
+
+  // EXPANDING JOB
+  wire ex_cut = job_cut[ex_ctx];
+  wire ex_start = !ex_run && job_live[ex_ctx] && !job_walked[ex_ctx] && job_cf_started[ex_ctx];
+
+  // JOB DONE, IN DISPATCH ORDER
+  // A job is done once its last token has been taken by its slice and nothing of it is left
+  // in the fetch, the row pipeline or the event queue.
+  wire done_fire = job_live[dn_ctx] && job_walked[dn_ctx] && !ent_ctx_open[dn_ctx] &&
+      (job_tokens[dn_ctx*6+:6] == 6'd0) && !reg_ctx_busy[dn_ctx] && job_er_done[dn_ctx] &&
+      job_cf_done[dn_ctx] && chunk_clean[dn_ctx] && !ev_out_valid && !job_ctrl_pend[dn_ctx];
+  wire [JOBS-1:0] done_hit = done_fire ? ({{(JOBS - 1) {1'b0}}, 1'b1} << dn_ctx) : {JOBS{1'b0}};
+  wire tail_hold = |(job_live & job_cut & ~done_hit);
+
+  // SELF FAULTS AND CANCELS
+  wire ctrl_accept = err_valid && job_live[err_ctx] && (job_gen[err_ctx] == err_gen) &&
+      !job_cut[err_ctx];
+  wire bo_fault = bo_req && bo_grant;
+  wire ix_fault_taken = ix_req && ix_fault && ix_grant;
+  reg [JOBS-1:0] self_fault;
+  reg [JOBS-1:0] cancel_hit;
+
+  always @(*) begin
+    for (c = 0; c < JOBS; c = c + 1) begin
       cancel_hit[c] = job_live[c] && !job_new[c] && cq_cancel[job_tag[c*TAG_W+:TAG_W]];
-      self_fault[c] = (ctrl_accept && (err_ctx == c[0])) ||
-          ((ex_ctx == c[0]) && ex_run && (bo_fault || ix_fault_taken));
+      self_fault[c] = (ctrl_accept && (err_ctx == c[JOB_W-1:0])) ||
+          ((ex_ctx == c[JOB_W-1:0]) && ex_run && bo_fault) ||
+          (ix_fault_taken && (ix_ctx == c[JOB_W-1:0]));
+    end
+  end
+
+  // TOKENS IN FLIGHT PER JOB
+  reg [JOBS*6-1:0] tokens_next;
+  integer t;
+
+  always @(*) begin
+    tokens_next = job_tokens;
+    for (c = 0; c < JOBS; c = c + 1) begin
+      for (t = 0; t < IDX_LANES; t = t + 1) begin
+        if (s0_valid[t] && (s0_ctx[t*JOB_W+:JOB_W] == c[JOB_W-1:0])) begin
+          tokens_next[c*6+:6] = tokens_next[c*6+:6] + 6'd1;
+        end
+      end
+      for (t = 0; t < NUM_PORTS; t = t + 1) begin
+        if (pop_valid[t] && (pop_ctx[t*JOB_W+:JOB_W] == c[JOB_W-1:0])) begin
+          tokens_next[c*6+:6] = tokens_next[c*6+:6] - 6'd1;
+        end
+      end
     end
   end
 
   // JOB TABLE UPDATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_live       <= 2'b00;
-      job_new        <= 2'b00;
-      job_gen        <= 2'b00;
-      job_cut        <= 2'b00;
-      job_abort      <= 2'b00;
-      job_of_done    <= 2'b00;
-      job_er_done    <= 2'b00;
-      job_cf_started <= 2'b00;
-      job_cf_done    <= 2'b00;
-      job_ctrl_pend  <= 2'b00;
-      job_ctrl_code  <= {(2 * ERR_CODE_W) {1'b0}};
-      job_tag        <= {(2 * TAG_W) {1'b0}};
-      job_ring       <= {(2 * TID_W) {1'b0}};
-      job_nbags      <= {(2 * BAG_W) {1'b0}};
-      job_off_base   <= {(2 * ADDR_W) {1'b0}};
-      job_idx_base   <= {(2 * ADDR_W) {1'b0}};
-      job_wgt_base   <= {(2 * ADDR_W) {1'b0}};
-      job_out_base   <= {(2 * ADDR_W) {1'b0}};
-      job_ostride    <= {(2 * 32) {1'b0}};
-      job_idx64      <= 2'b00;
-      job_weighted   <= 2'b00;
-      job_out_mem    <= 2'b00;
-      job_pool       <= {(2 * POOL_W) {1'b0}};
-      job_ofmt       <= {(2 * OFMT_W) {1'b0}};
-      job_tbase      <= {(2 * ADDR_W) {1'b0}};
-      job_rows       <= {(2 * ROWS_W) {1'b0}};
-      job_dim        <= {(2 * DIM_W) {1'b0}};
-      job_fmt        <= {(2 * FMT_W) {1'b0}};
-      job_scale      <= 2'b00;
-      job_policy     <= 2'b00;
-      job_units      <= {(2 * 14) {1'b0}};
-      job_shift      <= {(2 * 3) {1'b0}};
-      job_small      <= 2'b00;
-      job_row_bytes  <= {(2 * 13) {1'b0}};
-      job_row_beats  <= {(2 * ROW_BEATS_W) {1'b0}};
-      job_short      <= 2'b00;
-      job_pair       <= 2'b00;
-      job_res_words  <= {(2 * BAG_WORDS_W) {1'b0}};
-      job_res_bytes  <= {(2 * BAG_BYTES_W) {1'b0}};
-      ctx_in         <= 1'b0;
+      job_live       <= {JOBS{1'b0}};
+      job_new        <= {JOBS{1'b0}};
+      job_gen        <= {JOBS{1'b0}};
+      job_cut        <= {JOBS{1'b0}};
+      job_abort      <= {JOBS{1'b0}};
+      job_of_done    <= {JOBS{1'b0}};
+      job_er_done    <= {JOBS{1'b0}};
+      job_cf_started <= {JOBS{1'b0}};
+      job_cf_done    <= {JOBS{1'b0}};
+      job_walked     <= {JOBS{1'b0}};
+      job_ctrl_pend  <= {JOBS{1'b0}};
+      job_ctrl_code  <= {(JOBS * ERR_CODE_W) {1'b0}};
+      job_bags       <= {(JOBS * BAG_W) {1'b0}};
+      job_tokens     <= {(JOBS * 6) {1'b0}};
+      job_tag        <= {(JOBS * TAG_W) {1'b0}};
+      job_ring       <= {(JOBS * TID_W) {1'b0}};
+      job_nbags      <= {(JOBS * BAG_W) {1'b0}};
+      job_off_base   <= {(JOBS * ADDR_W) {1'b0}};
+      job_idx_base   <= {(JOBS * ADDR_W) {1'b0}};
+      job_wgt_base   <= {(JOBS * ADDR_W) {1'b0}};
+      job_out_base   <= {(JOBS * ADDR_W) {1'b0}};
+      job_ostride    <= {(JOBS * 32) {1'b0}};
+      job_idx64      <= {JOBS{1'b0}};
+      job_weighted   <= {JOBS{1'b0}};
+      job_out_mem    <= {JOBS{1'b0}};
+      job_pool       <= {(JOBS * POOL_W) {1'b0}};
+      job_ofmt       <= {(JOBS * OFMT_W) {1'b0}};
+      job_tbase      <= {(JOBS * ADDR_W) {1'b0}};
+      job_rows       <= {(JOBS * ROWS_W) {1'b0}};
+      job_dim        <= {(JOBS * DIM_W) {1'b0}};
+      job_fmt        <= {(JOBS * FMT_W) {1'b0}};
+      job_scale      <= {JOBS{1'b0}};
+      job_policy     <= {JOBS{1'b0}};
+      job_table      <= {(JOBS * TABLE_W) {1'b0}};
+      job_version    <= {(JOBS * VER_W) {1'b0}};
+      job_class      <= {(JOBS * CLASS_W) {1'b0}};
+      job_units      <= {(JOBS * 14) {1'b0}};
+      job_shift      <= {(JOBS * 3) {1'b0}};
+      job_small      <= {JOBS{1'b0}};
+      job_row_bytes  <= {(JOBS * 13) {1'b0}};
+      job_row_beats  <= {(JOBS * ROW_BEATS_W) {1'b0}};
+      job_short      <= {JOBS{1'b0}};
+      job_pair       <= {JOBS{1'b0}};
+      job_res_words  <= {(JOBS * BAG_WORDS_W) {1'b0}};
+      job_res_bytes  <= {(JOBS * BAG_BYTES_W) {1'b0}};
+      ctx_in         <= {JOB_W{1'b0}};
     end else begin
-      job_new <= 2'b00;
+      job_new    <= {JOBS{1'b0}};
+      job_tokens <= tokens_next;
 
       // stage progress
       if (of_done_pulse) job_of_done[of_done_ctx] <= 1'b1;
       if (er_done_pulse) job_er_done[er_done_ctx] <= 1'b1;
       if (cf_start_pulse) job_cf_started[cf_ctx] <= 1'b1;
       if (cf_done_pulse) job_cf_done[cf_done_ctx] <= 1'b1;
+      if (walk_end) begin
+        job_walked[ex_ctx]             <= 1'b1;
+        job_bags[ex_ctx*BAG_W+:BAG_W] <= bags_reserved;
+      end
 
       // cuts, the first cause decides the bag flag
-      for (c = 0; c < 2; c = c + 1) begin
+      for (c = 0; c < JOBS; c = c + 1) begin
         if (!job_cut[c] && (cancel_hit[c] || self_fault[c])) begin
           job_cut[c] <= 1'b1;
           job_abort[c] <= cancel_hit[c] && cq_cancel_abort[job_tag[c*TAG_W+:TAG_W]] && !self_fault[c];
@@ -448,96 +518,83 @@ module emb_idx (
       end
       if (ev_ctrl_take) job_ctrl_pend[ev_ctrl_ctx] <= 1'b0;
 
-      if (ex_finish) job_live[ex_ctx] <= 1'b0;
+      if (done_fire) job_live[dn_ctx] <= 1'b0;
 
       // new job
       if (dsp_fire) begin
-        ctx_in <= !ctx_in;
-        job_live[ctx_in] <= 1'b1;
-        job_new[ctx_in] <= 1'b1;
-        job_gen[ctx_in] <= !job_gen[ctx_in];
-        job_cut[ctx_in] <= 1'b0;
-        job_abort[ctx_in] <= 1'b0;
-        job_of_done[ctx_in] <= 1'b0;
-        job_er_done[ctx_in] <= 1'b0;
-        job_cf_started[ctx_in] <= 1'b0;
-        job_cf_done[ctx_in] <= 1'b0;
-        job_ctrl_pend[ctx_in] <= 1'b0;
-        job_tag[ctx_in*TAG_W+:TAG_W] <= dsp_tag;
-        job_ring[ctx_in*TID_W+:TID_W] <= {{(TID_W - RING_W) {1'b0}}, dsp_ring};
-        job_nbags[ctx_in*BAG_W+:BAG_W] <= dsp_cmd[CMD_NBAGS_LSB+:BAG_W];
-        job_off_base[ctx_in*ADDR_W+:ADDR_W] <= dsp_cmd[CMD_OFFS_LSB+:ADDR_W];
-        job_idx_base[ctx_in*ADDR_W+:ADDR_W] <= dsp_cmd[CMD_IDX_LSB+:ADDR_W];
-        job_wgt_base[ctx_in*ADDR_W+:ADDR_W] <= dsp_cmd[CMD_WGT_LSB+:ADDR_W];
-        job_out_base[ctx_in*ADDR_W+:ADDR_W] <= dsp_cmd[CMD_OUT_LSB+:ADDR_W];
-        job_ostride[ctx_in*32+:32] <= dsp_cmd[CMD_OSTRIDE_LSB+:32];
-        job_idx64[ctx_in] <= dsp_flags[FLAG_IDX64];
-        job_weighted[ctx_in] <= (dsp_pool == POOL_WSUM);
-        job_out_mem[ctx_in] <= dsp_flags[FLAG_OUT_MEM];
-        job_pool[ctx_in*POOL_W+:POOL_W] <= dsp_pool;
-        job_ofmt[ctx_in*OFMT_W+:OFMT_W] <= dsp_ofmt;
-        job_tbase[ctx_in*ADDR_W+:ADDR_W] <= dsp_base;
-        job_rows[ctx_in*ROWS_W+:ROWS_W] <= dsp_rows;
-        job_dim[ctx_in*DIM_W+:DIM_W] <= dsp_dim;
-        job_fmt[ctx_in*FMT_W+:FMT_W] <= dsp_fmt;
-        job_scale[ctx_in] <= dsp_scale;
-        job_policy[ctx_in] <= dsp_policy;
-        job_units[ctx_in*14+:14] <= dsp_small ? 14'd1 : dsp_stride[STRIDE_W-1:6];
-        job_shift[ctx_in*3+:3] <= dsp_shift;
-        job_small[ctx_in] <= dsp_small;
-        job_row_bytes[ctx_in*13+:13] <= dsp_row_bytes;
-        job_row_beats[ctx_in*ROW_BEATS_W+:ROW_BEATS_W] <= dsp_row_beats;
-        job_short[ctx_in] <= dsp_short;
-        job_pair[ctx_in] <= dsp_pair;
-        job_res_words[ctx_in*BAG_WORDS_W+:BAG_WORDS_W] <= dsp_res_round[6+:BAG_WORDS_W];
-        job_res_bytes[ctx_in*BAG_BYTES_W+:BAG_BYTES_W] <= dsp_res_bytes;
+        ctx_in                                          <= ctx_in + 1'b1;
+        job_live[ctx_in]                                <= 1'b1;
+        job_new[ctx_in]                                 <= 1'b1;
+        job_gen[ctx_in]                                 <= !job_gen[ctx_in];
+        job_cut[ctx_in]                                 <= 1'b0;
+        job_abort[ctx_in]                               <= 1'b0;
+        job_of_done[ctx_in]                             <= 1'b0;
+        job_er_done[ctx_in]                             <= 1'b0;
+        job_cf_started[ctx_in]                          <= 1'b0;
+        job_cf_done[ctx_in]                             <= 1'b0;
+        job_walked[ctx_in]                              <= 1'b0;
+        job_ctrl_pend[ctx_in]                           <= 1'b0;
+        job_tag[ctx_in*TAG_W+:TAG_W]                    <= dsp_tag;
+        job_ring[ctx_in*TID_W+:TID_W]                   <= {{(TID_W - RING_W) {1'b0}}, dsp_ring};
+        job_nbags[ctx_in*BAG_W+:BAG_W]                  <= dsp_cmd[CMD_NBAGS_LSB+:BAG_W];
+        job_off_base[ctx_in*ADDR_W+:ADDR_W]             <= dsp_cmd[CMD_OFFS_LSB+:ADDR_W];
+        job_idx_base[ctx_in*ADDR_W+:ADDR_W]             <= dsp_cmd[CMD_IDX_LSB+:ADDR_W];
+        job_wgt_base[ctx_in*ADDR_W+:ADDR_W]             <= dsp_cmd[CMD_WGT_LSB+:ADDR_W];
+        job_out_base[ctx_in*ADDR_W+:ADDR_W]             <= dsp_cmd[CMD_OUT_LSB+:ADDR_W];
+        job_ostride[ctx_in*32+:32]                      <= dsp_cmd[CMD_OSTRIDE_LSB+:32];
+        job_idx64[ctx_in]                               <= dsp_flags[FLAG_IDX64];
+        job_weighted[ctx_in]                            <= (dsp_pool == POOL_WSUM);
+        job_out_mem[ctx_in]                             <= dsp_flags[FLAG_OUT_MEM];
+        job_pool[ctx_in*POOL_W+:POOL_W]                 <= dsp_pool;
+        job_ofmt[ctx_in*OFMT_W+:OFMT_W]                 <= dsp_ofmt;
+        job_tbase[ctx_in*ADDR_W+:ADDR_W]                <= dsp_base;
+        job_rows[ctx_in*ROWS_W+:ROWS_W]                 <= dsp_rows;
+        job_dim[ctx_in*DIM_W+:DIM_W]                    <= dsp_dim;
+        job_fmt[ctx_in*FMT_W+:FMT_W]                    <= dsp_fmt;
+        job_scale[ctx_in]                               <= dsp_scale;
+        job_policy[ctx_in]                              <= dsp_policy;
+        job_table[ctx_in*TABLE_W+:TABLE_W]              <= dsp_cmd[CMD_TABLE_LSB+:TABLE_W];
+        job_version[ctx_in*VER_W+:VER_W]                <= dsp_version;
+        job_class[ctx_in*CLASS_W+:CLASS_W]              <= dsp_class;
+        job_units[ctx_in*14+:14]                        <= dsp_small ? 14'd1 : dsp_stride[STRIDE_W-1:6];
+        job_shift[ctx_in*3+:3]                          <= dsp_shift;
+        job_small[ctx_in]                               <= dsp_small;
+        job_row_bytes[ctx_in*13+:13]                    <= dsp_row_bytes;
+        job_row_beats[ctx_in*ROW_BEATS_W+:ROW_BEATS_W]  <= dsp_row_beats;
+        job_short[ctx_in]                               <= dsp_short;
+        job_pair[ctx_in]                                <= dsp_pair;
+        job_res_words[ctx_in*BAG_WORDS_W+:BAG_WORDS_W]  <= dsp_res_round[6+:BAG_WORDS_W];
+        job_res_bytes[ctx_in*BAG_BYTES_W+:BAG_BYTES_W]  <= dsp_res_bytes;
       end
     end
   end
 
-  // CUT OF THE EXPANDING JOB
-  // The copy is loaded from the next values of job_cut and ex_ctx, so it never lags them and
-  // the issue pick starts from a register.
-  reg [1:0] cut_next;
-
-  always @(*) begin
-    for (c = 0; c < 2; c = c + 1) begin
-      cut_next[c] = job_cut[c] || cancel_hit[c] || self_fault[c];
-      if (dsp_fire && (ctx_in == c[0])) cut_next[c] = 1'b0;
-    end
-  end
-
+  // EXPANDER AND DONE SEQUENCE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ex_cut <= 1'b0;
-    end else begin
-      ex_cut <= cut_next[ex_finish?!ex_ctx : ex_ctx];
-    end
-  end
-
-  // EXPANDER JOB SEQUENCE
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ex_ctx         <= 1'b0;
+      ex_ctx         <= {JOB_W{1'b0}};
+      dn_ctx         <= {JOB_W{1'b0}};
       ex_run         <= 1'b0;
       idx_done_valid <= 1'b0;
       idx_done_tag   <= {TAG_W{1'b0}};
       idx_done_bags  <= {BAG_W{1'b0}};
     end else begin
       idx_done_valid <= 1'b0;
-      if (ex_start) begin
-        ex_run <= 1'b1;
+      if (ex_start) ex_run <= 1'b1;
+      if (walk_end) begin
+        ex_run <= 1'b0;
+        ex_ctx <= ex_ctx + 1'b1;
       end
-      if (ex_finish) begin
-        ex_run         <= 1'b0;
-        ex_ctx         <= !ex_ctx;
+      if (done_fire) begin
+        dn_ctx         <= dn_ctx + 1'b1;
         idx_done_valid <= 1'b1;
-        idx_done_tag   <= job_tag[ex_ctx*TAG_W+:TAG_W];
-        idx_done_bags  <= bags_reserved;
+        idx_done_tag   <= job_tag[dn_ctx*TAG_W+:TAG_W];
+        idx_done_bags  <= job_bags[dn_ctx*BAG_W+:BAG_W];
       end
     end
   end
 
+  // ERROR EVENTS
   assign bo_grant = ev_in_ready && !ev_ctrl_any;
   assign ix_grant = ev_in_ready && !ev_ctrl_any && !bo_req;
 
@@ -570,8 +627,8 @@ module emb_idx (
       ev_push = 1'b1;
       ev_push_data = {
         ERR_INDEX_RANGE,
-        job_tag[ex_ctx*TAG_W+:TAG_W],
-        job_ring[ex_ctx*TID_W+:TID_W],
+        job_tag[ix_ctx*TAG_W+:TAG_W],
+        job_ring[ix_ctx*TID_W+:TID_W],
         ix_bag,
         ix_pos,
         ix_fault,
@@ -596,9 +653,27 @@ module emb_idx (
       .level    (ev_level)
   );
 
-  assign ev_idle = !ev_out_valid && !job_ctrl_pend[ex_ctx];
   assign ev_valid = ev_out_valid;
   assign {ev_code, ev_tag, ev_ring, ev_bag, ev_pos, ev_fault, ev_zero} = ev_out_data;
+
+  // JOB FIELDS OF THE TOKEN IN EACH SLICE REQUEST REGISTER
+  reg [JOB_W-1:0] oc;
+
+  always @(*) begin
+    for (c = 0; c < NUM_PORTS; c = c + 1) begin
+      oc = o_ctx[c*JOB_W+:JOB_W];
+      sreq_tag[c*TAG_W+:TAG_W] = job_tag[oc*TAG_W+:TAG_W];
+      sreq_fmt[c*FMT_W+:FMT_W] = job_fmt[oc*FMT_W+:FMT_W];
+      sreq_scale[c] = job_scale[oc];
+      sreq_dim[c*DIM_W+:DIM_W] = job_dim[oc*DIM_W+:DIM_W];
+      sreq_policy[c] = job_policy[oc];
+      sreq_pool[c*POOL_W+:POOL_W] = job_pool[oc*POOL_W+:POOL_W];
+      sreq_ofmt[c*OFMT_W+:OFMT_W] = job_ofmt[oc*OFMT_W+:OFMT_W];
+      sreq_table[c*TABLE_W+:TABLE_W] = job_table[oc*TABLE_W+:TABLE_W];
+      sreq_version[c*VER_W+:VER_W] = job_version[oc*VER_W+:VER_W];
+      sreq_class[c*CLASS_W+:CLASS_W] = job_class[oc*CLASS_W+:CLASS_W];
+    end
+  end
 
   // FETCH AND RETURN
   emb_idx_fetch u_fetch (
@@ -711,9 +786,8 @@ module emb_idx (
       .rst_n         (rst_n),
       .ex_start      (ex_start),
       .ex_run        (ex_run),
-      .ex_finish     (ex_finish),
+      .ex_ctx        (ex_ctx),
       .ex_nbags      (job_nbags[ex_ctx*BAG_W+:BAG_W]),
-      .ex_short      (job_short[ex_ctx]),
       .ex_pair       (job_pair[ex_ctx]),
       .ex_tag        (job_tag[ex_ctx*TAG_W+:TAG_W]),
       .ex_ring       (job_ring[ex_ctx*TID_W+:TID_W]),
@@ -724,8 +798,9 @@ module emb_idx (
       .ex_res_bytes  (job_res_bytes[ex_ctx*BAG_BYTES_W+:BAG_BYTES_W]),
       .ex_cut        (ex_cut),
       .ex_p_base     (p_base[ex_ctx*EPOS_W+:EPOS_W]),
-      .ex_p_end      (p_end[ex_ctx*EPOS_W+:EPOS_W]),
-      .ex_commit_k   (commit_k[ex_ctx*32+:32]),
+      .job_short     (job_short),
+      .job_cut       (job_cut),
+      .commit_k      (commit_k),
       .bagq_valid    (bagq_valid),
       .bagq_data     (bagq_data),
       .bagq_pop      (bagq_pop),
@@ -747,22 +822,30 @@ module emb_idx (
       .ld_valid      (ld_valid),
       .ld_entry      (ld_entry),
       .ld_last       (ld_last),
+      .cl_valid      (cl_valid),
+      .cl_entry      (cl_entry),
       .s0_valid      (s0_valid),
       .s0_kind       (s0_kind),
       .s0_entry      (s0_entry),
       .s0_k          (s0_k),
       .s0_first      (s0_first),
       .s0_last       (s0_last),
+      .s0_ctx        (s0_ctx),
+      .s0_slice      (s0_slice),
       .buf_rd_en     (buf_rd_en),
       .buf_rd_p      (buf_rd_p),
       .ent_slot      (ent_slot),
-      .ent_slice     (ent_slice),
       .ent_bag       (ent_bag),
       .ent_len       (ent_len),
       .ent_out_addr  (ent_out_addr),
       .ent_sent      (ent_sent),
+      .ent_ended     (ent_ended),
+      .ent_ctx_open  (ent_ctx_open),
+      .tail_hold     (tail_hold),
+      .tail_jump     (done_fire),
+      .tail_jump_p   (p_end[dn_ctx*EPOS_W+:EPOS_W]),
       .tail_p        (tail_p),
-      .bag_idle      (bag_idle),
+      .walk_end      (walk_end),
       .bags_reserved (bags_reserved),
       .bo_req        (bo_req),
       .bo_bag        (bo_bag),
@@ -779,49 +862,50 @@ module emb_idx (
       .s0_k          (s0_k),
       .s0_first      (s0_first),
       .s0_last       (s0_last),
+      .s0_ctx        (s0_ctx),
+      .s0_slice      (s0_slice),
       .buf_rd_idx    (buf_rd_idx),
       .buf_rd_wgt    (buf_rd_wgt),
-      .ex_rows       (job_rows[ex_ctx*ROWS_W+:ROWS_W]),
-      .ex_tbase      (job_tbase[ex_ctx*ADDR_W+:ADDR_W]),
-      .ex_units      (job_units[ex_ctx*14+:14]),
-      .ex_shift      (job_shift[ex_ctx*3+:3]),
-      .ex_small      (job_small[ex_ctx]),
-      .ex_row_bytes  (job_row_bytes[ex_ctx*13+:13]),
-      .ex_row_beats  (job_row_beats[ex_ctx*ROW_BEATS_W+:ROW_BEATS_W]),
-      .ex_fmt        (job_fmt[ex_ctx*FMT_W+:FMT_W]),
-      .ex_scale      (job_scale[ex_ctx]),
-      .ex_dim        (job_dim[ex_ctx*DIM_W+:DIM_W]),
-      .ex_policy     (job_policy[ex_ctx]),
-      .ex_pool       (job_pool[ex_ctx*POOL_W+:POOL_W]),
-      .ex_ofmt       (job_ofmt[ex_ctx*OFMT_W+:OFMT_W]),
-      .ex_tag        (job_tag[ex_ctx*TAG_W+:TAG_W]),
-      .ex_weighted   (job_weighted[ex_ctx]),
-      .ex_cut        (ex_cut),
-      .ex_abort      (job_abort[ex_ctx]),
+      .job_rows      (job_rows),
+      .job_tbase     (job_tbase),
+      .job_units     (job_units),
+      .job_shift     (job_shift),
+      .job_small     (job_small),
+      .job_row_bytes (job_row_bytes),
+      .job_row_beats (job_row_beats),
+      .job_policy    (job_policy),
+      .job_weighted  (job_weighted),
+      .job_cut       (job_cut),
+      .job_abort     (job_abort),
       .ent_slot      (ent_slot),
-      .ent_slice     (ent_slice),
       .ent_bag       (ent_bag),
       .ent_len       (ent_len),
       .ent_out_addr  (ent_out_addr),
       .ent_sent      (ent_sent),
+      .ent_ended     (ent_ended),
       .row_credit    (row_credit),
       .ld_valid      (ld_valid),
       .ld_entry      (ld_entry),
       .ld_last       (ld_last),
+      .cl_valid      (cl_valid),
+      .cl_entry      (cl_entry),
+      .pop_valid     (pop_valid),
+      .pop_ctx       (pop_ctx),
+      .reg_ctx_busy  (reg_ctx_busy),
       .ix_req        (ix_req),
       .ix_fault      (ix_fault),
       .ix_bag        (ix_bag),
       .ix_pos        (ix_pos),
+      .ix_ctx        (ix_ctx),
       .ix_grant      (ix_grant),
-      .row_idle      (row_idle),
-      .sreq_valid    (sreq_valid),
+      .o_valid       (sreq_valid),
+      .o_ctx         (o_ctx),
       .sreq_ready    (sreq_ready),
       .sreq_kind     (sreq_kind),
       .sreq_addr     (sreq_addr),
       .sreq_beats    (sreq_beats),
       .sreq_row_last (sreq_row_last),
       .sreq_row_beats(sreq_row_beats),
-      .sreq_tag      (sreq_tag),
       .sreq_slot     (sreq_slot),
       .sreq_bag_first(sreq_bag_first),
       .sreq_bag_last (sreq_bag_last),
@@ -830,13 +914,7 @@ module emb_idx (
       .sreq_flags    (sreq_flags),
       .sreq_bag      (sreq_bag),
       .sreq_bag_len  (sreq_bag_len),
-      .sreq_out_addr (sreq_out_addr),
-      .sreq_fmt      (sreq_fmt),
-      .sreq_scale    (sreq_scale),
-      .sreq_dim      (sreq_dim),
-      .sreq_policy   (sreq_policy),
-      .sreq_pool     (sreq_pool),
-      .sreq_ofmt     (sreq_ofmt)
+      .sreq_out_addr (sreq_out_addr)
   );
 
 endmodule

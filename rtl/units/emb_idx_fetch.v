@@ -67,57 +67,57 @@ module emb_idx_fetch (
   localparam BANK_AW = 10 - BANK_W;
   localparam OFF_BEATS = 32;
   localparam OFF_IDS = 8;
-  localparam CHK_IDS = 48;
+  localparam CHK_IDS = 32;
   localparam CHK_ID_BASE = 16;
-  localparam CHK_ID_W = 6;
+  localparam CHK_ID_W = 5;
   localparam CHUNK_MIN = 64;
   localparam CMT_DEPTH = 16;
   localparam REQ_W = ADDR_W + AXI_LEN_W + CTRL_ID_W;
-  localparam CMT_W = 2 * CHK_ID_W + 2 + 32;
+  localparam CMT_W = 2 * CHK_ID_W + 1 + IDX_JOB_W + 32;
 
   input wire clk;
   input wire rst_n;
-  input wire [1:0] job_live;
-  input wire [1:0] job_cut;
-  input wire [1:0] job_gen;
-  input wire [2*TAG_W-1:0] job_tag;
-  input wire [2*BAG_W-1:0] job_nbags;
-  input wire [2*ADDR_W-1:0] job_off_base;
-  input wire [2*ADDR_W-1:0] job_idx_base;
-  input wire [2*ADDR_W-1:0] job_wgt_base;
-  input wire [1:0] job_idx64;
-  input wire [1:0] job_weighted;
-  input wire [1:0] job_of_done;
-  input wire [1:0] job_cf_done;
-  input wire [1:0] off_stop;
+  input wire [IDX_JOBS-1:0] job_live;
+  input wire [IDX_JOBS-1:0] job_cut;
+  input wire [IDX_JOBS-1:0] job_gen;
+  input wire [IDX_JOBS*TAG_W-1:0] job_tag;
+  input wire [IDX_JOBS*BAG_W-1:0] job_nbags;
+  input wire [IDX_JOBS*ADDR_W-1:0] job_off_base;
+  input wire [IDX_JOBS*ADDR_W-1:0] job_idx_base;
+  input wire [IDX_JOBS*ADDR_W-1:0] job_wgt_base;
+  input wire [IDX_JOBS-1:0] job_idx64;
+  input wire [IDX_JOBS-1:0] job_weighted;
+  input wire [IDX_JOBS-1:0] job_of_done;
+  input wire [IDX_JOBS-1:0] job_cf_done;
+  input wire [IDX_JOBS-1:0] off_stop;
   input wire [5:0] off_rd_ptr;
-  input wire [1:0] o0_valid;
-  input wire [2*32-1:0] o0_value;
-  input wire [2*32-1:0] lim_k;
-  input wire [1:0] lim_final;
+  input wire [IDX_JOBS-1:0] o0_valid;
+  input wire [IDX_JOBS*32-1:0] o0_value;
+  input wire [IDX_JOBS*32-1:0] lim_k;
+  input wire [IDX_JOBS-1:0] lim_final;
   input wire [EPOS_W-1:0] tail_p;
   output reg of_done_pulse;
-  output reg of_done_ctx;
-  output reg [2*6-1:0] off_end_slot;
+  output reg [IDX_JOB_W-1:0] of_done_ctx;
+  output reg [IDX_JOBS*6-1:0] off_end_slot;
   output reg [5:0] off_commit_ptr;
   output wire off_wr_en;
   output wire [4:0] off_wr_slot;
   output wire [DATA_W-1:0] off_wr_data;
   output reg cf_start_pulse;
   output reg cf_done_pulse;
-  output reg cf_done_ctx;
-  output reg cf_ctx;
-  output reg [2*EPOS_W-1:0] p_base;
-  output reg [2*EPOS_W-1:0] p_end;
-  output reg [2*32-1:0] commit_k;
-  output wire [1:0] chunk_clean;
+  output reg [IDX_JOB_W-1:0] cf_done_ctx;
+  output reg [IDX_JOB_W-1:0] cf_ctx;
+  output reg [IDX_JOBS*EPOS_W-1:0] p_base;
+  output reg [IDX_JOBS*EPOS_W-1:0] p_end;
+  output reg [IDX_JOBS*32-1:0] commit_k;
+  output wire [IDX_JOBS-1:0] chunk_clean;
   output wire [BANKS-1:0] buf_wr_idx_en;
   output wire [BANKS-1:0] buf_wr_wgt_en;
   output wire [BANKS*BANK_AW-1:0] buf_wr_addr;
   output wire [BANKS*33-1:0] buf_wr_idx_data;
   output wire [BANKS*32-1:0] buf_wr_wgt_data;
   output wire err_valid;
-  output wire err_ctx;
+  output wire [IDX_JOB_W-1:0] err_ctx;
   output wire err_gen;
   output wire [ERR_CODE_W-1:0] err_code;
   output reg [NUM_TAGS-1:0] tag_busy;
@@ -201,7 +201,7 @@ module emb_idx_fetch (
   localparam OF_RUN = 2'd3;
 
   reg [1:0] of_state;
-  reg of_ctx;
+  reg [IDX_JOB_W-1:0] of_ctx;
   reg [ADDR_W-1:0] of_addr;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the beat number of the last byte is used.
@@ -234,7 +234,7 @@ module emb_idx_fetch (
   reg  [         2:0] cf_state;
   reg  [        31:0] cf_k;
   reg  [  EPOS_W-1:0] cf_alloc;
-  reg  [    2*32-1:0] cf_end_k;
+  reg  [IDX_JOBS*32-1:0] cf_end_k;
   reg  [        31:0] cf_avail;
   reg                 cf_final;
   reg  [  ADDR_W-1:0] cf_addr_i;
@@ -323,7 +323,7 @@ module emb_idx_fetch (
         {BEAT_SHIFT{1'b0}},
         3'd0,
         cf_beats_i,
-        cf_id_i + CHK_ID_BASE[CHK_ID_W-1:0]
+        {1'b0, cf_id_i} + CHK_ID_BASE[CTRL_ID_W-1:0]
       };
     end else if (cf_state == CF_ISSUE_W) begin
       rq_push = 1'b1;
@@ -332,7 +332,7 @@ module emb_idx_fetch (
         {BEAT_SHIFT{1'b0}},
         3'd0,
         cf_beats_w,
-        cf_id_w + CHK_ID_BASE[CHK_ID_W-1:0]
+        {1'b0, cf_id_w} + CHK_ID_BASE[CTRL_ID_W-1:0]
       };
     end else if (of_issue) begin
       rq_push = 1'b1;
@@ -375,8 +375,8 @@ module emb_idx_fetch (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CHK_ID_W-1:0] cmt_id_i = cmt_out_data[CMT_W-1-:CHK_ID_W];
   wire [CHK_ID_W-1:0] cmt_id_w = cmt_out_data[CMT_W-1-CHK_ID_W-:CHK_ID_W];
-  wire                cmt_w = cmt_out_data[33];
-  wire                cmt_ctx = cmt_out_data[32];
+  wire                cmt_w = cmt_out_data[32+IDX_JOB_W];
+  wire [IDX_JOB_W-1:0] cmt_ctx = cmt_out_data[32+:IDX_JOB_W];
   wire [        31:0] cmt_k = cmt_out_data[31:0];
   wire                r_chk_last;
   wire [CHK_ID_W-1:0] r_cid;
@@ -400,8 +400,12 @@ module emb_idx_fetch (
       .level    (cmt_level)
   );
 
-  assign chunk_clean[0] = (commit_k[31:0] == cf_end_k[31:0]);
-  assign chunk_clean[1] = (commit_k[63:32] == cf_end_k[63:32]);
+  genvar job;
+  generate
+    for (job = 0; job < IDX_JOBS; job = job + 1) begin : g_clean
+      assign chunk_clean[job] = (commit_k[job*32+:32] == cf_end_k[job*32+:32]);
+    end
+  endgenerate
 
   // RETURN PATH
   emb_idx_ret u_ret (
@@ -513,17 +517,17 @@ module emb_idx_fetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       of_state       <= OF_IDLE;
-      of_ctx         <= 1'b0;
+      of_ctx         <= {IDX_JOB_W{1'b0}};
       of_addr        <= {ADDR_W{1'b0}};
       of_last_byte   <= {ADDR_W{1'b0}};
       of_left        <= 32'd0;
       of_burst       <= 5'd0;
       of_hold        <= 1'b0;
       off_alloc      <= 6'd0;
-      off_end_slot   <= 12'd0;
+      off_end_slot   <= {(IDX_JOBS * 6) {1'b0}};
       off_commit_ptr <= 6'd0;
       of_done_pulse  <= 1'b0;
-      of_done_ctx    <= 1'b0;
+      of_done_ctx    <= {IDX_JOB_W{1'b0}};
     end else begin
       of_done_pulse <= 1'b0;
       of_hold       <= of_issue;
@@ -541,7 +545,7 @@ module emb_idx_fetch (
               of_done_pulse             <= 1'b1;
               of_done_ctx               <= of_ctx;
               off_end_slot[of_ctx*6+:6] <= off_alloc;
-              of_ctx                    <= !of_ctx;
+              of_ctx                    <= of_ctx + 1'b1;
             end else begin
               of_addr <= {of_base[ADDR_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}};
               of_last_byte <= of_base + {{(ADDR_W - 36) {1'b0}}, of_bytes} - {{(ADDR_W - 1) {1'b0}}, 1'b1};
@@ -566,7 +570,7 @@ module emb_idx_fetch (
             of_done_pulse             <= 1'b1;
             of_done_ctx               <= of_ctx;
             off_end_slot[of_ctx*6+:6] <= of_issue ? off_alloc + {1'b0, of_burst} : off_alloc;
-            of_ctx                    <= !of_ctx;
+            of_ctx                    <= of_ctx + 1'b1;
             of_state                  <= OF_IDLE;
           end
         end
@@ -578,10 +582,10 @@ module emb_idx_fetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cf_state       <= CF_IDLE;
-      cf_ctx         <= 1'b0;
+      cf_ctx         <= {IDX_JOB_W{1'b0}};
       cf_k           <= 32'd0;
       cf_alloc       <= {EPOS_W{1'b0}};
-      cf_end_k       <= 64'd0;
+      cf_end_k       <= {(IDX_JOBS * 32) {1'b0}};
       cf_avail       <= 32'd0;
       cf_final       <= 1'b0;
       cf_addr_i      <= {ADDR_W{1'b0}};
@@ -603,10 +607,10 @@ module emb_idx_fetch (
       cf_free_two    <= 1'b0;
       cf_start_pulse <= 1'b0;
       cf_done_pulse  <= 1'b0;
-      cf_done_ctx    <= 1'b0;
-      p_base         <= {(2 * EPOS_W) {1'b0}};
-      p_end          <= {(2 * EPOS_W) {1'b0}};
-      commit_k       <= 64'd0;
+      cf_done_ctx    <= {IDX_JOB_W{1'b0}};
+      p_base         <= {(IDX_JOBS * EPOS_W) {1'b0}};
+      p_end          <= {(IDX_JOBS * EPOS_W) {1'b0}};
+      commit_k       <= {(IDX_JOBS * 32) {1'b0}};
     end else begin
       cf_start_pulse <= 1'b0;
       cf_done_pulse  <= 1'b0;
@@ -659,7 +663,7 @@ module emb_idx_fetch (
             cf_done_ctx                  <= cf_ctx;
             p_end[cf_ctx*EPOS_W+:EPOS_W] <= cf_alloc;
             cf_end_k[cf_ctx*32+:32]      <= cf_k;
-            cf_ctx                       <= !cf_ctx;
+            cf_ctx                       <= cf_ctx + 1'b1;
             cf_state                     <= CF_IDLE;
           end else if (cf_go) begin
             cf_n     <= cf_min[8:0];

@@ -38,27 +38,27 @@ module emb_idx_offs (
   input wire clk;
   input wire rst_n;
   input wire dsp_fire;
-  input wire dsp_ctx;
-  input wire [1:0] job_live;
-  input wire [1:0] job_cut;
-  input wire [2*BAG_W-1:0] job_nbags;
-  input wire [2*ADDR_W-1:0] job_off_base;
-  input wire [1:0] job_idx64;
-  input wire [1:0] job_of_done;
-  input wire [1:0] job_er_done;
-  input wire [2*6-1:0] off_end_slot;
+  input wire [IDX_JOB_W-1:0] dsp_ctx;
+  input wire [IDX_JOBS-1:0] job_live;
+  input wire [IDX_JOBS-1:0] job_cut;
+  input wire [IDX_JOBS*BAG_W-1:0] job_nbags;
+  input wire [IDX_JOBS*ADDR_W-1:0] job_off_base;
+  input wire [IDX_JOBS-1:0] job_idx64;
+  input wire [IDX_JOBS-1:0] job_of_done;
+  input wire [IDX_JOBS-1:0] job_er_done;
+  input wire [IDX_JOBS*6-1:0] off_end_slot;
   input wire [5:0] off_commit_ptr;
   input wire off_wr_en;
   input wire [4:0] off_wr_slot;
   input wire [DATA_W-1:0] off_wr_data;
   output reg [5:0] off_rd_ptr;
-  output reg [1:0] off_stop;
-  output reg [1:0] o0_valid;
-  output reg [2*32-1:0] o0_value;
-  output reg [2*32-1:0] lim_k;
-  output reg [1:0] lim_final;
+  output reg [IDX_JOBS-1:0] off_stop;
+  output reg [IDX_JOBS-1:0] o0_valid;
+  output reg [IDX_JOBS*32-1:0] o0_value;
+  output reg [IDX_JOBS*32-1:0] lim_k;
+  output reg [IDX_JOBS-1:0] lim_final;
   output reg er_done_pulse;
-  output reg er_done_ctx;
+  output reg [IDX_JOB_W-1:0] er_done_ctx;
   output wire bagq_valid;
   output wire [BAGQ_W-1:0] bagq_data;
   input wire bagq_pop;
@@ -82,7 +82,7 @@ module emb_idx_offs (
   );
 
   // READER STATE
-  reg er_ctx;
+  reg [IDX_JOB_W-1:0] er_ctx;
   localparam ER_IDLE = 3'd0;
   localparam ER_PREP = 3'd1;
   localparam ER_SIZE = 3'd2;
@@ -186,7 +186,7 @@ module emb_idx_offs (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       er_state      <= ER_IDLE;
-      er_ctx        <= 1'b0;
+      er_ctx        <= {IDX_JOB_W{1'b0}};
       er_pos        <= 33'd0;
       er_lane       <= {LANE32_W{1'b0}};
       er_prev       <= 32'd0;
@@ -194,13 +194,13 @@ module emb_idx_offs (
       er_beats      <= 32'd0;
       er_rd_q       <= 1'b0;
       off_rd_ptr    <= 6'd0;
-      off_stop      <= 2'b00;
-      o0_valid      <= 2'b00;
-      o0_value      <= 64'd0;
-      lim_k         <= 64'd0;
-      lim_final     <= 2'b00;
+      off_stop      <= {IDX_JOBS{1'b0}};
+      o0_valid      <= {IDX_JOBS{1'b0}};
+      o0_value      <= {(IDX_JOBS * 32) {1'b0}};
+      lim_k         <= {(IDX_JOBS * 32) {1'b0}};
+      lim_final     <= {IDX_JOBS{1'b0}};
       er_done_pulse <= 1'b0;
-      er_done_ctx   <= 1'b0;
+      er_done_ctx   <= {IDX_JOB_W{1'b0}};
     end else begin
       er_done_pulse <= 1'b0;
       er_rd_q       <= ram_rd_en;
@@ -231,7 +231,7 @@ module emb_idx_offs (
               er_done_pulse     <= 1'b1;
               er_done_ctx       <= er_ctx;
               lim_final[er_ctx] <= 1'b1;
-              er_ctx            <= !er_ctx;
+              er_ctx            <= er_ctx + 1'b1;
             end else if (er_cut) begin
               er_state <= ER_TERM;
             end else begin
@@ -258,7 +258,7 @@ module emb_idx_offs (
             end else begin
               er_done_pulse <= 1'b1;
               er_done_ctx   <= er_ctx;
-              er_ctx        <= !er_ctx;
+              er_ctx        <= er_ctx + 1'b1;
               er_state      <= ER_IDLE;
             end
           end
@@ -275,7 +275,7 @@ module emb_idx_offs (
             off_rd_ptr    <= off_end_slot[er_ctx*6+:6];
             er_done_pulse <= 1'b1;
             er_done_ctx   <= er_ctx;
-            er_ctx        <= !er_ctx;
+            er_ctx        <= er_ctx + 1'b1;
             er_state      <= ER_IDLE;
           end
         end

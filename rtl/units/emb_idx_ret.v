@@ -45,20 +45,20 @@ module emb_idx_ret (
   localparam BANK_W = BEAT_SHIFT - 2;
   localparam BANK_AW = 10 - BANK_W;
   localparam OFF_IDS = 8;
-  localparam CHK_IDS = 48;
+  localparam CHK_IDS = 32;
   localparam CHK_ID_BASE = 16;
-  localparam CHK_ID_W = 6;
+  localparam CHK_ID_W = 5;
 
   input wire clk;
   input wire rst_n;
-  input wire [1:0] job_gen;
+  input wire [IDX_JOBS-1:0] job_gen;
   input wire oid_wr_en;
   input wire [2:0] oid_wr_id;
-  input wire oid_wr_ctx;
+  input wire [IDX_JOB_W-1:0] oid_wr_ctx;
   input wire [4:0] oid_wr_slot;
   input wire cid_wr_en;
   input wire [CHK_ID_W-1:0] cid_wr_id;
-  input wire cid_wr_ctx;
+  input wire [IDX_JOB_W-1:0] cid_wr_ctx;
   input wire cid_wr_wgt;
   input wire cid_wr_i64;
   input wire [9:0] cid_wr_p0;
@@ -79,7 +79,7 @@ module emb_idx_ret (
   output reg [BANKS*33-1:0] buf_wr_idx_data;
   output reg [BANKS*32-1:0] buf_wr_wgt_data;
   output wire err_valid;
-  output wire err_ctx;
+  output wire [IDX_JOB_W-1:0] err_ctx;
   output wire err_gen;
   output wire [ERR_CODE_W-1:0] err_code;
   output reg r_off_last;  // last beat of an offset burst written this cycle
@@ -90,12 +90,12 @@ module emb_idx_ret (
   integer i;
 
   // PLACEMENT PER CONTROL ID
-  reg [OFF_IDS-1:0] oid_ctx;
+  reg [OFF_IDS*IDX_JOB_W-1:0] oid_ctx;
   reg [OFF_IDS-1:0] oid_gen;
   reg [OFF_IDS*5-1:0] oid_slot;
   reg [OFF_IDS*4-1:0] oid_cnt;
   reg [CHK_IDS-1:0] cid_wgt;
-  reg [CHK_IDS-1:0] cid_ctx;
+  reg [CHK_IDS*IDX_JOB_W-1:0] cid_ctx;
   reg [CHK_IDS-1:0] cid_gen;
   reg [CHK_IDS-1:0] cid_i64;
   reg [CHK_IDS*10-1:0] cid_p0;  // ring position of lane 0 of the first beat
@@ -106,16 +106,20 @@ module emb_idx_ret (
 
   wire ret_off = (crd_ret_id < CHK_ID_BASE[CTRL_ID_W-1:0]);
   wire [2:0] ret_oid = crd_ret_id[2:0];
-  wire [CHK_ID_W-1:0] ret_cid = crd_ret_id - CHK_ID_BASE[CTRL_ID_W-1:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Chunk IDs end at 47, so the top bit of the difference is always zero.
+  wire [CTRL_ID_W-1:0] ret_cid_full = crd_ret_id - CHK_ID_BASE[CTRL_ID_W-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CHK_ID_W-1:0] ret_cid = ret_cid_full[CHK_ID_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      oid_ctx     <= {OFF_IDS{1'b0}};
+      oid_ctx     <= {(OFF_IDS * IDX_JOB_W) {1'b0}};
       oid_gen     <= {OFF_IDS{1'b0}};
       oid_slot    <= {(OFF_IDS * 5) {1'b0}};
       oid_cnt     <= {(OFF_IDS * 4) {1'b0}};
       cid_wgt     <= {CHK_IDS{1'b0}};
-      cid_ctx     <= {CHK_IDS{1'b0}};
+      cid_ctx     <= {(CHK_IDS * IDX_JOB_W) {1'b0}};
       cid_gen     <= {CHK_IDS{1'b0}};
       cid_i64     <= {CHK_IDS{1'b0}};
       cid_p0      <= {(CHK_IDS * 10) {1'b0}};
@@ -134,13 +138,13 @@ module emb_idx_ret (
 
       // allocation
       if (oid_wr_en) begin
-        oid_ctx[oid_wr_id]       <= oid_wr_ctx;
+        oid_ctx[oid_wr_id*IDX_JOB_W+:IDX_JOB_W] <= oid_wr_ctx;
         oid_gen[oid_wr_id]       <= job_gen[oid_wr_ctx];
         oid_slot[oid_wr_id*5+:5] <= oid_wr_slot;
       end
       if (cid_wr_en) begin
         cid_wgt[cid_wr_id]                    <= cid_wr_wgt;
-        cid_ctx[cid_wr_id]                    <= cid_wr_ctx;
+        cid_ctx[cid_wr_id*IDX_JOB_W+:IDX_JOB_W] <= cid_wr_ctx;
         cid_gen[cid_wr_id]                    <= job_gen[cid_wr_ctx];
         cid_i64[cid_wr_id]                    <= cid_wr_i64;
         cid_p0[cid_wr_id*10+:10]              <= cid_wr_p0;
@@ -158,7 +162,7 @@ module emb_idx_ret (
   reg [       1:0] r_resp;
   reg [       3:0] r_cnt;
   reg [       4:0] r_slot;
-  reg              r_ctx;
+  reg [IDX_JOB_W-1:0] r_ctx;
   reg              r_gen;
   reg              r_wgt;
   reg              r_i64;
@@ -174,7 +178,7 @@ module emb_idx_ret (
       r_resp     <= 2'b00;
       r_cnt      <= 4'd0;
       r_slot     <= 5'd0;
-      r_ctx      <= 1'b0;
+      r_ctx      <= {IDX_JOB_W{1'b0}};
       r_gen      <= 1'b0;
       r_wgt      <= 1'b0;
       r_i64      <= 1'b0;
@@ -198,11 +202,11 @@ module emb_idx_ret (
         if (ret_off) begin
           r_cnt  <= oid_cnt[ret_oid*4+:4];
           r_slot <= oid_slot[ret_oid*5+:5] + {1'b0, oid_cnt[ret_oid*4+:4]};
-          r_ctx  <= oid_ctx[ret_oid];
+          r_ctx  <= oid_ctx[ret_oid*IDX_JOB_W+:IDX_JOB_W];
           r_gen  <= oid_gen[ret_oid];
         end else begin
           r_cnt      <= cid_cnt[ret_cid*4+:4];
-          r_ctx      <= cid_ctx[ret_cid];
+          r_ctx      <= cid_ctx[ret_cid*IDX_JOB_W+:IDX_JOB_W];
           r_gen      <= cid_gen[ret_cid];
           r_wgt      <= cid_wgt[ret_cid];
           r_i64      <= cid_i64[ret_cid];

@@ -1,4 +1,4 @@
-// Bounds check, row address, line pieces and the slice request register.
+// Bounds check and row address per lane, then a row queue, piece split and request register per slice.
 module emb_idx_row (
     clk,
     rst_n,
@@ -8,49 +8,50 @@ module emb_idx_row (
     s0_k,
     s0_first,
     s0_last,
+    s0_ctx,
+    s0_slice,
     buf_rd_idx,
     buf_rd_wgt,
-    ex_rows,
-    ex_tbase,
-    ex_units,
-    ex_shift,
-    ex_small,
-    ex_row_bytes,
-    ex_row_beats,
-    ex_fmt,
-    ex_scale,
-    ex_dim,
-    ex_policy,
-    ex_pool,
-    ex_ofmt,
-    ex_tag,
-    ex_weighted,
-    ex_cut,
-    ex_abort,
+    job_rows,
+    job_tbase,
+    job_units,
+    job_shift,
+    job_small,
+    job_row_bytes,
+    job_row_beats,
+    job_policy,
+    job_weighted,
+    job_cut,
+    job_abort,
     ent_slot,
-    ent_slice,
     ent_bag,
     ent_len,
     ent_out_addr,
     ent_sent,
+    ent_ended,
     row_credit,
     ld_valid,
     ld_entry,
     ld_last,
+    cl_valid,
+    cl_entry,
+    pop_valid,
+    pop_ctx,
+    reg_ctx_busy,
     ix_req,
     ix_fault,
     ix_bag,
     ix_pos,
+    ix_ctx,
     ix_grant,
-    row_idle,
-    sreq_valid,
+    o_valid,
+    o_ctx,
     sreq_ready,
     sreq_kind,
     sreq_addr,
     sreq_beats,
     sreq_row_last,
     sreq_row_beats,
-    sreq_tag,
     sreq_slot,
     sreq_bag_first,
     sreq_bag_last,
@@ -59,19 +60,16 @@ module emb_idx_row (
     sreq_flags,
     sreq_bag,
     sreq_bag_len,
-    sreq_out_addr,
-    sreq_fmt,
-    sreq_scale,
-    sreq_dim,
-    sreq_policy,
-    sreq_pool,
-    sreq_ofmt
+    sreq_out_addr
 );
 
   `include "emb_defs.vh"
 
-  localparam ENTRIES = 4;
-  localparam ENTRY_W = 2;
+  localparam ENTRIES = IDX_BAGS;
+  localparam ENTRY_W = IDX_BAG_W;
+  localparam LANES_I = IDX_LANES;
+  localparam JOBS = IDX_JOBS;
+  localparam JOB_W = IDX_JOB_W;
   localparam S0_ELEM = 2'd0;
   localparam S0_EMPTY = 2'd1;
   localparam S0_CLOSE = 2'd2;
@@ -81,374 +79,528 @@ module emb_idx_row (
   localparam RK_EMPTY = 3'd3;
   localparam RK_CLOSE = 3'd4;
   localparam ROWQ_DEPTH = 8;
-  localparam ROWQ_W = 3 + ENTRY_W + 32 + 2 + 32 + ADDR_W;
+  localparam ROWQ_W = 3 + ENTRY_W + 32 + 2 + 32 + ADDR_W + JOB_W;
   localparam FP32_ONE = 32'h3F80_0000;
 
   input wire clk;
   input wire rst_n;
-  input wire s0_valid;
-  input wire [1:0] s0_kind;
-  input wire [ENTRY_W-1:0] s0_entry;
-  input wire [31:0] s0_k;
-  input wire s0_first;
-  input wire s0_last;
-  input wire [32:0] buf_rd_idx;
-  input wire [31:0] buf_rd_wgt;
-  input wire [ROWS_W-1:0] ex_rows;
-  input wire [ADDR_W-1:0] ex_tbase;
-  input wire [13:0] ex_units;
-  input wire [2:0] ex_shift;
-  input wire ex_small;
-  input wire [12:0] ex_row_bytes;
-  input wire [ROW_BEATS_W-1:0] ex_row_beats;
-  input wire [FMT_W-1:0] ex_fmt;
-  input wire ex_scale;
-  input wire [DIM_W-1:0] ex_dim;
-  input wire ex_policy;
-  input wire [POOL_W-1:0] ex_pool;
-  input wire [OFMT_W-1:0] ex_ofmt;
-  input wire [TAG_W-1:0] ex_tag;
-  input wire ex_weighted;
-  input wire ex_cut;
-  input wire ex_abort;
+  input wire [LANES_I-1:0] s0_valid;
+  input wire [LANES_I*2-1:0] s0_kind;
+  input wire [LANES_I*ENTRY_W-1:0] s0_entry;
+  input wire [LANES_I*32-1:0] s0_k;
+  input wire [LANES_I-1:0] s0_first;
+  input wire [LANES_I-1:0] s0_last;
+  input wire [LANES_I*JOB_W-1:0] s0_ctx;
+  input wire [LANES_I*PORT_W-1:0] s0_slice;
+  input wire [LANES_I*33-1:0] buf_rd_idx;
+  input wire [LANES_I*32-1:0] buf_rd_wgt;
+  input wire [JOBS*ROWS_W-1:0] job_rows;
+  input wire [JOBS*ADDR_W-1:0] job_tbase;
+  input wire [JOBS*14-1:0] job_units;
+  input wire [JOBS*3-1:0] job_shift;
+  input wire [JOBS-1:0] job_small;
+  input wire [JOBS*13-1:0] job_row_bytes;
+  input wire [JOBS*ROW_BEATS_W-1:0] job_row_beats;
+  input wire [JOBS-1:0] job_policy;
+  input wire [JOBS-1:0] job_weighted;
+  input wire [JOBS-1:0] job_cut;
+  input wire [JOBS-1:0] job_abort;
   input wire [ENTRIES*BAG_SLOT_W-1:0] ent_slot;
-  input wire [ENTRIES*PORT_W-1:0] ent_slice;
   input wire [ENTRIES*BAG_W-1:0] ent_bag;
   input wire [ENTRIES*BAG_W-1:0] ent_len;
   input wire [ENTRIES*OUT_ADDR_W-1:0] ent_out_addr;
   input wire [ENTRIES-1:0] ent_sent;
-  output wire row_credit;
-  output wire ld_valid;
-  output wire [ENTRY_W-1:0] ld_entry;
-  output wire ld_last;
+  input wire [ENTRIES-1:0] ent_ended;
+  output reg [NUM_PORTS-1:0] row_credit;
+  output wire [NUM_PORTS-1:0] ld_valid;
+  output wire [NUM_PORTS*ENTRY_W-1:0] ld_entry;
+  output wire [NUM_PORTS-1:0] ld_last;
+  output wire [NUM_PORTS-1:0] cl_valid;
+  output wire [NUM_PORTS*ENTRY_W-1:0] cl_entry;
+  output wire [NUM_PORTS-1:0] pop_valid;
+  output wire [NUM_PORTS*JOB_W-1:0] pop_ctx;
+  output reg [JOBS-1:0] reg_ctx_busy;
   output wire ix_req;
-  output wire ix_fault;
-  output wire [BAG_W-1:0] ix_bag;
-  output wire [POS_W-1:0] ix_pos;
+  output reg ix_fault;
+  output reg [BAG_W-1:0] ix_bag;
+  output reg [POS_W-1:0] ix_pos;
+  output reg [JOB_W-1:0] ix_ctx;
   input wire ix_grant;
-  output wire row_idle;
-  output wire [NUM_PORTS-1:0] sreq_valid;
+  output wire [NUM_PORTS-1:0] o_valid;
+  output wire [NUM_PORTS*JOB_W-1:0] o_ctx;
   input wire [NUM_PORTS-1:0] sreq_ready;
-  output reg [KIND_W-1:0] sreq_kind;
-  output reg [ADDR_W-1:0] sreq_addr;
-  output reg [PIECE_BEATS_W-1:0] sreq_beats;
-  output reg sreq_row_last;
-  output reg [ROW_BEATS_W-1:0] sreq_row_beats;
-  output wire [TAG_W-1:0] sreq_tag;
-  output reg [BAG_SLOT_W-1:0] sreq_slot;
-  output reg sreq_bag_first;
-  output reg sreq_bag_last;
-  output reg [31:0] sreq_weight;
-  output reg [POS_W-1:0] sreq_pos;
-  output reg [BFLAG_W-1:0] sreq_flags;
-  output reg [BAG_W-1:0] sreq_bag;
-  output reg [BAG_W-1:0] sreq_bag_len;
-  output reg [OUT_ADDR_W-1:0] sreq_out_addr;
-  output wire [FMT_W-1:0] sreq_fmt;
-  output wire sreq_scale;
-  output wire [DIM_W-1:0] sreq_dim;
-  output wire sreq_policy;
-  output wire [POOL_W-1:0] sreq_pool;
-  output wire [OFMT_W-1:0] sreq_ofmt;
+  output wire [NUM_PORTS*KIND_W-1:0] sreq_kind;
+  output wire [NUM_PORTS*ADDR_W-1:0] sreq_addr;
+  output wire [NUM_PORTS*PIECE_BEATS_W-1:0] sreq_beats;
+  output wire [NUM_PORTS-1:0] sreq_row_last;
+  output wire [NUM_PORTS*ROW_BEATS_W-1:0] sreq_row_beats;
+  output wire [NUM_PORTS*BAG_SLOT_W-1:0] sreq_slot;
+  output wire [NUM_PORTS-1:0] sreq_bag_first;
+  output wire [NUM_PORTS-1:0] sreq_bag_last;
+  output wire [NUM_PORTS*32-1:0] sreq_weight;
+  output wire [NUM_PORTS*POS_W-1:0] sreq_pos;
+  output wire [NUM_PORTS*BFLAG_W-1:0] sreq_flags;
+  output wire [NUM_PORTS*BAG_W-1:0] sreq_bag;
+  output wire [NUM_PORTS*BAG_W-1:0] sreq_bag_len;
+  output wire [NUM_PORTS*OUT_ADDR_W-1:0] sreq_out_addr;
 
-  // STAGE A, BUFFER READ
-  reg                a_valid;
-  reg  [        1:0] a_kind;
-  reg  [ENTRY_W-1:0] a_entry;
-  reg  [       31:0] a_k;
-  reg                a_first;
-  reg                a_last;
+  integer s;
 
-  // STAGE B, BOUNDS CHECK AND PARTIAL PRODUCTS
-  reg                b_valid;
-  reg  [        1:0] b_kind;
-  reg  [ENTRY_W-1:0] b_entry;
-  reg  [       31:0] b_k;
-  reg                b_first;
-  reg                b_last;
-  reg  [       32:0] b_idx;
-  reg  [       31:0] b_wgt;
-
-  // STAGE C, ROW ADDRESS
-  reg                c_valid;
-  reg  [        2:0] c_kind;
-  reg  [ENTRY_W-1:0] c_entry;
-  reg  [       31:0] c_k;
-  reg                c_first;
-  reg                c_last;
-  reg  [       31:0] c_wgt;
-  reg  [       29:0] c_prod_lo;
-  reg  [       29:0] c_prod_hi;
-
-  wire               b_oor = b_idx[32] || (b_idx[31:0] >= ex_rows);
-  wire [       29:0] b_prod_lo = b_idx[15:0] * ex_units;
-  wire [       29:0] b_prod_hi = b_idx[31:16] * ex_units;
-  reg  [        2:0] b_rkind;
-
-  always @(*) begin
-    case (b_kind)
-      S0_EMPTY: b_rkind = RK_EMPTY;
-      S0_CLOSE: b_rkind = RK_CLOSE;
-      default:  b_rkind = !b_oor ? RK_ROW : (ex_policy == POLICY_FAULT) ? RK_FAULT : RK_ZERO;
-    endcase
-  end
-
-  // three-operand add: base + low product + high product shifted by 16
-  wire [ADDR_W-1:0] c_off_lo = {{(ADDR_W - 30) {1'b0}}, c_prod_lo} << ex_shift;
-  wire [ADDR_W-1:0] c_off_hi = {{(ADDR_W - 46) {1'b0}}, c_prod_hi, 16'd0} << ex_shift;
-  wire [ADDR_W-1:0] c_addr = ex_tbase + c_off_lo + c_off_hi;
-
-  // ROW QUEUE
   /* verilator lint_off UNUSEDSIGNAL */
-  // The issue credit keeps the queue from filling, and the bound checker asserts it.
-  wire              rq_in_ready;
+  // The issue credit keeps every row queue from filling, and the bound checker asserts it.
+  wire [NUM_PORTS-1:0] rowq_push;
+  wire [NUM_PORTS-1:0] rowq_room;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire              rq_valid;
-  wire [ROWQ_W-1:0] rq_data;
-  wire [       3:0] rq_level;
-  reg               rq_pop;
 
-  emb_fifo #(
-      .WIDTH (ROWQ_W),
-      .DEPTH (ROWQ_DEPTH),
-      .ADDR_W(3)
-  ) u_rowq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (c_valid),
-      .in_ready (rq_in_ready),
-      .in_data  ({c_kind, c_entry, c_k, c_first, c_last, c_wgt, c_addr}),
-      .out_valid(rq_valid),
-      .out_ready(rq_pop),
-      .out_data (rq_data),
-      .level    (rq_level)
-  );
+  // LANE PIPELINES
+  reg [LANES_I-1:0] c_valid;
+  reg [LANES_I*PORT_W-1:0] c_slice;
+  reg [LANES_I*ROWQ_W-1:0] c_data;
+  reg [NUM_PORTS-1:0] stage_slice_a[0:LANES_I-1];
+  reg [NUM_PORTS-1:0] stage_slice_b[0:LANES_I-1];
+  reg [NUM_PORTS-1:0] stage_slice_c[0:LANES_I-1];
 
-  assign row_credit = ({1'b0, rq_level} + {4'd0, a_valid} + {4'd0, b_valid} + {4'd0, c_valid}) <
-      ROWQ_DEPTH[4:0];
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES_I; lane = lane + 1) begin : g_lane
+      // STAGE A, BUFFER READ
+      reg                a_valid;
+      reg  [        1:0] a_kind;
+      reg  [ENTRY_W-1:0] a_entry;
+      reg  [       31:0] a_k;
+      reg                a_first;
+      reg                a_last;
+      reg  [  JOB_W-1:0] a_ctx;
+      reg  [ PORT_W-1:0] a_slice;
 
-  wire [2:0] h_kind = rq_data[ROWQ_W-1-:3];
-  wire [ENTRY_W-1:0] h_entry = rq_data[ROWQ_W-4-:ENTRY_W];
-  wire [31:0] h_k = rq_data[ADDR_W+32+2+:32];
-  wire h_first = rq_data[ADDR_W+32+1];
-  wire h_last = rq_data[ADDR_W+32];
-  wire [31:0] h_wgt = rq_data[ADDR_W+:32];
-  wire [ADDR_W-1:0] h_addr = rq_data[ADDR_W-1:0];
+      // STAGE B, BOUNDS CHECK AND PARTIAL PRODUCTS
+      reg                b_valid;
+      reg  [        1:0] b_kind;
+      reg  [ENTRY_W-1:0] b_entry;
+      reg  [       31:0] b_k;
+      reg                b_first;
+      reg                b_last;
+      reg  [  JOB_W-1:0] b_ctx;
+      reg  [ PORT_W-1:0] b_slice;
+      reg  [       32:0] b_idx;
+      reg  [       31:0] b_wgt;
 
-  // PIECE SPLIT AT LINE BOUNDARIES
-  // Every piece but the last ends at a line boundary, so the next piece starts on the next
-  // line and its address needs no adder after the piece size.
-  reg pc_active;  // a row is part way through its pieces
-  reg [ADDR_W-1:0] pc_addr;
-  reg [12:0] pc_rem;
-  reg o_valid;
-  reg [PORT_W-1:0] o_slice;
+      // STAGE C, ROW ADDRESS
+      reg                c_valid_q;
+      reg  [        2:0] c_kind;
+      reg  [ENTRY_W-1:0] c_entry;
+      reg  [       31:0] c_k;
+      reg                c_first;
+      reg                c_last;
+      reg  [  JOB_W-1:0] c_ctx;
+      reg  [ PORT_W-1:0] c_slice_q;
+      reg  [       31:0] c_wgt;
+      reg  [       29:0] c_prod_lo;
+      reg  [       29:0] c_prod_hi;
 
-  wire [ADDR_W-1:0] cur_addr = pc_active ? pc_addr : h_addr;
-  wire [12:0] cur_rem = pc_active ? pc_rem : ex_row_bytes;
-  wire [8:0] line_room = 9'd256 - {1'b0, cur_addr[7:0]};
-  wire piece_last = ex_small || (cur_rem <= {4'd0, line_room});
-  wire [12:0] piece_bytes = piece_last ? cur_rem : {4'd0, line_room};
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the beat count bits of the rounded size are used.
-  wire [12:0] piece_round = piece_bytes + (BEAT_BYTES[12:0] - 13'd1);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [PIECE_BEATS_W-1:0] piece_beats =
-      ex_small ? {{(PIECE_BEATS_W - 1) {1'b0}}, 1'b1} : piece_round[BEAT_SHIFT+:PIECE_BEATS_W];
+      wire [       13:0] b_units = job_units[b_ctx*14+:14];
+      wire               b_oor = b_idx[32] || (b_idx[31:0] >= job_rows[b_ctx*ROWS_W+:ROWS_W]);
+      wire [       29:0] b_prod_lo = b_idx[15:0] * b_units;
+      wire [       29:0] b_prod_hi = b_idx[31:16] * b_units;
+      reg  [        2:0] b_rkind;
 
-  wire o_accept = o_valid && sreq_ready[o_slice];
-  wire o_free = !o_valid || o_accept;
-  wire h_squash = ex_cut && !pc_active && (h_kind != RK_CLOSE);
-  wire h_event = rq_valid && !h_squash && ((h_kind == RK_ZERO) || (h_kind == RK_FAULT));
-  wire ld_fire;
-  reg h_load;
-
-  assign ix_req   = h_event && ((h_kind == RK_FAULT) || o_free);
-  assign ix_fault = (h_kind == RK_FAULT);
-  assign ix_bag   = ent_bag[h_entry*BAG_W+:BAG_W];
-  assign ix_pos   = h_k;
-
-  always @(*) begin
-    rq_pop = 1'b0;
-    h_load = 1'b0;
-    if (rq_valid) begin
-      if (h_squash) begin
-        rq_pop = 1'b1;
-      end else begin
-        case (h_kind)
-          RK_FAULT: rq_pop = ix_grant;
-          RK_ZERO: begin
-            rq_pop = o_free && ix_grant;
-            h_load = rq_pop;
-          end
-          RK_ROW: begin
-            h_load = o_free;
-            rq_pop = o_free && piece_last;
-          end
-          default: begin
-            rq_pop = o_free;
-            h_load = o_free;
-          end
+      always @(*) begin
+        case (b_kind)
+          S0_EMPTY: b_rkind = RK_EMPTY;
+          S0_CLOSE: b_rkind = RK_CLOSE;
+          default:
+          b_rkind = !b_oor ? RK_ROW : (job_policy[b_ctx] == POLICY_FAULT) ? RK_FAULT : RK_ZERO;
         endcase
       end
+
+      // three-operand add: base + low product + high product shifted by 16
+      wire [        2:0] c_shift = job_shift[c_ctx*3+:3];
+      wire [ADDR_W-1:0] c_off_lo = {{(ADDR_W - 30) {1'b0}}, c_prod_lo} << c_shift;
+      wire [ADDR_W-1:0] c_off_hi = {{(ADDR_W - 46) {1'b0}}, c_prod_hi, 16'd0} << c_shift;
+      wire [ADDR_W-1:0] c_addr = job_tbase[c_ctx*ADDR_W+:ADDR_W] + c_off_lo + c_off_hi;
+
+      always @(*) begin
+        c_valid[lane] = c_valid_q;
+        c_slice[lane*PORT_W+:PORT_W] = c_slice_q;
+        c_data[lane*ROWQ_W+:ROWQ_W] = {
+          c_kind, c_entry, c_k, c_first, c_last, c_wgt, c_addr, c_ctx
+        };
+        stage_slice_a[lane] = a_valid ? ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << a_slice) : {NUM_PORTS{1'b0}};
+        stage_slice_b[lane] = b_valid ? ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << b_slice) : {NUM_PORTS{1'b0}};
+        stage_slice_c[lane] = c_valid_q ? ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << c_slice_q) : {NUM_PORTS{1'b0}};
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          a_valid   <= 1'b0;
+          a_kind    <= 2'd0;
+          a_entry   <= {ENTRY_W{1'b0}};
+          a_k       <= 32'd0;
+          a_first   <= 1'b0;
+          a_last    <= 1'b0;
+          a_ctx     <= {JOB_W{1'b0}};
+          a_slice   <= {PORT_W{1'b0}};
+          b_valid   <= 1'b0;
+          b_kind    <= 2'd0;
+          b_entry   <= {ENTRY_W{1'b0}};
+          b_k       <= 32'd0;
+          b_first   <= 1'b0;
+          b_last    <= 1'b0;
+          b_ctx     <= {JOB_W{1'b0}};
+          b_slice   <= {PORT_W{1'b0}};
+          b_idx     <= 33'd0;
+          b_wgt     <= 32'd0;
+          c_valid_q <= 1'b0;
+          c_kind    <= 3'd0;
+          c_entry   <= {ENTRY_W{1'b0}};
+          c_k       <= 32'd0;
+          c_first   <= 1'b0;
+          c_last    <= 1'b0;
+          c_ctx     <= {JOB_W{1'b0}};
+          c_slice_q <= {PORT_W{1'b0}};
+          c_wgt     <= 32'd0;
+          c_prod_lo <= 30'd0;
+          c_prod_hi <= 30'd0;
+        end else begin
+          a_valid <= s0_valid[lane];
+          if (s0_valid[lane]) begin
+            a_kind  <= s0_kind[lane*2+:2];
+            a_entry <= s0_entry[lane*ENTRY_W+:ENTRY_W];
+            a_k     <= s0_k[lane*32+:32];
+            a_first <= s0_first[lane];
+            a_last  <= s0_last[lane];
+            a_ctx   <= s0_ctx[lane*JOB_W+:JOB_W];
+            a_slice <= s0_slice[lane*PORT_W+:PORT_W];
+          end
+
+          b_valid <= a_valid;
+          if (a_valid) begin
+            b_kind  <= a_kind;
+            b_entry <= a_entry;
+            b_k     <= a_k;
+            b_first <= a_first;
+            b_last  <= a_last;
+            b_ctx   <= a_ctx;
+            b_slice <= a_slice;
+            b_idx   <= (a_kind == S0_ELEM) ? buf_rd_idx[lane*33+:33] : 33'd0;
+            b_wgt   <= ((a_kind == S0_ELEM) && job_weighted[a_ctx]) ? buf_rd_wgt[lane*32+:32] : FP32_ONE;
+          end
+
+          c_valid_q <= b_valid;
+          if (b_valid) begin
+            c_kind    <= b_rkind;
+            c_entry   <= b_entry;
+            c_k       <= b_k;
+            c_first   <= b_first;
+            c_last    <= b_last;
+            c_ctx     <= b_ctx;
+            c_slice_q <= b_slice;
+            c_wgt     <= b_wgt;
+            c_prod_lo <= b_prod_lo;
+            c_prod_hi <= b_prod_hi;
+          end
+        end
+      end
     end
-  end
+  endgenerate
 
-  assign ld_fire = h_load;
-  assign ld_valid = ld_fire;
-  assign ld_entry = h_entry;
-  assign ld_last  = (h_kind == RK_CLOSE) || (h_kind == RK_EMPTY) || (h_last && (h_kind != RK_ROW || piece_last));
+  // EVENT ARBITRATION OVER THE SLICES
+  wire [NUM_PORTS-1:0] ix_req_s;
+  wire [NUM_PORTS-1:0] ix_fault_s;
+  wire [NUM_PORTS*BAG_W-1:0] ix_bag_s;
+  wire [NUM_PORTS*POS_W-1:0] ix_pos_s;
+  wire [NUM_PORTS*JOB_W-1:0] ix_ctx_s;
+  wire [NUM_PORTS-1:0] ix_gnt;
 
-  // PIPELINE REGISTERS
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a_valid   <= 1'b0;
-      a_kind    <= 2'd0;
-      a_entry   <= {ENTRY_W{1'b0}};
-      a_k       <= 32'd0;
-      a_first   <= 1'b0;
-      a_last    <= 1'b0;
-      b_valid   <= 1'b0;
-      b_kind    <= 2'd0;
-      b_entry   <= {ENTRY_W{1'b0}};
-      b_k       <= 32'd0;
-      b_first   <= 1'b0;
-      b_last    <= 1'b0;
-      b_idx     <= 33'd0;
-      b_wgt     <= 32'd0;
-      c_valid   <= 1'b0;
-      c_kind    <= 3'd0;
-      c_entry   <= {ENTRY_W{1'b0}};
-      c_k       <= 32'd0;
-      c_first   <= 1'b0;
-      c_last    <= 1'b0;
-      c_wgt     <= 32'd0;
-      c_prod_lo <= 30'd0;
-      c_prod_hi <= 30'd0;
-      pc_active <= 1'b0;
-      pc_addr   <= {ADDR_W{1'b0}};
-      pc_rem    <= 13'd0;
-    end else begin
-      a_valid <= s0_valid;
-      if (s0_valid) begin
-        a_kind  <= s0_kind;
-        a_entry <= s0_entry;
-        a_k     <= s0_k;
-        a_first <= s0_first;
-        a_last  <= s0_last;
-      end
-
-      b_valid <= a_valid;
-      if (a_valid) begin
-        b_kind  <= a_kind;
-        b_entry <= a_entry;
-        b_k     <= a_k;
-        b_first <= a_first;
-        b_last  <= a_last;
-        b_idx   <= (a_kind == S0_ELEM) ? buf_rd_idx : 33'd0;
-        b_wgt   <= ((a_kind == S0_ELEM) && ex_weighted) ? buf_rd_wgt : FP32_ONE;
-      end
-
-      c_valid <= b_valid;
-      if (b_valid) begin
-        c_kind    <= b_rkind;
-        c_entry   <= b_entry;
-        c_k       <= b_k;
-        c_first   <= b_first;
-        c_last    <= b_last;
-        c_wgt     <= b_wgt;
-        c_prod_lo <= b_prod_lo;
-        c_prod_hi <= b_prod_hi;
-      end
-
-      if (h_load && (h_kind == RK_ROW)) begin
-        pc_active <= !piece_last;
-        pc_addr   <= {cur_addr[ADDR_W-1:8] + {{(ADDR_W - 9) {1'b0}}, 1'b1}, 8'd0};
-        pc_rem    <= cur_rem - piece_bytes;
-      end
+  generate
+    if (NUM_PORTS > 1) begin : g_ix_arb
+      emb_rr_arb #(
+          .N(NUM_PORTS)
+      ) u_ix_arb (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .req  (ix_req_s),
+          .take (ix_grant),
+          .grant(ix_gnt)
+      );
+    end else begin : g_ix_one
+      assign ix_gnt = ix_req_s;
     end
-  end
+  endgenerate
 
-  // SLICE REQUEST REGISTER
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      o_valid        <= 1'b0;
-      o_slice        <= {PORT_W{1'b0}};
-      sreq_kind      <= KIND_END;
-      sreq_addr      <= {ADDR_W{1'b0}};
-      sreq_beats     <= {PIECE_BEATS_W{1'b0}};
-      sreq_row_last  <= 1'b0;
-      sreq_row_beats <= {ROW_BEATS_W{1'b0}};
-      sreq_slot      <= {BAG_SLOT_W{1'b0}};
-      sreq_bag_first <= 1'b0;
-      sreq_bag_last  <= 1'b0;
-      sreq_weight    <= 32'd0;
-      sreq_pos       <= {POS_W{1'b0}};
-      sreq_flags     <= {BFLAG_W{1'b0}};
-      sreq_bag       <= {BAG_W{1'b0}};
-      sreq_bag_len   <= {BAG_W{1'b0}};
-      sreq_out_addr  <= {OUT_ADDR_W{1'b0}};
-    end else begin
-      if (o_accept) o_valid <= 1'b0;
-      if (h_load) begin
-        o_valid        <= 1'b1;
-        o_slice        <= ent_slice[h_entry*PORT_W+:PORT_W];
-        sreq_slot      <= ent_slot[h_entry*BAG_SLOT_W+:BAG_SLOT_W];
-        sreq_bag       <= ent_bag[h_entry*BAG_W+:BAG_W];
-        sreq_bag_len   <= ent_len[h_entry*BAG_W+:BAG_W];
-        sreq_out_addr  <= ent_out_addr[h_entry*OUT_ADDR_W+:OUT_ADDR_W];
-        sreq_bag_last  <= ld_last;
-        sreq_row_beats <= ex_row_beats;
-        sreq_addr      <= {ADDR_W{1'b0}};
-        sreq_beats     <= {PIECE_BEATS_W{1'b0}};
-        sreq_row_last  <= 1'b1;
-        sreq_weight    <= FP32_ONE;
-        sreq_pos       <= {POS_W{1'b0}};
-        sreq_flags     <= {BFLAG_W{1'b0}};
-        case (h_kind)
-          RK_ROW: begin
-            sreq_kind      <= KIND_ROW;
-            sreq_addr      <= cur_addr;
-            sreq_beats     <= piece_beats;
-            sreq_row_last  <= piece_last;
-            sreq_weight    <= h_wgt;
-            sreq_pos       <= h_k;
-            sreq_bag_first <= h_first && !pc_active;
-          end
-          RK_ZERO: begin
-            sreq_kind               <= KIND_ZERO;
-            sreq_weight             <= h_wgt;
-            sreq_pos                <= h_k;
-            sreq_flags[BFLAG_ERROR] <= 1'b1;
-            sreq_bag_first          <= h_first;
-          end
-          RK_EMPTY: begin
-            sreq_kind               <= KIND_END;
-            sreq_row_beats          <= {ROW_BEATS_W{1'b0}};
-            sreq_flags[BFLAG_EMPTY] <= 1'b1;
-            sreq_bag_first          <= 1'b1;
-          end
-          default: begin
-            sreq_kind                 <= KIND_END;
-            sreq_row_beats            <= {ROW_BEATS_W{1'b0}};
-            sreq_flags[BFLAG_ERROR]   <= !ex_abort;
-            sreq_flags[BFLAG_ABORTED] <= ex_abort;
-            sreq_bag_first            <= !ent_sent[h_entry];
-          end
-        endcase
+  assign ix_req = |ix_req_s;
+
+  always @(*) begin
+    ix_fault = 1'b0;
+    ix_bag   = {BAG_W{1'b0}};
+    ix_pos   = {POS_W{1'b0}};
+    ix_ctx   = {JOB_W{1'b0}};
+    for (s = 0; s < NUM_PORTS; s = s + 1) begin
+      if (ix_gnt[s]) begin
+        ix_fault = ix_fault_s[s];
+        ix_bag   = ix_bag_s[s*BAG_W+:BAG_W];
+        ix_pos   = ix_pos_s[s*POS_W+:POS_W];
+        ix_ctx   = ix_ctx_s[s*JOB_W+:JOB_W];
       end
     end
   end
 
-  assign sreq_valid  = o_valid ? ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << o_slice) : {NUM_PORTS{1'b0}};
-  assign sreq_tag    = ex_tag;
-  assign sreq_fmt    = ex_fmt;
-  assign sreq_scale  = ex_scale;
-  assign sreq_dim    = ex_dim;
-  assign sreq_policy = ex_policy;
-  assign sreq_pool   = ex_pool;
-  assign sreq_ofmt   = ex_ofmt;
+  // REQUEST REGISTER OCCUPANCY PER JOB
+  always @(*) begin
+    reg_ctx_busy = {JOBS{1'b0}};
+    for (s = 0; s < NUM_PORTS; s = s + 1) begin
+      if (o_valid[s]) reg_ctx_busy[o_ctx[s*JOB_W+:JOB_W]] = 1'b1;
+    end
+  end
 
-  assign row_idle = !a_valid && !b_valid && !c_valid && !rq_valid && !o_valid && !pc_active;
+  // SLICES
+  genvar slice;
+  generate
+    for (slice = 0; slice < NUM_PORTS; slice = slice + 1) begin : g_slice
+      // ROW QUEUE
+      reg                q_in_valid;
+      reg  [ROWQ_W-1:0] q_in_data;
+      reg  [       3:0] q_inflight;
+      wire               rq_in_ready;
+      wire               rq_valid;
+      wire [ROWQ_W-1:0] rq_data;
+      wire [       3:0] rq_level;
+      reg                rq_pop;
+      integer            m;
+
+      always @(*) begin
+        q_in_valid = 1'b0;
+        q_in_data  = {ROWQ_W{1'b0}};
+        q_inflight = 4'd0;
+        for (m = 0; m < LANES_I; m = m + 1) begin
+          if (c_valid[m] && (c_slice[m*PORT_W+:PORT_W] == slice)) begin
+            q_in_valid = 1'b1;
+            q_in_data  = c_data[m*ROWQ_W+:ROWQ_W];
+          end
+          q_inflight = q_inflight + {3'd0, stage_slice_a[m][slice]} +
+              {3'd0, stage_slice_b[m][slice]} + {3'd0, stage_slice_c[m][slice]};
+        end
+        row_credit[slice] = ({1'b0, rq_level} + {1'b0, q_inflight}) < ROWQ_DEPTH[4:0];
+      end
+
+      emb_fifo #(
+          .WIDTH (ROWQ_W),
+          .DEPTH (ROWQ_DEPTH),
+          .ADDR_W(3)
+      ) u_rowq (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (q_in_valid),
+          .in_ready (rq_in_ready),
+          .in_data  (q_in_data),
+          .out_valid(rq_valid),
+          .out_ready(rq_pop),
+          .out_data (rq_data),
+          .level    (rq_level)
+      );
+
+      assign rowq_push[slice] = q_in_valid;
+      assign rowq_room[slice] = rq_in_ready;
+
+      wire [2:0] h_kind = rq_data[ROWQ_W-1-:3];
+      wire [ENTRY_W-1:0] h_entry = rq_data[ROWQ_W-4-:ENTRY_W];
+      wire [31:0] h_k = rq_data[JOB_W+ADDR_W+32+2+:32];
+      wire h_first = rq_data[JOB_W+ADDR_W+32+1];
+      wire h_last = rq_data[JOB_W+ADDR_W+32];
+      wire [31:0] h_wgt = rq_data[JOB_W+ADDR_W+:32];
+      wire [ADDR_W-1:0] h_addr = rq_data[JOB_W+:ADDR_W];
+      wire [JOB_W-1:0] h_ctx = rq_data[JOB_W-1:0];
+      wire h_small = job_small[h_ctx];
+      wire h_cut = job_cut[h_ctx];
+
+      // PIECE SPLIT AT LINE BOUNDARIES
+      // Every piece but the last ends at a line boundary, so the next piece starts on the next
+      // line and its address needs no adder after the piece size.
+      reg pc_active;  // a row is part way through its pieces
+      reg [ADDR_W-1:0] pc_addr;
+      reg [12:0] pc_rem;
+      reg o_valid_q;
+      reg [JOB_W-1:0] o_ctx_q;
+
+      wire [ADDR_W-1:0] cur_addr = pc_active ? pc_addr : h_addr;
+      wire [12:0] cur_rem = pc_active ? pc_rem : job_row_bytes[h_ctx*13+:13];
+      wire [8:0] line_room = 9'd256 - {1'b0, cur_addr[7:0]};
+      wire piece_last = h_small || (cur_rem <= {4'd0, line_room});
+      wire [12:0] piece_bytes = piece_last ? cur_rem : {4'd0, line_room};
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Only the beat count bits of the rounded size are used.
+      wire [12:0] piece_round = piece_bytes + (BEAT_BYTES[12:0] - 13'd1);
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [PIECE_BEATS_W-1:0] piece_beats =
+          h_small ? {{(PIECE_BEATS_W - 1) {1'b0}}, 1'b1} : piece_round[BEAT_SHIFT+:PIECE_BEATS_W];
+
+      // A close token for a bag whose last token has already gone is dropped.
+      wire o_accept = o_valid_q && sreq_ready[slice];
+      wire o_free = !o_valid_q || o_accept;
+      wire h_squash = h_cut && !pc_active && (h_kind != RK_CLOSE);
+      wire h_drop = (h_kind == RK_CLOSE) && ent_ended[h_entry];
+      wire h_event = rq_valid && !h_squash && ((h_kind == RK_ZERO) || (h_kind == RK_FAULT));
+      wire h_grant = ix_grant && ix_gnt[slice];
+      reg h_load;
+
+      assign ix_req_s[slice] = h_event && ((h_kind == RK_FAULT) || o_free);
+      assign ix_fault_s[slice] = (h_kind == RK_FAULT);
+      assign ix_bag_s[slice*BAG_W+:BAG_W] = ent_bag[h_entry*BAG_W+:BAG_W];
+      assign ix_pos_s[slice*POS_W+:POS_W] = h_k;
+      assign ix_ctx_s[slice*JOB_W+:JOB_W] = h_ctx;
+
+      always @(*) begin
+        rq_pop = 1'b0;
+        h_load = 1'b0;
+        if (rq_valid) begin
+          if (h_squash || h_drop) begin
+            rq_pop = 1'b1;
+          end else begin
+            case (h_kind)
+              RK_FAULT: rq_pop = h_grant;
+              RK_ZERO: begin
+                rq_pop = o_free && h_grant;
+                h_load = rq_pop;
+              end
+              RK_ROW: begin
+                h_load = o_free;
+                rq_pop = o_free && piece_last;
+              end
+              default: begin
+                rq_pop = o_free;
+                h_load = o_free;
+              end
+            endcase
+          end
+        end
+      end
+
+      wire h_bag_last = (h_kind == RK_CLOSE) || (h_kind == RK_EMPTY) ||
+          (h_last && ((h_kind != RK_ROW) || piece_last));
+
+      assign ld_valid[slice] = h_load;
+      assign ld_entry[slice*ENTRY_W+:ENTRY_W] = h_entry;
+      assign ld_last[slice] = h_load && h_bag_last && (h_kind != RK_CLOSE);
+      assign cl_valid[slice] = rq_pop && (h_kind == RK_CLOSE);
+      assign cl_entry[slice*ENTRY_W+:ENTRY_W] = h_entry;
+      assign pop_valid[slice] = rq_pop;
+      assign pop_ctx[slice*JOB_W+:JOB_W] = h_ctx;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pc_active <= 1'b0;
+          pc_addr   <= {ADDR_W{1'b0}};
+          pc_rem    <= 13'd0;
+        end else if (h_load && (h_kind == RK_ROW)) begin
+          pc_active <= !piece_last;
+          pc_addr   <= {cur_addr[ADDR_W-1:8] + {{(ADDR_W - 9) {1'b0}}, 1'b1}, 8'd0};
+          pc_rem    <= cur_rem - piece_bytes;
+        end
+      end
+
+      // SLICE REQUEST REGISTER
+      reg [KIND_W-1:0] r_kind;
+      reg [ADDR_W-1:0] r_addr;
+      reg [PIECE_BEATS_W-1:0] r_beats;
+      reg r_row_last;
+      reg [ROW_BEATS_W-1:0] r_row_beats;
+      reg [BAG_SLOT_W-1:0] r_slot;
+      reg r_bag_first;
+      reg r_bag_last;
+      reg [31:0] r_weight;
+      reg [POS_W-1:0] r_pos;
+      reg [BFLAG_W-1:0] r_flags;
+      reg [BAG_W-1:0] r_bag;
+      reg [BAG_W-1:0] r_bag_len;
+      reg [OUT_ADDR_W-1:0] r_out_addr;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          o_valid_q   <= 1'b0;
+          o_ctx_q     <= {JOB_W{1'b0}};
+          r_kind      <= KIND_END;
+          r_addr      <= {ADDR_W{1'b0}};
+          r_beats     <= {PIECE_BEATS_W{1'b0}};
+          r_row_last  <= 1'b0;
+          r_row_beats <= {ROW_BEATS_W{1'b0}};
+          r_slot      <= {BAG_SLOT_W{1'b0}};
+          r_bag_first <= 1'b0;
+          r_bag_last  <= 1'b0;
+          r_weight    <= 32'd0;
+          r_pos       <= {POS_W{1'b0}};
+          r_flags     <= {BFLAG_W{1'b0}};
+          r_bag       <= {BAG_W{1'b0}};
+          r_bag_len   <= {BAG_W{1'b0}};
+          r_out_addr  <= {OUT_ADDR_W{1'b0}};
+        end else begin
+          if (o_accept) o_valid_q <= 1'b0;
+          if (h_load) begin
+            o_valid_q   <= 1'b1;
+            o_ctx_q     <= h_ctx;
+            r_slot      <= ent_slot[h_entry*BAG_SLOT_W+:BAG_SLOT_W];
+            r_bag       <= ent_bag[h_entry*BAG_W+:BAG_W];
+            r_bag_len   <= ent_len[h_entry*BAG_W+:BAG_W];
+            r_out_addr  <= ent_out_addr[h_entry*OUT_ADDR_W+:OUT_ADDR_W];
+            r_bag_last  <= h_bag_last;
+            r_row_beats <= job_row_beats[h_ctx*ROW_BEATS_W+:ROW_BEATS_W];
+            r_addr      <= {ADDR_W{1'b0}};
+            r_beats     <= {PIECE_BEATS_W{1'b0}};
+            r_row_last  <= 1'b1;
+            r_weight    <= FP32_ONE;
+            r_pos       <= {POS_W{1'b0}};
+            r_flags     <= {BFLAG_W{1'b0}};
+            case (h_kind)
+              RK_ROW: begin
+                r_kind      <= KIND_ROW;
+                r_addr      <= cur_addr;
+                r_beats     <= piece_beats;
+                r_row_last  <= piece_last;
+                r_weight    <= h_wgt;
+                r_pos       <= h_k;
+                r_bag_first <= h_first && !pc_active;
+              end
+              RK_ZERO: begin
+                r_kind               <= KIND_ZERO;
+                r_weight             <= h_wgt;
+                r_pos                <= h_k;
+                r_flags[BFLAG_ERROR] <= 1'b1;
+                r_bag_first          <= h_first;
+              end
+              RK_EMPTY: begin
+                r_kind               <= KIND_END;
+                r_row_beats          <= {ROW_BEATS_W{1'b0}};
+                r_flags[BFLAG_EMPTY] <= 1'b1;
+                r_bag_first          <= 1'b1;
+              end
+              default: begin
+                r_kind                 <= KIND_END;
+                r_row_beats            <= {ROW_BEATS_W{1'b0}};
+                r_flags[BFLAG_ERROR]   <= !job_abort[h_ctx];
+                r_flags[BFLAG_ABORTED] <= job_abort[h_ctx];
+                r_bag_first            <= !ent_sent[h_entry];
+              end
+            endcase
+          end
+        end
+      end
+
+      assign o_valid[slice] = o_valid_q;
+      assign o_ctx[slice*JOB_W+:JOB_W] = o_ctx_q;
+      assign sreq_kind[slice*KIND_W+:KIND_W] = r_kind;
+      assign sreq_addr[slice*ADDR_W+:ADDR_W] = r_addr;
+      assign sreq_beats[slice*PIECE_BEATS_W+:PIECE_BEATS_W] = r_beats;
+      assign sreq_row_last[slice] = r_row_last;
+      assign sreq_row_beats[slice*ROW_BEATS_W+:ROW_BEATS_W] = r_row_beats;
+      assign sreq_slot[slice*BAG_SLOT_W+:BAG_SLOT_W] = r_slot;
+      assign sreq_bag_first[slice] = r_bag_first;
+      assign sreq_bag_last[slice] = r_bag_last;
+      assign sreq_weight[slice*32+:32] = r_weight;
+      assign sreq_pos[slice*POS_W+:POS_W] = r_pos;
+      assign sreq_flags[slice*BFLAG_W+:BFLAG_W] = r_flags;
+      assign sreq_bag[slice*BAG_W+:BAG_W] = r_bag;
+      assign sreq_bag_len[slice*BAG_W+:BAG_W] = r_bag_len;
+      assign sreq_out_addr[slice*OUT_ADDR_W+:OUT_ADDR_W] = r_out_addr;
+    end
+  endgenerate
 
 endmodule

@@ -1,4 +1,4 @@
-// Index and weight stream buffer, one element per bank word.
+// Index and weight stream buffer, one element per bank word, one read port per lane.
 module emb_idx_sbuf (
     clk,
     wr_idx_en,
@@ -25,20 +25,37 @@ module emb_idx_sbuf (
   input wire [BANKS*BANK_AW-1:0] wr_addr;
   input wire [BANKS*33-1:0] wr_idx_data;
   input wire [BANKS*32-1:0] wr_wgt_data;
-  input wire rd_en;
-  input wire [9:0] rd_p;
-  output wire [32:0] rd_idx;
-  output wire [31:0] rd_wgt;
+  input wire [IDX_LANES-1:0] rd_en;
+  input wire [IDX_LANES*10-1:0] rd_p;
+  output reg [IDX_LANES*33-1:0] rd_idx;
+  output reg [IDX_LANES*32-1:0] rd_wgt;
+
+  integer lane;
 
   wire [BANKS*33-1:0] idx_rd_data;
   wire [BANKS*32-1:0] wgt_rd_data;
-  reg  [  BANK_W-1:0] rd_bank_q;
+  reg [IDX_LANES*BANK_W-1:0] rd_bank_q;
 
   // BANKS
+  // The issue stage never reads one bank for two lanes in a cycle, so each bank takes the
+  // address of the lane that reads it.
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire bank_rd = rd_en && (rd_p[BANK_W-1:0] == bank);
+      reg bank_rd;
+      reg [BANK_AW-1:0] bank_addr;
+      integer l;
+
+      always @(*) begin
+        bank_rd   = 1'b0;
+        bank_addr = {BANK_AW{1'b0}};
+        for (l = IDX_LANES - 1; l >= 0; l = l - 1) begin
+          if (rd_en[l] && (rd_p[l*10+:BANK_W] == bank)) begin
+            bank_rd   = 1'b1;
+            bank_addr = rd_p[l*10+BANK_W+:BANK_AW];
+          end
+        end
+      end
 
       emb_ram_1r1w #(
           .WIDTH (33),
@@ -50,7 +67,7 @@ module emb_idx_sbuf (
           .wr_addr(wr_addr[bank*BANK_AW+:BANK_AW]),
           .wr_data(wr_idx_data[bank*33+:33]),
           .rd_en  (bank_rd),
-          .rd_addr(rd_p[9:BANK_W]),
+          .rd_addr(bank_addr),
           .rd_data(idx_rd_data[bank*33+:33])
       );
 
@@ -64,18 +81,24 @@ module emb_idx_sbuf (
           .wr_addr(wr_addr[bank*BANK_AW+:BANK_AW]),
           .wr_data(wr_wgt_data[bank*32+:32]),
           .rd_en  (bank_rd),
-          .rd_addr(rd_p[9:BANK_W]),
+          .rd_addr(bank_addr),
           .rd_data(wgt_rd_data[bank*32+:32])
       );
     end
   endgenerate
 
-  // OUTPUT BANK SELECT
+  // OUTPUT BANK SELECT PER LANE
   always @(posedge clk) begin
-    if (rd_en) rd_bank_q <= rd_p[BANK_W-1:0];
+    for (lane = 0; lane < IDX_LANES; lane = lane + 1) begin
+      if (rd_en[lane]) rd_bank_q[lane*BANK_W+:BANK_W] <= rd_p[lane*10+:BANK_W];
+    end
   end
 
-  assign rd_idx = idx_rd_data[rd_bank_q*33+:33];
-  assign rd_wgt = wgt_rd_data[rd_bank_q*32+:32];
+  always @(*) begin
+    for (lane = 0; lane < IDX_LANES; lane = lane + 1) begin
+      rd_idx[lane*33+:33] = idx_rd_data[rd_bank_q[lane*BANK_W+:BANK_W]*33+:33];
+      rd_wgt[lane*32+:32] = wgt_rd_data[rd_bank_q[lane*BANK_W+:BANK_W]*32+:32];
+    end
+  end
 
 endmodule

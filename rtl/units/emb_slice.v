@@ -26,6 +26,9 @@ module emb_slice (
     sreq_policy,
     sreq_pool,
     sreq_ofmt,
+    sreq_table,
+    sreq_version,
+    sreq_class,
     slc_free_beats,
     red_slot_free,
     red_slot_id,
@@ -114,6 +117,12 @@ module emb_slice (
   input wire sreq_policy;
   input wire [POOL_W-1:0] sreq_pool;
   input wire [OFMT_W-1:0] sreq_ofmt;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The cache keys its lines and class masks on these, every row piece goes around it until then.
+  input wire [TABLE_W-1:0] sreq_table;
+  input wire [VER_W-1:0] sreq_version;
+  input wire [CLASS_W-1:0] sreq_class;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [FREE_W-1:0] slc_free_beats;
   output wire red_slot_free;
   output wire [BAG_SLOT_W-1:0] red_slot_id;
