@@ -204,7 +204,8 @@ Control reads
 -------------
 
 Commands, offsets, indices and weights are read through port 0 with AXI IDs
-0xC0 to 0xFF. ``emb_cq`` uses control IDs 0 to 7 and ``emb_idx`` 8 to 63.
+0xC0 to 0xFF. ``emb_cq`` uses control IDs 0 to 7 and ``emb_idx`` 8 to 47.
+IDs 48 to 63 are left to the backward units.
 ``emb_crd_arb`` merges the two requesters into ``emb_rd`` of port 0 and
 returns each beat to the owner of its ID. The requester reserves room for
 the whole burst before it asks, so returns have no ready.
@@ -237,11 +238,14 @@ the whole burst before it asks, so returns have no ready.
 Slice request: emb_idx to a slice
 ---------------------------------
 
-``emb_idx`` sends one token per cycle. The payload is shared by all slices
-and ``sreq_valid`` has one bit per slice. A token is a row piece (at most
-one 256-byte line of a row, one INCR burst), a zero row, or a bag end. Every
-token carries the bag fields, which the slice keeps per bag slot from the
-bag's first token.
+``emb_idx`` has one request register per slice and can send a token to
+every slice in the same cycle. Every signal below is a flat vector with slice
+``p`` in ``[p*w +: w]``, and each slice takes its own part. ``sreq_ready`` of
+a slice never depends on ``sreq_valid`` of another. A token is a row piece
+(at most one 256-byte line of a row, one INCR burst), a zero row, or a bag
+end. Every token carries the bag fields, which the slice keeps per bag slot
+from the bag's first token, and the job's table, version slot and cache
+class from its dispatch snapshot.
 
 .. list-table::
    :header-rows: 1
@@ -295,6 +299,9 @@ bag's first token.
    * - ``sreq_pool``, ``sreq_ofmt``
      - 2, 2
      - pooling mode and output format
+   * - ``sreq_table``, ``sreq_version``, ``sreq_class``
+     - ``TABLE_W``, ``VER_W``, ``CLASS_W``
+     - table, version slot and cache class of the job
 
 Pieces of one row go to one slice back to back. ``emb_idx`` allocates bag
 slots per slice, eight per slice. A slot is busy from its bag's first token
@@ -629,88 +636,81 @@ measures this latency yet.
      - design
    * - 4
      - ``emb_idx_row``
-     - stage A, buffer data
+     - stage A, buffer data, bounds check and partial products
      - design
    * - 5
      - ``emb_idx_row``
-     - stage B, bounds check and partial products
+     - stage B, row address, the row passes the empty row queue and loads
+       the slice request register
      - design
    * - 6
-     - ``emb_idx_row``
-     - stage C, row address, row queue write
-     - design
-   * - 7
-     - ``emb_idx_row``
-     - row queue head loads the slice request register
-     - design
-   * - 8
      - ``emb_rd``
      - ``sreq`` handshake into the intake queue
      - design
-   * - 9
+   * - 7
      - ``emb_rd``, ``emb_rob``
      - ROB allocation (``alc_valid``)
      - design
-   * - 10
+   * - 8
      - ``emb_rc``
      - tag read
      - planned
-   * - 11
+   * - 9
      - ``emb_rc``
      - tag compare and way select
      - planned
-   * - 12
+   * - 10
      - ``emb_rc``
      - data read of beat 0
      - planned
-   * - 13, 14
+   * - 11, 12
      - ``emb_rob``
      - write of beats 0 and 1, as a returning R beat is written
      - planned
-   * - 15
+   * - 13
      - ``emb_rob``
      - row seen complete, store read of beat 0
      - design
-   * - 16
+   * - 14
      - ``emb_rob``
      - read stage
      - design
-   * - 17
+   * - 15
      - ``emb_rob``
      - beat 0 on ``dlv_valid`` and taken
      - design
-   * - 19
+   * - 17
      - ``emb_deq``
      - chunk 0 on ``chk_valid`` (2 cycles)
      - design
-   * - 20
+   * - 18
      - ``emb_red``
      - chunk 0 of row 0 at the loop entry
      - design
-   * - 42
+   * - 40
      - ``emb_red``
      - chunk 1 of row 7 at the loop entry. The rows of one bag enter three
        cycles apart, so the last entry comes 7 x 3 + 1 = 22 cycles after the
        first
      - design
-   * - 50
+   * - 48
      - ``emb_red``
      - handshake of the bag's last output word (8 cycles after the last
        entry)
      - design
-   * - 54
+   * - 52
      - ``emb_out``
      - last stream beat on ``TVALID`` with ``TLAST``, and its handshake
        (4 cycles after the word was accepted)
      - design
 
-The tokens of the eight rows leave ``emb_idx`` in cycles 8 to 15, and their
+The tokens of the eight rows leave ``emb_idx`` in cycles 6 to 13, and their
 data reaches ``emb_red`` well before the loop can take it, so the add loop
-sets the total. The count is 54 cycles, which is six more than the 48
+sets the total. The count is 52 cycles, which is four more than the 48
 cycles that the requirement allows, so the design as counted misses the
-latency target. Of the 54 cycles, 20 come before the first loop entry (5 of
+latency target. Of the 52 cycles, 18 come before the first loop entry (5 of
 them planned for the cache), 22 are spent in the loop and 12 come after the
-last entry. With FP32 output the bag has four words and the count is 56.
+last entry. With FP32 output the bag has four words and the count is 54.
 
 Known limits
 ------------

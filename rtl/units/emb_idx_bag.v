@@ -407,7 +407,7 @@ module emb_idx_bag (
     bank_taken  = {(1 << BANK_W) {1'b0}};
     for (l = 0; l < LANES_I; l = l + 1) begin
       for (s = NUM_PORTS - 1; s >= 0; s = s - 1) begin
-        sl = slice_ptr + s[PORT_W-1:0];
+        sl = (NUM_PORTS > 1) ? slice_ptr + s[PORT_W-1:0] : {PORT_W{1'b0}};
         ce = cand[sl*ENTRY_W+:ENTRY_W];
         ce_bank = ent_p[ce][BANK_W-1:0];
         if (slice_ok[sl] && !slice_taken[sl] && !(slice_elem[sl] && bank_taken[ce_bank])) begin
@@ -634,7 +634,7 @@ module emb_idx_bag (
         ent_slice[i] <= {PORT_W{1'b0}};
       end
     end else begin
-      if (lane_ok[0]) slice_ptr <= lane_slice[PORT_W-1:0] + 1'b1;
+      if (lane_ok[0] && (NUM_PORTS > 1)) slice_ptr <= lane_slice[PORT_W-1:0] + 1'b1;
       for (l = 0; l < LANES_I; l = l + 1) begin
         if (s0_valid[l] && (s0_kind[l*2+:2] != S0_CLOSE)) begin
           rr_ptr[s0_slice[l*PORT_W+:PORT_W]] <= s0_entry[l*ENTRY_W+:ENTRY_W] + 1'b1;

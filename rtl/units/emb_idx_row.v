@@ -153,17 +153,18 @@ module emb_idx_row (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // LANE PIPELINES
-  reg [LANES_I-1:0] c_valid;
-  reg [LANES_I*PORT_W-1:0] c_slice;
-  reg [LANES_I*ROWQ_W-1:0] c_data;
+  reg [LANES_I-1:0] ln_valid;
+  reg [LANES_I*PORT_W-1:0] ln_slice;
+  reg [LANES_I*ROWQ_W-1:0] ln_data;
   reg [NUM_PORTS-1:0] stage_slice_a[0:LANES_I-1];
   reg [NUM_PORTS-1:0] stage_slice_b[0:LANES_I-1];
-  reg [NUM_PORTS-1:0] stage_slice_c[0:LANES_I-1];
 
   genvar lane;
   generate
-    for (lane = 0; lane < LANES_I; lane = lane + 1) begin : g_lane
-      // STAGE A, BUFFER READ
+    for (lane = 0; lane < IDX_LANES; lane = lane + 1) begin : g_lane
+      // STAGE A, BUFFER READ, BOUNDS CHECK AND PARTIAL PRODUCTS
+      // The checks and products work on the buffer output directly, so no register sits
+      // between the read and the multiplier.
       reg                a_valid;
       reg  [        1:0] a_kind;
       reg  [ENTRY_W-1:0] a_entry;
@@ -173,61 +174,50 @@ module emb_idx_row (
       reg  [  JOB_W-1:0] a_ctx;
       reg  [ PORT_W-1:0] a_slice;
 
-      // STAGE B, BOUNDS CHECK AND PARTIAL PRODUCTS
+      // STAGE B, ROW ADDRESS
       reg                b_valid;
-      reg  [        1:0] b_kind;
+      reg  [        2:0] b_kind;
       reg  [ENTRY_W-1:0] b_entry;
       reg  [       31:0] b_k;
       reg                b_first;
       reg                b_last;
       reg  [  JOB_W-1:0] b_ctx;
       reg  [ PORT_W-1:0] b_slice;
-      reg  [       32:0] b_idx;
       reg  [       31:0] b_wgt;
+      reg  [       29:0] b_prod_lo;
+      reg  [       29:0] b_prod_hi;
 
-      // STAGE C, ROW ADDRESS
-      reg                c_valid_q;
-      reg  [        2:0] c_kind;
-      reg  [ENTRY_W-1:0] c_entry;
-      reg  [       31:0] c_k;
-      reg                c_first;
-      reg                c_last;
-      reg  [  JOB_W-1:0] c_ctx;
-      reg  [ PORT_W-1:0] c_slice_q;
-      reg  [       31:0] c_wgt;
-      reg  [       29:0] c_prod_lo;
-      reg  [       29:0] c_prod_hi;
-
-      wire [       13:0] b_units = job_units[b_ctx*14+:14];
-      wire               b_oor = b_idx[32] || (b_idx[31:0] >= job_rows[b_ctx*ROWS_W+:ROWS_W]);
-      wire [       29:0] b_prod_lo = b_idx[15:0] * b_units;
-      wire [       29:0] b_prod_hi = b_idx[31:16] * b_units;
-      reg  [        2:0] b_rkind;
+      wire               a_elem = (a_kind == S0_ELEM);
+      wire [       32:0] a_idx = a_elem ? buf_rd_idx[lane*33+:33] : 33'd0;
+      wire [       13:0] a_units = job_units[a_ctx*14+:14];
+      wire               a_oor = a_idx[32] || (a_idx[31:0] >= job_rows[a_ctx*ROWS_W+:ROWS_W]);
+      wire [       29:0] a_prod_lo = a_idx[15:0] * a_units;
+      wire [       29:0] a_prod_hi = a_idx[31:16] * a_units;
+      reg  [        2:0] a_rkind;
 
       always @(*) begin
-        case (b_kind)
-          S0_EMPTY: b_rkind = RK_EMPTY;
-          S0_CLOSE: b_rkind = RK_CLOSE;
+        case (a_kind)
+          S0_EMPTY: a_rkind = RK_EMPTY;
+          S0_CLOSE: a_rkind = RK_CLOSE;
           default:
-          b_rkind = !b_oor ? RK_ROW : (job_policy[b_ctx] == POLICY_FAULT) ? RK_FAULT : RK_ZERO;
+          a_rkind = !a_oor ? RK_ROW : (job_policy[a_ctx] == POLICY_FAULT) ? RK_FAULT : RK_ZERO;
         endcase
       end
 
       // three-operand add: base + low product + high product shifted by 16
-      wire [        2:0] c_shift = job_shift[c_ctx*3+:3];
-      wire [ADDR_W-1:0] c_off_lo = {{(ADDR_W - 30) {1'b0}}, c_prod_lo} << c_shift;
-      wire [ADDR_W-1:0] c_off_hi = {{(ADDR_W - 46) {1'b0}}, c_prod_hi, 16'd0} << c_shift;
-      wire [ADDR_W-1:0] c_addr = job_tbase[c_ctx*ADDR_W+:ADDR_W] + c_off_lo + c_off_hi;
+      wire [        2:0] b_shift = job_shift[b_ctx*3+:3];
+      wire [ADDR_W-1:0] b_off_lo = {{(ADDR_W - 30) {1'b0}}, b_prod_lo} << b_shift;
+      wire [ADDR_W-1:0] b_off_hi = {{(ADDR_W - 46) {1'b0}}, b_prod_hi, 16'd0} << b_shift;
+      wire [ADDR_W-1:0] b_addr = job_tbase[b_ctx*ADDR_W+:ADDR_W] + b_off_lo + b_off_hi;
 
       always @(*) begin
-        c_valid[lane] = c_valid_q;
-        c_slice[lane*PORT_W+:PORT_W] = c_slice_q;
-        c_data[lane*ROWQ_W+:ROWQ_W] = {
-          c_kind, c_entry, c_k, c_first, c_last, c_wgt, c_addr, c_ctx
+        ln_valid[lane] = b_valid;
+        ln_slice[lane*PORT_W+:PORT_W] = b_slice;
+        ln_data[lane*ROWQ_W+:ROWQ_W] = {
+          b_kind, b_entry, b_k, b_first, b_last, b_wgt, b_addr, b_ctx
         };
         stage_slice_a[lane] = a_valid ? ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << a_slice) : {NUM_PORTS{1'b0}};
         stage_slice_b[lane] = b_valid ? ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << b_slice) : {NUM_PORTS{1'b0}};
-        stage_slice_c[lane] = c_valid_q ? ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << c_slice_q) : {NUM_PORTS{1'b0}};
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -241,26 +231,16 @@ module emb_idx_row (
           a_ctx     <= {JOB_W{1'b0}};
           a_slice   <= {PORT_W{1'b0}};
           b_valid   <= 1'b0;
-          b_kind    <= 2'd0;
+          b_kind    <= 3'd0;
           b_entry   <= {ENTRY_W{1'b0}};
           b_k       <= 32'd0;
           b_first   <= 1'b0;
           b_last    <= 1'b0;
           b_ctx     <= {JOB_W{1'b0}};
           b_slice   <= {PORT_W{1'b0}};
-          b_idx     <= 33'd0;
           b_wgt     <= 32'd0;
-          c_valid_q <= 1'b0;
-          c_kind    <= 3'd0;
-          c_entry   <= {ENTRY_W{1'b0}};
-          c_k       <= 32'd0;
-          c_first   <= 1'b0;
-          c_last    <= 1'b0;
-          c_ctx     <= {JOB_W{1'b0}};
-          c_slice_q <= {PORT_W{1'b0}};
-          c_wgt     <= 32'd0;
-          c_prod_lo <= 30'd0;
-          c_prod_hi <= 30'd0;
+          b_prod_lo <= 30'd0;
+          b_prod_hi <= 30'd0;
         end else begin
           a_valid <= s0_valid[lane];
           if (s0_valid[lane]) begin
@@ -275,29 +255,16 @@ module emb_idx_row (
 
           b_valid <= a_valid;
           if (a_valid) begin
-            b_kind  <= a_kind;
-            b_entry <= a_entry;
-            b_k     <= a_k;
-            b_first <= a_first;
-            b_last  <= a_last;
-            b_ctx   <= a_ctx;
-            b_slice <= a_slice;
-            b_idx   <= (a_kind == S0_ELEM) ? buf_rd_idx[lane*33+:33] : 33'd0;
-            b_wgt   <= ((a_kind == S0_ELEM) && job_weighted[a_ctx]) ? buf_rd_wgt[lane*32+:32] : FP32_ONE;
-          end
-
-          c_valid_q <= b_valid;
-          if (b_valid) begin
-            c_kind    <= b_rkind;
-            c_entry   <= b_entry;
-            c_k       <= b_k;
-            c_first   <= b_first;
-            c_last    <= b_last;
-            c_ctx     <= b_ctx;
-            c_slice_q <= b_slice;
-            c_wgt     <= b_wgt;
-            c_prod_lo <= b_prod_lo;
-            c_prod_hi <= b_prod_hi;
+            b_kind    <= a_rkind;
+            b_entry   <= a_entry;
+            b_k       <= a_k;
+            b_first   <= a_first;
+            b_last    <= a_last;
+            b_ctx     <= a_ctx;
+            b_slice   <= a_slice;
+            b_wgt     <= (a_elem && job_weighted[a_ctx]) ? buf_rd_wgt[lane*32+:32] : FP32_ONE;
+            b_prod_lo <= a_prod_lo;
+            b_prod_hi <= a_prod_hi;
           end
         end
       end
@@ -362,8 +329,8 @@ module emb_idx_row (
       reg  [ROWQ_W-1:0] q_in_data;
       reg  [       3:0] q_inflight;
       wire               rq_in_ready;
-      wire               rq_valid;
-      wire [ROWQ_W-1:0] rq_data;
+      wire               fq_valid;
+      wire [ROWQ_W-1:0] fq_data;
       wire [       3:0] rq_level;
       reg                rq_pop;
       integer            m;
@@ -373,15 +340,21 @@ module emb_idx_row (
         q_in_data  = {ROWQ_W{1'b0}};
         q_inflight = 4'd0;
         for (m = 0; m < LANES_I; m = m + 1) begin
-          if (c_valid[m] && (c_slice[m*PORT_W+:PORT_W] == slice)) begin
+          if (ln_valid[m] && (ln_slice[m*PORT_W+:PORT_W] == slice)) begin
             q_in_valid = 1'b1;
-            q_in_data  = c_data[m*ROWQ_W+:ROWQ_W];
+            q_in_data  = ln_data[m*ROWQ_W+:ROWQ_W];
           end
           q_inflight = q_inflight + {3'd0, stage_slice_a[m][slice]} +
-              {3'd0, stage_slice_b[m][slice]} + {3'd0, stage_slice_c[m][slice]};
+              {3'd0, stage_slice_b[m][slice]};
         end
         row_credit[slice] = ({1'b0, rq_level} + {1'b0, q_inflight}) < ROWQ_DEPTH[4:0];
       end
+
+      // An empty queue passes the arriving row straight to the splitter, and the row is
+      // written to the queue only if the splitter does not finish with it in that cycle.
+      wire q_bypass = !fq_valid && q_in_valid;
+      wire rq_valid = fq_valid || q_in_valid;
+      wire [ROWQ_W-1:0] rq_data = fq_valid ? fq_data : q_in_data;
 
       emb_fifo #(
           .WIDTH (ROWQ_W),
@@ -390,17 +363,18 @@ module emb_idx_row (
       ) u_rowq (
           .clk      (clk),
           .rst_n    (rst_n),
-          .in_valid (q_in_valid),
+          .in_valid (q_in_valid && !(q_bypass && rq_pop)),
           .in_ready (rq_in_ready),
           .in_data  (q_in_data),
-          .out_valid(rq_valid),
-          .out_ready(rq_pop),
-          .out_data (rq_data),
+          .out_valid(fq_valid),
+          .out_ready(rq_pop && fq_valid),
+          .out_data (fq_data),
           .level    (rq_level)
       );
 
-      assign rowq_push[slice] = q_in_valid;
+      assign rowq_push[slice] = q_in_valid && !(q_bypass && rq_pop);
       assign rowq_room[slice] = rq_in_ready;
+
 
       wire [2:0] h_kind = rq_data[ROWQ_W-1-:3];
       wire [ENTRY_W-1:0] h_entry = rq_data[ROWQ_W-4-:ENTRY_W];
