@@ -196,9 +196,27 @@ Job status between the control units
 
 A job retires in ``emb_cq`` once ``idx_done`` has been seen for it and its
 tag is clear in ``idx_tag_busy``, ``out_tag_busy`` and every slice's
-``rd_tag_busy``. A unit that raises an error event for a tag keeps the tag
-busy until the event has been accepted, so a job never retires ahead of its
-own error records.
+``rd_tag_busy``. The cache's version rules depend on this, so a job must never
+retire while any read, token, bag or write of it is anywhere in the engine.
+
+We keep that true with one rule for every unit:
+
+* A unit holds the tag busy for as long as it holds anything of the job.
+* A hand-off between two units leaves no gap. The consumer's busy bit for the
+  tag is high from the handshake cycle itself, either combinationally from
+  the handshake or because the producer keeps its own bit high for one cycle
+  after it.
+* A busy bit reports only the tags of what the unit holds. A tracking entry
+  (a read ID, a slot, a counter) takes its new tag in the cycle it becomes
+  busy, so a reused entry never reports its previous owner for a cycle.
+* A unit that raises an error event for a tag keeps the tag busy until the
+  event has been accepted, so a job never retires ahead of its own error
+  records.
+
+``emb_cq`` registers the OR of the busy inputs, and a tag retires two cycles
+after its registered OR was last seen clear. The bound assertion
+``a_retire_idle`` fails when a busy bit of the tag was high in the cycle
+before the retire, which is how a gap in a hand-off shows up in simulation.
 
 Control reads
 -------------

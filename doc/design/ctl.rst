@@ -87,8 +87,10 @@ Jobs, retirement and completions
 The job table holds for each tag the ring, command index, table, version,
 epoch, epoch counter, cookie, status, zero-row count, bag count and flags.
 A tag is eligible to retire two cycles after ``idx_done`` when the registered
-OR of ``idx_tag_busy``, ``out_tag_busy`` and every ``rd_tag_busy`` is clear,
-so a busy bit may rise up to one cycle after the handshake that causes it.
+OR of ``idx_tag_busy``, ``out_tag_busy`` and every ``rd_tag_busy`` is clear.
+The two cycles let a unit's registered busy bit catch up with its own done
+pulse. Between units no such slack exists, and every hand-off follows the
+rule of section "Job status between the control units" of the design notes.
 One tag retires per cycle. The record is written into the ring's completion
 queue entry, reserved at dispatch, and the queue sends records in command
 order. An entry is freed at ``cpl_done``, which also advances ``CPL_PI`` and

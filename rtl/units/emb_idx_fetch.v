@@ -477,12 +477,15 @@ module emb_idx_fetch (
         oid_busy[oid_free]             <= 1'b1;
         oid_tag[oid_free*TAG_W+:TAG_W] <= job_tag[of_ctx*TAG_W+:TAG_W];
       end
+      // The tag is written with the busy bit, so the ID never reports its previous owner.
       if (cf_go) begin
-        cid_busy[cf_free_low] <= 1'b1;
-        if (cf_w) cid_busy[cf_free_high] <= 1'b1;
+        cid_busy[cf_free_low]             <= 1'b1;
+        cid_tag[cf_free_low*TAG_W+:TAG_W] <= job_tag[cf_ctx*TAG_W+:TAG_W];
+        if (cf_w) begin
+          cid_busy[cf_free_high]             <= 1'b1;
+          cid_tag[cf_free_high*TAG_W+:TAG_W] <= job_tag[cf_ctx*TAG_W+:TAG_W];
+        end
       end
-      if (cf_state == CF_ISSUE_I) cid_tag[cf_id_i*TAG_W+:TAG_W] <= job_tag[cf_ctx*TAG_W+:TAG_W];
-      if (cf_state == CF_ISSUE_W) cid_tag[cf_id_w*TAG_W+:TAG_W] <= job_tag[cf_ctx*TAG_W+:TAG_W];
     end
   end
 
