@@ -120,11 +120,6 @@ The bag latency target (48 cycles for eight cache-hit FP16 rows of dimension
   top-level suite does not yet fit the CI budget.
 - `emb_out`'s two 512-word 1R1W RAMs match no ASAP7 macro in the flow and
   will need banking before layout.
-- The bound checker `emb_cq_sva` (`a_retire_idle`) fires in `commit` on the
-  large build and in `rings_tag_release` on the small build: a tag retires
-  in a cycle where one of its busy inputs was high. The end-to-end checks of
-  bag data, completion records and tags pass in both runs, and the cause has
-  not been found. Both runs are in `dv/tests/known_issues.list`.
 - Yosys warns about loop indices and function locals assigned inside
   clocked blocks with asynchronous reset (no state is inferred, and `make
   elab` passes).
