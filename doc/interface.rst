@@ -770,8 +770,9 @@ at dispatch, so the weights decide the shares even when one ring holds many
 jobs in flight.
 
 A forward job is dispatched only when the forward expander can take it. The
-expander holds the job it is expanding and one job waiting behind it, so
-while a long job is being expanded no further forward job of any ring is
+expander holds the job it is expanding and two jobs waiting behind it, and
+the rows of a finished job may still be on their way to the slices, so while
+a long job is being expanded no further forward job of any ring is
 dispatched. A command that completes without expansion (no operation,
 unsupported or rejected) does not need the expander, but it waits behind a
 forward job that is waiting for it, because dispatch is one queue.

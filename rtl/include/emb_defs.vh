@@ -247,6 +247,7 @@ localparam INT_COMMIT      = 26;
 // FORWARD EXPANDER
 localparam IDX_JOBS        = 4;       // job contexts, expanding and fetching ahead
 localparam IDX_JOB_W       = 2;
+localparam IDX_AHEAD       = 3;       // jobs dispatched and not yet fully reserved
 localparam IDX_LANES       = (NUM_PORTS > 1) ? 2 : 1;   // rows issued per cycle
 localparam IDX_BAGS        = 8;       // open bags
 localparam IDX_BAG_W       = 3;

@@ -287,7 +287,20 @@ module emb_idx (
   end
 
   assign dsp_shift = !dsp_small ? 3'd6 : dsp_stride[5] ? 3'd5 : dsp_stride[4] ? 3'd4 : 3'd3;
-  assign dsp_ready = init_done && !job_live[ctx_in];
+  // A context is free once its job is done, but only three jobs may wait for or be in the
+  // walker, which is enough look-ahead to hide two round trips and leaves the ring weights
+  // in charge of the dispatch order.
+  reg [2:0] unwalked;
+  integer u;
+
+  always @(*) begin
+    unwalked = 3'd0;
+    for (u = 0; u < JOBS; u = u + 1) begin
+      unwalked = unwalked + {2'd0, job_live[u] && !job_walked[u]};
+    end
+  end
+
+  assign dsp_ready = init_done && !job_live[ctx_in] && (unwalked < IDX_AHEAD[2:0]);
 
   // SUBMODULE WIRING
   wire of_done_pulse;
