@@ -736,30 +736,36 @@ Known limits
 These are the known limits of the design as built. The throughput figures
 come from ``make throughput``.
 
-* Forward throughput on the large build is 0.766 of the port rate with 20%
-  R stalls and 0.742 without, against 0.85. Every slice's reorder buffer runs
-  about 85% full, because rows leave in order and the memory returns bursts
-  in any order after 150 to 400 cycles, and ``emb_idx`` finds the next job's
-  indices not yet fetched in 8 to 13% of cycles at job starts. The small
-  build meets the target (0.861 and 0.931).
-
+* With dimension 128 the reorder buffers set the forward throughput, now
+  that ``emb_idx`` keeps up. In the ``make throughput`` runs on the large
+  build (seed 1), every slice's buffer held on average 509 to 511 of its 512
+  beats, and a beat stayed 525 to 580 cycles from allocation to delivery
+  without R stalls and 705 to 755 cycles with 20% R stalls. These per-slice
+  figures came from a monitor bound to ``emb_rob`` for those runs only, and
+  no make target reports them. The runs gave 0.942 and 0.873 of the port
+  rate against 0.85. Slice 0 also carries the control reads, so it delivers less than
+  the others (0.72 against 0.90 beats per cycle in the weighted INT64 run,
+  which reaches 0.856).
+* Dimension 16 stops at 0.536 (large) of the port rate, because the two
+  issue lanes of ``emb_idx`` send at most two one-beat rows per cycle
+  against 3.2 beats per cycle that four ports with 20% R stalls can return.
+  The slices' buffers are a third full in that run.
+* Dimension 64 reaches 0.781 (large) with the buffers about 80% full, so
+  neither the reorder buffers nor the lanes are the limit there. We have not
+  measured which is (the eight bag slots per slice are the likely one, see
+  next item).
 * Each slice has eight bag slots, and a slot stays busy until its bag's last
   word has left ``emb_red``, about 550 cycles after its first token at 150 to
   400 cycles of memory latency. Bags of more than 512 elements hold two
   slots each, so a slice keeps at most four of them open, and a slice whose
   slots all hold bags that are finishing takes no new bag.
-* ``emb_idx`` has one slice request register shared by all slices. A slice
-  that holds ``sreq_ready`` low also holds up the tokens for the other
-  slices. The 32-token intake queue of each slice takes a whole bag of
-  one-piece rows, which removes most of these stalls.
-* The bag walker opens at most one bag every two cycles, so jobs whose bags
-  hold one row each issue at most one row every two cycles.
-* The next job's offsets and indices are fetched while the current job
-  expands, but its expansion starts only after the current job's
-  ``idx_done``, so the row pipeline of ``emb_idx`` refills at every job
-  boundary.
+* ``emb_idx`` takes at most three jobs ahead of the bag walker. With four,
+  the share of a ring of weight 3 in the ``rings`` test fell to 2.22 of ring
+  0's on the small build, against 2.5 to 3.5 required. We take this to be
+  the command prefetch of that ring falling behind the faster dispatch of
+  one-bag jobs, which we have not measured.
 * The output buffer and bag field RAMs of ``emb_out`` (512 x 515 and 512 x
   97 bits, 1R1W) match no macro of the reference flow, whose 1R1W macros
   are 128 x 64, 64 x 64 and 32 x 46.
-* The latency of a cache-hit bag counts to 54 cycles against the required
+* The latency of a cache-hit bag counts to 52 cycles against the required
   48 (previous section).

@@ -38,11 +38,14 @@ Jobs
 
 The unit holds four job contexts (``IDX_JOBS``), used in dispatch order.
 Each stage (offset fetch, offset reader, index fetch, bag walker, done) works
-on the jobs in that order and marks its own progress in the context. With
-four contexts the offsets and indices of the next two jobs are fetched while
-one job expands, which covers two memory round trips (offsets, then indices)
-at the rate of a job of 512 rows. ``dsp_ready`` is high when the context that
-the next dispatch will use is free.
+on the jobs in that order and marks its own progress in the context.
+``dsp_ready`` is high when the context that the next dispatch will use is
+free and fewer than three jobs (``IDX_AHEAD``) are waiting for or in the
+walker. The offsets and indices of the next two jobs are then fetched while
+one job expands, which covers the two memory round trips (offsets, then
+indices) of a job of 512 rows. A fourth job ahead would only let short jobs
+be dispatched faster than the command fetch of a heavily weighted ring can
+follow, and the ring weights would no longer set the order.
 
 The walker moves on to the next job as soon as it has reserved the last bag
 of the current one, so the next job's bags open while the previous job's
@@ -149,13 +152,14 @@ one ``KIND_END`` token with the empty flag, first and last.
 Rows
 ^^^^
 
-Each lane is a three-stage pipeline: stage A reads the buffer, stage B does
-the bounds check (negative or at least ``rows``) and two 16 by 14 bit partial
-products of the index and ``stride / 64`` (or of the index and 1 for strides
-of 8, 16 and 32), and stage C adds the table base and the shifted products.
-The result enters the eight-entry row queue of the bag's slice. The issue
-stage sends to a slice only while its queue and the lanes hold fewer than
-eight of its rows.
+Each lane is a two-stage pipeline. In stage A the buffer word arrives and
+goes straight into the bounds check (negative or at least ``rows``) and two
+16 by 14 bit partial products of the index and ``stride / 64`` (or of the
+index and 1 for strides of 8, 16 and 32). Stage B adds the table base and the
+shifted products. The row then enters the eight-entry row queue of the bag's
+slice, or passes it in the same cycle when the queue is empty and the
+splitter takes it. The issue stage sends to a slice only while its queue and
+the lanes hold fewer than eight of its rows.
 
 Each slice has its own splitter, which takes one row from its queue and
 loads one piece per cycle into the slice's request register. A row of a
@@ -214,8 +218,12 @@ Known limits
 * The issue stage finds its candidates by scanning the eight open bags once
   per slice and the job fields are read through four-way multiplexers by
   context number. Neither path has been through synthesis timing.
-* The row queues (eight rows of 124 bits per slice) and the job contexts are
+* The row queues (eight rows of 122 bits per slice) and the job contexts are
   flops.
-* The return path of the indices is as before: the buffer is always written
-  and read, and the row queue is always passed, so the cache-hit latency
-  gains nothing from this design.
+* An index is always written to the stream buffer and read back, even when
+  the buffer is empty, so a returned index reaches the slice request
+  handshake four cycles after the return register (the latency table in the
+  design notes counts it).
+* The row queue bypass puts the three-operand address add and the piece
+  split in one cycle, and stage A puts the buffer read and the partial
+  products in one cycle. Neither has been through synthesis timing.

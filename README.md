@@ -86,12 +86,17 @@ Measured by `make throughput` (seed 1).
 
 | run | target | large | small |
 |---|---|---|---|
-| dimension 128, 20% R stalls | 0.85 | 0.766 (below) | 0.861 |
-| dimension 128, no R stalls | 0.85 | 0.742 (below) | 0.931 |
-| dimension 128, weighted INT64 jobs, no R stalls | 0.85 | 0.689 (below) | 0.876 |
-| dimension 64, 20% R stalls | reported | 0.511 | 0.875 |
-| dimension 16, 20% R stalls | reported | 0.276 | 0.433 |
-| other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 1.022, every commit applied within 6 cycles | 0.989, every commit applied within 6 cycles |
+| dimension 128, 20% R stalls | 0.85 | 0.873 | 0.888 |
+| dimension 128, no R stalls | 0.85 | 0.942 | 0.924 |
+| dimension 128, weighted INT64 jobs, no R stalls | 0.85 | 0.856 | 0.901 |
+| dimension 64, 20% R stalls | reported | 0.781 | 0.842 |
+| dimension 16, 20% R stalls | reported | 0.536 | 0.501 |
+| steady state of the swap run (dimension 128, 20% R stalls) | 0.85 | 0.860 | 0.894 |
+| other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 1.014, every commit applied within 6 cycles | 0.969, every commit applied within 6 cycles |
+
+With dimension 128 the large build is now limited by the reorder buffers,
+which stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known
+limits).
 
 | check | result | target |
 |---|---|---|
@@ -100,22 +105,21 @@ Measured by `make throughput` (seed 1).
 
 The bag latency target (48 cycles for eight cache-hit FP16 rows of dimension
 64) needs the cache and is not measured. The cycle count in
-`doc/design.rst` comes to 54 from the design.
+`doc/design.rst` comes to 52 from the design.
 
 ## Known issues
 
-- Forward throughput on the large build is below target (figures above). The
-  slices' reorder buffers run about 85% full with in-order delivery, and the
-  next job's indices arrive late at a job start because the expander holds
-  two jobs.
+- Forward throughput with dimension 128 meets the target on both builds, but
+  the weighted INT64 run and the swap run's steady state on the large build
+  are within 0.01 of it, with the reorder buffers full.
 - The cache slice (`emb_rc`), the backward path (`emb_bwd`, `emb_opt`) and
   the backward expander are not built. A backward command completes with
   status `UNSUPPORTED`. The bag latency target depends on the cache.
 - The Murphi models (`make model`), `coverage`, `formal`, `synth` and `pnr`
   targets do not exist yet. Timing at 400 MHz has only been estimated unit by
   unit with Yosys and OpenSTA outside these targets, without wires.
-- Of the 30 mutants in `dv/mutants/mutants.tsv`, only those of `emb_red`,
-  `emb_fp32_add`, `emb_rd` and `emb_rob` run (in CI). The other 25 belong to
+- Of the 28 mutants in `dv/mutants/mutants.tsv`, only those of `emb_red`,
+  `emb_fp32_add`, `emb_rd` and `emb_rob` run (in CI). The other 23 belong to
   units whose own tests are the top-level tests, and a mutant run per
   top-level suite does not yet fit the CI budget.
 - `emb_out`'s two 512-word 1R1W RAMs match no ASAP7 macro in the flow and
