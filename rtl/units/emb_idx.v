@@ -512,7 +512,7 @@ module emb_idx (
       if (cf_start_pulse) job_cf_started[cf_ctx] <= 1'b1;
       if (cf_done_pulse) job_cf_done[cf_done_ctx] <= 1'b1;
       if (walk_end) begin
-        job_walked[ex_ctx]             <= 1'b1;
+        job_walked[ex_ctx]            <= 1'b1;
         job_bags[ex_ctx*BAG_W+:BAG_W] <= bags_reserved;
       end
 
@@ -535,49 +535,49 @@ module emb_idx (
 
       // new job
       if (dsp_fire) begin
-        ctx_in                                          <= ctx_in + 1'b1;
-        job_live[ctx_in]                                <= 1'b1;
-        job_new[ctx_in]                                 <= 1'b1;
-        job_gen[ctx_in]                                 <= !job_gen[ctx_in];
-        job_cut[ctx_in]                                 <= 1'b0;
-        job_abort[ctx_in]                               <= 1'b0;
-        job_of_done[ctx_in]                             <= 1'b0;
-        job_er_done[ctx_in]                             <= 1'b0;
-        job_cf_started[ctx_in]                          <= 1'b0;
-        job_cf_done[ctx_in]                             <= 1'b0;
-        job_walked[ctx_in]                              <= 1'b0;
-        job_ctrl_pend[ctx_in]                           <= 1'b0;
-        job_tag[ctx_in*TAG_W+:TAG_W]                    <= dsp_tag;
-        job_ring[ctx_in*TID_W+:TID_W]                   <= {{(TID_W - RING_W) {1'b0}}, dsp_ring};
-        job_nbags[ctx_in*BAG_W+:BAG_W]                  <= dsp_cmd[CMD_NBAGS_LSB+:BAG_W];
-        job_off_base[ctx_in*ADDR_W+:ADDR_W]             <= dsp_cmd[CMD_OFFS_LSB+:ADDR_W];
-        job_idx_base[ctx_in*ADDR_W+:ADDR_W]             <= dsp_cmd[CMD_IDX_LSB+:ADDR_W];
-        job_wgt_base[ctx_in*ADDR_W+:ADDR_W]             <= dsp_cmd[CMD_WGT_LSB+:ADDR_W];
-        job_out_base[ctx_in*ADDR_W+:ADDR_W]             <= dsp_cmd[CMD_OUT_LSB+:ADDR_W];
-        job_ostride[ctx_in*32+:32]                      <= dsp_cmd[CMD_OSTRIDE_LSB+:32];
-        job_idx64[ctx_in]                               <= dsp_flags[FLAG_IDX64];
-        job_weighted[ctx_in]                            <= (dsp_pool == POOL_WSUM);
-        job_out_mem[ctx_in]                             <= dsp_flags[FLAG_OUT_MEM];
-        job_pool[ctx_in*POOL_W+:POOL_W]                 <= dsp_pool;
-        job_ofmt[ctx_in*OFMT_W+:OFMT_W]                 <= dsp_ofmt;
-        job_tbase[ctx_in*ADDR_W+:ADDR_W]                <= dsp_base;
-        job_rows[ctx_in*ROWS_W+:ROWS_W]                 <= dsp_rows;
-        job_dim[ctx_in*DIM_W+:DIM_W]                    <= dsp_dim;
-        job_fmt[ctx_in*FMT_W+:FMT_W]                    <= dsp_fmt;
-        job_scale[ctx_in]                               <= dsp_scale;
-        job_policy[ctx_in]                              <= dsp_policy;
-        job_table[ctx_in*TABLE_W+:TABLE_W]              <= dsp_cmd[CMD_TABLE_LSB+:TABLE_W];
-        job_version[ctx_in*VER_W+:VER_W]                <= dsp_version;
-        job_class[ctx_in*CLASS_W+:CLASS_W]              <= dsp_class;
-        job_units[ctx_in*14+:14]                        <= dsp_small ? 14'd1 : dsp_stride[STRIDE_W-1:6];
-        job_shift[ctx_in*3+:3]                          <= dsp_shift;
-        job_small[ctx_in]                               <= dsp_small;
-        job_row_bytes[ctx_in*13+:13]                    <= dsp_row_bytes;
-        job_row_beats[ctx_in*ROW_BEATS_W+:ROW_BEATS_W]  <= dsp_row_beats;
-        job_short[ctx_in]                               <= dsp_short;
-        job_pair[ctx_in]                                <= dsp_pair;
-        job_res_words[ctx_in*BAG_WORDS_W+:BAG_WORDS_W]  <= dsp_res_round[6+:BAG_WORDS_W];
-        job_res_bytes[ctx_in*BAG_BYTES_W+:BAG_BYTES_W]  <= dsp_res_bytes;
+        ctx_in <= ctx_in + 1'b1;
+        job_live[ctx_in] <= 1'b1;
+        job_new[ctx_in] <= 1'b1;
+        job_gen[ctx_in] <= !job_gen[ctx_in];
+        job_cut[ctx_in] <= 1'b0;
+        job_abort[ctx_in] <= 1'b0;
+        job_of_done[ctx_in] <= 1'b0;
+        job_er_done[ctx_in] <= 1'b0;
+        job_cf_started[ctx_in] <= 1'b0;
+        job_cf_done[ctx_in] <= 1'b0;
+        job_walked[ctx_in] <= 1'b0;
+        job_ctrl_pend[ctx_in] <= 1'b0;
+        job_tag[ctx_in*TAG_W+:TAG_W] <= dsp_tag;
+        job_ring[ctx_in*TID_W+:TID_W] <= {{(TID_W - RING_W) {1'b0}}, dsp_ring};
+        job_nbags[ctx_in*BAG_W+:BAG_W] <= dsp_cmd[CMD_NBAGS_LSB+:BAG_W];
+        job_off_base[ctx_in*ADDR_W+:ADDR_W] <= dsp_cmd[CMD_OFFS_LSB+:ADDR_W];
+        job_idx_base[ctx_in*ADDR_W+:ADDR_W] <= dsp_cmd[CMD_IDX_LSB+:ADDR_W];
+        job_wgt_base[ctx_in*ADDR_W+:ADDR_W] <= dsp_cmd[CMD_WGT_LSB+:ADDR_W];
+        job_out_base[ctx_in*ADDR_W+:ADDR_W] <= dsp_cmd[CMD_OUT_LSB+:ADDR_W];
+        job_ostride[ctx_in*32+:32] <= dsp_cmd[CMD_OSTRIDE_LSB+:32];
+        job_idx64[ctx_in] <= dsp_flags[FLAG_IDX64];
+        job_weighted[ctx_in] <= (dsp_pool == POOL_WSUM);
+        job_out_mem[ctx_in] <= dsp_flags[FLAG_OUT_MEM];
+        job_pool[ctx_in*POOL_W+:POOL_W] <= dsp_pool;
+        job_ofmt[ctx_in*OFMT_W+:OFMT_W] <= dsp_ofmt;
+        job_tbase[ctx_in*ADDR_W+:ADDR_W] <= dsp_base;
+        job_rows[ctx_in*ROWS_W+:ROWS_W] <= dsp_rows;
+        job_dim[ctx_in*DIM_W+:DIM_W] <= dsp_dim;
+        job_fmt[ctx_in*FMT_W+:FMT_W] <= dsp_fmt;
+        job_scale[ctx_in] <= dsp_scale;
+        job_policy[ctx_in] <= dsp_policy;
+        job_table[ctx_in*TABLE_W+:TABLE_W] <= dsp_cmd[CMD_TABLE_LSB+:TABLE_W];
+        job_version[ctx_in*VER_W+:VER_W] <= dsp_version;
+        job_class[ctx_in*CLASS_W+:CLASS_W] <= dsp_class;
+        job_units[ctx_in*14+:14] <= dsp_small ? 14'd1 : dsp_stride[STRIDE_W-1:6];
+        job_shift[ctx_in*3+:3] <= dsp_shift;
+        job_small[ctx_in] <= dsp_small;
+        job_row_bytes[ctx_in*13+:13] <= dsp_row_bytes;
+        job_row_beats[ctx_in*ROW_BEATS_W+:ROW_BEATS_W] <= dsp_row_beats;
+        job_short[ctx_in] <= dsp_short;
+        job_pair[ctx_in] <= dsp_pair;
+        job_res_words[ctx_in*BAG_WORDS_W+:BAG_WORDS_W] <= dsp_res_round[6+:BAG_WORDS_W];
+        job_res_bytes[ctx_in*BAG_BYTES_W+:BAG_BYTES_W] <= dsp_res_bytes;
       end
     end
   end

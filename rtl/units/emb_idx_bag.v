@@ -327,9 +327,9 @@ module emb_idx_bag (
 
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      ent_cut[i]   = job_cut[ent_ctx[i]];
+      ent_cut[i] = job_cut[ent_ctx[i]];
       ent_short[i] = job_short[ent_ctx[i]];
-      ent_need[i]  = ent_valid[i] && !ent_done[i] && (ent_cut[i] ? !ent_closing[i] : ent_issuing[i]);
+      ent_need[i] = ent_valid[i] && !ent_done[i] && (ent_cut[i] ? !ent_closing[i] : ent_issuing[i]);
       ent_ready[i] = ent_need[i] && (ent_cut[i] || (ent_left[i] == {BAG_W{1'b0}}) ||
                                      (ent_k[i] < commit_k[ent_ctx[i]*32+:32]));
     end
@@ -429,7 +429,7 @@ module emb_idx_bag (
 
   always @(*) begin
     for (l = 0; l < LANES_I; l = l + 1) begin
-      issue_ent = lane_entry[l*ENTRY_W+:ENTRY_W];
+      issue_ent   = lane_entry[l*ENTRY_W+:ENTRY_W];
       s0_valid[l] = lane_ok[l];
       if (ent_cut[issue_ent]) s0_kind[l*2+:2] = S0_CLOSE;
       else if (ent_left[issue_ent] == {BAG_W{1'b0}}) s0_kind[l*2+:2] = S0_EMPTY;

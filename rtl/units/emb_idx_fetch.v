@@ -231,45 +231,45 @@ module emb_idx_fetch (
   localparam CF_ISSUE_I = 3'd4;
   localparam CF_ISSUE_W = 3'd5;
 
-  reg  [         2:0] cf_state;
-  reg  [        31:0] cf_k;
-  reg  [  EPOS_W-1:0] cf_alloc;
+  reg  [            2:0] cf_state;
+  reg  [           31:0] cf_k;
+  reg  [     EPOS_W-1:0] cf_alloc;
   reg  [IDX_JOBS*32-1:0] cf_end_k;
-  reg  [        31:0] cf_avail;
-  reg                 cf_final;
-  reg  [  ADDR_W-1:0] cf_addr_i;
-  reg  [  ADDR_W-1:0] cf_addr_w;
-  reg  [        10:0] cf_avail_cap;
-  reg  [         8:0] cf_room_i;
-  reg  [        10:0] cf_to4k_i;
-  reg  [         8:0] cf_room_w;
-  reg  [        10:0] cf_to4k_w;
-  reg  [        10:0] cf_space;
-  reg  [  BANK_W-1:0] cf_lane_i;
-  reg  [  BANK_W-1:0] cf_lane_w;
-  reg  [         8:0] cf_n;
-  reg  [CHK_ID_W-1:0] cf_id_i;
-  reg  [CHK_ID_W-1:0] cf_id_w;
-  reg  [CHK_ID_W-1:0] cf_free_low;
-  reg  [CHK_ID_W-1:0] cf_free_high;
-  reg                 cf_free_one;
-  reg                 cf_free_two;
+  reg  [           31:0] cf_avail;
+  reg                    cf_final;
+  reg  [     ADDR_W-1:0] cf_addr_i;
+  reg  [     ADDR_W-1:0] cf_addr_w;
+  reg  [           10:0] cf_avail_cap;
+  reg  [            8:0] cf_room_i;
+  reg  [           10:0] cf_to4k_i;
+  reg  [            8:0] cf_room_w;
+  reg  [           10:0] cf_to4k_w;
+  reg  [           10:0] cf_space;
+  reg  [     BANK_W-1:0] cf_lane_i;
+  reg  [     BANK_W-1:0] cf_lane_w;
+  reg  [            8:0] cf_n;
+  reg  [   CHK_ID_W-1:0] cf_id_i;
+  reg  [   CHK_ID_W-1:0] cf_id_w;
+  reg  [   CHK_ID_W-1:0] cf_free_low;
+  reg  [   CHK_ID_W-1:0] cf_free_high;
+  reg                    cf_free_one;
+  reg                    cf_free_two;
 
-  wire                cf_w = job_weighted[cf_ctx];
-  wire                cf_i64 = job_idx64[cf_ctx];
-  wire                cf_cut = job_cut[cf_ctx];
-  wire [        31:0] cf_lim = lim_k[cf_ctx*32+:32];
-  wire [        10:0] cf_used = cf_alloc - tail_p;
-  wire [         4:0] cf_epb_i = cf_i64 ? (BANKS[4:0] >> 1) : BANKS[4:0];
+  wire                   cf_w = job_weighted[cf_ctx];
+  wire                   cf_i64 = job_idx64[cf_ctx];
+  wire                   cf_cut = job_cut[cf_ctx];
+  wire [           31:0] cf_lim = lim_k[cf_ctx*32+:32];
+  wire [           10:0] cf_used = cf_alloc - tail_p;
+  wire [            4:0] cf_epb_i = cf_i64 ? (BANKS[4:0] >> 1) : BANKS[4:0];
   /* verilator lint_off UNUSEDSIGNAL */
   // Bytes to the next 4 KB edge, used in element units.
-  wire [        13:0] cf_gap_i = 14'd4096 - {2'b00, cf_addr_i[11:0]};
-  wire [        13:0] cf_gap_w = 14'd4096 - {2'b00, cf_addr_w[11:0]};
+  wire [           13:0] cf_gap_i = 14'd4096 - {2'b00, cf_addr_i[11:0]};
+  wire [           13:0] cf_gap_w = 14'd4096 - {2'b00, cf_addr_w[11:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // minimum of the chunk limits
-  reg  [        10:0] cf_edge;  // elements to the next burst or 4 KB edge
-  reg  [        10:0] cf_min;
+  reg  [           10:0] cf_edge;  // elements to the next burst or 4 KB edge
+  reg  [           10:0] cf_min;
   always @(*) begin
     cf_edge = {2'b00, cf_room_i};
     if (cf_to4k_i < cf_edge) cf_edge = cf_to4k_i;
@@ -368,21 +368,21 @@ module emb_idx_fetch (
   );
 
   // CHUNK COMMIT QUEUE
-  wire                cmt_out_valid;
-  wire [   CMT_W-1:0] cmt_out_data;
+  wire                 cmt_out_valid;
+  wire [    CMT_W-1:0] cmt_out_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         4:0] cmt_level;
+  wire [          4:0] cmt_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [CHK_ID_W-1:0] cmt_id_i = cmt_out_data[CMT_W-1-:CHK_ID_W];
-  wire [CHK_ID_W-1:0] cmt_id_w = cmt_out_data[CMT_W-1-CHK_ID_W-:CHK_ID_W];
-  wire                cmt_w = cmt_out_data[32+IDX_JOB_W];
+  wire [ CHK_ID_W-1:0] cmt_id_i = cmt_out_data[CMT_W-1-:CHK_ID_W];
+  wire [ CHK_ID_W-1:0] cmt_id_w = cmt_out_data[CMT_W-1-CHK_ID_W-:CHK_ID_W];
+  wire                 cmt_w = cmt_out_data[32+IDX_JOB_W];
   wire [IDX_JOB_W-1:0] cmt_ctx = cmt_out_data[32+:IDX_JOB_W];
-  wire [        31:0] cmt_k = cmt_out_data[31:0];
-  wire                r_chk_last;
-  wire [CHK_ID_W-1:0] r_cid;
-  wire                cmt_done_i = cid_done[cmt_id_i] || (r_chk_last && (r_cid == cmt_id_i));
-  wire                cmt_done_w = cid_done[cmt_id_w] || (r_chk_last && (r_cid == cmt_id_w));
-  wire                cmt_pop = cmt_out_valid && cmt_done_i && (!cmt_w || cmt_done_w);
+  wire [         31:0] cmt_k = cmt_out_data[31:0];
+  wire                 r_chk_last;
+  wire [ CHK_ID_W-1:0] r_cid;
+  wire                 cmt_done_i = cid_done[cmt_id_i] || (r_chk_last && (r_cid == cmt_id_i));
+  wire                 cmt_done_w = cid_done[cmt_id_w] || (r_chk_last && (r_cid == cmt_id_w));
+  wire                 cmt_pop = cmt_out_valid && cmt_done_i && (!cmt_w || cmt_done_w);
 
   emb_fifo #(
       .WIDTH (CMT_W),

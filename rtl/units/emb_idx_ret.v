@@ -139,37 +139,37 @@ module emb_idx_ret (
       // allocation
       if (oid_wr_en) begin
         oid_ctx[oid_wr_id*IDX_JOB_W+:IDX_JOB_W] <= oid_wr_ctx;
-        oid_gen[oid_wr_id]       <= job_gen[oid_wr_ctx];
-        oid_slot[oid_wr_id*5+:5] <= oid_wr_slot;
+        oid_gen[oid_wr_id]                      <= job_gen[oid_wr_ctx];
+        oid_slot[oid_wr_id*5+:5]                <= oid_wr_slot;
       end
       if (cid_wr_en) begin
-        cid_wgt[cid_wr_id]                    <= cid_wr_wgt;
+        cid_wgt[cid_wr_id]                      <= cid_wr_wgt;
         cid_ctx[cid_wr_id*IDX_JOB_W+:IDX_JOB_W] <= cid_wr_ctx;
-        cid_gen[cid_wr_id]                    <= job_gen[cid_wr_ctx];
-        cid_i64[cid_wr_id]                    <= cid_wr_i64;
-        cid_p0[cid_wr_id*10+:10]              <= cid_wr_p0;
-        cid_lane_lo[cid_wr_id*BANK_W+:BANK_W] <= cid_wr_lane_lo;
-        cid_lane_hi[cid_wr_id*BANK_W+:BANK_W] <= cid_wr_lane_hi;
-        cid_last[cid_wr_id*4+:4]              <= cid_wr_last;
+        cid_gen[cid_wr_id]                      <= job_gen[cid_wr_ctx];
+        cid_i64[cid_wr_id]                      <= cid_wr_i64;
+        cid_p0[cid_wr_id*10+:10]                <= cid_wr_p0;
+        cid_lane_lo[cid_wr_id*BANK_W+:BANK_W]   <= cid_wr_lane_lo;
+        cid_lane_hi[cid_wr_id*BANK_W+:BANK_W]   <= cid_wr_lane_hi;
+        cid_last[cid_wr_id*4+:4]                <= cid_wr_last;
       end
     end
   end
 
   // RETURN INPUT REGISTER
-  reg              r_valid;
-  reg              r_is_off;
-  reg [DATA_W-1:0] r_data;
-  reg [       1:0] r_resp;
-  reg [       3:0] r_cnt;
-  reg [       4:0] r_slot;
+  reg                 r_valid;
+  reg                 r_is_off;
+  reg [   DATA_W-1:0] r_data;
+  reg [          1:0] r_resp;
+  reg [          3:0] r_cnt;
+  reg [          4:0] r_slot;
   reg [IDX_JOB_W-1:0] r_ctx;
-  reg              r_gen;
-  reg              r_wgt;
-  reg              r_i64;
-  reg [       9:0] r_p0;
-  reg [BANK_W-1:0] r_lane_lo;
-  reg [BANK_W-1:0] r_lane_hi;
-  reg [       3:0] r_lastbeat;
+  reg                 r_gen;
+  reg                 r_wgt;
+  reg                 r_i64;
+  reg [          9:0] r_p0;
+  reg [   BANK_W-1:0] r_lane_lo;
+  reg [   BANK_W-1:0] r_lane_hi;
+  reg [          3:0] r_lastbeat;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

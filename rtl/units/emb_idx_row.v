@@ -205,7 +205,7 @@ module emb_idx_row (
       end
 
       // three-operand add: base + low product + high product shifted by 16
-      wire [        2:0] b_shift = job_shift[b_ctx*3+:3];
+      wire [       2:0] b_shift = job_shift[b_ctx*3+:3];
       wire [ADDR_W-1:0] b_off_lo = {{(ADDR_W - 30) {1'b0}}, b_prod_lo} << b_shift;
       wire [ADDR_W-1:0] b_off_hi = {{(ADDR_W - 46) {1'b0}}, b_prod_hi, 16'd0} << b_shift;
       wire [ADDR_W-1:0] b_addr = job_tbase[b_ctx*ADDR_W+:ADDR_W] + b_off_lo + b_off_hi;
@@ -325,15 +325,15 @@ module emb_idx_row (
   generate
     for (slice = 0; slice < NUM_PORTS; slice = slice + 1) begin : g_slice
       // ROW QUEUE
-      reg                q_in_valid;
-      reg  [ROWQ_W-1:0] q_in_data;
-      reg  [       3:0] q_inflight;
-      wire               rq_in_ready;
-      wire               fq_valid;
-      wire [ROWQ_W-1:0] fq_data;
-      wire [       3:0] rq_level;
-      reg                rq_pop;
-      integer            m;
+      reg                  q_in_valid;
+      reg     [ROWQ_W-1:0] q_in_data;
+      reg     [       3:0] q_inflight;
+      wire                 rq_in_ready;
+      wire                 fq_valid;
+      wire    [ROWQ_W-1:0] fq_data;
+      wire    [       3:0] rq_level;
+      reg                  rq_pop;
+      integer              m;
 
       always @(*) begin
         q_in_valid = 1'b0;
