@@ -313,6 +313,33 @@ Global registers
      - ``CLASS_MASK[c]`` active
      - RO
      - as committed. Reset value 0xFF
+   * - 0x0C0 + 0x10p
+     - ``CACHE_HITS[p]``
+     - RO
+     - row pieces of slice ``p`` that hit in the cache
+   * - 0x0C4 + 0x10p
+     - ``CACHE_MISSES[p]``
+     - RO
+     - row pieces of slice ``p`` that missed and allocated a miss entry
+   * - 0x0C8 + 0x10p
+     - ``CACHE_MERGES[p]``
+     - RO
+     - row pieces of slice ``p`` that missed and merged into a line fill
+       already in flight
+   * - 0x0CC + 0x10p
+     - ``CACHE_BYPASS[p]``
+     - RO
+     - row pieces of slice ``p`` that missed and were read without
+       allocating
+
+The cache counters of slice ``p`` exist for every port of the build, and the
+addresses of other slices are undefined. Each counter is reset to 0 and
+wraps modulo 2\ :sup:`32`. Every row piece that looks up the cache counts in
+exactly one of the four. A piece is read without allocating when no miss
+entry is free, the table's cache class permits no way or no way can be
+replaced, or a backward job on the piece's table version is in flight.
+Pieces of backward jobs' row and state reads do not look up the cache and
+are not counted.
 
 ``INT_STATUS`` bits. Bits of rings that the build does not have read as zero.
 
@@ -454,11 +481,15 @@ committed table has no free version slot, in which case it waits. A commit
 with an empty dirty set still increments ``EPOCH``.
 
 Every table has four version slots. A committed table takes a free slot for
-its new version. The slot it leaves is free again when no job stamped with it
-is in flight (and, once the cache exists, after the cache has swept it). At
-most three old versions of a table can have jobs in flight, so a commit waits
-only when one table is committed four times while jobs of all three older
-versions are still running. The number of live epochs is not limited.
+its new version. The slot it leaves keeps serving the jobs stamped with it.
+Once the last of them has retired the slot is dead: its lines stop hitting
+in every slice at once, and each slice's cache sweep removes them. The slot
+is free again only after every slice's sweep has passed all of its sets
+twice since the slot died, and at most 3 x 4,096 cycles after its death. A
+commit waits
+while one of its tables has no free slot, so it waits only when one table is
+committed four times while its three older versions are still in use or
+being swept. The number of live epochs is not limited.
 
 Commands
 --------

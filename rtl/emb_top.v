@@ -267,6 +267,23 @@ module emb_top (
   wire [NUM_EXT_EV-1:0]             ext_ev_fault;
   wire [NUM_EXT_EV-1:0]             ext_ev_zero;
 
+  // CACHE CONTROL, TIED UNTIL THE CACHE SLICES ARE WIRED
+  // Every cycle counts as a sweep wrap, so a dead version slot is free three
+  // cycles after its death, and the counters read zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_CLASSES*CACHE_WAYS-1:0] class_mask;
+  wire [NUM_TABLES*VERSIONS-1:0]    bwd_busy;
+  wire                              bwd_start_valid;
+  wire [TABLE_W-1:0]                bwd_start_table;
+  wire [VER_W-1:0]                  bwd_start_version;
+  wire [NUM_TABLES*VERSIONS-1:0]    ver_dead;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_PORTS-1:0]              sweep_wrap = {NUM_PORTS{1'b1}};
+  wire [NUM_PORTS*32-1:0]           rc_hits = {NUM_PORTS * 32{1'b0}};
+  wire [NUM_PORTS*32-1:0]           rc_misses = {NUM_PORTS * 32{1'b0}};
+  wire [NUM_PORTS*32-1:0]           rc_merges = {NUM_PORTS * 32{1'b0}};
+  wire [NUM_PORTS*32-1:0]           rc_bypass = {NUM_PORTS * 32{1'b0}};
+
   // CONTROL PLANE
   emb_ctl u_ctl (
       .clk              (clk),
@@ -332,7 +349,18 @@ module emb_top (
       .ext_ev_bag       (ext_ev_bag),
       .ext_ev_pos       (ext_ev_pos),
       .ext_ev_fault     (ext_ev_fault),
-      .ext_ev_zero      (ext_ev_zero)
+      .ext_ev_zero      (ext_ev_zero),
+      .class_mask       (class_mask),
+      .bwd_busy         (bwd_busy),
+      .bwd_start_valid  (bwd_start_valid),
+      .bwd_start_table  (bwd_start_table),
+      .bwd_start_version(bwd_start_version),
+      .ver_dead         (ver_dead),
+      .sweep_wrap       (sweep_wrap),
+      .rc_hits          (rc_hits),
+      .rc_misses        (rc_misses),
+      .rc_merges        (rc_merges),
+      .rc_bypass        (rc_bypass)
   );
 
   // CONTROL READ ARBITER

@@ -20,6 +20,7 @@
 #define EMB_MAX_RINGS 8u
 #define EMB_JOB_TAGS 16u
 #define EMB_VERSIONS 4u
+#define EMB_MAX_PORTS 4u
 #define EMB_CLASSES 8u
 #define EMB_DIM_MIN 4u
 #define EMB_DIM_MAX 1024u
@@ -50,6 +51,10 @@
 #define EMB_REG_CACHE_KB 0x048u
 #define EMB_REG_CLASS_MASK_SHADOW(c) (0x080u + 4u * (uint32_t)(c))
 #define EMB_REG_CLASS_MASK_ACTIVE(c) (0x0A0u + 4u * (uint32_t)(c))
+#define EMB_REG_CACHE_HITS(p) (0x0C0u + 0x10u * (uint32_t)(p))
+#define EMB_REG_CACHE_MISSES(p) (0x0C4u + 0x10u * (uint32_t)(p))
+#define EMB_REG_CACHE_MERGES(p) (0x0C8u + 0x10u * (uint32_t)(p))
+#define EMB_REG_CACHE_BYPASS(p) (0x0CCu + 0x10u * (uint32_t)(p))
 
 #define EMB_BUILD_PORTS_SHIFT 0
 #define EMB_BUILD_PORTS_MASK 0x000000FFu

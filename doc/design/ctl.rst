@@ -39,9 +39,72 @@ The read port is shared. An APB access to a table window takes it in its
 deciding cycle, and dispatch takes it in any other cycle.
 
 Every table has four version slots with a job count each (+1 at dispatch of a
-forward job, -1 at its retirement). Free flags and the next free slot are
-registered per table, which is safe because only the current slot is ever
-counted up. The commit applies when every captured table has a free slot.
+forward or backward job, -1 at its retirement) and a second count of its
+backward jobs. A slot is in one of four states:
+
+* current, the slot that new jobs are stamped with;
+* replaced, left by a commit while jobs stamped with it are in flight;
+* dead, replaced with no job left, while the slices sweep its lines away;
+* free.
+
+A replaced slot turns dead in the cycle after its count reaches zero, and
+``ver_dead`` tells the slices to stop hitting on it. The slot is freed after
+three sweep rounds. A round ends in the first cycle in which every slice has
+pulsed ``sweep_wrap`` since the end of the previous round. The round in
+progress at the death may have started before it, so the two rounds after it
+give every slice two wraps after the death, and the second of those closes a
+whole pass that started after the slice saw the slot dead. One round counter
+of two bits per slot replaces a wrap counter per slot and slice, at the cost
+of freeing a slot up to one round later. A slice wraps at least once every
+4,096 cycles, so a dead slot is free within 3 x 4,096 cycles.
+
+Free flags and the next free slot are registered per table, which is safe
+because a slot leaves the free state only by a commit. The only count that can
+rise outside the current slot is that of a job offered in the commit cycle,
+which is stamped with the old slot. The replaced flag is set at the commit
+edge, so from the next cycle on the count already includes that job. The
+commit applies when every captured table has a free slot.
+
+Cache control
+^^^^^^^^^^^^^
+
+``emb_tdt`` drives the slices' cache controls. The active class masks go out
+as they are and act on the next allocation. ``bwd_busy`` is high for a
+(table, slot) from the dispatch cycle of a backward job stamped with it until
+the job retires, and ``bwd_start`` pulses in that dispatch cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``class_mask``
+     - 8 x 8
+     - to every slice
+     - active way mask of class ``c`` in bits ``[8c +: 8]``
+   * - ``bwd_busy``
+     - tables x 4
+     - to every slice
+     - bit ``4t + v``: a backward job stamped with table ``t``, slot ``v`` is
+       in flight
+   * - ``bwd_start_valid``, ``bwd_start_table``, ``bwd_start_version``
+     - 1, table bits, 2
+     - to every slice
+     - dispatch of a backward job, one cycle
+   * - ``ver_dead``
+     - tables x 4
+     - to every slice
+     - bit ``4t + v``: the slot is dead
+   * - ``sweep_wrap``
+     - one per slice
+     - from the slices
+     - the slice's sweep pointer has passed every set, one cycle
+   * - ``rc_hits``, ``rc_misses``, ``rc_merges``, ``rc_bypass``
+     - 32 per slice
+     - from the slices
+     - cache counters, read by ``emb_csr``
 
 There are 17 epoch counters, each tagged with its epoch. A new epoch takes a
 zero counter that is not current, or the current one when every other counter

@@ -1,7 +1,8 @@
 // Bound assertions for emb_tdt and its epoch counters.
 module emb_tdt_sva #(
     parameter NUM_TABLES = 64,
-    parameter VCOUNT_N   = 256
+    parameter VCOUNT_N   = 256,
+    parameter NUM_PORTS  = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,7 +18,13 @@ module emb_tdt_sva #(
     input logic [VCOUNT_N*5-1:0] tdt_vcount_q,
     input logic [NUM_TABLES-1:0] tdt_capt_q,
     input logic [NUM_TABLES*2-1:0] tdt_next_slot_q,
-    input logic [NUM_TABLES*2-1:0] tdt_cur_slot_q
+    input logic [NUM_TABLES*2-1:0] tdt_cur_slot_q,
+    input logic [VCOUNT_N-1:0] ver_old_q,
+    input logic [VCOUNT_N-1:0] ver_dead_q,
+    input logic [VCOUNT_N-1:0] bcount_inc,
+    input logic [VCOUNT_N-1:0] bcount_dec,
+    input logic [VCOUNT_N*5-1:0] tdt_bcount_q,
+    input logic [NUM_PORTS-1:0] sweep_wrap
 );
 
   // COMMIT
@@ -46,10 +53,58 @@ module emb_tdt_sva #(
       assert property (@(posedge clk) disable iff (!rst_n)
           commit_apply && tdt_capt_q[i] |->
           (tdt_vcount_q[(i*4+tdt_next_slot_q[i*2+:2])*5+:5] == 5'd0) &&
-          (tdt_next_slot_q[i*2+:2] != tdt_cur_slot_q[i*2+:2]));
+          (tdt_next_slot_q[i*2+:2] != tdt_cur_slot_q[i*2+:2]) &&
+          !ver_old_q[i*4+tdt_next_slot_q[i*2+:2]] && !ver_dead_q[i*4+tdt_next_slot_q[i*2+:2]]);
       a_only_current_counts :
       assert property (@(posedge clk) disable iff (!rst_n)
           (|vcount_inc[i*4+:4]) |-> vcount_inc[i*4+tdt_cur_slot_q[i*2+:2]]);
+    end
+
+    // slot life: current, replaced with jobs, dead and swept, free
+    for (i = 0; i < VCOUNT_N; i = i + 1) begin : g_slot
+      logic [1:0] wraps[NUM_PORTS];
+      logic dead_before;
+      logic all_wrapped;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dead_before <= 1'b0;
+          for (int p = 0; p < NUM_PORTS; p++) wraps[p] <= 2'd0;
+        end else begin
+          dead_before <= ver_dead_q[i];
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (!ver_dead_q[i] || !dead_before) wraps[p] <= 2'd0;
+            else if (sweep_wrap[p] && (wraps[p] != 2'd2)) wraps[p] <= wraps[p] + 2'd1;
+          end
+        end
+      end
+
+      always_comb begin
+        all_wrapped = 1'b1;
+        for (int p = 0; p < NUM_PORTS; p++) if (wraps[p] != 2'd2) all_wrapped = 1'b0;
+      end
+
+      a_old_dead_apart :
+      assert property (@(posedge clk) disable iff (!rst_n) !(ver_old_q[i] && ver_dead_q[i]));
+      a_old_not_current :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ver_old_q[i] |-> tdt_cur_slot_q[(i/4)*2+:2] != 2'(i % 4));
+      a_dead_idle :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ver_dead_q[i] |-> (tdt_vcount_q[i*5+:5] == 5'd0) && (tdt_cur_slot_q[(i/4)*2+:2] != 2'(i % 4)));
+      a_free_idle :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !ver_old_q[i] && !ver_dead_q[i] && (tdt_cur_slot_q[(i/4)*2+:2] != 2'(i % 4)) |->
+          (tdt_vcount_q[i*5+:5] == 5'd0) && (tdt_bcount_q[i*5+:5] == 5'd0));
+      a_free_after_two_wraps :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(ver_dead_q[i]) |-> all_wrapped);
+      a_no_inc_dead :
+      assert property (@(posedge clk) disable iff (!rst_n) !(vcount_inc[i] && (ver_old_q[i] || ver_dead_q[i])));
+      a_bwd_within_jobs :
+      assert property (@(posedge clk) disable iff (!rst_n) tdt_bcount_q[i*5+:5] <= tdt_vcount_q[i*5+:5]);
+      a_bwd_no_underflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bcount_dec[i] && !bcount_inc[i] |-> tdt_bcount_q[i*5+:5] != 5'd0);
     end
   endgenerate
 
@@ -86,6 +141,7 @@ endmodule
 
 bind emb_tdt emb_tdt_sva #(
     .NUM_TABLES(NUM_TABLES),
-    .VCOUNT_N  (VCOUNT_N)
+    .VCOUNT_N  (VCOUNT_N),
+    .NUM_PORTS (NUM_PORTS)
 ) u_tdt_sva (.*);
 bind emb_tdt_epoch emb_tdt_epoch_sva u_tdt_epoch_sva (.*);

@@ -244,4 +244,7 @@ localparam INT_STOP_LSB    = 16;    // one bit per ring
 localparam INT_ERRLOG      = 24;
 localparam INT_ERRLOG_OVF  = 25;
 localparam INT_COMMIT      = 26;
+
+// CACHE COUNTER REGISTERS
+localparam REG_CACHE_CNT   = 16'h00C0;    // + 0x10 x slice: hits, misses, merges, bypass
 /* verilator lint_on UNUSEDPARAM */

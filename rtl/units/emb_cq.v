@@ -24,10 +24,12 @@ module emb_cq (
     desc_rd_version,
     cnt_inc_valid,
     cnt_inc_fwd,
+    cnt_inc_bwd,
     cnt_inc_table,
     cnt_inc_version,
     cnt_dec_valid,
     cnt_dec_fwd,
+    cnt_dec_bwd,
     cnt_dec_table,
     cnt_dec_version,
     cnt_dec_slot,
@@ -127,10 +129,12 @@ module emb_cq (
   input wire [VER_W-1:0] desc_rd_version;
   output wire cnt_inc_valid;
   output wire cnt_inc_fwd;
+  output wire cnt_inc_bwd;
   output wire [TABLE_W-1:0] cnt_inc_table;
   output wire [VER_W-1:0] cnt_inc_version;
   output wire cnt_dec_valid;
   output wire cnt_dec_fwd;
+  output wire cnt_dec_bwd;
   output wire [TABLE_W-1:0] cnt_dec_table;
   output wire [VER_W-1:0] cnt_dec_version;
   output wire [EPOCH_SLOT_W-1:0] cnt_dec_slot;
@@ -527,6 +531,8 @@ module emb_cq (
 
   assign cnt_inc_valid   = d2_fire;
   assign cnt_inc_fwd     = d2_fwd_q;
+  assign cnt_inc_bwd     = 1'b0;
+  assign cnt_dec_bwd     = 1'b0;
   assign cnt_inc_table   = d2_cmd_q[CMD_TABLE_LSB+:TABLE_W];
   assign cnt_inc_version = d2_version_q;
 

@@ -57,7 +57,11 @@ module emb_csr (
     acc_tag,
     acc_code,
     acc_fault,
-    acc_zero
+    acc_zero,
+    rc_hits,
+    rc_misses,
+    rc_merges,
+    rc_bypass
 );
 
   `include "emb_defs.vh"
@@ -135,6 +139,10 @@ module emb_csr (
   output wire [ERR_CODE_W-1:0] acc_code;
   output wire acc_fault;
   output wire acc_zero;
+  input wire [NUM_PORTS*32-1:0] rc_hits;
+  input wire [NUM_PORTS*32-1:0] rc_misses;
+  input wire [NUM_PORTS*32-1:0] rc_merges;
+  input wire [NUM_PORTS*32-1:0] rc_bypass;
 
   // INITIALIZATION SWEEP
   reg [INIT_W-1:0] init_count_q;
@@ -217,12 +225,15 @@ module emb_csr (
   wire dec_segcap_dim = (apb_addr_q == REG_SEGCAP_DIM);
   wire dec_segcap = (apb_addr_q == REG_SEGCAP);
   wire dec_cache_kb = (apb_addr_q == REG_CACHE_KB);
+  wire [1:0] cnt_slice = apb_addr_q[5:4];
+  wire [1:0] cnt_word = apb_addr_q[3:2];
+  wire dec_cache_cnt = (apb_addr_q[15:6] == REG_CACHE_CNT[15:6]) && ({30'd0, cnt_slice} < NUM_PORTS);
 
   wire csr_hit = dec_id || dec_build || dec_status || dec_int_status || dec_int_enable ||
       dec_err_level || dec_err_ovf || dec_err_data || dec_err_pop || dec_stream_seq ||
-      dec_segcap_dim || dec_segcap || dec_cache_kb;
+      dec_segcap_dim || dec_segcap || dec_cache_kb || dec_cache_cnt;
   wire csr_read_only = dec_id || dec_build || dec_status || dec_err_level || dec_err_data ||
-      dec_stream_seq || dec_segcap || dec_cache_kb;
+      dec_stream_seq || dec_segcap || dec_cache_kb || dec_cache_cnt;
   wire csr_err = apb_write_q && csr_read_only;
   wire any_hit = csr_hit || tdt_hit || cq_hit;
   wire access_err = !any_hit || csr_err || tdt_err || cq_err || (apb_addr_q[1:0] != 2'b00);
@@ -358,6 +369,23 @@ module emb_csr (
   localparam [31:0] CACHE_KB_VALUE = CACHE_BYTES / 1024;
 
   reg [31:0] csr_rdata;
+  reg [31:0] cnt_rdata;
+  integer slice;
+
+  // CACHE COUNTERS
+  always @* begin
+    cnt_rdata = 32'd0;
+    for (slice = 0; slice < NUM_PORTS; slice = slice + 1) begin
+      if (cnt_slice == slice[1:0]) begin
+        case (cnt_word)
+          2'd0: cnt_rdata = rc_hits[slice*32+:32];
+          2'd1: cnt_rdata = rc_misses[slice*32+:32];
+          2'd2: cnt_rdata = rc_merges[slice*32+:32];
+          default: cnt_rdata = rc_bypass[slice*32+:32];
+        endcase
+      end
+    end
+  end
 
   always @* begin
     csr_rdata = 32'd0;
@@ -374,6 +402,7 @@ module emb_csr (
       if (dec_segcap_dim) csr_rdata = {21'd0, segcap_dim_q};
       if (dec_segcap) csr_rdata = {22'd0, segcap_q};
       if (dec_cache_kb) csr_rdata = CACHE_KB_VALUE;
+      if (dec_cache_cnt) csr_rdata = cnt_rdata;
     end
   end
 

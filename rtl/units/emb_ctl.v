@@ -63,7 +63,18 @@ module emb_ctl (
     ext_ev_bag,
     ext_ev_pos,
     ext_ev_fault,
-    ext_ev_zero
+    ext_ev_zero,
+    class_mask,
+    bwd_busy,
+    bwd_start_valid,
+    bwd_start_table,
+    bwd_start_version,
+    ver_dead,
+    sweep_wrap,
+    rc_hits,
+    rc_misses,
+    rc_merges,
+    rc_bypass
 );
 
   `include "emb_defs.vh"
@@ -140,6 +151,17 @@ module emb_ctl (
   input wire [NUM_EXT_EV*POS_W-1:0] ext_ev_pos;
   input wire [NUM_EXT_EV-1:0] ext_ev_fault;
   input wire [NUM_EXT_EV-1:0] ext_ev_zero;
+  output wire [NUM_CLASSES*CACHE_WAYS-1:0] class_mask;
+  output wire [NUM_TABLES*VERSIONS-1:0] bwd_busy;
+  output wire bwd_start_valid;
+  output wire [TABLE_W-1:0] bwd_start_table;
+  output wire [VER_W-1:0] bwd_start_version;
+  output wire [NUM_TABLES*VERSIONS-1:0] ver_dead;
+  input wire [NUM_PORTS-1:0] sweep_wrap;
+  input wire [NUM_PORTS*32-1:0] rc_hits;
+  input wire [NUM_PORTS*32-1:0] rc_misses;
+  input wire [NUM_PORTS*32-1:0] rc_merges;
+  input wire [NUM_PORTS*32-1:0] rc_bypass;
 
   // REGISTER BUS
   wire rb_valid;
@@ -169,10 +191,12 @@ module emb_ctl (
   wire [VER_W-1:0] desc_rd_version;
   wire cnt_inc_valid;
   wire cnt_inc_fwd;
+  wire cnt_inc_bwd;
   wire [TABLE_W-1:0] cnt_inc_table;
   wire [VER_W-1:0] cnt_inc_version;
   wire cnt_dec_valid;
   wire cnt_dec_fwd;
+  wire cnt_dec_bwd;
   wire [TABLE_W-1:0] cnt_dec_table;
   wire [VER_W-1:0] cnt_dec_version;
   wire [EPOCH_SLOT_W-1:0] cnt_dec_slot;
@@ -258,43 +282,56 @@ module emb_ctl (
       .acc_tag       (acc_tag),
       .acc_code      (acc_code),
       .acc_fault     (acc_fault),
-      .acc_zero      (acc_zero)
+      .acc_zero      (acc_zero),
+      .rc_hits       (rc_hits),
+      .rc_misses     (rc_misses),
+      .rc_merges     (rc_merges),
+      .rc_bypass     (rc_bypass)
   );
 
   // DESCRIPTORS AND EPOCHS
   emb_tdt u_tdt (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_done      (init_done),
-      .rb_valid       (rb_valid),
-      .rb_write       (rb_write),
-      .rb_addr        (rb_addr),
-      .rb_wdata       (rb_wdata),
-      .rb_strb        (rb_strb),
-      .rb_hit         (tdt_hit),
-      .rb_err         (tdt_err),
-      .rb_rdata       (tdt_rdata),
-      .commit_pending (commit_pending),
-      .commit_apply   (commit_apply),
-      .ring_enable    (ring_enable),
-      .ring_weight    (ring_weight),
-      .epoch          (epoch),
-      .epoch_slot     (epoch_slot),
-      .desc_rd_en     (desc_rd_en),
-      .desc_rd_table  (desc_rd_table),
-      .desc_rd_grant  (desc_rd_grant),
-      .desc_rd_data   (desc_rd_data),
-      .desc_rd_valid  (desc_rd_valid),
-      .desc_rd_version(desc_rd_version),
-      .cnt_inc_valid  (cnt_inc_valid),
-      .cnt_inc_fwd    (cnt_inc_fwd),
-      .cnt_inc_table  (cnt_inc_table),
-      .cnt_inc_version(cnt_inc_version),
-      .cnt_dec_valid  (cnt_dec_valid),
-      .cnt_dec_fwd    (cnt_dec_fwd),
-      .cnt_dec_table  (cnt_dec_table),
-      .cnt_dec_version(cnt_dec_version),
-      .cnt_dec_slot   (cnt_dec_slot)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done),
+      .rb_valid         (rb_valid),
+      .rb_write         (rb_write),
+      .rb_addr          (rb_addr),
+      .rb_wdata         (rb_wdata),
+      .rb_strb          (rb_strb),
+      .rb_hit           (tdt_hit),
+      .rb_err           (tdt_err),
+      .rb_rdata         (tdt_rdata),
+      .commit_pending   (commit_pending),
+      .commit_apply     (commit_apply),
+      .ring_enable      (ring_enable),
+      .ring_weight      (ring_weight),
+      .epoch            (epoch),
+      .epoch_slot       (epoch_slot),
+      .desc_rd_en       (desc_rd_en),
+      .desc_rd_table    (desc_rd_table),
+      .desc_rd_grant    (desc_rd_grant),
+      .desc_rd_data     (desc_rd_data),
+      .desc_rd_valid    (desc_rd_valid),
+      .desc_rd_version  (desc_rd_version),
+      .cnt_inc_valid    (cnt_inc_valid),
+      .cnt_inc_fwd      (cnt_inc_fwd),
+      .cnt_inc_bwd      (cnt_inc_bwd),
+      .cnt_inc_table    (cnt_inc_table),
+      .cnt_inc_version  (cnt_inc_version),
+      .cnt_dec_valid    (cnt_dec_valid),
+      .cnt_dec_fwd      (cnt_dec_fwd),
+      .cnt_dec_bwd      (cnt_dec_bwd),
+      .cnt_dec_table    (cnt_dec_table),
+      .cnt_dec_version  (cnt_dec_version),
+      .cnt_dec_slot     (cnt_dec_slot),
+      .class_mask       (class_mask),
+      .bwd_busy         (bwd_busy),
+      .bwd_start_valid  (bwd_start_valid),
+      .bwd_start_table  (bwd_start_table),
+      .bwd_start_version(bwd_start_version),
+      .ver_dead         (ver_dead),
+      .sweep_wrap       (sweep_wrap)
   );
 
   // RINGS AND JOBS
@@ -323,10 +360,12 @@ module emb_ctl (
       .desc_rd_version(desc_rd_version),
       .cnt_inc_valid  (cnt_inc_valid),
       .cnt_inc_fwd    (cnt_inc_fwd),
+      .cnt_inc_bwd    (cnt_inc_bwd),
       .cnt_inc_table  (cnt_inc_table),
       .cnt_inc_version(cnt_inc_version),
       .cnt_dec_valid  (cnt_dec_valid),
       .cnt_dec_fwd    (cnt_dec_fwd),
+      .cnt_dec_bwd    (cnt_dec_bwd),
       .cnt_dec_table  (cnt_dec_table),
       .cnt_dec_version(cnt_dec_version),
       .cnt_dec_slot   (cnt_dec_slot),

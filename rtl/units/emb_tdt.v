@@ -25,13 +25,22 @@ module emb_tdt (
     desc_rd_version,
     cnt_inc_valid,
     cnt_inc_fwd,
+    cnt_inc_bwd,
     cnt_inc_table,
     cnt_inc_version,
     cnt_dec_valid,
     cnt_dec_fwd,
+    cnt_dec_bwd,
     cnt_dec_table,
     cnt_dec_version,
-    cnt_dec_slot
+    cnt_dec_slot,
+    class_mask,
+    bwd_busy,
+    bwd_start_valid,
+    bwd_start_table,
+    bwd_start_version,
+    ver_dead,
+    sweep_wrap
 );
 
   `include "emb_defs.vh"
@@ -78,13 +87,22 @@ module emb_tdt (
   output wire [VER_W-1:0] desc_rd_version;
   input wire cnt_inc_valid;
   input wire cnt_inc_fwd;
+  input wire cnt_inc_bwd;
   input wire [TABLE_W-1:0] cnt_inc_table;
   input wire [VER_W-1:0] cnt_inc_version;
   input wire cnt_dec_valid;
   input wire cnt_dec_fwd;
+  input wire cnt_dec_bwd;
   input wire [TABLE_W-1:0] cnt_dec_table;
   input wire [VER_W-1:0] cnt_dec_version;
   input wire [EPOCH_SLOT_W-1:0] cnt_dec_slot;
+  output wire [NUM_CLASSES*CACHE_WAYS-1:0] class_mask;
+  output wire [VCOUNT_N-1:0] bwd_busy;
+  output wire bwd_start_valid;
+  output wire [TABLE_W-1:0] bwd_start_table;
+  output wire [VER_W-1:0] bwd_start_version;
+  output wire [VCOUNT_N-1:0] ver_dead;
+  input wire [NUM_PORTS-1:0] sweep_wrap;
 
   integer i;
 
@@ -403,23 +421,48 @@ module emb_tdt (
 
   assign ring_enable = rctl_en_active_q;
   assign ring_weight = rctl_wt_active_q;
+  assign class_mask  = cls_active_q;
 
   // VERSION JOB COUNTS
-  // A slot is free when no job stamped with it is in flight and it is not current.
-  // Only the current slot is ever incremented, so a free slot stays free and the
-  // registered free flags can run one cycle behind the counts.
-  wire [VCOUNT_N-1:0] vcount_inc = (cnt_inc_valid && cnt_inc_fwd) ?
-      ({{(VCOUNT_N - 1) {1'b0}}, 1'b1} << {cnt_inc_table, cnt_inc_version}) : {VCOUNT_N{1'b0}};
-  wire [VCOUNT_N-1:0] vcount_dec = (cnt_dec_valid && cnt_dec_fwd) ?
-      ({{(VCOUNT_N - 1) {1'b0}}, 1'b1} << {cnt_dec_table, cnt_dec_version}) : {VCOUNT_N{1'b0}};
+  // Forward and backward jobs both hold their version slot. Only the current
+  // slot is ever counted up, except in a commit cycle, when a job offered in that
+  // cycle still takes the old slot. The replaced flag is set at the commit edge,
+  // so the count seen from the next cycle on already includes that job.
+  wire cnt_inc_job = cnt_inc_valid && (cnt_inc_fwd || cnt_inc_bwd);
+  wire cnt_dec_job = cnt_dec_valid && (cnt_dec_fwd || cnt_dec_bwd);
+  wire [VCOUNT_N-1:0] inc_onehot = {{(VCOUNT_N - 1) {1'b0}}, 1'b1} << {cnt_inc_table, cnt_inc_version};
+  wire [VCOUNT_N-1:0] dec_onehot = {{(VCOUNT_N - 1) {1'b0}}, 1'b1} << {cnt_dec_table, cnt_dec_version};
+  wire [VCOUNT_N-1:0] vcount_inc = cnt_inc_job ? inc_onehot : {VCOUNT_N{1'b0}};
+  wire [VCOUNT_N-1:0] vcount_dec = cnt_dec_job ? dec_onehot : {VCOUNT_N{1'b0}};
+  wire [VCOUNT_N-1:0] bcount_inc = (cnt_inc_valid && cnt_inc_bwd) ? inc_onehot : {VCOUNT_N{1'b0}};
+  wire [VCOUNT_N-1:0] bcount_dec = (cnt_dec_valid && cnt_dec_bwd) ? dec_onehot : {VCOUNT_N{1'b0}};
+  reg [VCOUNT_N*COUNT_W-1:0] tdt_bcount_q;
+  reg [VCOUNT_N-1:0] ver_current;
+  reg [VCOUNT_N-1:0] ver_idle;
+  reg [VCOUNT_N-1:0] ver_bwd_live;
   reg [NUM_TABLES*VERSIONS-1:0] free_slots;
   integer s;
+
+  // VERSION SLOT LIFE
+  // A replaced slot serves its jobs until the last one retires, then it is dead
+  // and the slices' sweeps remove its lines. It is free after three sweep rounds,
+  // a round ending when every slice has wrapped since the last one. The first
+  // round may have started before the death, so two full rounds follow it and
+  // every slice has wrapped at least twice after the death.
+  reg [VCOUNT_N-1:0] ver_old_q;  // replaced, jobs in flight
+  reg [VCOUNT_N-1:0] ver_dead_q;  // replaced, no jobs, lines being swept
+  reg [VCOUNT_N*2-1:0] ver_rounds_q;
+  reg [NUM_PORTS-1:0] swp_seen_q;
+  wire swp_round_end = &(swp_seen_q | sweep_wrap);
 
   always @* begin
     for (i = 0; i < NUM_TABLES; i = i + 1) begin
       for (s = 0; s < VERSIONS; s = s + 1) begin
-        free_slots[i*VERSIONS+s] = (tdt_vcount_q[(i*VERSIONS+s)*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}}) &&
-            (tdt_cur_slot_q[i*VER_W+:VER_W] != s[VER_W-1:0]);
+        ver_current[i*VERSIONS+s] = (tdt_cur_slot_q[i*VER_W+:VER_W] == s[VER_W-1:0]);
+        ver_idle[i*VERSIONS+s] = (tdt_vcount_q[(i*VERSIONS+s)*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}});
+        ver_bwd_live[i*VERSIONS+s] = (tdt_bcount_q[(i*VERSIONS+s)*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}});
+        free_slots[i*VERSIONS+s] = ver_idle[i*VERSIONS+s] && !ver_current[i*VERSIONS+s] &&
+            !ver_old_q[i*VERSIONS+s] && !ver_dead_q[i*VERSIONS+s];
       end
     end
   end
@@ -427,8 +470,13 @@ module emb_tdt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tdt_vcount_q    <= {VCOUNT_N * COUNT_W{1'b0}};
+      tdt_bcount_q    <= {VCOUNT_N * COUNT_W{1'b0}};
       tdt_has_free_q  <= {NUM_TABLES{1'b0}};
       tdt_next_slot_q <= {NUM_TABLES * VER_W{1'b0}};
+      ver_old_q       <= {VCOUNT_N{1'b0}};
+      ver_dead_q      <= {VCOUNT_N{1'b0}};
+      ver_rounds_q    <= {VCOUNT_N * 2{1'b0}};
+      swp_seen_q      <= {NUM_PORTS{1'b0}};
     end else begin
       for (i = 0; i < VCOUNT_N; i = i + 1) begin
         case ({
@@ -438,14 +486,52 @@ module emb_tdt (
           2'b01:   tdt_vcount_q[i*COUNT_W+:COUNT_W] <= tdt_vcount_q[i*COUNT_W+:COUNT_W] - 1'b1;
           default: ;
         endcase
+        case ({
+          bcount_inc[i], bcount_dec[i]
+        })
+          2'b10:   tdt_bcount_q[i*COUNT_W+:COUNT_W] <= tdt_bcount_q[i*COUNT_W+:COUNT_W] + 1'b1;
+          2'b01:   tdt_bcount_q[i*COUNT_W+:COUNT_W] <= tdt_bcount_q[i*COUNT_W+:COUNT_W] - 1'b1;
+          default: ;
+        endcase
       end
       for (i = 0; i < NUM_TABLES; i = i + 1) begin
         tdt_has_free_q[i] <= |free_slots[i*VERSIONS+:VERSIONS];
         tdt_next_slot_q[i*VER_W+:VER_W] <= free_slots[i*VERSIONS] ? 2'd0 :
             free_slots[i*VERSIONS+1] ? 2'd1 : free_slots[i*VERSIONS+2] ? 2'd2 : 2'd3;
       end
+
+      // sweep rounds
+      swp_seen_q <= swp_round_end ? {NUM_PORTS{1'b0}} : (swp_seen_q | sweep_wrap);
+
+      // replaced, dead, free
+      for (i = 0; i < VCOUNT_N; i = i + 1) begin
+        if (ver_old_q[i] && ver_idle[i]) begin
+          ver_old_q[i]         <= 1'b0;
+          ver_dead_q[i]        <= 1'b1;
+          ver_rounds_q[i*2+:2] <= 2'd0;
+        end
+        if (ver_dead_q[i] && swp_round_end) begin
+          ver_rounds_q[i*2+:2] <= ver_rounds_q[i*2+:2] + 1'b1;
+          if (ver_rounds_q[i*2+:2] == 2'd2) begin
+            ver_dead_q[i] <= 1'b0;
+          end
+        end
+      end
+      if (commit_apply) begin
+        for (i = 0; i < NUM_TABLES; i = i + 1) begin
+          if (tdt_capt_q[i]) begin
+            ver_old_q[{i[TABLE_W-1:0], tdt_cur_slot_q[i*VER_W+:VER_W]}] <= 1'b1;
+          end
+        end
+      end
     end
   end
+
+  assign ver_dead          = ver_dead_q;
+  assign bwd_busy          = (ver_bwd_live | bcount_inc);
+  assign bwd_start_valid   = cnt_inc_valid && cnt_inc_bwd;
+  assign bwd_start_table   = cnt_inc_table;
+  assign bwd_start_version = cnt_inc_version;
 
   // EPOCHS
   wire [EPOCH_W-1:0] epoch_oldest;
