@@ -127,7 +127,7 @@ module emb_top (
   output wire                                  irq;
 
 
-  localparam NUM_EXT_EV = NUM_PORTS + 2;  // emb_idx, emb_out, then the slices
+  localparam NUM_EXT_EV = NUM_PORTS + 5;  // emb_idx, emb_out, the slices, then the backward units
   localparam FREE_W = ROB_ADDR_W + 1;
 
   // RESET
@@ -283,6 +283,19 @@ module emb_top (
   wire [NUM_PORTS*32-1:0]           rc_misses = {NUM_PORTS * 32{1'b0}};
   wire [NUM_PORTS*32-1:0]           rc_merges = {NUM_PORTS * 32{1'b0}};
   wire [NUM_PORTS*32-1:0]           rc_bypass = {NUM_PORTS * 32{1'b0}};
+
+  // BACKWARD ERROR EVENTS, TIED UNTIL THE BACKWARD UNITS ARE WIRED
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0]                        bwd_ev_ready = ext_ev_ready[NUM_PORTS+2+:3];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign ext_ev_valid[NUM_PORTS+2+:3]                        = 3'd0;
+  assign ext_ev_code[(NUM_PORTS+2)*ERR_CODE_W+:3*ERR_CODE_W] = {3 * ERR_CODE_W{1'b0}};
+  assign ext_ev_tag[(NUM_PORTS+2)*TAG_W+:3*TAG_W]            = {3 * TAG_W{1'b0}};
+  assign ext_ev_ring[(NUM_PORTS+2)*TID_W+:3*TID_W]           = {3 * TID_W{1'b0}};
+  assign ext_ev_bag[(NUM_PORTS+2)*BAG_W+:3*BAG_W]            = {3 * BAG_W{1'b0}};
+  assign ext_ev_pos[(NUM_PORTS+2)*POS_W+:3*POS_W]            = {3 * POS_W{1'b0}};
+  assign ext_ev_fault[NUM_PORTS+2+:3]                        = 3'd0;
+  assign ext_ev_zero[NUM_PORTS+2+:3]                         = 3'd0;
 
   // CONTROL PLANE
   emb_ctl u_ctl (

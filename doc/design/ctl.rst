@@ -173,7 +173,10 @@ Error log
 ^^^^^^^^^
 
 The log arbiter is a round-robin over ``emb_cq`` and the external sources and
-takes one event per cycle. Ring, table and cookie come from the job table one
+takes one event per cycle. The external sources are, by index: 0
+``emb_idx``, 1 ``emb_out``, 2 + p slice ``p``, then 2 + ``NUM_PORTS`` the
+backward expander, 3 + ``NUM_PORTS`` ``emb_bwd`` and 4 + ``NUM_PORTS``
+``emb_opt``. Ring, table and cookie come from the job table one
 cycle later. The log is a 64-entry 1R1W RAM whose head is read every cycle. A
 record written to the head entry is kept aside for one cycle because the RAM
 returns the old word. A record that meets a full log is dropped and counted.

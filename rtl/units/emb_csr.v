@@ -66,7 +66,7 @@ module emb_csr (
 
   `include "emb_defs.vh"
 
-  localparam NUM_EXT_EV = NUM_PORTS + 2;
+  localparam NUM_EXT_EV = NUM_PORTS + 5;
   localparam INIT_W = 11;
   localparam SEGCAP_W = 10;
   localparam SEG_ROWS = 16384 / LANES;  // rows of one chunk that fill the store

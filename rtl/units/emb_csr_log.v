@@ -41,7 +41,7 @@ module emb_csr_log (
 
   `include "emb_defs.vh"
 
-  localparam NUM_EXT_EV = NUM_PORTS + 2;
+  localparam NUM_EXT_EV = NUM_PORTS + 5;
   localparam NUM_EV = NUM_EXT_EV + 1;
   localparam LOG_ADDR_W = 6;
   localparam LEVEL_W = LOG_ADDR_W + 1;

@@ -79,7 +79,7 @@ module emb_ctl (
 
   `include "emb_defs.vh"
 
-  localparam NUM_EXT_EV = NUM_PORTS + 2;  // emb_idx, emb_out, then the slices
+  localparam NUM_EXT_EV = NUM_PORTS + 5;  // emb_idx, emb_out, the slices, then the backward units
   localparam DESC_W = 119;
   localparam EPOCH_SLOT_W = 5;
   localparam WEIGHT_W = 8;
