@@ -150,6 +150,14 @@ high, so ``emb_idx`` must drive ``dsp_ready`` without depending on
      - 2, 32
      - stamps
 
+Backward jobs that passed the dispatch checks leave on ``bdsp_valid`` and
+``bdsp_ready`` to the backward expander, with the payload of ``dsp_*`` under
+the names ``bdsp_*``. The same rules hold: the handshake cycle is the
+dispatch and stamp cycle, and ``bdsp_valid`` is raised only while
+``bdsp_ready`` is high. ``emb_bwd`` and ``emb_opt`` snoop the handshake and
+keep their own per-tag copy of the fields they need. At most one of
+``dsp_valid`` and ``bdsp_valid`` is high in a cycle.
+
 Job status between the control units
 ------------------------------------
 
@@ -169,6 +177,16 @@ Job status between the control units
      - 16
      - emb_idx to emb_cq
      - the tag has control reads outstanding
+   * - ``bxp_done_valid``, ``bxp_done_tag``, ``bxp_done_bags``
+     - 1, 4, 32
+     - backward expander to emb_cq, no ready
+     - the backward expander has finished the job and taken the gradients
+       of this many bags
+   * - ``bxp_tag_busy``, ``bwd_tag_busy``, ``opt_tag_busy``
+     - 16 each
+     - backward expander, emb_bwd and emb_opt to emb_cq
+     - the unit holds a read, an index, a gradient, a row or a write of the
+       tag
    * - ``cq_cancel``, ``cq_cancel_abort``
      - 16, 16
      - emb_cq to emb_idx and every emb_rd
@@ -194,9 +212,12 @@ Job status between the control units
      - emb_out to emb_csr
      - bags sent on the stream since reset
 
-A job retires in ``emb_cq`` once ``idx_done`` has been seen for it and its
-tag is clear in ``idx_tag_busy``, ``out_tag_busy`` and every slice's
-``rd_tag_busy``. The cache's version rules depend on this, so a job must never
+A forward job retires in ``emb_cq`` once ``idx_done`` has been seen for it
+and its tag is clear in ``idx_tag_busy``, ``out_tag_busy`` and every slice's
+``rd_tag_busy``. A backward job retires once ``bxp_done`` has been seen for it
+and its tag is clear in the same vectors and in ``bxp_tag_busy``,
+``bwd_tag_busy`` and ``opt_tag_busy``. Its row and state reads go through the
+slices and its writes through ``emb_out``, so those units' vectors cover them. The cache's version rules depend on this, so a job must never
 retire while any read, token, bag or write of it is anywhere in the engine.
 
 We keep that true with one rule for every unit:

@@ -478,7 +478,9 @@ used by jobs dispatched afterwards, and the new masks, enables and weights
 act. The commit is pending (``STATUS.commit_pending``) from the ``COMMIT``
 write until it applies. It applies in the cycle after the write unless a
 committed table has no free version slot, in which case it waits. A commit
-with an empty dirty set still increments ``EPOCH``.
+with an empty dirty set still increments ``EPOCH``. A commit also waits
+while a backward job on one of its captured tables is in flight, so no
+backward job runs across a commit of its table.
 
 Every table has four version slots. A committed table takes a free slot for
 its new version. The slot it leaves keeps serving the jobs stamped with it.
@@ -559,18 +561,27 @@ A command is checked when it is dispatched, in this order, and the first
 check that fails gives the status. A command that fails completes at once
 with no bags.
 
-#. ``UNSUPPORTED`` for an opcode other than 0 and 1. Backward commands are
-   unsupported until the backward path is built.
+#. ``UNSUPPORTED`` for an opcode other than 0, 1 and 2. Backward commands
+   complete with ``UNSUPPORTED`` at this check until the backward path is
+   built, and the later backward checks then do not apply.
 #. A no operation completes with ``OK`` and no bags, without a table check.
 #. ``BAD_TABLE`` when the table number is outside the build or the table's
    active descriptor is invalid.
+#. ``UNSUPPORTED`` for a backward command on an INT8 or INT4 table or with
+   max pooling.
 #. ``BAD_COMMAND`` when the offsets or indices address is not aligned to the
-   index size, the pooling mode is weighted sum without flag 2 or with a
-   weights address that is not 4-byte aligned, the output format is 3, or,
-   for memory output, the output address or stride is not a multiple of 64
-   or the stride is below the bag's output size.
+   index size, or the pooling mode is weighted sum without flag 2 or with a
+   weights address that is not 4-byte aligned. A forward command also fails
+   when the output format is 3 or, for memory output, when the output
+   address or stride is not a multiple of 64 or the stride is below the
+   bag's output size. A backward command also fails when the gradient
+   address or stride is not a multiple of 64, when the stride is below
+   ``4 x dim`` bytes, or when the optimizer is Adagrad and the state base
+   address is not 4-byte aligned.
 
-Weights are read only in the weighted-sum mode. A forward job with no bags
+A backward command whose table is in the captured set of a pending commit
+waits at the head of its ring until the commit has applied, while the other
+rings go on. Weights are read only in the weighted-sum mode. A forward job with no bags
 (``B`` = 0) that passes the checks reads nothing, not even ``offsets[0]``,
 and completes with ``OK`` and 0 bags. The barrier flag holds a command until
 every earlier job of its ring has retired.
@@ -603,7 +614,7 @@ command order within its ring.
      - job tag
    * - 0x03
      - 1
-     - [0] some row was replaced by zeros, [7] phase: bit ``SIZE`` of the
+     - [0] the count at 0x10 is not zero, [7] phase: bit ``SIZE`` of the
        command index
    * - 0x04
      - 4
@@ -613,14 +624,17 @@ command order within its ring.
      - epoch the job was stamped with
    * - 0x0C
      - 4
-     - bags output
+     - bags output. For a backward job, the number of bags whose gradients
+       were taken
    * - 0x10
      - 4
-     - rows replaced by zeros
+     - rows replaced by zeros. For a backward job, the number of rows not
+       updated because of an out-of-range index, or of a row or state read
+       error, under the zero-and-log policy
    * - 0x14
      - 4
      - sequence number of the job's first stream bag. 0 for a memory-output
-       job and for a job with no bags
+       job, a backward job and a job with no bags
    * - 0x18
      - 2
      - command index

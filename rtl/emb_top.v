@@ -284,6 +284,31 @@ module emb_top (
   wire [NUM_PORTS*32-1:0]           rc_merges = {NUM_PORTS * 32{1'b0}};
   wire [NUM_PORTS*32-1:0]           rc_bypass = {NUM_PORTS * 32{1'b0}};
 
+  // BACKWARD DISPATCH AND JOB STATUS, TIED UNTIL THE BACKWARD UNITS ARE WIRED
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                              bdsp_valid;
+  wire [TAG_W-1:0]                  bdsp_tag;
+  wire [RING_W-1:0]                 bdsp_ring;
+  wire [CMD_W-1:0]                  bdsp_cmd;
+  wire [ADDR_W-1:0]                 bdsp_base;
+  wire [ROWS_W-1:0]                 bdsp_rows;
+  wire [DIM_W-1:0]                  bdsp_dim;
+  wire [STRIDE_W-1:0]               bdsp_stride;
+  wire [FMT_W-1:0]                  bdsp_fmt;
+  wire                              bdsp_scale;
+  wire                              bdsp_policy;
+  wire [CLASS_W-1:0]                bdsp_class;
+  wire [VER_W-1:0]                  bdsp_version;
+  wire [EPOCH_W-1:0]                bdsp_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                              bdsp_ready = 1'b0;
+  wire                              bxp_done_valid = 1'b0;
+  wire [TAG_W-1:0]                  bxp_done_tag = {TAG_W{1'b0}};
+  wire [BAG_W-1:0]                  bxp_done_bags = {BAG_W{1'b0}};
+  wire [NUM_TAGS-1:0]               bxp_tag_busy = {NUM_TAGS{1'b0}};
+  wire [NUM_TAGS-1:0]               bwd_tag_busy = {NUM_TAGS{1'b0}};
+  wire [NUM_TAGS-1:0]               opt_tag_busy = {NUM_TAGS{1'b0}};
+
   // BACKWARD ERROR EVENTS, TIED UNTIL THE BACKWARD UNITS ARE WIRED
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2:0]                        bwd_ev_ready = ext_ev_ready[NUM_PORTS+2+:3];
@@ -328,10 +353,31 @@ module emb_top (
       .dsp_class        (dsp_class),
       .dsp_version      (dsp_version),
       .dsp_epoch        (dsp_epoch),
+      .bdsp_valid       (bdsp_valid),
+      .bdsp_ready       (bdsp_ready),
+      .bdsp_tag         (bdsp_tag),
+      .bdsp_ring        (bdsp_ring),
+      .bdsp_cmd         (bdsp_cmd),
+      .bdsp_base        (bdsp_base),
+      .bdsp_rows        (bdsp_rows),
+      .bdsp_dim         (bdsp_dim),
+      .bdsp_stride      (bdsp_stride),
+      .bdsp_fmt         (bdsp_fmt),
+      .bdsp_scale       (bdsp_scale),
+      .bdsp_policy      (bdsp_policy),
+      .bdsp_class       (bdsp_class),
+      .bdsp_version     (bdsp_version),
+      .bdsp_epoch       (bdsp_epoch),
       .idx_done_valid   (idx_done_valid),
       .idx_done_tag     (idx_done_tag),
       .idx_done_bags    (idx_done_bags),
       .idx_tag_busy     (idx_tag_busy),
+      .bxp_done_valid   (bxp_done_valid),
+      .bxp_done_tag     (bxp_done_tag),
+      .bxp_done_bags    (bxp_done_bags),
+      .bxp_tag_busy     (bxp_tag_busy),
+      .bwd_tag_busy     (bwd_tag_busy),
+      .opt_tag_busy     (opt_tag_busy),
       .cq_cancel        (cq_cancel),
       .cq_cancel_abort  (cq_cancel_abort),
       .rd_tag_busy      (rd_tag_busy),

@@ -134,8 +134,8 @@ Dispatch runs in three stages: select, check and offer. Select picks a ring
 by weighted round-robin from the rings that can dispatch and reads the head
 command and the descriptor of its table. Check decodes the command and
 registers the status and a free tag. Offer raises ``dsp_valid`` for a forward
-job, or completes any other job at once. A select waits while a job is in the
-stages.
+job and ``bdsp_valid`` for a backward job, or completes any other job at once.
+A select waits while a job is in the stages.
 
 Check applies the command checks in the order of the interface
 specification (section Commands). Offer raises ``dsp_valid`` only while
@@ -143,6 +143,24 @@ specification (section Commands). Offer raises ``dsp_valid`` only while
 cycle. A commit, or a drain or abort of the ring, empties the stages, and
 the command is taken again. The stamps of a job offered in the cycle of a
 commit are those from before it.
+
+Backward dispatch is switched by ``BWD_DISPATCH`` in the shared definitions.
+At 0 an opcode 2 fails the first check and completes as ``UNSUPPORTED``
+without looking at the table, the fences or ``bdsp_ready``. At 1 it is
+checked as a backward job. Backward jobs are fenced against commits in two
+places:
+
+* A ring whose head command is a backward job on a table with a commit
+  pending is not selected, and neither is one whose head is a backward job
+  while the registered ``bdsp_ready`` is low. Other rings go on.
+* A commit does not apply while a backward job on one of its captured tables
+  is in flight. ``emb_tdt`` reads this from the backward counts of the
+  table's slots.
+
+A backward job that reached the offer stage before the commit was written,
+or that finds ``bdsp_ready`` low there, is dropped from the stages and taken
+again later, as after a commit, so the single offer stage never holds the
+other rings back.
 
 Jobs, retirement and completions
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -158,6 +176,12 @@ One tag retires per cycle. The record is written into the ring's completion
 queue entry, reserved at dispatch, and the queue sends records in command
 order. An entry is freed at ``cpl_done``, which also advances ``CPL_PI`` and
 raises ``INT_STATUS`` bit r for a command with the IRQ flag.
+
+A backward job is marked done by ``bxp_done`` and retires as a forward job
+does, once its registered busy OR, which then also covers ``bxp_tag_busy``,
+``bwd_tag_busy`` and ``opt_tag_busy``, is clear. Its record gives the bag
+count from ``bxp_done_bags``, and its retirement lowers both the job count and
+the backward count of its version slot.
 
 Accepted error events update the job by tag. ``ev_zero`` counts a zero row,
 and ``ev_fault`` sets the status if it is still ``OK`` and raises

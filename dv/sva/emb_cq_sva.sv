@@ -1,6 +1,8 @@
 // Bound assertions for emb_cq, its prefetch and its job table.
 module emb_cq_sva #(
-    parameter NUM_RINGS = 8
+    parameter NUM_RINGS  = 8,
+    parameter NUM_TABLES = 64,
+    parameter TABLE_W    = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -8,6 +10,11 @@ module emb_cq_sva #(
     input logic dsp_valid,
     input logic dsp_ready,
     input logic [3:0] dsp_tag,
+    input logic bdsp_valid,
+    input logic bdsp_ready,
+    input logic [3:0] bdsp_tag,
+    input logic [511:0] bdsp_cmd,
+    input logic [NUM_TABLES-1:0] commit_tables,
     input logic d2_fire,
     input logic [3:0] d2_tag_q,
     input logic [15:0] tag_free,
@@ -31,6 +38,15 @@ module emb_cq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) d2_fire |-> tag_free[d2_tag_q]);
   a_dsp_tag_free :
   assert property (@(posedge clk) disable iff (!rst_n) dsp_valid |-> tag_free[dsp_tag]);
+  a_bdsp_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) bdsp_valid |-> bdsp_ready);
+  a_bdsp_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bdsp_valid |-> tag_free[bdsp_tag]);
+  a_one_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dsp_valid && bdsp_valid));
+  a_bdsp_fence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bdsp_valid |-> !commit_tables[bdsp_cmd[16+:TABLE_W]]);
 
   // COMPLETION RECORDS
   a_cpl_stable :
@@ -117,6 +133,12 @@ module emb_cq_job_sva #(
     input logic alloc_valid,
     input logic [3:0] alloc_tag,
     input logic [15:0] job_busy_q,
+    input logic [15:0] job_fwd_q,
+    input logic [15:0] job_bwd_q,
+    input logic idx_done_valid,
+    input logic [3:0] idx_done_tag,
+    input logic bxp_done_valid,
+    input logic [3:0] bxp_done_tag,
     input logic ret_valid_q,
     input logic [3:0] ret_tag_q,
     input logic [15:0] job_cancel_q,
@@ -138,12 +160,20 @@ module emb_cq_job_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid_q |-> job_busy_q[ret_tag_q]);
   a_retire_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid_q |-> !job_active_q[ret_tag_q]);
+  a_idx_done_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idx_done_valid |-> job_busy_q[idx_done_tag] && job_fwd_q[idx_done_tag]);
+  a_bxp_done_backward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bxp_done_valid |-> job_busy_q[bxp_done_tag] && job_bwd_q[bxp_done_tag]);
   a_no_alloc_retire :
   assert property (@(posedge clk) disable iff (!rst_n) !(alloc_valid && ret_valid_q && (alloc_tag == ret_tag_q)));
 
   genvar t;
   generate
     for (t = 0; t < 16; t = t + 1) begin : g_tag
+      a_busy_only_live :
+      assert property (@(posedge clk) disable iff (!rst_n) !job_busy_q[t] |-> !job_active_q[t]);
       a_cancel_held :
       assert property (@(posedge clk) disable iff (!rst_n)
           job_cancel_q[t] && !(alloc_valid && (alloc_tag == 4'(t))) |=> job_cancel_q[t]);
@@ -168,7 +198,11 @@ module emb_cq_job_sva #(
 
 endmodule
 
-bind emb_cq emb_cq_sva #(.NUM_RINGS(NUM_RINGS)) u_cq_sva (.*);
+bind emb_cq emb_cq_sva #(
+    .NUM_RINGS (NUM_RINGS),
+    .NUM_TABLES(NUM_TABLES),
+    .TABLE_W   (TABLE_W)
+) u_cq_sva (.*);
 bind emb_cq_fetch emb_cq_fetch_sva #(
     .NUM_RINGS(NUM_RINGS),
     .RING_W(RING_W),

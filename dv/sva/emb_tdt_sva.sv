@@ -24,7 +24,8 @@ module emb_tdt_sva #(
     input logic [VCOUNT_N-1:0] bcount_inc,
     input logic [VCOUNT_N-1:0] bcount_dec,
     input logic [VCOUNT_N*5-1:0] tdt_bcount_q,
-    input logic [NUM_PORTS-1:0] sweep_wrap
+    input logic [NUM_PORTS-1:0] sweep_wrap,
+    input logic [NUM_TABLES-1:0] tdt_bwd_live
 );
 
   // COMMIT
@@ -34,6 +35,8 @@ module emb_tdt_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) wr_pend_q |-> !tdt_pending_q);
   a_no_commit_pending :
   assert property (@(posedge clk) disable iff (!rst_n) commit_write |-> !tdt_pending_q);
+  a_commit_no_backward :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_apply |-> !(|(tdt_capt_q & tdt_bwd_live)));
   a_read_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(ram_apb_rd && desc_rd_en));
 

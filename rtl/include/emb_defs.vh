@@ -247,4 +247,8 @@ localparam INT_COMMIT      = 26;
 
 // CACHE COUNTER REGISTERS
 localparam REG_CACHE_CNT   = 16'h00C0;    // + 0x10 x slice: hits, misses, merges, bypass
+
+// BACKWARD DISPATCH
+// 0 completes every backward command as UNSUPPORTED at dispatch, 1 dispatches it.
+localparam BWD_DISPATCH    = 0;
 /* verilator lint_on UNUSEDPARAM */

@@ -33,6 +33,7 @@ module emb_cq (
     cnt_dec_table,
     cnt_dec_version,
     cnt_dec_slot,
+    commit_tables,
     status_idle,
     int_cpl,
     int_fetch,
@@ -70,10 +71,31 @@ module emb_cq (
     dsp_class,
     dsp_version,
     dsp_epoch,
+    bdsp_valid,
+    bdsp_ready,
+    bdsp_tag,
+    bdsp_ring,
+    bdsp_cmd,
+    bdsp_base,
+    bdsp_rows,
+    bdsp_dim,
+    bdsp_stride,
+    bdsp_fmt,
+    bdsp_scale,
+    bdsp_policy,
+    bdsp_class,
+    bdsp_version,
+    bdsp_epoch,
     idx_done_valid,
     idx_done_tag,
     idx_done_bags,
     idx_tag_busy,
+    bxp_done_valid,
+    bxp_done_tag,
+    bxp_done_bags,
+    bxp_tag_busy,
+    bwd_tag_busy,
+    opt_tag_busy,
     cq_cancel,
     cq_cancel_abort,
     rd_tag_busy,
@@ -138,6 +160,7 @@ module emb_cq (
   output wire [TABLE_W-1:0] cnt_dec_table;
   output wire [VER_W-1:0] cnt_dec_version;
   output wire [EPOCH_SLOT_W-1:0] cnt_dec_slot;
+  input wire [NUM_TABLES-1:0] commit_tables;
   output wire status_idle;
   output wire [NUM_RINGS-1:0] int_cpl;
   output wire [NUM_RINGS-1:0] int_fetch;
@@ -175,10 +198,31 @@ module emb_cq (
   output wire [CLASS_W-1:0] dsp_class;
   output wire [VER_W-1:0] dsp_version;
   output wire [EPOCH_W-1:0] dsp_epoch;
+  output wire bdsp_valid;
+  input wire bdsp_ready;
+  output wire [TAG_W-1:0] bdsp_tag;
+  output wire [RING_W-1:0] bdsp_ring;
+  output wire [CMD_W-1:0] bdsp_cmd;
+  output wire [ADDR_W-1:0] bdsp_base;
+  output wire [ROWS_W-1:0] bdsp_rows;
+  output wire [DIM_W-1:0] bdsp_dim;
+  output wire [STRIDE_W-1:0] bdsp_stride;
+  output wire [FMT_W-1:0] bdsp_fmt;
+  output wire bdsp_scale;
+  output wire bdsp_policy;
+  output wire [CLASS_W-1:0] bdsp_class;
+  output wire [VER_W-1:0] bdsp_version;
+  output wire [EPOCH_W-1:0] bdsp_epoch;
   input wire idx_done_valid;
   input wire [TAG_W-1:0] idx_done_tag;
   input wire [BAG_W-1:0] idx_done_bags;
   input wire [NUM_TAGS-1:0] idx_tag_busy;
+  input wire bxp_done_valid;
+  input wire [TAG_W-1:0] bxp_done_tag;
+  input wire [BAG_W-1:0] bxp_done_bags;
+  input wire [NUM_TAGS-1:0] bxp_tag_busy;
+  input wire [NUM_TAGS-1:0] bwd_tag_busy;
+  input wire [NUM_TAGS-1:0] opt_tag_busy;
   output wire [NUM_TAGS-1:0] cq_cancel;
   output wire [NUM_TAGS-1:0] cq_cancel_abort;
   input wire [NUM_PORTS*NUM_TAGS-1:0] rd_tag_busy;
@@ -215,6 +259,7 @@ module emb_cq (
 
   wire [NUM_RINGS-1:0] head_valid;
   wire [NUM_RINGS-1:0] head_barrier;
+  wire [NUM_RINGS-1:0] head_bwd;
   wire [NUM_RINGS*8-1:0] head_table;
   wire [NUM_RINGS-1:0] fetch_idle;
   wire [NUM_RINGS-1:0] head_bad;
@@ -278,13 +323,23 @@ module emb_cq (
   reg [VER_W-1:0] d2_version_q;
   reg [STATUS_W-1:0] d2_status_q;
   reg d2_fwd_q;
+  reg d2_bwd_q;
   reg [TAG_W-1:0] d2_tag_q;
 
   always @* begin
     stage_holds_ring = (s1_valid_q && (s1_ring_q == dec_ring)) || (d2_valid_q && (d2_ring_q == dec_ring));
   end
 
-  wire d2_fire = d2_valid_q && init_done && (!d2_fwd_q || dsp_ready) && !apb_stop[d2_ring_q];
+  // BACKWARD FENCES
+  // A backward job on a table with a commit pending waits at the head of its
+  // ring. One that reached the stages before the commit was written is dropped
+  // from them and taken again, as is one that finds the backward expander busy,
+  // so the single offer stage never holds the other rings.
+  reg bdsp_ready_q;
+  wire [TABLE_W-1:0] d2_table = d2_cmd_q[CMD_TABLE_LSB+:TABLE_W];
+  wire d2_bwd_hold = d2_bwd_q && (commit_tables[d2_table] || !bdsp_ready);
+  wire d2_fire = d2_valid_q && init_done && (!d2_fwd_q || dsp_ready) && !d2_bwd_hold &&
+      !apb_stop[d2_ring_q];
 
   // RING STATE
   always @(posedge clk or negedge rst_n) begin
@@ -364,6 +419,7 @@ module emb_cq (
       .pop_ring     (d2_ring_q),
       .head_valid   (head_valid),
       .head_barrier (head_barrier),
+      .head_bwd     (head_bwd),
       .head_table   (head_table),
       .head_bad     (head_bad),
       .fetch_idle   (fetch_idle),
@@ -391,12 +447,17 @@ module emb_cq (
   reg [RING_W-1:0] wrr_next;
   reg wrr_found;
   reg [RING_W-1:0] wrr_probe;
+  reg [NUM_RINGS-1:0] head_fenced;
+  reg [7:0] fence_table;
 
   always @* begin
     for (r = 0; r < NUM_RINGS; r = r + 1) begin
+      fence_table = head_table[r*8+:8];
+      head_fenced[r] = (BWD_DISPATCH != 0) && head_bwd[r] &&
+          (!bdsp_ready_q || (({24'd0, fence_table} < NUM_TABLES) && commit_tables[fence_table[TABLE_W-1:0]]));
       can_dispatch[r] = init_done && ring_enable[r] && !ring_stopped_q[r] && !stop_now[r] &&
           head_valid[r] && !head_bad[r] && (|tag_free) && ring_cq_room[r] &&
-          (!head_barrier[r] || ring_jobs_idle[r]);
+          (!head_barrier[r] || ring_jobs_idle[r]) && !head_fenced[r];
     end
     wrr_next  = wrr_ring_q;
     wrr_found = 1'b0;
@@ -436,18 +497,30 @@ module emb_cq (
   wire [31:0] ck_ostride = fetch_rd_data[CMD_OSTRIDE_LSB+:32];
   wire [DIM_W-1:0] ck_dim = desc_rd_data[80+:DIM_W];
   wire [12:0] ck_bag_bytes = (ck_ofmt == OFMT_FP32) ? {ck_dim, 2'b00} : {1'b0, ck_dim, 1'b0};
-  wire ck_unsupported = (ck_opcode != OP_NOP) && (ck_opcode != OP_FWD);
+  wire [FMT_W-1:0] ck_fmt = desc_rd_data[111+:FMT_W];
+  wire ck_adagrad = fetch_rd_data[CMD_MODE_LSB+MODE_OPT_BIT];
+  wire [1:0] ck_state_low = fetch_rd_data[CMD_STATE_LSB+:2];
+  wire ck_bwd = (ck_opcode == OP_BWD) && (BWD_DISPATCH != 0);
+  wire ck_unsupported = (ck_opcode != OP_NOP) && (ck_opcode != OP_FWD) && !ck_bwd;
   wire ck_nop = (ck_opcode == OP_NOP);
   wire ck_bad_table = ({24'd0, ck_table} >= NUM_TABLES) || !desc_rd_valid;
-  wire ck_bad_align = (ck_idx64 ? ((ck_offs_low != 3'd0) || (ck_idx_low != 3'd0)) :
-      ((ck_offs_low[1:0] != 2'd0) || (ck_idx_low[1:0] != 2'd0))) ||
-      ((ck_pool == POOL_WSUM) && (ck_wgt_low != 2'd0)) ||
-      (ck_out_mem && ((ck_out_low != 6'd0) || (ck_ostride[5:0] != 6'd0)));
-  wire ck_bad_command = ck_bad_align || (ck_out_mem && (ck_ostride < {19'd0, ck_bag_bytes})) ||
-      ((ck_pool == POOL_WSUM) && !ck_flags[FLAG_WEIGHTS]) || (ck_ofmt == 2'd3);
+  wire ck_bad_index = ck_idx64 ? ((ck_offs_low != 3'd0) || (ck_idx_low != 3'd0)) :
+      ((ck_offs_low[1:0] != 2'd0) || (ck_idx_low[1:0] != 2'd0));
+  wire ck_bad_weights = (ck_pool == POOL_WSUM) && (!ck_flags[FLAG_WEIGHTS] || (ck_wgt_low != 2'd0));
+  wire ck_bad_forward = ck_bad_index || ck_bad_weights || (ck_ofmt == 2'd3) ||
+      (ck_out_mem && ((ck_out_low != 6'd0) || (ck_ostride[5:0] != 6'd0) ||
+      (ck_ostride < {19'd0, ck_bag_bytes})));
+  wire ck_bwd_unsupported = (ck_fmt == FMT_INT8) || (ck_fmt == FMT_INT4) || (ck_pool == POOL_MAX);
+  wire ck_bad_backward = ck_bad_index || ck_bad_weights || (ck_out_low != 6'd0) ||
+      (ck_ostride[5:0] != 6'd0) || (ck_ostride < {19'd0, ck_dim, 2'b00}) ||
+      (ck_adagrad && (ck_state_low != 2'd0));
+  wire ck_bad_command = ck_bwd ? ck_bad_backward : ck_bad_forward;
   wire [STATUS_W-1:0] ck_status = ck_unsupported ? ST_UNSUPPORTED : ck_nop ? ST_OK :
-      ck_bad_table ? ST_BAD_TABLE : ck_bad_command ? ST_BAD_COMMAND : ST_OK;
-  wire ck_fwd = !ck_unsupported && !ck_nop && !ck_bad_table && !ck_bad_command;
+      ck_bad_table ? ST_BAD_TABLE : (ck_bwd && ck_bwd_unsupported) ? ST_UNSUPPORTED :
+      ck_bad_command ? ST_BAD_COMMAND : ST_OK;
+  wire ck_pass = !ck_unsupported && !ck_nop && !ck_bad_table && !ck_bad_command;
+  wire ck_fwd = ck_pass && !ck_bwd;
+  wire ck_bwd_go = ck_pass && ck_bwd && !ck_bwd_unsupported;
 
   reg [TAG_W-1:0] free_tag;
 
@@ -463,7 +536,7 @@ module emb_cq (
   // A commit or a stop of the ring empties the stages, so a held job never
   // carries stamps from before a commit that applied while it waited.
   wire s1_kill = commit_apply || stop_now[s1_ring_q];
-  wire d2_kill = commit_apply || stop_now[d2_ring_q];
+  wire d2_kill = commit_apply || stop_now[d2_ring_q] || d2_bwd_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,11 +552,14 @@ module emb_cq (
       d2_version_q <= {VER_W{1'b0}};
       d2_status_q  <= {STATUS_W{1'b0}};
       d2_fwd_q     <= 1'b0;
+      d2_bwd_q     <= 1'b0;
       d2_tag_q     <= {TAG_W{1'b0}};
+      bdsp_ready_q <= 1'b0;
       wrr_ring_q   <= {RING_W{1'b0}};
       wrr_count_q  <= {WEIGHT_W{1'b0}};
     end else begin
-      s1_valid_q <= sel_fire;
+      bdsp_ready_q <= bdsp_ready;
+      s1_valid_q   <= sel_fire;
       if (sel_fire) begin
         s1_ring_q <= sel_ring;
         s1_move_q <= !wrr_stay;
@@ -498,6 +574,7 @@ module emb_cq (
         d2_version_q <= ck_bad_table ? {VER_W{1'b0}} : desc_rd_version;
         d2_status_q  <= ck_status;
         d2_fwd_q     <= ck_fwd;
+        d2_bwd_q     <= ck_bwd_go;
         d2_tag_q     <= free_tag;
       end else if (d2_fire || d2_kill) begin
         d2_valid_q <= 1'b0;
@@ -529,10 +606,24 @@ module emb_cq (
   assign dsp_version     = d2_version_q;
   assign dsp_epoch       = epoch;
 
+  assign bdsp_valid      = d2_valid_q && d2_bwd_q && d2_fire;
+  assign bdsp_tag        = dsp_tag;
+  assign bdsp_ring       = dsp_ring;
+  assign bdsp_cmd        = dsp_cmd;
+  assign bdsp_base       = dsp_base;
+  assign bdsp_rows       = dsp_rows;
+  assign bdsp_dim        = dsp_dim;
+  assign bdsp_stride     = dsp_stride;
+  assign bdsp_fmt        = dsp_fmt;
+  assign bdsp_scale      = dsp_scale;
+  assign bdsp_policy     = dsp_policy;
+  assign bdsp_class      = dsp_class;
+  assign bdsp_version    = dsp_version;
+  assign bdsp_epoch      = dsp_epoch;
+
   assign cnt_inc_valid   = d2_fire;
   assign cnt_inc_fwd     = d2_fwd_q;
-  assign cnt_inc_bwd     = 1'b0;
-  assign cnt_dec_bwd     = 1'b0;
+  assign cnt_inc_bwd     = d2_bwd_q;
   assign cnt_inc_table   = d2_cmd_q[CMD_TABLE_LSB+:TABLE_W];
   assign cnt_inc_version = d2_version_q;
 
@@ -559,6 +650,7 @@ module emb_cq (
       .alloc_cookie    (d2_cmd_q[CMD_COOKIE_LSB+:32]),
       .alloc_status    (d2_status_q),
       .alloc_fwd       (d2_fwd_q),
+      .alloc_bwd       (d2_bwd_q),
       .alloc_out_mem   (d2_cmd_q[CMD_FLAGS_LSB+FLAG_OUT_MEM]),
       .alloc_irq       (d2_cmd_q[CMD_FLAGS_LSB+FLAG_IRQ]),
       .tag_free        (tag_free),
@@ -570,6 +662,12 @@ module emb_cq (
       .idx_done_tag    (idx_done_tag),
       .idx_done_bags   (idx_done_bags),
       .idx_tag_busy    (idx_tag_busy),
+      .bxp_done_valid  (bxp_done_valid),
+      .bxp_done_tag    (bxp_done_tag),
+      .bxp_done_bags   (bxp_done_bags),
+      .bxp_tag_busy    (bxp_tag_busy),
+      .bwd_tag_busy    (bwd_tag_busy),
+      .opt_tag_busy    (opt_tag_busy),
       .rd_tag_busy     (rd_tag_busy),
       .out_tag_busy    (out_tag_busy),
       .out_first_seq   (out_first_seq),
@@ -598,6 +696,7 @@ module emb_cq (
       .cpl_done_err    (cpl_done_err),
       .ret_valid       (cnt_dec_valid),
       .ret_fwd         (cnt_dec_fwd),
+      .ret_bwd         (cnt_dec_bwd),
       .ret_table       (cnt_dec_table),
       .ret_version     (cnt_dec_version),
       .ret_epoch_slot  (cnt_dec_slot),

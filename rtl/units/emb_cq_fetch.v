@@ -13,6 +13,7 @@ module emb_cq_fetch (
     pop_ring,
     head_valid,
     head_barrier,
+    head_bwd,
     head_table,
     head_bad,
     fetch_idle,
@@ -53,6 +54,7 @@ module emb_cq_fetch (
   input wire [RING_W-1:0] pop_ring;
   output wire [NUM_RINGS-1:0] head_valid;
   output wire [NUM_RINGS-1:0] head_barrier;
+  output wire [NUM_RINGS-1:0] head_bwd;
   output wire [NUM_RINGS*8-1:0] head_table;
   output wire [NUM_RINGS-1:0] head_bad;
   output wire [NUM_RINGS-1:0] fetch_idle;
@@ -90,6 +92,7 @@ module emb_cq_fetch (
   reg [NUM_RINGS-1:0] fch_halt_q;  // a failed command is buffered, fetch no further
   reg [BUF_DEPTH-1:0] fch_bad_q;
   reg [BUF_DEPTH-1:0] fch_barrier_q;
+  reg [BUF_DEPTH-1:0] fch_bwd_q;
   reg [BUF_DEPTH*8-1:0] fch_table_q;
 
   genvar ring;
@@ -98,6 +101,7 @@ module emb_cq_fetch (
       wire [BUF_ADDR_W-1:0] head_slot = {ring[RING_W-1:0], fch_head_q[ring*SLOT_W+:SLOT_W]};
       assign head_valid[ring] = (fch_filled_q[ring*CNT_W+:CNT_W] != {CNT_W{1'b0}});
       assign head_barrier[ring] = fch_barrier_q[head_slot];
+      assign head_bwd[ring] = fch_bwd_q[head_slot];
       assign head_table[ring*8+:8] = fch_table_q[head_slot*8+:8];
       assign head_bad[ring] = fch_bad_q[head_slot];
       assign fetch_idle[ring]      = (fch_inflight_q[ring*CNT_W+:CNT_W] == {CNT_W{1'b0}}) &&
@@ -291,6 +295,7 @@ module emb_cq_fetch (
       fch_halt_q     <= {NUM_RINGS{1'b0}};
       fch_bad_q      <= {BUF_DEPTH{1'b0}};
       fch_barrier_q  <= {BUF_DEPTH{1'b0}};
+      fch_bwd_q      <= {BUF_DEPTH{1'b0}};
       fch_table_q    <= {BUF_DEPTH * 8{1'b0}};
     end else begin
       // side fields of the first beat
@@ -299,6 +304,7 @@ module emb_cq_fetch (
       end
       if (ret_write && !ret_beat) begin
         fch_barrier_q[ret_slot] <= crd_ret_data[CMD_FLAGS_LSB+FLAG_BARRIER];
+        fch_bwd_q[ret_slot] <= (crd_ret_data[CMD_OPCODE_LSB+:8] == OP_BWD);
         fch_table_q[ret_slot*8+:8] <= crd_ret_data[CMD_TABLE_LSB+:8];
       end
       for (r = 0; r < NUM_RINGS; r = r + 1) begin

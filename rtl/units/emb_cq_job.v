@@ -14,6 +14,7 @@ module emb_cq_job (
     alloc_cookie,
     alloc_status,
     alloc_fwd,
+    alloc_bwd,
     alloc_out_mem,
     alloc_irq,
     tag_free,
@@ -25,6 +26,12 @@ module emb_cq_job (
     idx_done_tag,
     idx_done_bags,
     idx_tag_busy,
+    bxp_done_valid,
+    bxp_done_tag,
+    bxp_done_bags,
+    bxp_tag_busy,
+    bwd_tag_busy,
+    opt_tag_busy,
     rd_tag_busy,
     out_tag_busy,
     out_first_seq,
@@ -53,6 +60,7 @@ module emb_cq_job (
     cpl_done_err,
     ret_valid,
     ret_fwd,
+    ret_bwd,
     ret_table,
     ret_version,
     ret_epoch_slot,
@@ -92,6 +100,7 @@ module emb_cq_job (
   input wire [31:0] alloc_cookie;
   input wire [STATUS_W-1:0] alloc_status;
   input wire alloc_fwd;
+  input wire alloc_bwd;
   input wire alloc_out_mem;
   input wire alloc_irq;
   output wire [NUM_TAGS-1:0] tag_free;
@@ -103,6 +112,12 @@ module emb_cq_job (
   input wire [TAG_W-1:0] idx_done_tag;
   input wire [BAG_W-1:0] idx_done_bags;
   input wire [NUM_TAGS-1:0] idx_tag_busy;
+  input wire bxp_done_valid;
+  input wire [TAG_W-1:0] bxp_done_tag;
+  input wire [BAG_W-1:0] bxp_done_bags;
+  input wire [NUM_TAGS-1:0] bxp_tag_busy;
+  input wire [NUM_TAGS-1:0] bwd_tag_busy;
+  input wire [NUM_TAGS-1:0] opt_tag_busy;
   input wire [NUM_PORTS*NUM_TAGS-1:0] rd_tag_busy;
   input wire [NUM_TAGS-1:0] out_tag_busy;
   input wire [NUM_TAGS*32-1:0] out_first_seq;
@@ -131,6 +146,7 @@ module emb_cq_job (
   input wire cpl_done_err;
   output wire ret_valid;
   output wire ret_fwd;
+  output wire ret_bwd;
   output wire [TABLE_W-1:0] ret_table;
   output wire [VER_W-1:0] ret_version;
   output wire [EPOCH_SLOT_W-1:0] ret_epoch_slot;
@@ -160,6 +176,7 @@ module emb_cq_job (
   reg [NUM_TAGS*BAG_W-1:0] job_bags_q;
   reg [NUM_TAGS*CQ_SLOT_W-1:0] job_cq_slot_q;
   reg [NUM_TAGS-1:0] job_fwd_q;
+  reg [NUM_TAGS-1:0] job_bwd_q;
   reg [NUM_TAGS-1:0] job_out_mem_q;
   reg [NUM_TAGS-1:0] job_irq_q;
   reg [NUM_TAGS-1:0] job_done_q;
@@ -278,6 +295,7 @@ module emb_cq_job (
 
   assign ret_valid      = ret_valid_q;
   assign ret_fwd        = rt_fwd;
+  assign ret_bwd        = job_bwd_q[ret_tag_q];
   assign ret_table      = job_table_q[ret_tag_q*8+:TABLE_W];
   assign ret_version    = job_version_q[ret_tag_q*VER_W+:VER_W];
   assign ret_epoch_slot = job_eslot_q[ret_tag_q*EPOCH_SLOT_W+:EPOCH_SLOT_W];
@@ -316,6 +334,7 @@ module emb_cq_job (
       job_bags_q    <= {NUM_TAGS * BAG_W{1'b0}};
       job_cq_slot_q <= {NUM_TAGS * CQ_SLOT_W{1'b0}};
       job_fwd_q     <= {NUM_TAGS{1'b0}};
+      job_bwd_q     <= {NUM_TAGS{1'b0}};
       job_out_mem_q <= {NUM_TAGS{1'b0}};
       job_irq_q     <= {NUM_TAGS{1'b0}};
       job_done_q    <= {NUM_TAGS{1'b0}};
@@ -326,8 +345,9 @@ module emb_cq_job (
       ret_valid_q   <= 1'b0;
       ret_tag_q     <= {TAG_W{1'b0}};
     end else begin
-      job_active_q <= idx_tag_busy | out_tag_busy | rd_busy_any;
-      ret_valid_q  <= |ret_eligible;
+      job_active_q <= idx_tag_busy | out_tag_busy | rd_busy_any | bxp_tag_busy | bwd_tag_busy |
+          opt_tag_busy;
+      ret_valid_q <= |ret_eligible;
       if (|ret_eligible) begin
         ret_tag_q <= ret_grant_tag;
       end
@@ -353,6 +373,10 @@ module emb_cq_job (
           job_done_q[t]              <= 1'b1;
           job_bags_q[t*BAG_W+:BAG_W] <= idx_done_bags;
         end
+        if (bxp_done_valid && (bxp_done_tag == t[TAG_W-1:0]) && job_busy_q[t]) begin
+          job_done_q[t]              <= 1'b1;
+          job_bags_q[t*BAG_W+:BAG_W] <= bxp_done_bags;
+        end
 
         if (ret_valid_q && (ret_tag_q == t[TAG_W-1:0])) begin
           job_busy_q[t]    <= 1'b0;
@@ -374,9 +398,10 @@ module emb_cq_job (
           job_bags_q[t*BAG_W+:BAG_W]                <= {BAG_W{1'b0}};
           job_cq_slot_q[t*CQ_SLOT_W+:CQ_SLOT_W]     <= cq_alloc_q[alloc_ring*CQ_SLOT_W+:CQ_SLOT_W];
           job_fwd_q[t]                              <= alloc_fwd;
+          job_bwd_q[t]                              <= alloc_bwd;
           job_out_mem_q[t]                          <= alloc_out_mem;
           job_irq_q[t]                              <= alloc_irq;
-          job_done_q[t]                             <= !alloc_fwd;
+          job_done_q[t]                             <= !alloc_fwd && !alloc_bwd;
           job_settled_q[t]                          <= 1'b0;
           job_cancel_q[t]                           <= 1'b0;
           job_abort_q[t]                            <= 1'b0;

@@ -29,10 +29,31 @@ module emb_ctl (
     dsp_class,
     dsp_version,
     dsp_epoch,
+    bdsp_valid,
+    bdsp_ready,
+    bdsp_tag,
+    bdsp_ring,
+    bdsp_cmd,
+    bdsp_base,
+    bdsp_rows,
+    bdsp_dim,
+    bdsp_stride,
+    bdsp_fmt,
+    bdsp_scale,
+    bdsp_policy,
+    bdsp_class,
+    bdsp_version,
+    bdsp_epoch,
     idx_done_valid,
     idx_done_tag,
     idx_done_bags,
     idx_tag_busy,
+    bxp_done_valid,
+    bxp_done_tag,
+    bxp_done_bags,
+    bxp_tag_busy,
+    bwd_tag_busy,
+    opt_tag_busy,
     cq_cancel,
     cq_cancel_abort,
     rd_tag_busy,
@@ -116,10 +137,31 @@ module emb_ctl (
   output wire [CLASS_W-1:0] dsp_class;
   output wire [VER_W-1:0] dsp_version;
   output wire [EPOCH_W-1:0] dsp_epoch;
+  output wire bdsp_valid;
+  input wire bdsp_ready;
+  output wire [TAG_W-1:0] bdsp_tag;
+  output wire [RING_W-1:0] bdsp_ring;
+  output wire [CMD_W-1:0] bdsp_cmd;
+  output wire [ADDR_W-1:0] bdsp_base;
+  output wire [ROWS_W-1:0] bdsp_rows;
+  output wire [DIM_W-1:0] bdsp_dim;
+  output wire [STRIDE_W-1:0] bdsp_stride;
+  output wire [FMT_W-1:0] bdsp_fmt;
+  output wire bdsp_scale;
+  output wire bdsp_policy;
+  output wire [CLASS_W-1:0] bdsp_class;
+  output wire [VER_W-1:0] bdsp_version;
+  output wire [EPOCH_W-1:0] bdsp_epoch;
   input wire idx_done_valid;
   input wire [TAG_W-1:0] idx_done_tag;
   input wire [BAG_W-1:0] idx_done_bags;
   input wire [NUM_TAGS-1:0] idx_tag_busy;
+  input wire bxp_done_valid;
+  input wire [TAG_W-1:0] bxp_done_tag;
+  input wire [BAG_W-1:0] bxp_done_bags;
+  input wire [NUM_TAGS-1:0] bxp_tag_busy;
+  input wire [NUM_TAGS-1:0] bwd_tag_busy;
+  input wire [NUM_TAGS-1:0] opt_tag_busy;
   output wire [NUM_TAGS-1:0] cq_cancel;
   output wire [NUM_TAGS-1:0] cq_cancel_abort;
   input wire [NUM_PORTS*NUM_TAGS-1:0] rd_tag_busy;
@@ -200,6 +242,7 @@ module emb_ctl (
   wire [TABLE_W-1:0] cnt_dec_table;
   wire [VER_W-1:0] cnt_dec_version;
   wire [EPOCH_SLOT_W-1:0] cnt_dec_slot;
+  wire [NUM_TABLES-1:0] commit_tables;
   wire status_idle;
   wire [NUM_RINGS-1:0] int_cpl;
   wire [NUM_RINGS-1:0] int_fetch;
@@ -325,6 +368,7 @@ module emb_ctl (
       .cnt_dec_table    (cnt_dec_table),
       .cnt_dec_version  (cnt_dec_version),
       .cnt_dec_slot     (cnt_dec_slot),
+      .commit_tables    (commit_tables),
       .class_mask       (class_mask),
       .bwd_busy         (bwd_busy),
       .bwd_start_valid  (bwd_start_valid),
@@ -369,6 +413,7 @@ module emb_ctl (
       .cnt_dec_table  (cnt_dec_table),
       .cnt_dec_version(cnt_dec_version),
       .cnt_dec_slot   (cnt_dec_slot),
+      .commit_tables  (commit_tables),
       .status_idle    (status_idle),
       .int_cpl        (int_cpl),
       .int_fetch      (int_fetch),
@@ -406,10 +451,31 @@ module emb_ctl (
       .dsp_class      (dsp_class),
       .dsp_version    (dsp_version),
       .dsp_epoch      (dsp_epoch),
+      .bdsp_valid     (bdsp_valid),
+      .bdsp_ready     (bdsp_ready),
+      .bdsp_tag       (bdsp_tag),
+      .bdsp_ring      (bdsp_ring),
+      .bdsp_cmd       (bdsp_cmd),
+      .bdsp_base      (bdsp_base),
+      .bdsp_rows      (bdsp_rows),
+      .bdsp_dim       (bdsp_dim),
+      .bdsp_stride    (bdsp_stride),
+      .bdsp_fmt       (bdsp_fmt),
+      .bdsp_scale     (bdsp_scale),
+      .bdsp_policy    (bdsp_policy),
+      .bdsp_class     (bdsp_class),
+      .bdsp_version   (bdsp_version),
+      .bdsp_epoch     (bdsp_epoch),
       .idx_done_valid (idx_done_valid),
       .idx_done_tag   (idx_done_tag),
       .idx_done_bags  (idx_done_bags),
       .idx_tag_busy   (idx_tag_busy),
+      .bxp_done_valid (bxp_done_valid),
+      .bxp_done_tag   (bxp_done_tag),
+      .bxp_done_bags  (bxp_done_bags),
+      .bxp_tag_busy   (bxp_tag_busy),
+      .bwd_tag_busy   (bwd_tag_busy),
+      .opt_tag_busy   (opt_tag_busy),
       .cq_cancel      (cq_cancel),
       .cq_cancel_abort(cq_cancel_abort),
       .rd_tag_busy    (rd_tag_busy),

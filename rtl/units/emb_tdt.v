@@ -34,6 +34,7 @@ module emb_tdt (
     cnt_dec_table,
     cnt_dec_version,
     cnt_dec_slot,
+    commit_tables,
     class_mask,
     bwd_busy,
     bwd_start_valid,
@@ -96,6 +97,7 @@ module emb_tdt (
   input wire [TABLE_W-1:0] cnt_dec_table;
   input wire [VER_W-1:0] cnt_dec_version;
   input wire [EPOCH_SLOT_W-1:0] cnt_dec_slot;
+  output wire [NUM_TABLES-1:0] commit_tables;
   output wire [NUM_CLASSES*CACHE_WAYS-1:0] class_mask;
   output wire [VCOUNT_N-1:0] bwd_busy;
   output wire bwd_start_valid;
@@ -335,9 +337,12 @@ module emb_tdt (
   end
 
   // COMMIT
-  wire [NUM_TABLES-1:0] tdt_blocked = tdt_capt_q & ~tdt_has_free_q;
+  // A backward job on a captured table holds the commit until it retires.
+  wire [NUM_TABLES-1:0] tdt_bwd_live;
+  wire [NUM_TABLES-1:0] tdt_blocked = tdt_capt_q & (~tdt_has_free_q | tdt_bwd_live);
   assign commit_apply   = tdt_pending_q && !(|tdt_blocked);
   assign commit_pending = tdt_pending_q;
+  assign commit_tables  = tdt_pending_q ? tdt_capt_q : {NUM_TABLES{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,6 +471,15 @@ module emb_tdt (
       end
     end
   end
+
+  genvar table_index;
+  generate
+    for (
+        table_index = 0; table_index < NUM_TABLES; table_index = table_index + 1
+    ) begin : g_bwd_live
+      assign tdt_bwd_live[table_index] = |ver_bwd_live[table_index*VERSIONS+:VERSIONS];
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
