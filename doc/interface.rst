@@ -488,10 +488,9 @@ Once the last of them has retired the slot is dead: its lines stop hitting
 in every slice at once, and each slice's cache sweep removes them. The slot
 is free again only after every slice's sweep has passed all of its sets
 twice since the slot died, and at most 3 x 4,096 cycles after its death. A
-commit waits
-while one of its tables has no free slot, so it waits only when one table is
-committed four times while its three older versions are still in use or
-being swept. The number of live epochs is not limited.
+commit waits while one of its tables has no free slot, so it waits only when
+one table is committed four times while its three older versions are still
+in use or being swept. The number of live epochs is not limited.
 
 Commands
 --------
@@ -581,10 +580,10 @@ with no bags.
 
 A backward command whose table is in the captured set of a pending commit
 waits at the head of its ring until the commit has applied, while the other
-rings go on. Weights are read only in the weighted-sum mode. A forward job with no bags
-(``B`` = 0) that passes the checks reads nothing, not even ``offsets[0]``,
-and completes with ``OK`` and 0 bags. The barrier flag holds a command until
-every earlier job of its ring has retired.
+rings go on. Weights are read only in the weighted-sum mode. A forward job
+with no bags (``B`` = 0) that passes the checks reads nothing, not even
+``offsets[0]``, and completes with ``OK`` and 0 bags. The barrier flag holds
+a command until every earlier job of its ring has retired.
 
 A memory-output job writes bag ``b`` at ``output + b x stride`` with the
 stream layout of the bag. Only the bytes of the bag are written, in
