@@ -217,8 +217,9 @@ and its tag is clear in ``idx_tag_busy``, ``out_tag_busy`` and every slice's
 ``rd_tag_busy``. A backward job retires once ``bxp_done`` has been seen for it
 and its tag is clear in the same vectors and in ``bxp_tag_busy``,
 ``bwd_tag_busy`` and ``opt_tag_busy``. Its row and state reads go through the
-slices and its writes through ``emb_out``, so those units' vectors cover them. The cache's version rules depend on this, so a job must never
-retire while any read, token, bag or write of it is anywhere in the engine.
+slices and its writes through ``emb_out``, so those units' vectors cover
+them. The cache's version rules depend on this, so a job must never retire
+while any read, token, bag or write of it is anywhere in the engine.
 
 We keep that true with one rule for every unit:
 
@@ -234,10 +235,12 @@ We keep that true with one rule for every unit:
   event has been accepted, so a job never retires ahead of its own error
   records.
 
-``emb_cq`` registers the OR of the busy inputs, and a tag retires two cycles
-after its registered OR was last seen clear. The bound assertion
-``a_retire_idle`` fails when a busy bit of the tag was high in the cycle
-before the retire, which is how a gap in a hand-off shows up in simulation.
+``emb_cq`` registers the OR of the busy inputs, and a tag retires in the
+cycle after its registered OR was seen clear, two cycles after the inputs
+themselves. The bound assertion ``a_retire_idle`` fails when a busy bit of
+the tag was high in the cycle before the retire, which is how a gap in a
+hand-off shows up in simulation, and ``a_busy_only_live`` fails when a busy
+bit is high for a tag that has no job.
 
 Control reads
 -------------
