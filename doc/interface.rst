@@ -313,6 +313,33 @@ Global registers
      - ``CLASS_MASK[c]`` active
      - RO
      - as committed. Reset value 0xFF
+   * - 0x0C0 + 0x10p
+     - ``CACHE_HITS[p]``
+     - RO
+     - row pieces of slice ``p`` that hit in the cache
+   * - 0x0C4 + 0x10p
+     - ``CACHE_MISSES[p]``
+     - RO
+     - row pieces of slice ``p`` that missed and allocated a miss entry
+   * - 0x0C8 + 0x10p
+     - ``CACHE_MERGES[p]``
+     - RO
+     - row pieces of slice ``p`` that missed and merged into a line fill
+       already in flight
+   * - 0x0CC + 0x10p
+     - ``CACHE_BYPASS[p]``
+     - RO
+     - row pieces of slice ``p`` that missed and were read without
+       allocating
+
+The cache counters of slice ``p`` exist for every port of the build, and the
+addresses of other slices are undefined. Each counter is reset to 0 and
+wraps modulo 2\ :sup:`32`. Every row piece that looks up the cache counts in
+exactly one of the four. A piece is read without allocating when no miss
+entry is free, the table's cache class permits no way or no way can be
+replaced, or a backward job on the piece's table version is in flight.
+Pieces of backward jobs' row and state reads do not look up the cache and
+are not counted.
 
 ``INT_STATUS`` bits. Bits of rings that the build does not have read as zero.
 
@@ -451,14 +478,19 @@ used by jobs dispatched afterwards, and the new masks, enables and weights
 act. The commit is pending (``STATUS.commit_pending``) from the ``COMMIT``
 write until it applies. It applies in the cycle after the write unless a
 committed table has no free version slot, in which case it waits. A commit
-with an empty dirty set still increments ``EPOCH``.
+with an empty dirty set still increments ``EPOCH``. A commit also waits
+while a backward job on one of its captured tables is in flight, so no
+backward job runs across a commit of its table.
 
 Every table has four version slots. A committed table takes a free slot for
-its new version. The slot it leaves is free again when no job stamped with it
-is in flight (and, once the cache exists, after the cache has swept it). At
-most three old versions of a table can have jobs in flight, so a commit waits
-only when one table is committed four times while jobs of all three older
-versions are still running. The number of live epochs is not limited.
+its new version. The slot it leaves keeps serving the jobs stamped with it.
+Once the last of them has retired the slot is dead: its lines stop hitting
+in every slice at once, and each slice's cache sweep removes them. The slot
+is free again only after every slice's sweep has passed all of its sets
+twice since the slot died, and at most 3 x 4,096 cycles after its death. A
+commit waits while one of its tables has no free slot, so it waits only when
+one table is committed four times while its three older versions are still
+in use or being swept. The number of live epochs is not limited.
 
 Commands
 --------
@@ -528,21 +560,30 @@ A command is checked when it is dispatched, in this order, and the first
 check that fails gives the status. A command that fails completes at once
 with no bags.
 
-#. ``UNSUPPORTED`` for an opcode other than 0 and 1. Backward commands are
-   unsupported until the backward path is built.
+#. ``UNSUPPORTED`` for an opcode other than 0, 1 and 2. Backward commands
+   complete with ``UNSUPPORTED`` at this check until the backward path is
+   built, and the later backward checks then do not apply.
 #. A no operation completes with ``OK`` and no bags, without a table check.
 #. ``BAD_TABLE`` when the table number is outside the build or the table's
    active descriptor is invalid.
+#. ``UNSUPPORTED`` for a backward command on an INT8 or INT4 table or with
+   max pooling.
 #. ``BAD_COMMAND`` when the offsets or indices address is not aligned to the
-   index size, the pooling mode is weighted sum without flag 2 or with a
-   weights address that is not 4-byte aligned, the output format is 3, or,
-   for memory output, the output address or stride is not a multiple of 64
-   or the stride is below the bag's output size.
+   index size, or the pooling mode is weighted sum without flag 2 or with a
+   weights address that is not 4-byte aligned. A forward command also fails
+   when the output format is 3 or, for memory output, when the output
+   address or stride is not a multiple of 64 or the stride is below the
+   bag's output size. A backward command also fails when the gradient
+   address or stride is not a multiple of 64, when the stride is below
+   ``4 x dim`` bytes, or when the optimizer is Adagrad and the state base
+   address is not 4-byte aligned.
 
-Weights are read only in the weighted-sum mode. A forward job with no bags
-(``B`` = 0) that passes the checks reads nothing, not even ``offsets[0]``,
-and completes with ``OK`` and 0 bags. The barrier flag holds a command until
-every earlier job of its ring has retired.
+A backward command whose table is in the captured set of a pending commit
+waits at the head of its ring until the commit has applied, while the other
+rings go on. Weights are read only in the weighted-sum mode. A forward job
+with no bags (``B`` = 0) that passes the checks reads nothing, not even
+``offsets[0]``, and completes with ``OK`` and 0 bags. The barrier flag holds
+a command until every earlier job of its ring has retired.
 
 A memory-output job writes bag ``b`` at ``output + b x stride`` with the
 stream layout of the bag. Only the bytes of the bag are written, in
@@ -572,7 +613,7 @@ command order within its ring.
      - job tag
    * - 0x03
      - 1
-     - [0] some row was replaced by zeros, [7] phase: bit ``SIZE`` of the
+     - [0] the count at 0x10 is not zero, [7] phase: bit ``SIZE`` of the
        command index
    * - 0x04
      - 4
@@ -582,14 +623,17 @@ command order within its ring.
      - epoch the job was stamped with
    * - 0x0C
      - 4
-     - bags output
+     - bags output. For a backward job, the number of bags whose gradients
+       were taken
    * - 0x10
      - 4
-     - rows replaced by zeros
+     - rows replaced by zeros. For a backward job, the number of rows not
+       updated because of an out-of-range index, or of a row or state read
+       error, under the zero-and-log policy
    * - 0x14
      - 4
      - sequence number of the job's first stream bag. 0 for a memory-output
-       job and for a job with no bags
+       job, a backward job and a job with no bags
    * - 0x18
      - 2
      - command index

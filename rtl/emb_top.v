@@ -127,7 +127,7 @@ module emb_top (
   output wire                                  irq;
 
 
-  localparam NUM_EXT_EV = NUM_PORTS + 2;  // emb_idx, emb_out, then the slices
+  localparam NUM_EXT_EV = NUM_PORTS + 5;  // emb_idx, emb_out, the slices, then the backward units
   localparam FREE_W = ROB_ADDR_W + 1;
 
   // RESET
@@ -270,6 +270,61 @@ module emb_top (
   wire [NUM_EXT_EV-1:0]             ext_ev_fault;
   wire [NUM_EXT_EV-1:0]             ext_ev_zero;
 
+  // CACHE CONTROL, TIED UNTIL THE CACHE SLICES ARE WIRED
+  // Every cycle counts as a sweep wrap, so a dead version slot is free three
+  // cycles after its death, and the counters read zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_CLASSES*CACHE_WAYS-1:0] class_mask;
+  wire [NUM_TABLES*VERSIONS-1:0]    bwd_busy;
+  wire                              bwd_start_valid;
+  wire [TABLE_W-1:0]                bwd_start_table;
+  wire [VER_W-1:0]                  bwd_start_version;
+  wire [NUM_TABLES*VERSIONS-1:0]    ver_dead;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_PORTS-1:0]              sweep_wrap = {NUM_PORTS{1'b1}};
+  wire [NUM_PORTS*32-1:0]           rc_hits = {NUM_PORTS * 32{1'b0}};
+  wire [NUM_PORTS*32-1:0]           rc_misses = {NUM_PORTS * 32{1'b0}};
+  wire [NUM_PORTS*32-1:0]           rc_merges = {NUM_PORTS * 32{1'b0}};
+  wire [NUM_PORTS*32-1:0]           rc_bypass = {NUM_PORTS * 32{1'b0}};
+
+  // BACKWARD DISPATCH AND JOB STATUS, TIED UNTIL THE BACKWARD UNITS ARE WIRED
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                              bdsp_valid;
+  wire [TAG_W-1:0]                  bdsp_tag;
+  wire [RING_W-1:0]                 bdsp_ring;
+  wire [CMD_W-1:0]                  bdsp_cmd;
+  wire [ADDR_W-1:0]                 bdsp_base;
+  wire [ROWS_W-1:0]                 bdsp_rows;
+  wire [DIM_W-1:0]                  bdsp_dim;
+  wire [STRIDE_W-1:0]               bdsp_stride;
+  wire [FMT_W-1:0]                  bdsp_fmt;
+  wire                              bdsp_scale;
+  wire                              bdsp_policy;
+  wire [CLASS_W-1:0]                bdsp_class;
+  wire [VER_W-1:0]                  bdsp_version;
+  wire [EPOCH_W-1:0]                bdsp_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                              bdsp_ready = 1'b0;
+  wire                              bxp_done_valid = 1'b0;
+  wire [TAG_W-1:0]                  bxp_done_tag = {TAG_W{1'b0}};
+  wire [BAG_W-1:0]                  bxp_done_bags = {BAG_W{1'b0}};
+  wire [NUM_TAGS-1:0]               bxp_tag_busy = {NUM_TAGS{1'b0}};
+  wire [NUM_TAGS-1:0]               bwd_tag_busy = {NUM_TAGS{1'b0}};
+  wire [NUM_TAGS-1:0]               opt_tag_busy = {NUM_TAGS{1'b0}};
+
+  // BACKWARD ERROR EVENTS, TIED UNTIL THE BACKWARD UNITS ARE WIRED
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0]                        bwd_ev_ready = ext_ev_ready[NUM_PORTS+2+:3];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign ext_ev_valid[NUM_PORTS+2+:3]                        = 3'd0;
+  assign ext_ev_code[(NUM_PORTS+2)*ERR_CODE_W+:3*ERR_CODE_W] = {3 * ERR_CODE_W{1'b0}};
+  assign ext_ev_tag[(NUM_PORTS+2)*TAG_W+:3*TAG_W]            = {3 * TAG_W{1'b0}};
+  assign ext_ev_ring[(NUM_PORTS+2)*TID_W+:3*TID_W]           = {3 * TID_W{1'b0}};
+  assign ext_ev_bag[(NUM_PORTS+2)*BAG_W+:3*BAG_W]            = {3 * BAG_W{1'b0}};
+  assign ext_ev_pos[(NUM_PORTS+2)*POS_W+:3*POS_W]            = {3 * POS_W{1'b0}};
+  assign ext_ev_fault[NUM_PORTS+2+:3]                        = 3'd0;
+  assign ext_ev_zero[NUM_PORTS+2+:3]                         = 3'd0;
+
   // CONTROL PLANE
   emb_ctl u_ctl (
       .clk              (clk),
@@ -301,10 +356,31 @@ module emb_top (
       .dsp_class        (dsp_class),
       .dsp_version      (dsp_version),
       .dsp_epoch        (dsp_epoch),
+      .bdsp_valid       (bdsp_valid),
+      .bdsp_ready       (bdsp_ready),
+      .bdsp_tag         (bdsp_tag),
+      .bdsp_ring        (bdsp_ring),
+      .bdsp_cmd         (bdsp_cmd),
+      .bdsp_base        (bdsp_base),
+      .bdsp_rows        (bdsp_rows),
+      .bdsp_dim         (bdsp_dim),
+      .bdsp_stride      (bdsp_stride),
+      .bdsp_fmt         (bdsp_fmt),
+      .bdsp_scale       (bdsp_scale),
+      .bdsp_policy      (bdsp_policy),
+      .bdsp_class       (bdsp_class),
+      .bdsp_version     (bdsp_version),
+      .bdsp_epoch       (bdsp_epoch),
       .idx_done_valid   (idx_done_valid),
       .idx_done_tag     (idx_done_tag),
       .idx_done_bags    (idx_done_bags),
       .idx_tag_busy     (idx_tag_busy),
+      .bxp_done_valid   (bxp_done_valid),
+      .bxp_done_tag     (bxp_done_tag),
+      .bxp_done_bags    (bxp_done_bags),
+      .bxp_tag_busy     (bxp_tag_busy),
+      .bwd_tag_busy     (bwd_tag_busy),
+      .opt_tag_busy     (opt_tag_busy),
       .cq_cancel        (cq_cancel),
       .cq_cancel_abort  (cq_cancel_abort),
       .rd_tag_busy      (rd_tag_busy),
@@ -335,7 +411,18 @@ module emb_top (
       .ext_ev_bag       (ext_ev_bag),
       .ext_ev_pos       (ext_ev_pos),
       .ext_ev_fault     (ext_ev_fault),
-      .ext_ev_zero      (ext_ev_zero)
+      .ext_ev_zero      (ext_ev_zero),
+      .class_mask       (class_mask),
+      .bwd_busy         (bwd_busy),
+      .bwd_start_valid  (bwd_start_valid),
+      .bwd_start_table  (bwd_start_table),
+      .bwd_start_version(bwd_start_version),
+      .ver_dead         (ver_dead),
+      .sweep_wrap       (sweep_wrap),
+      .rc_hits          (rc_hits),
+      .rc_misses        (rc_misses),
+      .rc_merges        (rc_merges),
+      .rc_bypass        (rc_bypass)
   );
 
   // CONTROL READ ARBITER

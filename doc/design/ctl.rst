@@ -39,9 +39,72 @@ The read port is shared. An APB access to a table window takes it in its
 deciding cycle, and dispatch takes it in any other cycle.
 
 Every table has four version slots with a job count each (+1 at dispatch of a
-forward job, -1 at its retirement). Free flags and the next free slot are
-registered per table, which is safe because only the current slot is ever
-counted up. The commit applies when every captured table has a free slot.
+forward or backward job, -1 at its retirement) and a second count of its
+backward jobs. A slot is in one of four states:
+
+* current, the slot that new jobs are stamped with;
+* replaced, left by a commit while jobs stamped with it are in flight;
+* dead, replaced with no job left, while the slices sweep its lines away;
+* free.
+
+A replaced slot turns dead in the cycle after its count reaches zero, and
+``ver_dead`` tells the slices to stop hitting on it. The slot is freed after
+three sweep rounds. A round ends in the first cycle in which every slice has
+pulsed ``sweep_wrap`` since the end of the previous round. The round in
+progress at the death may have started before it, so the two rounds after it
+give every slice two wraps after the death, and the second of those closes a
+whole pass that started after the slice saw the slot dead. One round counter
+of two bits per slot replaces a wrap counter per slot and slice, at the cost
+of freeing a slot up to one round later. A slice wraps at least once every
+4,096 cycles, so a dead slot is free within 3 x 4,096 cycles.
+
+Free flags and the next free slot are registered per table, which is safe
+because a slot leaves the free state only by a commit. The only count that can
+rise outside the current slot is that of a job offered in the commit cycle,
+which is stamped with the old slot. The replaced flag is set at the commit
+edge, so from the next cycle on the count already includes that job. The
+commit applies when every captured table has a free slot.
+
+Cache control
+^^^^^^^^^^^^^
+
+``emb_tdt`` drives the slices' cache controls. The active class masks go out
+as they are and act on the next allocation. ``bwd_busy`` is high for a
+(table, slot) from the dispatch cycle of a backward job stamped with it until
+the job retires, and ``bwd_start`` pulses in that dispatch cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``class_mask``
+     - 8 x 8
+     - to every slice
+     - active way mask of class ``c`` in bits ``[8c +: 8]``
+   * - ``bwd_busy``
+     - tables x 4
+     - to every slice
+     - bit ``4t + v``: a backward job stamped with table ``t``, slot ``v`` is
+       in flight
+   * - ``bwd_start_valid``, ``bwd_start_table``, ``bwd_start_version``
+     - 1, table bits, 2
+     - to every slice
+     - dispatch of a backward job, one cycle
+   * - ``ver_dead``
+     - tables x 4
+     - to every slice
+     - bit ``4t + v``: the slot is dead
+   * - ``sweep_wrap``
+     - one per slice
+     - from the slices
+     - the slice's sweep pointer has passed every set, one cycle
+   * - ``rc_hits``, ``rc_misses``, ``rc_merges``, ``rc_bypass``
+     - 32 per slice
+     - from the slices
+     - cache counters, read by ``emb_csr``
 
 There are 17 epoch counters, each tagged with its epoch. A new epoch takes a
 zero counter that is not current, or the current one when every other counter
@@ -71,8 +134,8 @@ Dispatch runs in three stages: select, check and offer. Select picks a ring
 by weighted round-robin from the rings that can dispatch and reads the head
 command and the descriptor of its table. Check decodes the command and
 registers the status and a free tag. Offer raises ``dsp_valid`` for a forward
-job, or completes any other job at once. A select waits while a job is in the
-stages.
+job and ``bdsp_valid`` for a backward job, or completes any other job at once.
+A select waits while a job is in the stages.
 
 Check applies the command checks in the order of the interface
 specification (section Commands). Offer raises ``dsp_valid`` only while
@@ -80,6 +143,24 @@ specification (section Commands). Offer raises ``dsp_valid`` only while
 cycle. A commit, or a drain or abort of the ring, empties the stages, and
 the command is taken again. The stamps of a job offered in the cycle of a
 commit are those from before it.
+
+Backward dispatch is switched by ``BWD_DISPATCH`` in the shared definitions.
+At 0 an opcode 2 fails the first check and completes as ``UNSUPPORTED``
+without looking at the table, the fences or ``bdsp_ready``. At 1 it is
+checked as a backward job. Backward jobs are fenced against commits in two
+places:
+
+* A ring whose head command is a backward job on a table with a commit
+  pending is not selected, and neither is one whose head is a backward job
+  while the registered ``bdsp_ready`` is low. Other rings go on.
+* A commit does not apply while a backward job on one of its captured tables
+  is in flight. ``emb_tdt`` reads this from the backward counts of the
+  table's slots.
+
+A backward job that reached the offer stage before the commit was written,
+or that finds ``bdsp_ready`` low there, is dropped from the stages and taken
+again later, as after a commit, so the single offer stage never holds the
+other rings back.
 
 Jobs, retirement and completions
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -96,6 +177,12 @@ queue entry, reserved at dispatch, and the queue sends records in command
 order. An entry is freed at ``cpl_done``, which also advances ``CPL_PI`` and
 raises ``INT_STATUS`` bit r for a command with the IRQ flag.
 
+A backward job is marked done by ``bxp_done`` and retires as a forward job
+does, once its registered busy OR, which then also covers ``bxp_tag_busy``,
+``bwd_tag_busy`` and ``opt_tag_busy``, is clear. Its record gives the bag
+count from ``bxp_done_bags``, and its retirement lowers both the job count and
+the backward count of its version slot.
+
 Accepted error events update the job by tag. ``ev_zero`` counts a zero row,
 and ``ev_fault`` sets the status if it is still ``OK`` and raises
 ``cq_cancel``. A write error sets ``WRITE_ERROR`` without cancelling, so the
@@ -110,7 +197,10 @@ Error log
 ^^^^^^^^^
 
 The log arbiter is a round-robin over ``emb_cq`` and the external sources and
-takes one event per cycle. Ring, table and cookie come from the job table one
+takes one event per cycle. The external sources are, by index: 0
+``emb_idx``, 1 ``emb_out``, 2 + p slice ``p``, then 2 + ``NUM_PORTS`` the
+backward expander, 3 + ``NUM_PORTS`` ``emb_bwd`` and 4 + ``NUM_PORTS``
+``emb_opt``. Ring, table and cookie come from the job table one
 cycle later. The log is a 64-entry 1R1W RAM whose head is read every cycle. A
 record written to the head entry is kept aside for one cycle because the RAM
 returns the old word. A record that meets a full log is dropped and counted.

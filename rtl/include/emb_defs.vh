@@ -251,4 +251,11 @@ localparam IDX_AHEAD       = 3;       // jobs dispatched and not yet fully reser
 localparam IDX_LANES       = (NUM_PORTS > 1) ? 2 : 1;   // rows issued per cycle
 localparam IDX_BAGS        = 8;       // open bags
 localparam IDX_BAG_W       = 3;
+
+// CACHE COUNTER REGISTERS
+localparam REG_CACHE_CNT   = 16'h00C0;    // + 0x10 x slice: hits, misses, merges, bypass
+
+// BACKWARD DISPATCH
+// 0 completes every backward command as UNSUPPORTED at dispatch, 1 dispatches it.
+localparam BWD_DISPATCH    = 0;
 /* verilator lint_on UNUSEDPARAM */

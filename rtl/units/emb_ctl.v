@@ -29,10 +29,31 @@ module emb_ctl (
     dsp_class,
     dsp_version,
     dsp_epoch,
+    bdsp_valid,
+    bdsp_ready,
+    bdsp_tag,
+    bdsp_ring,
+    bdsp_cmd,
+    bdsp_base,
+    bdsp_rows,
+    bdsp_dim,
+    bdsp_stride,
+    bdsp_fmt,
+    bdsp_scale,
+    bdsp_policy,
+    bdsp_class,
+    bdsp_version,
+    bdsp_epoch,
     idx_done_valid,
     idx_done_tag,
     idx_done_bags,
     idx_tag_busy,
+    bxp_done_valid,
+    bxp_done_tag,
+    bxp_done_bags,
+    bxp_tag_busy,
+    bwd_tag_busy,
+    opt_tag_busy,
     cq_cancel,
     cq_cancel_abort,
     rd_tag_busy,
@@ -63,12 +84,23 @@ module emb_ctl (
     ext_ev_bag,
     ext_ev_pos,
     ext_ev_fault,
-    ext_ev_zero
+    ext_ev_zero,
+    class_mask,
+    bwd_busy,
+    bwd_start_valid,
+    bwd_start_table,
+    bwd_start_version,
+    ver_dead,
+    sweep_wrap,
+    rc_hits,
+    rc_misses,
+    rc_merges,
+    rc_bypass
 );
 
   `include "emb_defs.vh"
 
-  localparam NUM_EXT_EV = NUM_PORTS + 2;  // emb_idx, emb_out, then the slices
+  localparam NUM_EXT_EV = NUM_PORTS + 5;  // emb_idx, emb_out, the slices, then the backward units
   localparam DESC_W = 119;
   localparam EPOCH_SLOT_W = 5;
   localparam WEIGHT_W = 8;
@@ -105,10 +137,31 @@ module emb_ctl (
   output wire [CLASS_W-1:0] dsp_class;
   output wire [VER_W-1:0] dsp_version;
   output wire [EPOCH_W-1:0] dsp_epoch;
+  output wire bdsp_valid;
+  input wire bdsp_ready;
+  output wire [TAG_W-1:0] bdsp_tag;
+  output wire [RING_W-1:0] bdsp_ring;
+  output wire [CMD_W-1:0] bdsp_cmd;
+  output wire [ADDR_W-1:0] bdsp_base;
+  output wire [ROWS_W-1:0] bdsp_rows;
+  output wire [DIM_W-1:0] bdsp_dim;
+  output wire [STRIDE_W-1:0] bdsp_stride;
+  output wire [FMT_W-1:0] bdsp_fmt;
+  output wire bdsp_scale;
+  output wire bdsp_policy;
+  output wire [CLASS_W-1:0] bdsp_class;
+  output wire [VER_W-1:0] bdsp_version;
+  output wire [EPOCH_W-1:0] bdsp_epoch;
   input wire idx_done_valid;
   input wire [TAG_W-1:0] idx_done_tag;
   input wire [BAG_W-1:0] idx_done_bags;
   input wire [NUM_TAGS-1:0] idx_tag_busy;
+  input wire bxp_done_valid;
+  input wire [TAG_W-1:0] bxp_done_tag;
+  input wire [BAG_W-1:0] bxp_done_bags;
+  input wire [NUM_TAGS-1:0] bxp_tag_busy;
+  input wire [NUM_TAGS-1:0] bwd_tag_busy;
+  input wire [NUM_TAGS-1:0] opt_tag_busy;
   output wire [NUM_TAGS-1:0] cq_cancel;
   output wire [NUM_TAGS-1:0] cq_cancel_abort;
   input wire [NUM_PORTS*NUM_TAGS-1:0] rd_tag_busy;
@@ -140,6 +193,17 @@ module emb_ctl (
   input wire [NUM_EXT_EV*POS_W-1:0] ext_ev_pos;
   input wire [NUM_EXT_EV-1:0] ext_ev_fault;
   input wire [NUM_EXT_EV-1:0] ext_ev_zero;
+  output wire [NUM_CLASSES*CACHE_WAYS-1:0] class_mask;
+  output wire [NUM_TABLES*VERSIONS-1:0] bwd_busy;
+  output wire bwd_start_valid;
+  output wire [TABLE_W-1:0] bwd_start_table;
+  output wire [VER_W-1:0] bwd_start_version;
+  output wire [NUM_TABLES*VERSIONS-1:0] ver_dead;
+  input wire [NUM_PORTS-1:0] sweep_wrap;
+  input wire [NUM_PORTS*32-1:0] rc_hits;
+  input wire [NUM_PORTS*32-1:0] rc_misses;
+  input wire [NUM_PORTS*32-1:0] rc_merges;
+  input wire [NUM_PORTS*32-1:0] rc_bypass;
 
   // REGISTER BUS
   wire rb_valid;
@@ -169,13 +233,16 @@ module emb_ctl (
   wire [VER_W-1:0] desc_rd_version;
   wire cnt_inc_valid;
   wire cnt_inc_fwd;
+  wire cnt_inc_bwd;
   wire [TABLE_W-1:0] cnt_inc_table;
   wire [VER_W-1:0] cnt_inc_version;
   wire cnt_dec_valid;
   wire cnt_dec_fwd;
+  wire cnt_dec_bwd;
   wire [TABLE_W-1:0] cnt_dec_table;
   wire [VER_W-1:0] cnt_dec_version;
   wire [EPOCH_SLOT_W-1:0] cnt_dec_slot;
+  wire [NUM_TABLES-1:0] commit_tables;
   wire status_idle;
   wire [NUM_RINGS-1:0] int_cpl;
   wire [NUM_RINGS-1:0] int_fetch;
@@ -258,43 +325,57 @@ module emb_ctl (
       .acc_tag       (acc_tag),
       .acc_code      (acc_code),
       .acc_fault     (acc_fault),
-      .acc_zero      (acc_zero)
+      .acc_zero      (acc_zero),
+      .rc_hits       (rc_hits),
+      .rc_misses     (rc_misses),
+      .rc_merges     (rc_merges),
+      .rc_bypass     (rc_bypass)
   );
 
   // DESCRIPTORS AND EPOCHS
   emb_tdt u_tdt (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_done      (init_done),
-      .rb_valid       (rb_valid),
-      .rb_write       (rb_write),
-      .rb_addr        (rb_addr),
-      .rb_wdata       (rb_wdata),
-      .rb_strb        (rb_strb),
-      .rb_hit         (tdt_hit),
-      .rb_err         (tdt_err),
-      .rb_rdata       (tdt_rdata),
-      .commit_pending (commit_pending),
-      .commit_apply   (commit_apply),
-      .ring_enable    (ring_enable),
-      .ring_weight    (ring_weight),
-      .epoch          (epoch),
-      .epoch_slot     (epoch_slot),
-      .desc_rd_en     (desc_rd_en),
-      .desc_rd_table  (desc_rd_table),
-      .desc_rd_grant  (desc_rd_grant),
-      .desc_rd_data   (desc_rd_data),
-      .desc_rd_valid  (desc_rd_valid),
-      .desc_rd_version(desc_rd_version),
-      .cnt_inc_valid  (cnt_inc_valid),
-      .cnt_inc_fwd    (cnt_inc_fwd),
-      .cnt_inc_table  (cnt_inc_table),
-      .cnt_inc_version(cnt_inc_version),
-      .cnt_dec_valid  (cnt_dec_valid),
-      .cnt_dec_fwd    (cnt_dec_fwd),
-      .cnt_dec_table  (cnt_dec_table),
-      .cnt_dec_version(cnt_dec_version),
-      .cnt_dec_slot   (cnt_dec_slot)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done),
+      .rb_valid         (rb_valid),
+      .rb_write         (rb_write),
+      .rb_addr          (rb_addr),
+      .rb_wdata         (rb_wdata),
+      .rb_strb          (rb_strb),
+      .rb_hit           (tdt_hit),
+      .rb_err           (tdt_err),
+      .rb_rdata         (tdt_rdata),
+      .commit_pending   (commit_pending),
+      .commit_apply     (commit_apply),
+      .ring_enable      (ring_enable),
+      .ring_weight      (ring_weight),
+      .epoch            (epoch),
+      .epoch_slot       (epoch_slot),
+      .desc_rd_en       (desc_rd_en),
+      .desc_rd_table    (desc_rd_table),
+      .desc_rd_grant    (desc_rd_grant),
+      .desc_rd_data     (desc_rd_data),
+      .desc_rd_valid    (desc_rd_valid),
+      .desc_rd_version  (desc_rd_version),
+      .cnt_inc_valid    (cnt_inc_valid),
+      .cnt_inc_fwd      (cnt_inc_fwd),
+      .cnt_inc_bwd      (cnt_inc_bwd),
+      .cnt_inc_table    (cnt_inc_table),
+      .cnt_inc_version  (cnt_inc_version),
+      .cnt_dec_valid    (cnt_dec_valid),
+      .cnt_dec_fwd      (cnt_dec_fwd),
+      .cnt_dec_bwd      (cnt_dec_bwd),
+      .cnt_dec_table    (cnt_dec_table),
+      .cnt_dec_version  (cnt_dec_version),
+      .cnt_dec_slot     (cnt_dec_slot),
+      .commit_tables    (commit_tables),
+      .class_mask       (class_mask),
+      .bwd_busy         (bwd_busy),
+      .bwd_start_valid  (bwd_start_valid),
+      .bwd_start_table  (bwd_start_table),
+      .bwd_start_version(bwd_start_version),
+      .ver_dead         (ver_dead),
+      .sweep_wrap       (sweep_wrap)
   );
 
   // RINGS AND JOBS
@@ -323,13 +404,16 @@ module emb_ctl (
       .desc_rd_version(desc_rd_version),
       .cnt_inc_valid  (cnt_inc_valid),
       .cnt_inc_fwd    (cnt_inc_fwd),
+      .cnt_inc_bwd    (cnt_inc_bwd),
       .cnt_inc_table  (cnt_inc_table),
       .cnt_inc_version(cnt_inc_version),
       .cnt_dec_valid  (cnt_dec_valid),
       .cnt_dec_fwd    (cnt_dec_fwd),
+      .cnt_dec_bwd    (cnt_dec_bwd),
       .cnt_dec_table  (cnt_dec_table),
       .cnt_dec_version(cnt_dec_version),
       .cnt_dec_slot   (cnt_dec_slot),
+      .commit_tables  (commit_tables),
       .status_idle    (status_idle),
       .int_cpl        (int_cpl),
       .int_fetch      (int_fetch),
@@ -367,10 +451,31 @@ module emb_ctl (
       .dsp_class      (dsp_class),
       .dsp_version    (dsp_version),
       .dsp_epoch      (dsp_epoch),
+      .bdsp_valid     (bdsp_valid),
+      .bdsp_ready     (bdsp_ready),
+      .bdsp_tag       (bdsp_tag),
+      .bdsp_ring      (bdsp_ring),
+      .bdsp_cmd       (bdsp_cmd),
+      .bdsp_base      (bdsp_base),
+      .bdsp_rows      (bdsp_rows),
+      .bdsp_dim       (bdsp_dim),
+      .bdsp_stride    (bdsp_stride),
+      .bdsp_fmt       (bdsp_fmt),
+      .bdsp_scale     (bdsp_scale),
+      .bdsp_policy    (bdsp_policy),
+      .bdsp_class     (bdsp_class),
+      .bdsp_version   (bdsp_version),
+      .bdsp_epoch     (bdsp_epoch),
       .idx_done_valid (idx_done_valid),
       .idx_done_tag   (idx_done_tag),
       .idx_done_bags  (idx_done_bags),
       .idx_tag_busy   (idx_tag_busy),
+      .bxp_done_valid (bxp_done_valid),
+      .bxp_done_tag   (bxp_done_tag),
+      .bxp_done_bags  (bxp_done_bags),
+      .bxp_tag_busy   (bxp_tag_busy),
+      .bwd_tag_busy   (bwd_tag_busy),
+      .opt_tag_busy   (opt_tag_busy),
       .cq_cancel      (cq_cancel),
       .cq_cancel_abort(cq_cancel_abort),
       .rd_tag_busy    (rd_tag_busy),
