@@ -23,9 +23,8 @@ merges the slices.
                            +--(bag reservations)--> emb_out <--(output words)-+
                                                     stream, AXI AW/W/B, completions
 
-The cache slice ``emb_rc`` will sit between ``emb_idx`` and ``emb_rd`` at the
-slice request interface. Until it exists every row piece goes to ``emb_rd``
-as a non-allocating read.
+The row cache ``emb_rc`` of each slice sits between the ROB allocation and
+the AR issue of ``emb_rd``.
 
 Conventions
 -----------
@@ -538,19 +537,25 @@ jobs. Sources, in the order of the flat vectors: 0 ``emb_cq``, 1
 Cache rules
 -----------
 
-The cache slice is not built yet. These rules bind it.
+These rules bind the row cache in every slice. The row cache section below
+gives the pipeline that keeps them.
 
-* A piece looks up (table, version slot, line). A hit reads its sectors into
-  the piece's ROB beats. A miss allocates a way allowed by its class mask and
-  a free MSHR, and the fill writes the ROB beats and the line.
-* A miss to a line being filled merges into that MSHR only when the MSHR's
-  stamped backward generation equals the version's current generation.
-  Otherwise, and when no MSHR or way is free, the miss is a non-allocating
-  read.
+* A row piece looks up (table, version slot, line). A hit reads its sectors
+  into the piece's ROB beats. A miss allocates a way allowed by its class
+  mask and a free MSHR, and the fill writes the ROB beats and the line.
+* A miss to a line being filled merges into that MSHR only when the MSHR
+  covers its beats and is of the version's current backward generation.
+  Otherwise, and when no MSHR or permitted way is free, the miss is a
+  non-allocating read.
 * A fill with any beat not ``OKAY`` installs nothing, and every request
   merged into it takes the error.
 * A fill installs only if no backward job on its (table, version) was in
-  flight at any time since its read was issued.
+  flight at any time since its read was issued. Misses on a (table, version)
+  with a backward job in flight neither allocate nor merge.
+* A dead version slot stops hitting at once, and its lines are cleared by
+  the sweep of each slice before the slot can be reused.
+* ROB space is reserved before the lookup, so delivery order and results do
+  not depend on hits, misses or merges.
 
 Backward path interfaces
 ------------------------
@@ -581,6 +586,8 @@ output unit.
 .. include:: design/idx.rst
 
 .. include:: design/slice.rst
+
+.. include:: design/rc.rst
 
 .. include:: design/fp_deq.rst
 

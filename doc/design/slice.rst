@@ -10,7 +10,10 @@ Token flow
 ^^^^^^^^^^
 
 We take one token per cycle from the slice request into a 32-entry intake
-queue. ``sreq_ready`` is low until ``init_done``. The queue holds a whole bag
+queue. The queue is a 1R1W RAM with a two-entry output buffer in flops, and a
+token that finds the RAM empty goes straight into the buffer, so it can be
+allocated in the cycle after its handshake. ``sreq_ready`` is low until
+``init_done``. The queue holds a whole bag
 of one-piece rows while the reorder buffer is full, because ``emb_idx`` has
 one request register for all slices and would otherwise wait on this slice
 instead of sending the next bag to another. The token at the head of the
@@ -27,7 +30,9 @@ order. Allocation waits until the beats and the row entry are free, so
 beat count less the beats of pieces still in the intake queue, and it is
 registered.
 
-Allocated pieces wait in a four-entry issue queue. The piece at its head takes
+Allocated row pieces look up the row cache (next section), and hits never
+reach the AXI port. Misses and non-allocating reads wait in the cache's
+eight-entry issue queue. The piece at its head takes
 the oldest free ID from the free ID list and is sent as one INCR burst at
 ``sreq_addr`` with ``ARLEN`` = beats - 1. The address is used as given, so a
 row of an 8, 16 or 32-byte stride goes out at its own address and its byte

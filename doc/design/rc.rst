@@ -1,0 +1,406 @@
+Row cache slice
+~~~~~~~~~~~~~~~
+
+Every port slice has its own row cache ``emb_rc``. It sits between the
+reorder buffer allocation in ``emb_rd`` and the AR issue, so a row piece
+already owns its ROB beats and row entry when it looks up the cache. The
+ROB stays the only ordering point: hit beats, fill beats, replayed beats and
+zero-row tokens all land in beats that were allocated in token order, and
+rows leave in that order whatever the cache did with them.
+
+The cache is 8-way set-associative with 256-byte lines of four 64-byte
+sectors and a valid bit per sector.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large build
+     - Small build
+   * - capacity per slice
+     - 64 KB
+     - 32 KB
+   * - sets (``RC_SETS``)
+     - 32
+     - 16
+   * - set index
+     - address bits 12 to 8
+     - address bits 11 to 8
+   * - line tag (``RC_LTAG_W``)
+     - address bits 47 to 13 (35 bits)
+     - address bits 47 to 12 (36 bits)
+   * - beats per line, per sector
+     - 4, 1
+     - 8, 2
+   * - MSHRs, merge entries, hit queue, issue queue
+     - 64, 64, 4, 8
+     - 64, 64, 4, 8
+
+A line is known by (table, version slot, line tag), so two versions of a
+table never alias and neither do two tables that share memory. A piece never
+crosses a line, so it touches one line and a contiguous run of its beats.
+The sectors it touches are the sectors that hold any of those beats.
+
+Tables
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Entries
+     - Contents
+     - Kept in
+   * - line tags
+     - one per (set, way)
+     - line tag
+     - one ``emb_ram_1p`` per way, ``RC_SETS`` x ``RC_LTAG_W``, all eight
+       read together
+   * - line state
+     - one per (set, way)
+     - four sector valid bits, pending, table, version slot
+     - flops
+   * - replacement
+     - one per set
+     - 3-bit round-robin pointer
+     - flops
+   * - data
+     - one per (set, way, beat)
+     - the beat
+     - four ``emb_ram_1p`` banks of 256 x ``DATA_W``, one per sector
+   * - MSHRs
+     - 64
+     - state, stale, error and its response, table, version, line address,
+       set, way, first and last line beat, merge list head and tail,
+       install and replay flags
+     - flops
+   * - merge entries
+     - 64
+     - next entry, first line beat, beats, ROB beat, ROB row entry
+     - flops
+   * - hit queue
+     - 4
+     - set, way, first line beat, beats, ROB beat, ROB row entry
+     - flops
+   * - issue queue
+     - 8
+     - address, beats, ROB beat, ROB row entry, tag, MSHR and its valid
+       bit, first line beat
+     - flops
+   * - way masks
+     - 8 classes
+     - ``class_mask``, read live from the control plane
+     - the control plane
+
+A line is *present* for a piece when its tag, table and version match and
+at least one of its sectors is valid. A line is *pending* while an MSHR
+owns its way, from the allocation until the MSHR is freed. The tag RAM is
+written only when a fill installs, so between allocation and install the
+tag RAM still holds the way's previous tag, whose valid bits are already
+clear.
+
+Pipeline
+^^^^^^^^
+
+We number the cycles of one piece from its ROB allocation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - T (tag read)
+     - The token at the head of the intake queue is given ROB space. For a
+       row piece the eight tag RAMs are read at its set, and its (table,
+       version, line address) is compared with every MSHR in state FILL
+       that is not stale. The lowest matching MSHR is registered
+   * - 1
+     - C (compare)
+     - The eight tags are compared, the line state of the set is read from
+       the flops and the piece is decided (next section). A hit whose beat
+       0 can be read in this cycle addresses the data bank directly
+   * - 2
+     - D (data read)
+     - the data bank returns beat 0 of the hit, which is written into the
+       ROB in the same cycle
+   * - 2 + k
+     - D
+     - beat k of the hit is written into the ROB
+
+The hit path therefore has no register between the tag compare and the data
+bank address, and a hit writes its first beat into the ROB two cycles after
+its allocation. The tag compare, the set's line state and the MSHR match
+are all ready at the start of C, so nothing after the compare waits.
+
+Allocation of a row piece in cycle 0 waits (a stall before the lookup,
+never after it) while any of these holds:
+
+* the tag port is given to an invalidation or an install in this cycle;
+* the hit queue has fewer free entries than pieces in C plus one;
+* the issue queue has fewer free entries than pieces in C plus one;
+* ``fnc_stall`` is high for the first piece of a forward row.
+
+ZERO and END tokens take no lookup and allocate as before.
+
+Decision in C
+^^^^^^^^^^^^^
+
+The piece's needed sectors are the sectors holding its beats. Exactly one
+outcome is taken, in this order:
+
+#. **Hit**: a way whose line is present and has every needed sector valid.
+   With two such ways the lowest is used. The piece becomes a read job
+   (next sections).
+#. **Merge**: the registered MSHR match, checked again in C (still FILL,
+   not stale), or the MSHR allocated by the piece one cycle ahead when it is
+   for the same line, covers every beat of the piece, a merge entry is
+   free, and ``bwd_busy`` of the piece's (table, version) is low. The piece
+   is appended to the MSHR's merge list.
+#. **Miss**: no live MSHR for the line exists (as in rule 2, ignoring
+   coverage), ``bwd_busy`` is low and ``bwd_start`` does not name the
+   piece's (table, version) in this cycle, the piece covers at least one
+   whole sector, an MSHR is free, and a victim is found. The lowest free
+   MSHR is taken. The read is sent to the issue queue with the MSHR.
+#. **Bypass**: otherwise. The read is sent to the issue queue without an
+   MSHR (a non-allocating read).
+
+The victim is found as follows. When the line is present in a way (some
+sectors valid, not the needed ones), the victim is that way, which keeps its
+valid sectors (a sector fill), and it must be permitted by the class mask
+and not pending. Otherwise the eligible ways are those permitted by
+``class_mask`` of the piece's class, not pending, and not named by a hit job
+(the hit queue, the sequencer's current job). Among them the first way
+without valid sectors, searched from the set's pointer upwards, is taken,
+else the first eligible way from the pointer. The pointer moves past the
+victim. A fresh victim has its four valid bits cleared in C. In both cases
+the way becomes pending. An empty mask, or a mask that permits no eligible
+way, gives a bypass.
+
+Misses and merges look at lines only through the MSHRs, so at most one live
+(FILL, not stale) MSHR exists per line. A piece that finds one it cannot
+merge into is a bypass.
+
+Issue and fill
+^^^^^^^^^^^^^^
+
+The issue queue feeds the AR arbiter of ``emb_rd`` in order. An MSHR read is
+sent at the address of the piece rounded down to its beat, so the first beat
+holds a whole beat of the line. A piece of a cancelled tag is dropped at the
+queue head without an AXI read unless it owns an MSHR, which is always read
+because merged requests may depend on it. The AXI ID table records, per ID,
+the MSHR and the next line beat as well as the next ROB beat.
+
+Each R beat of an MSHR read, two cycles after its handshake (the write stage
+of ``emb_rd``), is written into the piece's ROB beat as before and, in the
+same cycle, into the data bank of its sector at (set, way, beat). Fill
+writes never wait. The MSHR records the first response that is not
+``OKAY`` or ``EXOKAY``. With the last beat (``RLAST``) the MSHR moves from
+FILL to DONE, and from then on nothing merges into it.
+
+In DONE the MSHR has up to two tasks:
+
+* **Install**, when the fill had no error and the MSHR is not stale. The tag
+  RAM of the way is written with the line tag, the line state takes the
+  table and version, and every sector wholly inside the fetched beats
+  becomes valid (added to the valid sectors of a sector fill). An install
+  uses the tag port for one cycle.
+* **Replay**, when its merge list is not empty. Each merge entry in turn
+  becomes a read job on the data array, whose beats were all written by the
+  fill, or, after an errored fill, an error job that writes each of the
+  entry's beats into the ROB with the MSHR's error response and no data.
+
+The MSHR is freed, and its way stops being pending, when both tasks are
+done. An errored or stale MSHR therefore installs nothing, and every
+request merged into it gets either the fill data (stale) or the error
+(errored), which the ROB turns into a zero row or a fault under the table's
+policy.
+
+Tag port
+^^^^^^^^
+
+The tag RAMs have one port. In each cycle the port goes, in this order of
+priority, to an invalidation line, to an install when eight or more MSHRs
+wait to install, to the row piece at allocation, and to an install. The
+install chosen is the lowest MSHR waiting. An install and a lookup never
+overlap on one set in a way that matters: the install's way is pending, so a
+piece in C does not choose it, and a piece whose tags were read before the
+install compares against the old tag and the old line state together.
+
+Data array, read jobs and ROB writes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The data array has four one-port banks, one per sector. A bank entry is (set,
+way) on the large build and (set, way, beat in sector) on the small one, 256
+entries in both. A hit, a fill and a replay therefore collide only when they
+need the same sector of some line in the same cycle, and the sweep and the
+invalidation never touch the data array.
+
+A sequencer reads one beat per cycle for read jobs. It takes its next job
+from, in this order, the replay of the lowest MSHR with replays pending, the
+hit queue, and the piece in C when it hits and the hit queue is empty. A hit
+that the sequencer does not take in C enters the hit queue, whose space was
+reserved at allocation. In each cycle the sequencer reads the next beat of
+its job unless:
+
+* a fill writes the same bank in this cycle (the fill goes first), or
+* an R beat of a row read will be written into the ROB in the next cycle
+  (the R beat goes first, because R has no ready).
+
+A beat read in cycle t is written into the ROB in cycle t + 1 through the
+ROB's single write port, which it shares with R beats. Error jobs need no
+bank but still one ROB write per beat.
+
+A way named by a hit job is not chosen as a victim, and the way of an MSHR
+with replays stays pending, so a queued read always finds the data it was
+decided on. A fill writes only sectors that are not valid, so it never
+changes a beat that a hit reads.
+
+Versions and the sweep
+^^^^^^^^^^^^^^^^^^^^^^
+
+A sweep pointer visits one set per cycle in every cycle, whatever the
+traffic, and clears the valid bits of every way whose (table, version) has
+``ver_dead`` set. ``sweep_wrap`` pulses in the cycle the pointer returns to
+set 0, every 32 cycles on the large build and 16 on the small one. The sweep
+uses only the line state flops. When the sweep and an allocation or install
+write the same line state in one cycle, the allocation or install wins,
+which is safe because its own version is live.
+
+Every MSHR whose (table, version) has ``ver_dead`` set in any cycle becomes
+stale, so a fill that returns after its job has retired never installs into
+a slot that the control plane may free.
+
+Backward generation
+^^^^^^^^^^^^^^^^^^^
+
+Each MSHR carries a stale bit, which marks it as of an older backward
+generation than the current one of its (table, version). It is set in any
+cycle in which:
+
+* ``bwd_start_valid`` names the MSHR's (table, version);
+* ``bwd_busy`` of its (table, version) is high;
+* ``ver_dead`` of its (table, version) is high;
+* an invalidation names its (table, version).
+
+A stale MSHR installs nothing and takes no merge. Because ``bwd_busy`` is
+high from the dispatch cycle of a backward job to its retire, a fill
+installs only if no backward job on its version was in flight at any time
+since its MSHR was allocated, which is before its read was issued. A piece
+of a version with ``bwd_busy`` high, or named by ``bwd_start`` in its C
+cycle, neither allocates nor merges.
+
+Invalidation
+^^^^^^^^^^^^
+
+While ``inv_valid`` is high and not yet answered, the slice walks the lines
+from the line of ``inv_addr`` to the line of ``inv_addr + inv_bytes - 1``,
+one per cycle, each taking the tag port in T ahead of any piece. In C every
+way whose tag, table and version match has all its valid bits cleared. The
+first line also marks every MSHR of that (table, version) stale. In the cycle
+after the last line's C, ``inv_ready`` of the slice is high for one cycle,
+and the slice then ignores ``inv_valid`` until it has been low for a cycle.
+
+Row fence hook
+^^^^^^^^^^^^^^
+
+The first piece of every forward row drives ``fnc_check_valid`` and
+``fnc_check_addr`` in the cycle it stands at the head of the intake queue
+and holds its allocation while ``fnc_stall`` is high. ``fnc_passed`` counts
+forward rows whose first piece was allocated, and ``fnc_delivered`` counts
+forward rows that the ROB has delivered (ROW items with the row's last beat,
+and rows turned into zero rows). Both are 16-bit free-running counters.
+``fnc_stall`` is tied low in ``emb_slice`` until the fence is built.
+
+Counters
+^^^^^^^^
+
+Each row piece that looks up the cache counts once, in its C cycle, in
+exactly one of ``rc_hits``, ``rc_misses`` (allocated an MSHR),
+``rc_merges`` and ``rc_bypass``. The counters are 32 bits and wrap.
+
+RAM mapping
+^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Large build
+     - Small build
+     - Reference flow
+   * - data, per sector bank
+     - 256 x 512
+     - 256 x 256
+     - two ``fakeram7_256x256`` side by side (large), one (small)
+   * - line tags, per way
+     - 32 x 35
+     - 16 x 36
+     - flops, below the 4,096-bit limit for macros
+   * - intake queue
+     - 32 x 142
+     - 32 x 138
+     - ``emb_ram_1r1w``, four ``fakeregfile`` 32 x 46 side by side
+
+The data array of a large slice is eight macros and of a small slice four.
+
+Hit latency
+^^^^^^^^^^^
+
+Counted from the ROB allocation of a hit piece (cycle 0): tag read in
+cycle 0, compare and data bank read of beat 0 in cycle 1, ROB write of beat
+k in cycle 2 + k. A piece of ``b`` beats is complete in the ROB's row
+counters at the end of cycle 1 + b and seen complete in cycle 2 + b. The
+intake queue adds no cycle when it is empty, so allocation stays one cycle
+after the ``sreq`` handshake. This is three cycles fewer than the figures
+planned for the cache in the latency table.
+
+Interfaces of emb_rc
+^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``lkp_valid``, ``lkp_ready``
+     - 1, 1
+     - rd to rc, rc to rd
+     - a row piece is allocated in this cycle; ``lkp_ready`` must be high
+       for its allocation and never depends on ``lkp_valid``
+   * - ``lkp_addr``, ``lkp_beats``, ``lkp_start``, ``lkp_row``, ``lkp_tag``
+     - 48, 4, 9, 8, 4
+     - rd to rc
+     - the piece, its ROB beat and row entry
+   * - ``lkp_table``, ``lkp_version``, ``lkp_class``
+     - ``TABLE_W``, 2, 3
+     - rd to rc
+     - from the job's dispatch snapshot
+   * - ``iss_valid``, ``iss_pop``
+     - 1, 1
+     - rc to rd, rd to rc
+     - head of the issue queue and its removal (AR sent or piece dropped)
+   * - ``iss_addr``, ``iss_beats``, ``iss_start``, ``iss_row``, ``iss_tag``
+     - 48, 4, 9, 8, 4
+     - rc to rd
+     - the read
+   * - ``iss_mshr_valid``, ``iss_mshr``, ``iss_lbeat``
+     - 1, 6, 3
+     - rc to rd
+     - the read fills this MSHR, starting at this line beat
+   * - ``fil_valid``, ``fil_mshr``, ``fil_lbeat``, ``fil_last``
+     - 1, 6, 3, 1
+     - rd to rc
+     - the ROB write stage holds a beat of an MSHR read, with
+       ``wr_data`` and ``wr_resp``
+   * - ``rwr_next``
+     - 1
+     - rd to rc
+     - an R beat will be written into the ROB in the next cycle
+   * - ``cwr_valid``, ``cwr_addr``, ``cwr_row``, ``cwr_data``, ``cwr_resp``
+     - 1, 9, 8, ``DATA_W``, 2
+     - rc to rd
+     - a beat of a read job for the ROB write port, no ready
