@@ -32,6 +32,10 @@ rtl/units/emb_idx_row.v
 rtl/units/emb_idx_sbuf.v
 rtl/units/emb_out.v
 rtl/units/emb_out_wr.v
+rtl/units/emb_rc.v
+rtl/units/emb_rc_data.v
+rtl/units/emb_rc_intake.v
+rtl/units/emb_rc_mshr.v
 rtl/units/emb_rd.v
 rtl/units/emb_red.v
 rtl/units/emb_red_fin.v

@@ -444,6 +444,29 @@ module emb_top (
       .ev_zero          (ext_ev_zero[0])
   );
 
+  // ROW CACHE CONTROL
+  // Tied off until emb_idx sends the job stamps and the control plane keeps the
+  // active way masks. An all-zero mask keeps every slice from allocating.
+  wire [TABLE_W-1:0] sreq_table = {TABLE_W{1'b0}};
+  wire [VER_W-1:0] sreq_version = {VER_W{1'b0}};
+  wire [CLASS_W-1:0] sreq_class = {CLASS_W{1'b0}};
+  wire [NUM_CLASSES*CACHE_WAYS-1:0] class_mask = {(NUM_CLASSES * CACHE_WAYS) {1'b0}};
+  wire [RC_VT-1:0] bwd_busy = {RC_VT{1'b0}};
+  wire [RC_VT-1:0] ver_dead = {RC_VT{1'b0}};
+  wire inv_valid = 1'b0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the control plane and emb_opt once they take them.
+  wire [NUM_PORTS-1:0] sweep_wrap;
+  wire [NUM_PORTS-1:0] inv_ready;
+  wire [NUM_PORTS*32-1:0] rc_hits;
+  wire [NUM_PORTS*32-1:0] rc_misses;
+  wire [NUM_PORTS*32-1:0] rc_merges;
+  wire [NUM_PORTS*32-1:0] rc_bypass;
+  wire [NUM_PORTS*FNC_CNT_W-1:0] fnc_passed;
+  wire [NUM_PORTS*FNC_CNT_W-1:0] fnc_delivered;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // PORT SLICES
   genvar port;
   generate
@@ -477,6 +500,9 @@ module emb_top (
           .sreq_policy      (sreq_policy),
           .sreq_pool        (sreq_pool),
           .sreq_ofmt        (sreq_ofmt),
+          .sreq_table       (sreq_table),
+          .sreq_version     (sreq_version),
+          .sreq_class       (sreq_class),
           .slc_free_beats   (slc_free_beats[port*FREE_W+:FREE_W]),
           .red_slot_free    (red_slot_free[port]),
           .red_slot_id      (red_slot_id[port*BAG_SLOT_W+:BAG_SLOT_W]),
@@ -524,7 +550,26 @@ module emb_top (
           .ev_bag           (ext_ev_bag[(2+port)*BAG_W+:BAG_W]),
           .ev_pos           (ext_ev_pos[(2+port)*POS_W+:POS_W]),
           .ev_fault         (ext_ev_fault[2+port]),
-          .ev_zero          (ext_ev_zero[2+port])
+          .ev_zero          (ext_ev_zero[2+port]),
+          .class_mask       (class_mask),
+          .bwd_busy         (bwd_busy),
+          .bwd_start_valid  (1'b0),
+          .bwd_start_table  ({TABLE_W{1'b0}}),
+          .bwd_start_version({VER_W{1'b0}}),
+          .ver_dead         (ver_dead),
+          .sweep_wrap       (sweep_wrap[port]),
+          .inv_valid        (inv_valid),
+          .inv_table        ({TABLE_W{1'b0}}),
+          .inv_version      ({VER_W{1'b0}}),
+          .inv_addr         ({ADDR_W{1'b0}}),
+          .inv_bytes        ({BAG_BYTES_W{1'b0}}),
+          .inv_ready        (inv_ready[port]),
+          .rc_hits          (rc_hits[port*32+:32]),
+          .rc_misses        (rc_misses[port*32+:32]),
+          .rc_merges        (rc_merges[port*32+:32]),
+          .rc_bypass        (rc_bypass[port*32+:32]),
+          .fnc_passed       (fnc_passed[port*FNC_CNT_W+:FNC_CNT_W]),
+          .fnc_delivered    (fnc_delivered[port*FNC_CNT_W+:FNC_CNT_W])
       );
     end
   endgenerate

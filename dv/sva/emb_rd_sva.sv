@@ -34,7 +34,10 @@ module emb_rd_sva #(
     input logic crd_ret_valid,
     input logic alc_valid,
     input logic tok_is_row,
-    input logic iss_in_ready,
+    input logic lkp_ready,
+    input logic iss_mshr_valid,
+    input logic rwr_valid_q,
+    input logic cwr_valid,
     input logic iss_valid,
     input logic [3:0] iss_tag,
     input logic cnl_valid,
@@ -85,8 +88,8 @@ module emb_rd_sva #(
   assert property (sreq_valid && sreq_kind != 2'd0 |-> sreq_row_last && !sreq_row_open_q);
 
   // QUEUES
-  a_iss_room :
-  assert property (alc_valid && tok_is_row |-> iss_in_ready);
+  a_lookup_ready :
+  assert property (alc_valid && tok_is_row |-> lkp_ready);
   a_fid_room :
   assert property (fid_push |-> fid_in_ready);
   a_free_beats_range :
@@ -94,9 +97,13 @@ module emb_rd_sva #(
 
   // CANCELLATION
   a_cancel_only_cancelled :
-  assert property (cnl_valid |-> iss_valid && cq_cancel[iss_tag]);
+  assert property (cnl_valid |-> iss_valid && cq_cancel[iss_tag] && !iss_mshr_valid);
   a_no_issue_cancelled :
-  assert property (row_take |-> !cq_cancel[iss_tag]);
+  assert property (row_take |-> !cq_cancel[iss_tag] || iss_mshr_valid);
+
+  // ROB WRITE PORT
+  a_one_rob_writer :
+  assert property (!(rwr_valid_q && cwr_valid));
 
   // CONTROL RETURNS ON OTHER PORTS
   if (PORT_INDEX != 0) begin : g_other_port
@@ -187,7 +194,10 @@ bind emb_rd emb_rd_sva #(
     .crd_ret_valid(crd_ret_valid),
     .alc_valid(alc_valid),
     .tok_is_row(tok_is_row),
-    .iss_in_ready(iss_in_ready),
+    .lkp_ready(lkp_ready),
+    .iss_mshr_valid(iss_mshr_valid),
+    .rwr_valid_q(rwr_valid_q),
+    .cwr_valid(cwr_valid),
     .iss_valid(iss_valid),
     .iss_tag(iss_tag),
     .cnl_valid(cnl_valid),

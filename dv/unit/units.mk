@@ -20,10 +20,12 @@ UNIT_LEAVES = rtl/common/*.v rtl/fp/*.v
 RED_SOURCES = $(UNIT_LEAVES) rtl/units/emb_red*.v $(wildcard dv/sva/emb_red_sva.sv) \
 	dv/unit/red/red_tb.sv dv/unit/red/red_ref.c dv/model/emb_num.c
 
-ROB_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rd.v rtl/units/emb_rob*.v \
+ROB_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rd.v rtl/units/emb_rob*.v rtl/units/emb_rc*.v \
 	$(wildcard dv/sva/emb_rd_sva.sv dv/sva/emb_rob_sva.sv) dv/unit/rob/rob_tb.sv
 
-.PHONY: test-unit-red test-unit-rob mutants
+RC_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rc*.v $(wildcard dv/sva/emb_rc_sva.sv) dv/unit/rc/rc_tb.sv
+
+.PHONY: test-unit-red test-unit-rob test-unit-rc mutants
 
 # Build and run one unit test in both builds. A failed build or run fails the
 # target only after the other build has run too. Tests listed in the unit's
@@ -53,6 +55,9 @@ test-unit-red:
 
 test-unit-rob:
 	$(call unit_test,rob,rob_tb,$(ROB_SOURCES))
+
+test-unit-rc:
+	$(call unit_test,rc,rc_tb,$(RC_SOURCES))
 
 # MUTANTS
 mutants:

@@ -66,6 +66,28 @@ localparam PIECE_BEATS     = LINE_BYTES / BEAT_BYTES; // 4 large, 8 small
 localparam PIECE_BEATS_W   = 4;
 localparam ROW_BEATS_W     = 8;       // beats of one row, at most 4104 bytes
 
+// ROW CACHE
+localparam RC_SETS         = CACHE_BYTES / NUM_PORTS / LINE_BYTES / CACHE_WAYS;
+localparam RC_SET_W        = (RC_SETS == 32) ? 5 : 4;
+localparam RC_LINES        = RC_SETS * CACHE_WAYS;
+localparam RC_LINE_ADDR_W  = ADDR_W - 8;              // line address, byte address bits 47..8
+localparam RC_LTAG_W       = RC_LINE_ADDR_W - RC_SET_W;
+localparam RC_WAY_W        = 3;
+localparam RC_SECTORS      = LINE_BYTES / SECTOR_BYTES;
+localparam RC_SECTOR_BEATS = SECTOR_BYTES / BEAT_BYTES;   // 1 large, 2 small
+localparam RC_SECTOR_SHIFT = (RC_SECTOR_BEATS == 1) ? 0 : 1;
+localparam RC_LBEAT_W      = 3;                       // beat within a line
+localparam RC_BANK_ADDR_W  = 8;                       // 256 entries per sector bank
+localparam RC_MSHR_W       = 6;
+localparam RC_MERGES       = 64;
+localparam RC_MERGE_W      = 6;
+localparam RC_HITQ         = 4;
+localparam RC_ISSQ         = 8;
+localparam RC_INSTALL_URGENT = 8;                     // installs waiting before they beat lookups
+localparam RC_VT           = NUM_TABLES * VERSIONS;
+localparam RC_VT_W         = TABLE_W + VER_W;
+localparam FNC_CNT_W       = 16;
+
 // OUTPUT BUFFER
 localparam OUT_WORDS       = 512;     // 512-bit words
 localparam OUT_ADDR_W      = 9;

@@ -16,6 +16,9 @@ module emb_rd (
     sreq_weight,
     sreq_pos,
     sreq_flags,
+    sreq_table,
+    sreq_version,
+    sreq_class,
     slc_free_beats,
     cq_cancel,
     cq_cancel_abort,
@@ -75,7 +78,43 @@ module emb_rd (
     wr_data,
     wr_resp,
     rel_valid,
-    rel_tag
+    rel_tag,
+    rel_row,
+    lkp_valid,
+    lkp_ready,
+    lkp_addr,
+    lkp_beats,
+    lkp_start,
+    lkp_row,
+    lkp_tag,
+    lkp_table,
+    lkp_version,
+    lkp_class,
+    iss_valid,
+    iss_pop,
+    iss_addr,
+    iss_beats,
+    iss_start,
+    iss_row,
+    iss_tag,
+    iss_mshr_valid,
+    iss_mshr,
+    iss_lbeat,
+    fil_valid,
+    fil_mshr,
+    fil_lbeat,
+    fil_last,
+    rwr_next,
+    cwr_valid,
+    cwr_addr,
+    cwr_row,
+    cwr_data,
+    cwr_resp,
+    fnc_check_valid,
+    fnc_check_addr,
+    fnc_stall,
+    fnc_passed,
+    fnc_delivered
 );
 
   `include "emb_defs.vh"
@@ -87,8 +126,8 @@ module emb_rd (
   localparam ROW_IDS = (PORT_INDEX == 0) ? ROW_ID_LIMIT_P0 : NUM_IDS;
   localparam ID_CNT_W = AXI_ID_W + 1;
   localparam BUSY_W = ROW_W + 2;
-  localparam TOK_W = KIND_W + ADDR_W + PIECE_BEATS_W + 1 + TAG_W + BAG_SLOT_W + 2 + 32 + POS_W + BFLAG_W;
-  localparam ISS_W = ADDR_W + PIECE_BEATS_W + ROB_ADDR_W + ROW_W + TAG_W;
+  localparam TOK_W = KIND_W + ADDR_W + PIECE_BEATS_W + 1 + TAG_W + BAG_SLOT_W + 2 + 32 + POS_W + BFLAG_W
+                     + TABLE_W + VER_W + CLASS_W;
   localparam TOK_DEPTH = 32;  // a whole bag of one-piece rows
   localparam TOK_ADDR_W = 5;
   localparam CTRL_PORT = (PORT_INDEX == 0);
@@ -111,6 +150,9 @@ module emb_rd (
   input wire [31:0] sreq_weight;
   input wire [POS_W-1:0] sreq_pos;
   input wire [BFLAG_W-1:0] sreq_flags;
+  input wire [TABLE_W-1:0] sreq_table;
+  input wire [VER_W-1:0] sreq_version;
+  input wire [CLASS_W-1:0] sreq_class;
   output reg [FREE_W-1:0] slc_free_beats;
   input wire [NUM_TAGS-1:0] cq_cancel;
   input wire [NUM_TAGS-1:0] cq_cancel_abort;
@@ -174,22 +216,64 @@ module emb_rd (
   output wire cnl_abort;
 
   // ROB BEAT WRITES
-  output reg wr_valid;
-  output reg [ROB_ADDR_W-1:0] wr_addr;
-  output reg [ROW_W-1:0] wr_row;
-  output reg [DATA_W-1:0] wr_data;
-  output reg [1:0] wr_resp;
+  output wire wr_valid;
+  output wire [ROB_ADDR_W-1:0] wr_addr;
+  output wire [ROW_W-1:0] wr_row;
+  output wire [DATA_W-1:0] wr_data;
+  output wire [1:0] wr_resp;
 
   // DELIVERED ROWS
   input wire rel_valid;
   input wire [TAG_W-1:0] rel_tag;
+  input wire rel_row;
+
+  // ROW CACHE LOOKUP
+  output wire lkp_valid;
+  input wire lkp_ready;
+  output wire [ADDR_W-1:0] lkp_addr;
+  output wire [PIECE_BEATS_W-1:0] lkp_beats;
+  output wire [ROB_ADDR_W-1:0] lkp_start;
+  output wire [ROW_W-1:0] lkp_row;
+  output wire [TAG_W-1:0] lkp_tag;
+  output wire [TABLE_W-1:0] lkp_table;
+  output wire [VER_W-1:0] lkp_version;
+  output wire [CLASS_W-1:0] lkp_class;
+
+  // CACHE ISSUE QUEUE
+  input wire iss_valid;
+  output wire iss_pop;
+  input wire [ADDR_W-1:0] iss_addr;
+  input wire [PIECE_BEATS_W-1:0] iss_beats;
+  input wire [ROB_ADDR_W-1:0] iss_start;
+  input wire [ROW_W-1:0] iss_row;
+  input wire [TAG_W-1:0] iss_tag;
+  input wire iss_mshr_valid;
+  input wire [RC_MSHR_W-1:0] iss_mshr;
+  input wire [RC_LBEAT_W-1:0] iss_lbeat;
+
+  // FILL BEATS AND CACHE BEATS
+  output reg fil_valid;
+  output reg [RC_MSHR_W-1:0] fil_mshr;
+  output reg [RC_LBEAT_W-1:0] fil_lbeat;
+  output reg fil_last;
+  output wire rwr_next;
+  input wire cwr_valid;
+  input wire [ROB_ADDR_W-1:0] cwr_addr;
+  input wire [ROW_W-1:0] cwr_row;
+  input wire [DATA_W-1:0] cwr_data;
+  input wire [1:0] cwr_resp;
+
+  // ROW FENCE
+  output wire fnc_check_valid;
+  output wire [ADDR_W-1:0] fnc_check_addr;
+  input wire fnc_stall;
+  output reg [FNC_CNT_W-1:0] fnc_passed;
+  output reg [FNC_CNT_W-1:0] fnc_delivered;
 
   genvar tag;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Queue levels are left to the bound checker, and the free ID list holds every ID, so it never fills.
-  wire [TOK_ADDR_W:0] tok_level;
-  wire [2:0] iss_level;
+  // The free ID list holds every ID, so it never fills.
   wire fid_in_ready;
   wire [AXI_ID_W:0] fid_level;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -212,13 +296,16 @@ module emb_rd (
   wire [31:0] tok_weight;
   wire [POS_W-1:0] tok_pos;
   wire [BFLAG_W-1:0] tok_flags;
+  wire [TABLE_W-1:0] tok_table;
+  wire [VER_W-1:0] tok_version;
+  wire [CLASS_W-1:0] tok_class;
 
   assign sreq_ready = tok_in_ready && init_done;
   assign slt_write  = sreq_take && sreq_bag_first;
 
   // The queue takes a whole bag while the ROB is full, so emb_idx, which has one request
   // register for all slices, can go on to the next bag of another slice.
-  emb_fifo #(
+  emb_rc_intake #(
       .WIDTH (TOK_W),
       .DEPTH (TOK_DEPTH),
       .ADDR_W(TOK_ADDR_W)
@@ -238,16 +325,18 @@ module emb_rd (
         sreq_bag_last,
         sreq_weight,
         sreq_pos,
-        sreq_flags
+        sreq_flags,
+        sreq_table,
+        sreq_version,
+        sreq_class
       }),
       .out_valid(tok_valid),
       .out_ready(tok_pop),
-      .out_data(tok_data),
-      .level(tok_level)
+      .out_data(tok_data)
   );
 
   assign {tok_kind, tok_addr, tok_beats, tok_row_last, tok_tag, tok_slot, tok_bag_first,
-          tok_bag_last, tok_weight, tok_pos, tok_flags} = tok_data;
+          tok_bag_last, tok_weight, tok_pos, tok_flags, tok_table, tok_version, tok_class} = tok_data;
 
   // Beats of pieces taken but not yet given ROB space.
   reg [FREE_W-1:0] rd_queued_beats_q;
@@ -267,11 +356,15 @@ module emb_rd (
   // ROB ALLOCATION
   reg  rd_alc_open_q;  // a row has pieces allocated and its last piece is still to come
   wire tok_is_row = (tok_kind == KIND_ROW);
-  wire iss_in_ready;
   wire alc_beats_ok = ({{(FREE_W - PIECE_BEATS_W) {1'b0}}, tok_beats} <= rob_free_beats);
   wire alc_rows_ok = rd_alc_open_q || (rob_free_rows != {(ROW_W + 1) {1'b0}});
 
-  assign alc_valid = tok_valid && alc_rows_ok && (!tok_is_row || (alc_beats_ok && iss_in_ready));
+  // The fence is asked once per row, at its first piece.
+  assign fnc_check_valid = tok_valid && tok_is_row && !rd_alc_open_q;
+  assign fnc_check_addr = tok_addr;
+
+  assign alc_valid = tok_valid && alc_rows_ok
+                     && (!tok_is_row || (alc_beats_ok && lkp_ready && !(fnc_check_valid && fnc_stall)));
   assign tok_pop = alc_valid;
   assign alc_kind = tok_kind;
   assign alc_first = !rd_alc_open_q;
@@ -295,36 +388,35 @@ module emb_rd (
     end
   end
 
-  // ISSUE QUEUE
-  wire iss_valid;
-  wire iss_pop;
-  wire [ISS_W-1:0] iss_data;
-  wire [ADDR_W-1:0] iss_addr;
-  wire [PIECE_BEATS_W-1:0] iss_beats;
-  wire [ROB_ADDR_W-1:0] iss_start;
-  wire [ROW_W-1:0] iss_row;
-  wire [TAG_W-1:0] iss_tag;
+  // CACHE LOOKUP
+  assign lkp_valid   = alc_valid && tok_is_row;
+  assign lkp_addr    = tok_addr;
+  assign lkp_beats   = tok_beats;
+  assign lkp_start   = alc_start;
+  assign lkp_row     = alc_row;
+  assign lkp_tag     = tok_tag;
+  assign lkp_table   = tok_table;
+  assign lkp_version = tok_version;
+  assign lkp_class   = tok_class;
 
-  emb_fifo #(
-      .WIDTH (ISS_W),
-      .DEPTH (4),
-      .ADDR_W(2)
-  ) u_iss_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (alc_valid && tok_is_row),
-      .in_ready (iss_in_ready),
-      .in_data  ({tok_addr, tok_beats, alc_start, alc_row, tok_tag}),
-      .out_valid(iss_valid),
-      .out_ready(iss_pop),
-      .out_data (iss_data),
-      .level    (iss_level)
-  );
+  // FENCE COUNTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fnc_passed    <= {FNC_CNT_W{1'b0}};
+      fnc_delivered <= {FNC_CNT_W{1'b0}};
+    end else begin
+      if (lkp_valid && alc_first) begin
+        fnc_passed <= fnc_passed + 1'b1;
+      end
+      if (rel_valid && rel_row) begin
+        fnc_delivered <= fnc_delivered + 1'b1;
+      end
+    end
+  end
 
-  assign {iss_addr, iss_beats, iss_start, iss_row, iss_tag} = iss_data;
-
-  // Pieces of a cancelled job are dropped here, before they take an ID.
-  wire iss_cancel = cq_cancel[iss_tag];
+  // Pieces of a cancelled job are dropped here, before they take an ID. A piece
+  // that owns an MSHR is always read, because merged pieces wait for its fill.
+  wire iss_cancel = cq_cancel[iss_tag] && !iss_mshr_valid;
 
   assign cnl_valid = iss_valid && iss_cancel;
   assign cnl_row   = iss_row;
@@ -427,14 +519,21 @@ module emb_rd (
   // Next ROB beat and row of every outstanding row read, written at issue.
   reg [ROB_ADDR_W-1:0] id_beat_q[0:NUM_IDS-1];
   reg [     ROW_W-1:0] id_row_q [0:NUM_IDS-1];
+  reg                  id_fill_q [0:NUM_IDS-1];
+  reg [ RC_MSHR_W-1:0] id_mshr_q [0:NUM_IDS-1];
+  reg [RC_LBEAT_W-1:0] id_lbeat_q[0:NUM_IDS-1];
 
   always @(posedge clk) begin
     if (row_take) begin
-      id_beat_q[fid_head] <= iss_start;
-      id_row_q[fid_head]  <= iss_row;
+      id_beat_q[fid_head]  <= iss_start;
+      id_row_q[fid_head]   <= iss_row;
+      id_fill_q[fid_head]  <= iss_mshr_valid;
+      id_mshr_q[fid_head]  <= iss_mshr;
+      id_lbeat_q[fid_head] <= iss_lbeat;
     end
     if (r0_row) begin
-      id_beat_q[r0_id] <= id_beat_q[r0_id] + 1'b1;
+      id_beat_q[r0_id]  <= id_beat_q[r0_id] + 1'b1;
+      id_lbeat_q[r0_id] <= id_lbeat_q[r0_id] + 1'b1;
     end
   end
 
@@ -464,27 +563,49 @@ module emb_rd (
   end
 
   // ROB WRITE REGISTER
+  reg                  rwr_valid_q;
+  reg [ROB_ADDR_W-1:0] rwr_addr_q;
+  reg [     ROW_W-1:0] rwr_row_q;
+  reg [    DATA_W-1:0] rwr_data_q;
+  reg [           1:0] rwr_resp_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_valid <= 1'b0;
-      wr_addr  <= {ROB_ADDR_W{1'b0}};
-      wr_row   <= {ROW_W{1'b0}};
-      wr_resp  <= 2'b00;
+      rwr_valid_q <= 1'b0;
+      rwr_addr_q  <= {ROB_ADDR_W{1'b0}};
+      rwr_row_q   <= {ROW_W{1'b0}};
+      rwr_resp_q  <= 2'b00;
+      fil_valid   <= 1'b0;
+      fil_mshr    <= {RC_MSHR_W{1'b0}};
+      fil_lbeat   <= {RC_LBEAT_W{1'b0}};
+      fil_last    <= 1'b0;
     end else begin
-      wr_valid <= r0_row;
+      rwr_valid_q <= r0_row;
+      fil_valid   <= r0_row && id_fill_q[r0_id];
       if (r0_row) begin
-        wr_addr <= id_beat_q[r0_id];
-        wr_row  <= id_row_q[r0_id];
-        wr_resp <= r0_resp;
+        rwr_addr_q <= id_beat_q[r0_id];
+        rwr_row_q  <= id_row_q[r0_id];
+        rwr_resp_q <= r0_resp;
+        fil_mshr   <= id_mshr_q[r0_id];
+        fil_lbeat  <= id_lbeat_q[r0_id];
+        fil_last   <= r0_last;
       end
     end
   end
 
   always @(posedge clk) begin
     if (r0_row) begin
-      wr_data <= r0_data;
+      rwr_data_q <= r0_data;
     end
   end
+
+  // An R beat owns the ROB write port, and the cache only writes in the cycles it leaves.
+  assign rwr_next = r0_row;
+  assign wr_valid = rwr_valid_q || cwr_valid;
+  assign wr_addr  = rwr_valid_q ? rwr_addr_q : cwr_addr;
+  assign wr_row   = rwr_valid_q ? rwr_row_q : cwr_row;
+  assign wr_data  = rwr_valid_q ? rwr_data_q : cwr_data;
+  assign wr_resp  = rwr_valid_q ? rwr_resp_q : cwr_resp;
 
   // CONTROL RETURNS
   generate

@@ -41,6 +41,7 @@ module emb_rob (
     wr_resp,
     rel_valid,
     rel_tag,
+    rel_row,
     dlv_valid,
     dlv_ready,
     dlv_data,
@@ -141,6 +142,7 @@ module emb_rob (
   // DELIVERED ROWS
   output wire rel_valid;
   output wire [TAG_W-1:0] rel_tag;
+  output wire rel_row;
 
   // DELIVERY
   output wire dlv_valid;
@@ -430,6 +432,7 @@ module emb_rob (
   assign rob_pop   = emit_token || (emit_read && seq_last);
   assign rel_valid = rob_pop;
   assign rel_tag   = head_tag;
+  assign rel_row   = head_is_row;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -26,6 +26,9 @@ module emb_slice (
     sreq_policy,
     sreq_pool,
     sreq_ofmt,
+    sreq_table,
+    sreq_version,
+    sreq_class,
     slc_free_beats,
     red_slot_free,
     red_slot_id,
@@ -73,7 +76,26 @@ module emb_slice (
     ev_bag,
     ev_pos,
     ev_fault,
-    ev_zero
+    ev_zero,
+    class_mask,
+    bwd_busy,
+    bwd_start_valid,
+    bwd_start_table,
+    bwd_start_version,
+    ver_dead,
+    sweep_wrap,
+    inv_valid,
+    inv_table,
+    inv_version,
+    inv_addr,
+    inv_bytes,
+    inv_ready,
+    rc_hits,
+    rc_misses,
+    rc_merges,
+    rc_bypass,
+    fnc_passed,
+    fnc_delivered
 );
 
   `include "emb_defs.vh"
@@ -114,6 +136,9 @@ module emb_slice (
   input wire sreq_policy;
   input wire [POOL_W-1:0] sreq_pool;
   input wire [OFMT_W-1:0] sreq_ofmt;
+  input wire [TABLE_W-1:0] sreq_table;
+  input wire [VER_W-1:0] sreq_version;
+  input wire [CLASS_W-1:0] sreq_class;
   output wire [FREE_W-1:0] slc_free_beats;
   output wire red_slot_free;
   output wire [BAG_SLOT_W-1:0] red_slot_id;
@@ -173,6 +198,29 @@ module emb_slice (
   output wire ev_fault;
   output wire ev_zero;
 
+  // CACHE CONTROL
+  input wire [NUM_CLASSES*CACHE_WAYS-1:0] class_mask;
+  input wire [RC_VT-1:0] bwd_busy;
+  input wire bwd_start_valid;
+  input wire [TABLE_W-1:0] bwd_start_table;
+  input wire [VER_W-1:0] bwd_start_version;
+  input wire [RC_VT-1:0] ver_dead;
+  output wire sweep_wrap;
+  input wire inv_valid;
+  input wire [TABLE_W-1:0] inv_table;
+  input wire [VER_W-1:0] inv_version;
+  input wire [ADDR_W-1:0] inv_addr;
+  input wire [BAG_BYTES_W-1:0] inv_bytes;
+  output wire inv_ready;
+  output wire [31:0] rc_hits;
+  output wire [31:0] rc_misses;
+  output wire [31:0] rc_merges;
+  output wire [31:0] rc_bypass;
+
+  // ROW FENCE COUNTERS
+  output wire [FNC_CNT_W-1:0] fnc_passed;
+  output wire [FNC_CNT_W-1:0] fnc_delivered;
+
   // READ ENGINE TO REORDER BUFFER
   wire slt_write;
   wire alc_valid;
@@ -203,6 +251,47 @@ module emb_slice (
   wire [1:0] wr_resp;
   wire rel_valid;
   wire [TAG_W-1:0] rel_tag;
+  wire rel_row;
+
+  // READ ENGINE TO ROW CACHE
+  wire lkp_valid;
+  wire lkp_ready;
+  wire [ADDR_W-1:0] lkp_addr;
+  wire [PIECE_BEATS_W-1:0] lkp_beats;
+  wire [ROB_ADDR_W-1:0] lkp_start;
+  wire [ROW_W-1:0] lkp_row;
+  wire [TAG_W-1:0] lkp_tag;
+  wire [TABLE_W-1:0] lkp_table;
+  wire [VER_W-1:0] lkp_version;
+  wire [CLASS_W-1:0] lkp_class;
+  wire iss_valid;
+  wire iss_pop;
+  wire [ADDR_W-1:0] iss_addr;
+  wire [PIECE_BEATS_W-1:0] iss_beats;
+  wire [ROB_ADDR_W-1:0] iss_start;
+  wire [ROW_W-1:0] iss_row;
+  wire [TAG_W-1:0] iss_tag;
+  wire iss_mshr_valid;
+  wire [RC_MSHR_W-1:0] iss_mshr;
+  wire [RC_LBEAT_W-1:0] iss_lbeat;
+  wire fil_valid;
+  wire [RC_MSHR_W-1:0] fil_mshr;
+  wire [RC_LBEAT_W-1:0] fil_lbeat;
+  wire fil_last;
+  wire rwr_next;
+  wire cwr_valid;
+  wire [ROB_ADDR_W-1:0] cwr_addr;
+  wire [ROW_W-1:0] cwr_row;
+  wire [DATA_W-1:0] cwr_data;
+  wire [1:0] cwr_resp;
+
+  // ROW FENCE
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The fence that reads the check is not built yet.
+  wire fnc_check_valid;
+  wire [ADDR_W-1:0] fnc_check_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire fnc_stall = 1'b0;
 
   // DELIVERY
   wire dlv_valid;
@@ -271,6 +360,9 @@ module emb_slice (
       .sreq_weight    (sreq_weight),
       .sreq_pos       (sreq_pos),
       .sreq_flags     (sreq_flags),
+      .sreq_table     (sreq_table),
+      .sreq_version   (sreq_version),
+      .sreq_class     (sreq_class),
       .slc_free_beats (slc_free_beats),
       .cq_cancel      (cq_cancel),
       .cq_cancel_abort(cq_cancel_abort),
@@ -330,7 +422,100 @@ module emb_slice (
       .wr_data        (wr_data),
       .wr_resp        (wr_resp),
       .rel_valid      (rel_valid),
-      .rel_tag        (rel_tag)
+      .rel_tag        (rel_tag),
+      .rel_row        (rel_row),
+      .lkp_valid      (lkp_valid),
+      .lkp_ready      (lkp_ready),
+      .lkp_addr       (lkp_addr),
+      .lkp_beats      (lkp_beats),
+      .lkp_start      (lkp_start),
+      .lkp_row        (lkp_row),
+      .lkp_tag        (lkp_tag),
+      .lkp_table      (lkp_table),
+      .lkp_version    (lkp_version),
+      .lkp_class      (lkp_class),
+      .iss_valid      (iss_valid),
+      .iss_pop        (iss_pop),
+      .iss_addr       (iss_addr),
+      .iss_beats      (iss_beats),
+      .iss_start      (iss_start),
+      .iss_row        (iss_row),
+      .iss_tag        (iss_tag),
+      .iss_mshr_valid (iss_mshr_valid),
+      .iss_mshr       (iss_mshr),
+      .iss_lbeat      (iss_lbeat),
+      .fil_valid      (fil_valid),
+      .fil_mshr       (fil_mshr),
+      .fil_lbeat      (fil_lbeat),
+      .fil_last       (fil_last),
+      .rwr_next       (rwr_next),
+      .cwr_valid      (cwr_valid),
+      .cwr_addr       (cwr_addr),
+      .cwr_row        (cwr_row),
+      .cwr_data       (cwr_data),
+      .cwr_resp       (cwr_resp),
+      .fnc_check_valid(fnc_check_valid),
+      .fnc_check_addr (fnc_check_addr),
+      .fnc_stall      (fnc_stall),
+      .fnc_passed     (fnc_passed),
+      .fnc_delivered  (fnc_delivered)
+  );
+
+  // ROW CACHE
+  emb_rc #(
+      .ROW_W(ROW_W)
+  ) u_rc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lkp_valid        (lkp_valid),
+      .lkp_ready        (lkp_ready),
+      .lkp_addr         (lkp_addr),
+      .lkp_beats        (lkp_beats),
+      .lkp_start        (lkp_start),
+      .lkp_row          (lkp_row),
+      .lkp_tag          (lkp_tag),
+      .lkp_table        (lkp_table),
+      .lkp_version      (lkp_version),
+      .lkp_class        (lkp_class),
+      .iss_valid        (iss_valid),
+      .iss_pop          (iss_pop),
+      .iss_addr         (iss_addr),
+      .iss_beats        (iss_beats),
+      .iss_start        (iss_start),
+      .iss_row          (iss_row),
+      .iss_tag          (iss_tag),
+      .iss_mshr_valid   (iss_mshr_valid),
+      .iss_mshr         (iss_mshr),
+      .iss_lbeat        (iss_lbeat),
+      .fil_valid        (fil_valid),
+      .fil_mshr         (fil_mshr),
+      .fil_lbeat        (fil_lbeat),
+      .fil_last         (fil_last),
+      .fil_data         (wr_data),
+      .fil_resp         (wr_resp),
+      .rwr_next         (rwr_next),
+      .cwr_valid        (cwr_valid),
+      .cwr_addr         (cwr_addr),
+      .cwr_row          (cwr_row),
+      .cwr_data         (cwr_data),
+      .cwr_resp         (cwr_resp),
+      .class_mask       (class_mask),
+      .bwd_busy         (bwd_busy),
+      .bwd_start_valid  (bwd_start_valid),
+      .bwd_start_table  (bwd_start_table),
+      .bwd_start_version(bwd_start_version),
+      .ver_dead         (ver_dead),
+      .sweep_wrap       (sweep_wrap),
+      .inv_valid        (inv_valid),
+      .inv_table        (inv_table),
+      .inv_version      (inv_version),
+      .inv_addr         (inv_addr),
+      .inv_bytes        (inv_bytes),
+      .inv_ready        (inv_ready),
+      .rc_hits          (rc_hits),
+      .rc_misses        (rc_misses),
+      .rc_merges        (rc_merges),
+      .rc_bypass        (rc_bypass)
   );
 
   // REORDER BUFFER
@@ -378,6 +563,7 @@ module emb_slice (
       .wr_resp       (wr_resp),
       .rel_valid     (rel_valid),
       .rel_tag       (rel_tag),
+      .rel_row       (rel_row),
       .dlv_valid     (dlv_valid),
       .dlv_ready     (dlv_ready),
       .dlv_data      (dlv_data),

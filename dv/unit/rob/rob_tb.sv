@@ -252,6 +252,49 @@ module rob_tb;
   wire ev_fault;
   wire ev_zero;
 
+  // ROW CACHE
+  wire rel_row;
+  wire lkp_valid;
+  wire lkp_ready;
+  wire [ADDR_W-1:0] lkp_addr;
+  wire [PIECE_BEATS_W-1:0] lkp_beats;
+  wire [ROB_ADDR_W-1:0] lkp_start;
+  wire [ROW_ENTRIES_W-1:0] lkp_row;
+  wire [TAG_W-1:0] lkp_tag;
+  wire [TABLE_W-1:0] lkp_table;
+  wire [VER_W-1:0] lkp_version;
+  wire [CLASS_W-1:0] lkp_class;
+  wire iss_valid;
+  wire iss_pop;
+  wire [ADDR_W-1:0] iss_addr;
+  wire [PIECE_BEATS_W-1:0] iss_beats;
+  wire [ROB_ADDR_W-1:0] iss_start;
+  wire [ROW_ENTRIES_W-1:0] iss_row;
+  wire [TAG_W-1:0] iss_tag;
+  wire iss_mshr_valid;
+  wire [RC_MSHR_W-1:0] iss_mshr;
+  wire [RC_LBEAT_W-1:0] iss_lbeat;
+  wire fil_valid;
+  wire [RC_MSHR_W-1:0] fil_mshr;
+  wire [RC_LBEAT_W-1:0] fil_lbeat;
+  wire fil_last;
+  wire rwr_next;
+  wire cwr_valid;
+  wire [ROB_ADDR_W-1:0] cwr_addr;
+  wire [ROW_ENTRIES_W-1:0] cwr_row;
+  wire [DATA_W-1:0] cwr_data;
+  wire [1:0] cwr_resp;
+  wire fnc_check_valid;
+  wire [ADDR_W-1:0] fnc_check_addr;
+  wire [FNC_CNT_W-1:0] fnc_passed;
+  wire [FNC_CNT_W-1:0] fnc_delivered;
+  wire sweep_wrap;
+  wire inv_ready;
+  wire [31:0] rc_hits;
+  wire [31:0] rc_misses;
+  wire [31:0] rc_merges;
+  wire [31:0] rc_bypass;
+
   emb_rd #(
       .PORT_INDEX(PORT),
       .ROW_W(ROW_ENTRIES_W)
@@ -272,6 +315,9 @@ module rob_tb;
       .sreq_weight(sreq_weight),
       .sreq_pos(sreq_pos),
       .sreq_flags(sreq_flags),
+      .sreq_table('0),
+      .sreq_version('0),
+      .sreq_class('0),
       .slc_free_beats(slc_free_beats),
       .cq_cancel(cq_cancel),
       .cq_cancel_abort(cq_cancel_abort),
@@ -331,7 +377,101 @@ module rob_tb;
       .wr_data(wr_data),
       .wr_resp(wr_resp),
       .rel_valid(rel_valid),
-      .rel_tag(rel_tag)
+      .rel_tag(rel_tag),
+      .rel_row(rel_row),
+      .lkp_valid(lkp_valid),
+      .lkp_ready(lkp_ready),
+      .lkp_addr(lkp_addr),
+      .lkp_beats(lkp_beats),
+      .lkp_start(lkp_start),
+      .lkp_row(lkp_row),
+      .lkp_tag(lkp_tag),
+      .lkp_table(lkp_table),
+      .lkp_version(lkp_version),
+      .lkp_class(lkp_class),
+      .iss_valid(iss_valid),
+      .iss_pop(iss_pop),
+      .iss_addr(iss_addr),
+      .iss_beats(iss_beats),
+      .iss_start(iss_start),
+      .iss_row(iss_row),
+      .iss_tag(iss_tag),
+      .iss_mshr_valid(iss_mshr_valid),
+      .iss_mshr(iss_mshr),
+      .iss_lbeat(iss_lbeat),
+      .fil_valid(fil_valid),
+      .fil_mshr(fil_mshr),
+      .fil_lbeat(fil_lbeat),
+      .fil_last(fil_last),
+      .rwr_next(rwr_next),
+      .cwr_valid(cwr_valid),
+      .cwr_addr(cwr_addr),
+      .cwr_row(cwr_row),
+      .cwr_data(cwr_data),
+      .cwr_resp(cwr_resp),
+      .fnc_check_valid(fnc_check_valid),
+      .fnc_check_addr(fnc_check_addr),
+      .fnc_stall(1'b0),
+      .fnc_passed(fnc_passed),
+      .fnc_delivered(fnc_delivered)
+  );
+
+  // The row cache never allocates here (empty way masks), so every piece is read
+  // from memory as before.
+  emb_rc #(
+      .ROW_W(ROW_ENTRIES_W)
+  ) u_rc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lkp_valid(lkp_valid),
+      .lkp_ready(lkp_ready),
+      .lkp_addr(lkp_addr),
+      .lkp_beats(lkp_beats),
+      .lkp_start(lkp_start),
+      .lkp_row(lkp_row),
+      .lkp_tag(lkp_tag),
+      .lkp_table(lkp_table),
+      .lkp_version(lkp_version),
+      .lkp_class(lkp_class),
+      .iss_valid(iss_valid),
+      .iss_pop(iss_pop),
+      .iss_addr(iss_addr),
+      .iss_beats(iss_beats),
+      .iss_start(iss_start),
+      .iss_row(iss_row),
+      .iss_tag(iss_tag),
+      .iss_mshr_valid(iss_mshr_valid),
+      .iss_mshr(iss_mshr),
+      .iss_lbeat(iss_lbeat),
+      .fil_valid(fil_valid),
+      .fil_mshr(fil_mshr),
+      .fil_lbeat(fil_lbeat),
+      .fil_last(fil_last),
+      .fil_data(wr_data),
+      .fil_resp(wr_resp),
+      .rwr_next(rwr_next),
+      .cwr_valid(cwr_valid),
+      .cwr_addr(cwr_addr),
+      .cwr_row(cwr_row),
+      .cwr_data(cwr_data),
+      .cwr_resp(cwr_resp),
+      .class_mask('0),
+      .bwd_busy('0),
+      .bwd_start_valid(1'b0),
+      .bwd_start_table('0),
+      .bwd_start_version('0),
+      .ver_dead('0),
+      .sweep_wrap(sweep_wrap),
+      .inv_valid(1'b0),
+      .inv_table('0),
+      .inv_version('0),
+      .inv_addr('0),
+      .inv_bytes('0),
+      .inv_ready(inv_ready),
+      .rc_hits(rc_hits),
+      .rc_misses(rc_misses),
+      .rc_merges(rc_merges),
+      .rc_bypass(rc_bypass)
   );
 
   emb_rob #(
@@ -378,6 +518,7 @@ module rob_tb;
       .wr_resp(wr_resp),
       .rel_valid(rel_valid),
       .rel_tag(rel_tag),
+      .rel_row(rel_row),
       .dlv_valid(dlv_valid),
       .dlv_ready(dlv_ready),
       .dlv_data(dlv_data),
