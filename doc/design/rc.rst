@@ -156,8 +156,9 @@ outcome is taken, in this order:
 #. **Merge**: the registered MSHR match, checked again in C (still FILL,
    not stale), or the MSHR allocated by the piece one cycle ahead when it is
    for the same line, covers every beat of the piece, a merge entry is
-   free, and ``bwd_busy`` of the piece's (table, version) is low. The piece
-   is appended to the MSHR's merge list.
+   free, ``bwd_busy`` of the piece's (table, version) is low and
+   ``bwd_start`` does not name it in this cycle. The piece is appended to
+   the MSHR's merge list.
 #. **Miss**: no live MSHR for the line exists (as in rule 2, ignoring
    coverage), ``bwd_busy`` is low and ``bwd_start`` does not name the
    piece's (table, version) in this cycle, the piece covers at least one
@@ -211,8 +212,11 @@ In DONE the MSHR has up to two tasks:
   fill, or, after an errored fill, an error job that writes each of the
   entry's beats into the ROB with the MSHR's error response and no data.
 
-The MSHR is freed, and its way stops being pending, when both tasks are
-done. An errored or stale MSHR therefore installs nothing, and every
+Replays are walked one MSHR at a time, the lowest MSHR in DONE with
+replays first. The walker starts on an MSHR in the cycle after it has
+finished the previous one and offers one merge entry per cycle to the
+sequencer. The MSHR is freed, and its way stops being pending, when both
+tasks are done. One MSHR is freed per cycle, the lowest first. An errored or stale MSHR therefore installs nothing, and every
 request merged into it gets either the fill data (stale) or the error
 (errored), which the ROB turns into a zero row or a fault under the table's
 policy.
@@ -223,7 +227,9 @@ Tag port
 The tag RAMs have one port. In each cycle the port goes, in this order of
 priority, to an invalidation line, to an install when eight or more MSHRs
 wait to install, to the row piece at allocation, and to an install. The
-install chosen is the lowest MSHR waiting. An install and a lookup never
+install chosen is the lowest MSHR waiting. The count of waiting installs is
+registered, so it acts one cycle late. No install is made while an
+invalidation walks its lines. An install and a lookup never
 overlap on one set in a way that matters: the install's way is pending, so a
 piece in C does not choose it, and a piece whose tags were read before the
 install compares against the old tag and the old line state together.
@@ -340,7 +346,7 @@ RAM mapping
      - flops, below the 4,096-bit limit for macros
    * - intake queue
      - 32 x 142
-     - 32 x 138
+     - 32 x 140
      - ``emb_ram_1r1w``, four ``fakeregfile`` 32 x 46 side by side
 
 The data array of a large slice is eight macros and of a small slice four.
@@ -353,8 +359,11 @@ cycle 0, compare and data bank read of beat 0 in cycle 1, ROB write of beat
 k in cycle 2 + k. A piece of ``b`` beats is complete in the ROB's row
 counters at the end of cycle 1 + b and seen complete in cycle 2 + b. The
 intake queue adds no cycle when it is empty, so allocation stays one cycle
-after the ``sreq`` handshake. This is three cycles fewer than the figures
-planned for the cache in the latency table.
+after the ``sreq`` handshake. For the two-beat rows of the latency bag the
+ROB sees the row complete four cycles after allocation, two cycles earlier
+than the figures planned for the cache in the latency table. The unit test
+``rc_hits`` (``make test-unit-rc``) measures the first and last beat of a
+lone hit at two and ``b + 1`` cycles after the edge that takes the lookup.
 
 Interfaces of emb_rc
 ^^^^^^^^^^^^^^^^^^^^

@@ -10,7 +10,7 @@ Token flow
 ^^^^^^^^^^
 
 We take one token per cycle from the slice request into a 32-entry intake
-queue. The queue is a 1R1W RAM with a two-entry output buffer in flops, and a
+queue. The queue is a 1R1W RAM with a four-entry output buffer in flops, and a
 token that finds the RAM empty goes straight into the buffer, so it can be
 allocated in the cycle after its handshake. ``sreq_ready`` is low until
 ``init_done``. The queue holds a whole bag

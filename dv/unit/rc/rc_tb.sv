@@ -167,6 +167,8 @@ module rc_tb;
     int start;
     int row;
     longint t_lookup;
+    longint t_first;
+    longint t_last;
     bit issued;
     bit read_err;
     bit done;
@@ -235,7 +237,8 @@ module rc_tb;
       end
       rob_tail = (rob_tail + pieces[p].beats) % ROB_BEATS;
       rob_used += pieces[p].beats;
-      pieces[p].t_lookup = cycle;
+      pieces[p].t_lookup = cycle + 1;
+      pieces[p].t_first = -1;
       live_queue.push_back(p);
       lkp_valid = 1'b1;
       lkp_addr = pieces[p].addr;
@@ -349,6 +352,8 @@ module rc_tb;
       errors++;
     end
     pieces[p].written[b] = 1;
+    if (pieces[p].t_first < 0) pieces[p].t_first = cycle;
+    pieces[p].t_last = cycle;
     pieces[p].got_data[b] = data;
     pieces[p].got_resp[b] = resp;
   endtask
@@ -588,6 +593,18 @@ module rc_tb;
     for (int i = 0; i < 8; i++) void'(add_piece(1, 0, 0, make_addr(i % RC_SETS, 100 + i, LINE_BEATS / 2), LINE_BEATS / 2));
     wait_idle();
     expect_counters("partial pieces", 8, 0, 0, 0);
+    // hit latency of a lone piece, counted from the edge that takes the lookup
+    begin
+      int p = line_piece(1, 0, 0, 0, 100);
+      wait_idle();
+      $display("METRIC rc_hit_latency build=%s first_beat=%0d last_beat=%0d beats=%0d", build_name,
+               pieces[p].t_first - pieces[p].t_lookup, pieces[p].t_last - pieces[p].t_lookup, pieces[p].beats);
+      if (pieces[p].t_first - pieces[p].t_lookup != 2 || pieces[p].t_last - pieces[p].t_first != pieces[p].beats - 1) begin
+        $display("ERROR a lone hit wrote its beats %0d to %0d cycles after its lookup, expected 2 to %0d",
+                 pieces[p].t_first - pieces[p].t_lookup, pieces[p].t_last - pieces[p].t_lookup, pieces[p].beats + 1);
+        errors++;
+      end
+    end
   endtask
 
   // One line looked up many times while its fill is slow: one miss, the rest merge.
