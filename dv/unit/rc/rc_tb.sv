@@ -593,6 +593,17 @@ module rc_tb;
     for (int i = 0; i < 8; i++) void'(add_piece(1, 0, 0, make_addr(i % RC_SETS, 100 + i, LINE_BEATS / 2), LINE_BEATS / 2));
     wait_idle();
     expect_counters("partial pieces", 8, 0, 0, 0);
+    // ways read by queued hits are released once read: a full set still takes new lines
+    lkp_gap_pct = 0;
+    mark_counters();
+    for (int i = 0; i < CACHE_WAYS; i++) void'(line_piece(1, 1, 0, 9, 2000 + i));
+    wait_idle();
+    for (int i = 0; i < CACHE_WAYS; i++) void'(line_piece(1, 1, 0, 9, 2000 + i));
+    wait_idle();
+    for (int i = 0; i < CACHE_WAYS; i++) void'(line_piece(1, 1, 0, 9, 3000 + i));
+    wait_idle();
+    expect_counters("set refilled after hits", CACHE_WAYS, 2 * CACHE_WAYS, 0, 0);
+    lkp_gap_pct = 10;
     // hit latency of a lone piece, counted from the edge that takes the lookup
     begin
       int p = line_piece(1, 0, 0, 0, 100);
