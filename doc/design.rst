@@ -770,3 +770,14 @@ come from ``make throughput``.
   are 128 x 64, 64 x 64 and 32 x 46.
 * The latency of a cache-hit bag counts to 54 cycles against the required
   48 (previous section).
+* ``emb_top`` ties every slice's ``class_mask`` to zero and the table,
+  version and class of each token to zero until the control plane keeps the
+  active way masks and ``emb_idx`` sends the job stamps. No slice allocates
+  a line, so every row piece is a non-allocating read. The row cache itself
+  is checked by ``make test-unit-rc``.
+* The slices do not yet take ``emb_opt``'s row and state reads, and the
+  invalidation and backward inputs of the row cache are tied off in
+  ``emb_top``.
+* The row cache and R beats share the ROB write port, and R beats go first.
+  Under a steady stream of R beats, hit and replay beats wait for the
+  cycles that R leaves free.
