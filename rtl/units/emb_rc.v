@@ -273,15 +273,15 @@ module emb_rc (
   end
 
   // C STAGE: LINE STATE OF THE SET
-  wire [RC_SET_W-1:0] c_set = c_line_q[RC_SET_W-1:0];
-  wire [RC_LTAG_W-1:0] c_ltag = c_line_q[RC_LINE_ADDR_W-1:RC_SET_W];
-  reg [CACHE_WAYS-1:0] c_tmatch;
-  reg [CACHE_WAYS-1:0] c_anyvalid;
-  reg [CACHE_WAYS-1:0] c_full;
-  reg [CACHE_WAYS-1:0] c_pend;
-  reg [RC_SECTORS-1:0] c_need;
-  reg [RC_SECTORS-1:0] c_whole;
-  reg [RC_SECTORS-1:0] c_way_valid;
+  wire [  RC_SET_W-1:0] c_set = c_line_q[RC_SET_W-1:0];
+  wire [ RC_LTAG_W-1:0] c_ltag = c_line_q[RC_LINE_ADDR_W-1:RC_SET_W];
+  reg  [CACHE_WAYS-1:0] c_tmatch;
+  reg  [CACHE_WAYS-1:0] c_anyvalid;
+  reg  [CACHE_WAYS-1:0] c_full;
+  reg  [CACHE_WAYS-1:0] c_pend;
+  reg  [RC_SECTORS-1:0] c_need;
+  reg  [RC_SECTORS-1:0] c_whole;
+  reg  [RC_SECTORS-1:0] c_way_valid;
 
   always @(*) begin
     for (w = 0; w < RC_SECTORS; w = w + 1) begin
@@ -291,19 +291,19 @@ module emb_rc (
                    && ({1'b0, c_lb1_q} >= (w[3:0] + 4'd1) * RC_SECTOR_BEATS[3:0] - 4'd1);
     end
     for (w = 0; w < CACHE_WAYS; w = w + 1) begin
-      c_way_valid   = ls_valid_q[({c_set, w[RC_WAY_W-1:0]})*RC_SECTORS+:RC_SECTORS];
+      c_way_valid = ls_valid_q[({c_set, w[RC_WAY_W-1:0]})*RC_SECTORS+:RC_SECTORS];
       c_tmatch[w]   = (tag_rdata[w*RC_LTAG_W+:RC_LTAG_W] == c_ltag)
                       && (ls_table_q[({c_set, w[RC_WAY_W-1:0]})*TABLE_W+:TABLE_W] == c_table_q)
                       && (ls_version_q[({c_set, w[RC_WAY_W-1:0]})*VER_W+:VER_W] == c_version_q);
       c_anyvalid[w] = |c_way_valid;
-      c_full[w]     = c_tmatch[w] && ((c_way_valid & c_need) == c_need);
-      c_pend[w]     = ls_pend_q[{c_set, w[RC_WAY_W-1:0]}];
+      c_full[w] = c_tmatch[w] && ((c_way_valid & c_need) == c_need);
+      c_pend[w] = ls_pend_q[{c_set, w[RC_WAY_W-1:0]}];
     end
   end
 
   wire [CACHE_WAYS-1:0] c_present = c_tmatch & c_anyvalid;
-  reg [RC_WAY_W-1:0] c_hit_way;
-  reg [RC_WAY_W-1:0] c_pres_way;
+  reg  [  RC_WAY_W-1:0] c_hit_way;
+  reg  [  RC_WAY_W-1:0] c_pres_way;
 
   always @(*) begin
     c_hit_way  = {RC_WAY_W{1'b0}};
@@ -397,13 +397,15 @@ module emb_rc (
   end
 
   // SWEEP
-  reg [RC_SET_W-1:0] sw_set_q;
+  reg [  RC_SET_W-1:0] sw_set_q;
   reg [CACHE_WAYS-1:0] sw_kill;
 
   always @(*) begin
     for (w = 0; w < CACHE_WAYS; w = w + 1) begin
-      sw_kill[w] = ver_dead[{ls_table_q[({sw_set_q, w[RC_WAY_W-1:0]})*TABLE_W+:TABLE_W],
-                             ls_version_q[({sw_set_q, w[RC_WAY_W-1:0]})*VER_W+:VER_W]}];
+      sw_kill[w] = ver_dead[{
+        ls_table_q[({sw_set_q, w[RC_WAY_W-1:0]})*TABLE_W+:TABLE_W],
+        ls_version_q[({sw_set_q, w[RC_WAY_W-1:0]})*VER_W+:VER_W]
+      }];
     end
   end
 
@@ -631,15 +633,15 @@ module emb_rc (
       .DEPTH (RC_ISSQ),
       .ADDR_W(3)
   ) u_iss_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (o_issue),
-      .in_ready (iq_in_ready),
-      .in_data  ({c_issue_addr, c_beats_q, c_start_q, c_row_q, c_tag_q, o_alloc, free_idx, c_lb0_q}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(o_issue),
+      .in_ready(iq_in_ready),
+      .in_data({c_issue_addr, c_beats_q, c_start_q, c_row_q, c_tag_q, o_alloc, free_idx, c_lb0_q}),
       .out_valid(iss_valid),
       .out_ready(iss_pop),
-      .out_data (iq_data),
-      .level    (iq_level)
+      .out_data(iq_data),
+      .level(iq_level)
   );
 
   assign {iss_addr, iss_beats, iss_start, iss_row, iss_tag, iss_mshr_valid, iss_mshr, iss_lbeat} = iq_data;

@@ -173,14 +173,7 @@ module emb_rc_data (
   wire seq_go = sel_valid && !rwr_next && (sel_err || !(fil_valid && (fil_bank == sel_bank)));
   wire seq_last = (sel_beats == {{(PIECE_BEATS_W - 1) {1'b0}}, 1'b1});
   wire [JOB_W-1:0] next_job = {
-    sel_set,
-    sel_way,
-    sel_lbeat + 1'b1,
-    sel_beats - 1'b1,
-    sel_rob + 1'b1,
-    sel_row,
-    sel_err,
-    sel_resp
+    sel_set, sel_way, sel_lbeat + 1'b1, sel_beats - 1'b1, sel_rob + 1'b1, sel_row, sel_err, sel_resp
   };
 
   assign rj_ready = use_replay;
@@ -252,8 +245,8 @@ module emb_rc_data (
 
   // REFERENCED WAYS
   reg [CACHE_WAYS-1:0] ref_ways_c;
-  reg [RC_SET_W-1:0] ref_job_set;
-  reg [RC_WAY_W-1:0] ref_job_way;
+  reg [  RC_SET_W-1:0] ref_job_set;
+  reg [  RC_WAY_W-1:0] ref_job_way;
 
   always @(*) begin
     ref_ways_c = {CACHE_WAYS{1'b0}};

@@ -17,18 +17,18 @@ module emb_rc_intake #(
   // A RAM word reaches the head two cycles after its read, so four words keep one token a cycle.
   localparam OUT_DEPTH = 4;
 
-  reg  [ADDR_W-1:0] iq_wr_ptr_q;
-  reg  [ADDR_W-1:0] iq_rd_ptr_q;
-  reg  [  ADDR_W:0] iq_ram_count_q;  // in the RAM and not yet read
-  reg               iq_read_q;  // a RAM read returns in this cycle
-  wire [       2:0] iq_out_level;
-  wire [ WIDTH-1:0] iq_rdata;
-  wire              iq_push = in_valid && in_ready;
+  reg [ADDR_W-1:0] iq_wr_ptr_q;
+  reg [ADDR_W-1:0] iq_rd_ptr_q;
+  reg [ADDR_W:0] iq_ram_count_q;  // in the RAM and not yet read
+  reg iq_read_q;  // a RAM read returns in this cycle
+  wire [2:0] iq_out_level;
+  wire [WIDTH-1:0] iq_rdata;
+  wire iq_push = in_valid && in_ready;
 
   // A token that finds the RAM empty skips it, so an idle queue adds no cycle.
   wire              iq_direct = iq_push && (iq_ram_count_q == {(ADDR_W + 1) {1'b0}}) && !iq_read_q
                                 && (iq_out_level < OUT_DEPTH[2:0]);
-  wire              iq_ram_write = iq_push && !iq_direct;
+  wire iq_ram_write = iq_push && !iq_direct;
   wire              iq_ram_read = (iq_ram_count_q != {(ADDR_W + 1) {1'b0}})
                                   && ({1'b0, iq_out_level} + {3'b000, iq_read_q} < OUT_DEPTH[3:0]);
   wire [  ADDR_W+1:0] iq_total = {1'b0, iq_ram_count_q} + {{(ADDR_W + 1) {1'b0}}, iq_read_q}

@@ -304,21 +304,21 @@ module emb_rc_mshr (
         end
       end
 
-      assign ms_state[mshr*2+:2]                          = state_q;
-      assign ms_stale[mshr]                               = stale_q;
-      assign ms_err[mshr]                                 = err_q;
-      assign ms_resp[mshr*2+:2]                           = resp_q;
-      assign ms_table[mshr*TABLE_W+:TABLE_W]              = table_q;
-      assign ms_version[mshr*VER_W+:VER_W]                = version_q;
+      assign ms_state[mshr*2+:2] = state_q;
+      assign ms_stale[mshr] = stale_q;
+      assign ms_err[mshr] = err_q;
+      assign ms_resp[mshr*2+:2] = resp_q;
+      assign ms_table[mshr*TABLE_W+:TABLE_W] = table_q;
+      assign ms_version[mshr*VER_W+:VER_W] = version_q;
       assign ms_line[mshr*RC_LINE_ADDR_W+:RC_LINE_ADDR_W] = line_q;
-      assign ms_way[mshr*RC_WAY_W+:RC_WAY_W]              = way_q;
-      assign ms_b0[mshr*RC_LBEAT_W+:RC_LBEAT_W]           = b0_q;
-      assign ms_b1[mshr*RC_LBEAT_W+:RC_LBEAT_W]           = b1_q;
-      assign ms_head[mshr*RC_MERGE_W+:RC_MERGE_W]         = head_q;
-      assign ms_tail[mshr*RC_MERGE_W+:RC_MERGE_W]         = tail_q;
-      assign ms_merges[mshr]                              = merges_q;
-      assign ms_inst[mshr]                                = inst_q && !stale_q;
-      assign ms_replay[mshr]                              = replay_q;
+      assign ms_way[mshr*RC_WAY_W+:RC_WAY_W] = way_q;
+      assign ms_b0[mshr*RC_LBEAT_W+:RC_LBEAT_W] = b0_q;
+      assign ms_b1[mshr*RC_LBEAT_W+:RC_LBEAT_W] = b1_q;
+      assign ms_head[mshr*RC_MERGE_W+:RC_MERGE_W] = head_q;
+      assign ms_tail[mshr*RC_MERGE_W+:RC_MERGE_W] = tail_q;
+      assign ms_merges[mshr] = merges_q;
+      assign ms_inst[mshr] = inst_q && !stale_q;
+      assign ms_replay[mshr] = replay_q;
       assign ms_qhit[mshr] = (state_q == ST_FILL) && !stale_q && (table_q == q_table)
                              && (version_q == q_version) && (line_q == q_line);
     end
@@ -347,8 +347,8 @@ module emb_rc_mshr (
         q_idx_c = i[RC_MSHR_W-1:0];
       end
       if ((ms_state[i*2+:2] == ST_DONE) && ms_inst[i]) begin
-        inst_any_c = 1'b1;
-        inst_idx_c = i[RC_MSHR_W-1:0];
+        inst_any_c   = 1'b1;
+        inst_idx_c   = i[RC_MSHR_W-1:0];
         inst_count_c = inst_count_c + 7'd1;
       end
       if ((ms_state[i*2+:2] == ST_DONE) && !ms_inst[i] && !ms_replay[i]) begin
@@ -404,9 +404,9 @@ module emb_rc_mshr (
   assign inst_sectors = inst_sectors_c;
 
   // RETIRE
-  assign ret_valid = ret_take;
-  assign ret_set = ms_line[ret_idx_c*RC_LINE_ADDR_W+:RC_SET_W];
-  assign ret_way = ms_way[ret_idx_c*RC_WAY_W+:RC_WAY_W];
+  assign ret_valid    = ret_take;
+  assign ret_set      = ms_line[ret_idx_c*RC_LINE_ADDR_W+:RC_SET_W];
+  assign ret_way      = ms_way[ret_idx_c*RC_WAY_W+:RC_WAY_W];
 
   // MERGE POOL
   always @(*) begin

@@ -517,8 +517,8 @@ module emb_rd (
 
   // ID TABLE
   // Next ROB beat and row of every outstanding row read, written at issue.
-  reg [ROB_ADDR_W-1:0] id_beat_q[0:NUM_IDS-1];
-  reg [     ROW_W-1:0] id_row_q [0:NUM_IDS-1];
+  reg [ROB_ADDR_W-1:0] id_beat_q [0:NUM_IDS-1];
+  reg [     ROW_W-1:0] id_row_q  [0:NUM_IDS-1];
   reg                  id_fill_q [0:NUM_IDS-1];
   reg [ RC_MSHR_W-1:0] id_mshr_q [0:NUM_IDS-1];
   reg [RC_LBEAT_W-1:0] id_lbeat_q[0:NUM_IDS-1];
