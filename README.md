@@ -108,9 +108,14 @@ The bag latency target (48 cycles for eight cache-hit FP16 rows of dimension
   slices' reorder buffers run about 85% full with in-order delivery, and the
   next job's indices arrive late at a job start because the expander holds
   two jobs.
-- The cache slice (`emb_rc`), the backward path (`emb_bwd`, `emb_opt`) and
-  the backward expander are not built. A backward command completes with
-  status `UNSUPPORTED`. The bag latency target depends on the cache.
+- The row cache (`emb_rc`) is built in every slice and passes its unit test
+  (`make test-unit-rc`), but `emb_top` holds every way mask at zero until the
+  control plane keeps the active masks and `emb_idx` sends the job stamps, so
+  at the top level no line is allocated and every row is read from memory.
+  The slices do not yet take `emb_opt`'s row and state reads.
+- The backward path (`emb_bwd`, `emb_opt`) and the backward expander are not
+  built. A backward command completes with status `UNSUPPORTED`. The bag
+  latency target depends on the cache.
 - The Murphi models (`make model`), `coverage`, `formal`, `synth` and `pnr`
   targets do not exist yet. Timing at 400 MHz has only been estimated unit by
   unit with Yosys and OpenSTA outside these targets, without wires.
@@ -123,5 +128,3 @@ The bag latency target (48 cycles for eight cache-hit FP16 rows of dimension
 - Yosys warns about loop indices and function locals assigned inside
   clocked blocks with asynchronous reset (no state is inferred, and `make
   elab` passes).
-- The slice intake queue is 32 tokens of flops per slice (about 17k flops on
-  the large build). A RAM would be smaller.
