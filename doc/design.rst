@@ -14,7 +14,7 @@ merges the slices.
    APB --> emb_csr <--> emb_tdt (descriptors, versions, epochs)
               |             |
    rings --> emb_cq ---> emb_idx --(tokens, steered by bag)--> slice p = 0..P-1
-   (control reads via      |                                   emb_rd --> AXI AR/R
+   (control reads via      |                                   emb_rd, emb_rc --> AXI AR/R
     port 0)                |                                     |
                            |                                   emb_rob (512 beats, in order)
                            |                                     |

@@ -12,7 +12,7 @@ dispatched with.
  APB --> emb_csr <--> emb_tdt (descriptors, versions, epochs)
             |             |
  rings --> emb_cq ---> emb_idx --(bags, steered)--> port slice p = 0..P-1
- (control reads          |                            emb_rd --> AXI AR/R
+ (control reads          |                            emb_rd, emb_rc --> AXI AR/R
   on port 0)             |                            emb_rob (512 beats)
                          |                            emb_deq --> emb_red
                          |                                           |
