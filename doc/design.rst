@@ -14,7 +14,7 @@ merges the slices.
    APB --> emb_csr <--> emb_tdt (descriptors, versions, epochs)
               |             |
    rings --> emb_cq ---> emb_idx --(tokens, steered by bag)--> slice p = 0..P-1
-   (control reads via      |                                   emb_rd --> AXI AR/R
+   (control reads via      |                                   emb_rd, emb_rc --> AXI AR/R
     port 0)                |                                     |
                            |                                   emb_rob (512 beats, in order)
                            |                                     |
@@ -23,9 +23,8 @@ merges the slices.
                            +--(bag reservations)--> emb_out <--(output words)-+
                                                     stream, AXI AW/W/B, completions
 
-The cache slice ``emb_rc`` will sit between ``emb_idx`` and ``emb_rd`` at the
-slice request interface. Until it exists every row piece goes to ``emb_rd``
-as a non-allocating read.
+The row cache ``emb_rc`` of each slice sits between the ROB allocation and
+the AR issue of ``emb_rd``.
 
 Conventions
 -----------
@@ -587,19 +586,25 @@ jobs. Sources, in the order of the flat vectors: 0 ``emb_cq``, 1
 Cache rules
 -----------
 
-The cache slice is not built yet. These rules bind it.
+These rules bind the row cache in every slice. The row cache section below
+gives the pipeline that keeps them.
 
-* A piece looks up (table, version slot, line). A hit reads its sectors into
-  the piece's ROB beats. A miss allocates a way allowed by its class mask and
-  a free MSHR, and the fill writes the ROB beats and the line.
-* A miss to a line being filled merges into that MSHR only when the MSHR's
-  stamped backward generation equals the version's current generation.
-  Otherwise, and when no MSHR or way is free, the miss is a non-allocating
-  read.
+* A row piece looks up (table, version slot, line). A hit reads its sectors
+  into the piece's ROB beats. A miss allocates a way allowed by its class
+  mask and a free MSHR, and the fill writes the ROB beats and the line.
+* A miss to a line being filled merges into that MSHR only when the MSHR
+  covers its beats and is of the version's current backward generation.
+  Otherwise, and when no MSHR or permitted way is free, the miss is a
+  non-allocating read.
 * A fill with any beat not ``OKAY`` installs nothing, and every request
   merged into it takes the error.
 * A fill installs only if no backward job on its (table, version) was in
-  flight at any time since its read was issued.
+  flight at any time since its read was issued. Misses on a (table, version)
+  with a backward job in flight neither allocate nor merge.
+* A dead version slot stops hitting at once, and its lines are cleared by
+  the sweep of each slice before the slot can be reused.
+* ROB space is reserved before the lookup, so delivery order and results do
+  not depend on hits, misses or merges.
 
 Backward path interfaces
 ------------------------
@@ -630,6 +635,8 @@ output unit.
 .. include:: design/idx.rst
 
 .. include:: design/slice.rst
+
+.. include:: design/rc.rst
 
 .. include:: design/fp_deq.rst
 
@@ -793,3 +800,14 @@ come from ``make throughput``.
   are 128 x 64, 64 x 64 and 32 x 46.
 * The latency of a cache-hit bag counts to 52 cycles against the required
   48 (previous section).
+* ``emb_top`` ties every slice's ``class_mask`` to zero and the table,
+  version and class of each token to zero until the control plane keeps the
+  active way masks and ``emb_idx`` sends the job stamps. No slice allocates
+  a line, so every row piece is a non-allocating read. The row cache itself
+  is checked by ``make test-unit-rc``.
+* The slices do not yet take ``emb_opt``'s row and state reads, and the
+  invalidation and backward inputs of the row cache are tied off in
+  ``emb_top``.
+* The row cache and R beats share the ROB write port, and R beats go first.
+  Under a steady stream of R beats, hit and replay beats wait for the
+  cycles that R leaves free.

@@ -270,22 +270,18 @@ module emb_top (
   wire [NUM_EXT_EV-1:0]             ext_ev_fault;
   wire [NUM_EXT_EV-1:0]             ext_ev_zero;
 
-  // CACHE CONTROL, TIED UNTIL THE CACHE SLICES ARE WIRED
-  // Every cycle counts as a sweep wrap, so a dead version slot is free three
-  // cycles after its death, and the counters read zero.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // CACHE CONTROL
   wire [NUM_CLASSES*CACHE_WAYS-1:0] class_mask;
   wire [NUM_TABLES*VERSIONS-1:0]    bwd_busy;
   wire                              bwd_start_valid;
   wire [TABLE_W-1:0]                bwd_start_table;
   wire [VER_W-1:0]                  bwd_start_version;
   wire [NUM_TABLES*VERSIONS-1:0]    ver_dead;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [NUM_PORTS-1:0]              sweep_wrap = {NUM_PORTS{1'b1}};
-  wire [NUM_PORTS*32-1:0]           rc_hits = {NUM_PORTS * 32{1'b0}};
-  wire [NUM_PORTS*32-1:0]           rc_misses = {NUM_PORTS * 32{1'b0}};
-  wire [NUM_PORTS*32-1:0]           rc_merges = {NUM_PORTS * 32{1'b0}};
-  wire [NUM_PORTS*32-1:0]           rc_bypass = {NUM_PORTS * 32{1'b0}};
+  wire [NUM_PORTS-1:0]              sweep_wrap;
+  wire [NUM_PORTS*32-1:0]           rc_hits;
+  wire [NUM_PORTS*32-1:0]           rc_misses;
+  wire [NUM_PORTS*32-1:0]           rc_merges;
+  wire [NUM_PORTS*32-1:0]           rc_bypass;
 
   // BACKWARD DISPATCH AND JOB STATUS, TIED UNTIL THE BACKWARD UNITS ARE WIRED
   /* verilator lint_off UNUSEDSIGNAL */
@@ -537,6 +533,16 @@ module emb_top (
       .ev_zero          (ext_ev_zero[0])
   );
 
+  // ROW CACHE INVALIDATION AND ROW FENCE
+  // Tied off until emb_opt drives them.
+  wire inv_valid = 1'b0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_PORTS-1:0] inv_ready;
+  wire [NUM_PORTS*FNC_CNT_W-1:0] fnc_passed;
+  wire [NUM_PORTS*FNC_CNT_W-1:0] fnc_delivered;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // PORT SLICES
   genvar port;
   generate
@@ -620,7 +626,26 @@ module emb_top (
           .ev_bag           (ext_ev_bag[(2+port)*BAG_W+:BAG_W]),
           .ev_pos           (ext_ev_pos[(2+port)*POS_W+:POS_W]),
           .ev_fault         (ext_ev_fault[2+port]),
-          .ev_zero          (ext_ev_zero[2+port])
+          .ev_zero          (ext_ev_zero[2+port]),
+          .class_mask       (class_mask),
+          .bwd_busy         (bwd_busy),
+          .bwd_start_valid  (bwd_start_valid),
+          .bwd_start_table  (bwd_start_table),
+          .bwd_start_version(bwd_start_version),
+          .ver_dead         (ver_dead),
+          .sweep_wrap       (sweep_wrap[port]),
+          .inv_valid        (inv_valid),
+          .inv_table        ({TABLE_W{1'b0}}),
+          .inv_version      ({VER_W{1'b0}}),
+          .inv_addr         ({ADDR_W{1'b0}}),
+          .inv_bytes        ({BAG_BYTES_W{1'b0}}),
+          .inv_ready        (inv_ready[port]),
+          .rc_hits          (rc_hits[port*32+:32]),
+          .rc_misses        (rc_misses[port*32+:32]),
+          .rc_merges        (rc_merges[port*32+:32]),
+          .rc_bypass        (rc_bypass[port*32+:32]),
+          .fnc_passed       (fnc_passed[port*FNC_CNT_W+:FNC_CNT_W]),
+          .fnc_delivered    (fnc_delivered[port*FNC_CNT_W+:FNC_CNT_W])
       );
     end
   endgenerate

@@ -12,7 +12,7 @@ dispatched with.
  APB --> emb_csr <--> emb_tdt (descriptors, versions, epochs)
             |             |
  rings --> emb_cq ---> emb_idx --(bags, steered)--> port slice p = 0..P-1
- (control reads          |                            emb_rd --> AXI AR/R
+ (control reads          |                            emb_rd, emb_rc --> AXI AR/R
   on port 0)             |                            emb_rob (512 beats)
                          |                            emb_deq --> emb_red
                          |                                           |
@@ -112,9 +112,14 @@ The bag latency target (48 cycles for eight cache-hit FP16 rows of dimension
 - Forward throughput with dimension 128 meets the target on both builds, but
   the weighted INT64 run and the swap run's steady state on the large build
   are within 0.01 of it, with the reorder buffers full.
-- The cache slice (`emb_rc`), the backward path (`emb_bwd`, `emb_opt`) and
-  the backward expander are not built. A backward command completes with
-  status `UNSUPPORTED`. The bag latency target depends on the cache.
+- The row cache (`emb_rc`) is built in every slice and passes its unit test
+  (`make test-unit-rc`), but `emb_top` holds every way mask at zero until the
+  control plane keeps the active masks and `emb_idx` sends the job stamps, so
+  at the top level no line is allocated and every row is read from memory.
+  The slices do not yet take `emb_opt`'s row and state reads.
+- The backward path (`emb_bwd`, `emb_opt`) and the backward expander are not
+  built. A backward command completes with status `UNSUPPORTED`. The bag
+  latency target depends on the cache.
 - The Murphi models (`make model`), `coverage`, `formal`, `synth` and `pnr`
   targets do not exist yet. Timing at 400 MHz has only been estimated unit by
   unit with Yosys and OpenSTA outside these targets, without wires.
@@ -127,5 +132,3 @@ The bag latency target (48 cycles for eight cache-hit FP16 rows of dimension
 - Yosys warns about loop indices and function locals assigned inside
   clocked blocks with asynchronous reset (no state is inferred, and `make
   elab` passes).
-- The slice intake queue is 32 tokens of flops per slice (about 17k flops on
-  the large build). A RAM would be smaller.
