@@ -339,8 +339,9 @@ both.
    * - ``slc_free_beats``
      - 10 per slice
      - emb_rob to emb_idx
-     - free ROB beats less the beats of pieces queued before the ROB, used
-       to steer a bag to the slice with the most
+     - free ROB beats less the beats of pieces queued before the ROB. Among
+       the slices with the fewest open bags, a bag goes to the one with the
+       most
    * - ``red_slot_free``, ``red_slot_id``
      - 1, 3 per slice
      - emb_red to emb_idx, no ready
