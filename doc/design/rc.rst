@@ -154,7 +154,7 @@ outcome is taken, in this order:
    With two such ways the lowest is used. The piece becomes a read job
    (next sections).
 #. **Merge**: the registered MSHR match, checked again in C (still FILL,
-   not stale), or the MSHR allocated by the piece one cycle ahead when it is
+   not stale, its tag not cancelled), or the MSHR allocated by the piece one cycle ahead when it is
    for the same line, covers every beat of the piece, a merge entry is
    free, ``bwd_busy`` of the piece's (table, version) is low and
    ``bwd_start`` does not name it in this cycle. The piece is appended to
@@ -189,14 +189,20 @@ Issue and fill
 The issue queue feeds the AR arbiter of ``emb_rd`` in order. An MSHR read is
 sent at the address of the piece rounded down to its beat, so the first beat
 holds a whole beat of the line. A piece of a cancelled tag is dropped at the
-queue head without an AXI read unless it owns an MSHR, which is always read
-because merged requests may depend on it. The AXI ID table records, per ID,
-the MSHR and the next line beat as well as the next ROB beat.
+queue head without an AXI read, as a non-allocating read is, unless it owns
+an MSHR that already has merged pieces, which is read because they wait for
+its fill. A dropped MSHR goes to DONE as stale with nothing to install or
+replay. Each MSHR keeps the tag of the piece that allocated it, and nothing
+merges into an MSHR whose tag is cancelled, so from the cycle a tag is
+cancelled its MSHRs gain no merges. The AXI ID table records, per ID, the
+MSHR and the next line beat as well as the next ROB beat.
 
 Each R beat of an MSHR read, two cycles after its handshake (the write stage
 of ``emb_rd``), is written into the piece's ROB beat as before and, in the
-same cycle, into the data bank of its sector at (set, way, beat). Fill
-writes never wait. The MSHR records the first response that is not
+same cycle, into the data bank of its sector at (set, way, beat), unless that
+sector of the line is valid. A sector fill fetches every beat of its piece,
+and skipping the valid sectors keeps an errored beat from replacing good
+data. Fill writes never wait. The MSHR records the first response that is not
 ``OKAY`` or ``EXOKAY``. With the last beat (``RLAST``) the MSHR moves from
 FILL to DONE, and from then on nothing merges into it.
 

@@ -36,6 +36,7 @@ module emb_rd_sva #(
     input logic tok_is_row,
     input logic lkp_ready,
     input logic iss_mshr_valid,
+    input logic iss_mshr_merged,
     input logic rwr_valid_q,
     input logic cwr_valid,
     input logic iss_valid,
@@ -97,9 +98,9 @@ module emb_rd_sva #(
 
   // CANCELLATION
   a_cancel_only_cancelled :
-  assert property (cnl_valid |-> iss_valid && cq_cancel[iss_tag] && !iss_mshr_valid);
+  assert property (cnl_valid |-> iss_valid && cq_cancel[iss_tag] && !(iss_mshr_valid && iss_mshr_merged));
   a_no_issue_cancelled :
-  assert property (row_take |-> !cq_cancel[iss_tag] || iss_mshr_valid);
+  assert property (row_take |-> !cq_cancel[iss_tag] || (iss_mshr_valid && iss_mshr_merged));
 
   // ROB WRITE PORT
   a_one_rob_writer :
@@ -196,6 +197,7 @@ bind emb_rd emb_rd_sva #(
     .tok_is_row(tok_is_row),
     .lkp_ready(lkp_ready),
     .iss_mshr_valid(iss_mshr_valid),
+    .iss_mshr_merged(iss_mshr_merged),
     .rwr_valid_q(rwr_valid_q),
     .cwr_valid(cwr_valid),
     .iss_valid(iss_valid),

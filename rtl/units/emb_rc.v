@@ -22,6 +22,10 @@ module emb_rc (
     iss_mshr_valid,
     iss_mshr,
     iss_lbeat,
+    iss_mshr_merged,
+    drp_valid,
+    drp_mshr,
+    cq_cancel,
     fil_valid,
     fil_mshr,
     fil_lbeat,
@@ -86,6 +90,12 @@ module emb_rc (
   output wire iss_mshr_valid;
   output wire [RC_MSHR_W-1:0] iss_mshr;
   output wire [RC_LBEAT_W-1:0] iss_lbeat;
+  output wire iss_mshr_merged;
+
+  // FILL READS DROPPED BY A CANCEL
+  input wire drp_valid;
+  input wire [RC_MSHR_W-1:0] drp_mshr;
+  input wire [NUM_TAGS-1:0] cq_cancel;
 
   // FILL BEATS, AT THE ROB WRITE STAGE
   input wire fil_valid;
@@ -334,6 +344,7 @@ module emb_rc (
   wire [RC_LBEAT_W-1:0] cand_b0;
   wire [RC_LBEAT_W-1:0] cand_b1;
   wire live_match = cand_valid && cand_live;
+  wire cand_cancelled;
   wire cand_covers = (cand_b0 <= c_lb0_q) && (c_lb1_q <= cand_b1);
   wire free_any;
   wire [RC_MSHR_W-1:0] free_idx;
@@ -372,7 +383,8 @@ module emb_rc (
 
   // C STAGE: DECISION
   wire o_hit = c_look_q && c_hit;
-  wire o_merge = c_look_q && !c_hit && live_match && cand_covers && merge_free && !bwd_blocked;
+  wire o_merge = c_look_q && !c_hit && live_match && cand_covers && merge_free && !bwd_blocked
+                 && !cand_cancelled;
   wire o_alloc = c_look_q && !c_hit && !live_match && !bwd_blocked && (|c_whole) && free_any && victim_ok;
   wire o_bypass = c_look_q && !o_hit && !o_merge && !o_alloc;
   wire o_issue = o_alloc || o_bypass;
@@ -505,6 +517,11 @@ module emb_rc (
   wire [RC_SET_W-1:0] fil_set;
   wire [RC_WAY_W-1:0] fil_way;
 
+  // A fill beat is not written over a sector that is already valid, so an
+  // errored beat never replaces good data and a queued hit never races a fill.
+  wire [1:0] fil_sector = fil_lbeat[RC_SECTOR_SHIFT+:2];
+  wire fil_sector_valid = ls_valid_q[({fil_set, fil_way})*RC_SECTORS+{30'd0, fil_sector}];
+
   /* verilator lint_off UNUSEDSIGNAL */
   // Left to the bound checker.
   wire mshr_busy;
@@ -532,6 +549,7 @@ module emb_rc (
       .al_version       (c_version_q),
       .al_line          (c_line_q),
       .al_way           (victim),
+      .al_tag           (c_tag_q),
       .al_b0            (c_lb0_q),
       .al_b1            (c_lb1_q),
       .mg_valid         (o_merge),
@@ -546,6 +564,12 @@ module emb_rc (
       .fil_resp         (fil_resp),
       .fil_set          (fil_set),
       .fil_way          (fil_way),
+      .iss_mshr         (iss_mshr),
+      .iss_merged       (iss_mshr_merged),
+      .drp_valid        (drp_valid),
+      .drp_mshr         (drp_mshr),
+      .cq_cancel        (cq_cancel),
+      .c_cancelled      (cand_cancelled),
       .bwd_busy         (bwd_busy),
       .bwd_start_valid  (bwd_start_valid),
       .bwd_start_table  (bwd_start_table),
@@ -604,7 +628,7 @@ module emb_rc (
       .rj_row    (rj_row),
       .rj_err    (rj_err),
       .rj_resp   (rj_resp),
-      .fil_valid (fil_valid),
+      .fil_valid (fil_valid && !fil_sector_valid),
       .fil_set   (fil_set),
       .fil_way   (fil_way),
       .fil_lbeat (fil_lbeat),

@@ -19,6 +19,7 @@ module emb_rc_mshr (
     al_version,
     al_line,
     al_way,
+    al_tag,
     al_b0,
     al_b1,
     mg_valid,
@@ -33,6 +34,12 @@ module emb_rc_mshr (
     fil_resp,
     fil_set,
     fil_way,
+    iss_mshr,
+    iss_merged,
+    drp_valid,
+    drp_mshr,
+    cq_cancel,
+    c_cancelled,
     bwd_busy,
     bwd_start_valid,
     bwd_start_table,
@@ -101,6 +108,7 @@ module emb_rc_mshr (
   input wire [VER_W-1:0] al_version;
   input wire [RC_LINE_ADDR_W-1:0] al_line;
   input wire [RC_WAY_W-1:0] al_way;
+  input wire [TAG_W-1:0] al_tag;
   input wire [RC_LBEAT_W-1:0] al_b0;
   input wire [RC_LBEAT_W-1:0] al_b1;
 
@@ -119,6 +127,14 @@ module emb_rc_mshr (
   input wire [1:0] fil_resp;
   output wire [RC_SET_W-1:0] fil_set;
   output wire [RC_WAY_W-1:0] fil_way;
+
+  // CANCELLED FILL READS
+  input wire [RC_MSHR_W-1:0] iss_mshr;
+  output wire iss_merged;
+  input wire drp_valid;
+  input wire [RC_MSHR_W-1:0] drp_mshr;
+  input wire [NUM_TAGS-1:0] cq_cancel;
+  output wire c_cancelled;
 
   // GENERATIONS
   input wire [RC_VT-1:0] bwd_busy;
@@ -180,6 +196,7 @@ module emb_rc_mshr (
   wire [MSHRS-1:0] ms_inst;
   wire [MSHRS-1:0] ms_replay;
   wire [MSHRS-1:0] ms_qhit;
+  wire [MSHRS*TAG_W-1:0] ms_tag;
 
   // SELECTIONS
   reg [RC_MSHR_W-1:0] free_idx_c;
@@ -230,6 +247,7 @@ module emb_rc_mshr (
       reg merges_q;
       reg inst_q;
       reg replay_q;
+      reg [TAG_W-1:0] tag_q;
 
       wire [RC_VT_W-1:0] vt = {table_q, version_q};
       wire alloc = al_valid && (free_idx_c == mshr);
@@ -241,6 +259,7 @@ module emb_rc_mshr (
       wire stale_next = stale_q || stale_set;
       wire err_next = err_q || bad;
       wire retire = ret_take && (ret_idx_c == mshr);
+      wire drop = drp_valid && (drp_mshr == mshr) && (state_q == ST_FILL);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -259,6 +278,7 @@ module emb_rc_mshr (
           merges_q  <= 1'b0;
           inst_q    <= 1'b0;
           replay_q  <= 1'b0;
+          tag_q     <= {TAG_W{1'b0}};
         end else if (alloc) begin
           state_q   <= ST_FILL;
           stale_q   <= 1'b0;
@@ -273,6 +293,12 @@ module emb_rc_mshr (
           merges_q  <= 1'b0;
           inst_q    <= 1'b0;
           replay_q  <= 1'b0;
+          tag_q     <= al_tag;
+        end else if (drop) begin
+          // The read of a cancelled job was not sent, and nothing merged into it.
+          state_q <= ST_DONE;
+          stale_q <= 1'b1;
+          inst_q  <= 1'b0;
         end else begin
           stale_q <= stale_next;
           err_q   <= err_next;
@@ -319,6 +345,7 @@ module emb_rc_mshr (
       assign ms_merges[mshr] = merges_q;
       assign ms_inst[mshr] = inst_q && !stale_q;
       assign ms_replay[mshr] = replay_q;
+      assign ms_tag[mshr*TAG_W+:TAG_W] = tag_q;
       assign ms_qhit[mshr] = (state_q == ST_FILL) && !stale_q && (table_q == q_table)
                              && (version_q == q_version) && (line_q == q_line);
     end
@@ -369,6 +396,8 @@ module emb_rc_mshr (
   assign c_live = (ms_state[c_idx*2+:2] == ST_FILL) && !ms_stale[c_idx];
   assign c_b0 = ms_b0[c_idx*RC_LBEAT_W+:RC_LBEAT_W];
   assign c_b1 = ms_b1[c_idx*RC_LBEAT_W+:RC_LBEAT_W];
+  assign c_cancelled = cq_cancel[ms_tag[c_idx*TAG_W+:TAG_W]];
+  assign iss_merged = ms_merges[iss_mshr];
   assign fil_set = ms_line[fil_mshr*RC_LINE_ADDR_W+:RC_SET_W];
   assign fil_way = ms_way[fil_mshr*RC_WAY_W+:RC_WAY_W];
   assign mshr_busy = (ms_state != {(MSHRS * 2) {1'b0}});

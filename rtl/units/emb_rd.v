@@ -100,6 +100,9 @@ module emb_rd (
     iss_mshr_valid,
     iss_mshr,
     iss_lbeat,
+    iss_mshr_merged,
+    drp_valid,
+    drp_mshr,
     fil_valid,
     fil_mshr,
     fil_lbeat,
@@ -250,6 +253,9 @@ module emb_rd (
   input wire iss_mshr_valid;
   input wire [RC_MSHR_W-1:0] iss_mshr;
   input wire [RC_LBEAT_W-1:0] iss_lbeat;
+  input wire iss_mshr_merged;
+  output wire drp_valid;
+  output wire [RC_MSHR_W-1:0] drp_mshr;
 
   // FILL BEATS AND CACHE BEATS
   output reg fil_valid;
@@ -415,8 +421,11 @@ module emb_rd (
   end
 
   // Pieces of a cancelled job are dropped here, before they take an ID. A piece
-  // that owns an MSHR is always read, because merged pieces wait for its fill.
-  wire iss_cancel = cq_cancel[iss_tag] && !iss_mshr_valid;
+  // whose MSHR already has merged pieces is read, because they wait for its fill.
+  wire iss_cancel = cq_cancel[iss_tag] && !(iss_mshr_valid && iss_mshr_merged);
+
+  assign drp_valid = cnl_valid && iss_mshr_valid;
+  assign drp_mshr  = iss_mshr;
 
   assign cnl_valid = iss_valid && iss_cancel;
   assign cnl_row   = iss_row;

@@ -274,6 +274,9 @@ module emb_slice (
   wire iss_mshr_valid;
   wire [RC_MSHR_W-1:0] iss_mshr;
   wire [RC_LBEAT_W-1:0] iss_lbeat;
+  wire iss_mshr_merged;
+  wire drp_valid;
+  wire [RC_MSHR_W-1:0] drp_mshr;
   wire fil_valid;
   wire [RC_MSHR_W-1:0] fil_mshr;
   wire [RC_LBEAT_W-1:0] fil_lbeat;
@@ -444,6 +447,9 @@ module emb_slice (
       .iss_mshr_valid (iss_mshr_valid),
       .iss_mshr       (iss_mshr),
       .iss_lbeat      (iss_lbeat),
+      .iss_mshr_merged(iss_mshr_merged),
+      .drp_valid      (drp_valid),
+      .drp_mshr       (drp_mshr),
       .fil_valid      (fil_valid),
       .fil_mshr       (fil_mshr),
       .fil_lbeat      (fil_lbeat),
@@ -487,6 +493,10 @@ module emb_slice (
       .iss_mshr_valid   (iss_mshr_valid),
       .iss_mshr         (iss_mshr),
       .iss_lbeat        (iss_lbeat),
+      .iss_mshr_merged  (iss_mshr_merged),
+      .drp_valid        (drp_valid),
+      .drp_mshr         (drp_mshr),
+      .cq_cancel        (cq_cancel),
       .fil_valid        (fil_valid),
       .fil_mshr         (fil_mshr),
       .fil_lbeat        (fil_lbeat),
