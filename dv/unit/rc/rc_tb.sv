@@ -37,6 +37,10 @@ module rc_tb;
   wire iss_mshr_valid;
   wire [RC_MSHR_W-1:0] iss_mshr;
   wire [RC_LBEAT_W-1:0] iss_lbeat;
+  wire iss_mshr_merged;
+  logic drp_valid;
+  logic [RC_MSHR_W-1:0] drp_mshr;
+  logic [NUM_TAGS-1:0] cq_cancel;
   logic fil_valid;
   logic [RC_MSHR_W-1:0] fil_mshr;
   logic [RC_LBEAT_W-1:0] fil_lbeat;
@@ -92,6 +96,10 @@ module rc_tb;
       .iss_mshr_valid(iss_mshr_valid),
       .iss_mshr(iss_mshr),
       .iss_lbeat(iss_lbeat),
+      .iss_mshr_merged(iss_mshr_merged),
+      .drp_valid(drp_valid),
+      .drp_mshr(drp_mshr),
+      .cq_cancel(cq_cancel),
       .fil_valid(fil_valid),
       .fil_mshr(fil_mshr),
       .fil_lbeat(fil_lbeat),
@@ -124,6 +132,7 @@ module rc_tb;
   );
 
   // TEST KNOBS
+  int cancelled_reads;  // reads of a cancelled tag that were still sent
   int seed;
   string build_name;
   int errors;
@@ -170,6 +179,7 @@ module rc_tb;
     longint t_first;
     longint t_last;
     bit issued;
+    bit cut;
     bit read_err;
     bit done;
     logic [DATA_W-1:0] expect_data[8];
@@ -272,6 +282,16 @@ module rc_tb;
       $display("ERROR fill read of piece %0d not beat aligned or wrong line beat", p);
       errors++;
     end
+    if (cq_cancel[iss_tag] && !(iss_mshr_valid && iss_mshr_merged)) begin
+      // dropped as emb_rd drops it: the ROB row is cut and no read is made
+      pieces[p].cut = 1;
+      for (int b = 0; b < pieces[p].beats; b++) begin
+        pieces[p].written[b] = 1;
+        pieces[p].got_resp[b] = RESP_OKAY;
+      end
+      return;
+    end
+    if (cq_cancel[iss_tag]) cancelled_reads++;
     pieces[p].issued = 1;
     rd.piece = p;
     rd.fill = iss_mshr_valid;
@@ -386,7 +406,9 @@ module rc_tb;
       if (!all) break;
       void'(live_queue.pop_front());
       for (int b = 0; b < pieces[p].beats; b++) row_err |= (pieces[p].got_resp[b] != RESP_OKAY);
-      if (pieces[p].issued) begin
+      if (pieces[p].cut) begin
+        // a cut row carries no data
+      end else if (pieces[p].issued) begin
         if (row_err != pieces[p].read_err) begin
           $display("ERROR piece %0d read error %0d but row error %0d", p, pieces[p].read_err, row_err);
           errors++;
@@ -395,7 +417,7 @@ module rc_tb;
         $display("ERROR piece %0d served by the cache with an error that no fill of its line had", p);
         errors++;
       end
-      if (!row_err) begin
+      if (!row_err && !pieces[p].cut) begin
         for (int b = 0; b < pieces[p].beats; b++) begin
           if (pieces[p].got_data[b] !== pieces[p].expect_data[b]) begin
             if (errors < 20)
@@ -456,6 +478,8 @@ module rc_tb;
       fil_resp = r_stage_resp;
       pick_r_beat();
       iss_pop = iss_valid && ($urandom_range(99) >= iss_stall_pct);
+      drp_valid = iss_pop && iss_mshr_valid && cq_cancel[iss_tag] && !iss_mshr_merged;
+      drp_mshr = iss_mshr;
       drive_lookup();
     end
   end
@@ -474,6 +498,7 @@ module rc_tb;
     pieces[p].addr = addr;
     pieces[p].beats = beats;
     pieces[p].issued = 0;
+    pieces[p].cut = 0;
     pieces[p].read_err = 0;
     pieces[p].done = 0;
     send_queue.push_back(p);
@@ -503,6 +528,10 @@ module rc_tb;
     rst_n = 1'b0;
     lkp_valid = 1'b0;
     iss_pop = 1'b0;
+    drp_valid = 1'b0;
+    drp_mshr = '0;
+    cq_cancel = '0;
+    cancelled_reads = 0;
     fil_valid = 1'b0;
     rwr_next = 1'b0;
     class_mask = {(NUM_CLASSES * CACHE_WAYS) {1'b1}};
@@ -820,6 +849,31 @@ module rc_tb;
     expect_counters("line of the new generation", 1, 0, 0, 0);
   endtask
 
+  // A cancelled job's miss is dropped with its MSHR unless another piece merged
+  // into it, and nothing merges into the MSHR of a cancelled piece.
+  task automatic test_cancel();
+    lat_min = 200;
+    lat_max = 300;
+    lkp_gap_pct = 0;
+    iss_stall_pct = 60;
+    for (int i = 0; i < 200; i++) begin
+      // three pieces in a row share a line, so merges meet cancels
+      void'(line_piece(9, 0, 0, (i / 3) % RC_SETS, 4000 + i / 3));
+      if (i == 60) begin
+        while (send_queue.size() > 20) @(posedge clk);
+        cq_cancel = 16'h00F0;
+      end
+    end
+    wait_idle();
+    cq_cancel = '0;
+    $display("METRIC rc_cancel build=%s cancelled_reads_sent=%0d", build_name, cancelled_reads);
+    // lines of dropped fills were not installed, others were
+    lat_min = 20;
+    lat_max = 40;
+    for (int i = 0; i < 67; i++) void'(line_piece(9, 0, 0, i % RC_SETS, 4000 + i));
+    wait_idle();
+  endtask
+
   // Mixed random traffic with errors, masks, deaths and invalidations; data only.
   task automatic test_random();
     lat_min = 5;
@@ -872,6 +926,7 @@ module rc_tb;
       "rc_sweep": test_sweep();
       "rc_invalidate": test_invalidate();
       "rc_generations": test_generations();
+      "rc_cancel": test_cancel();
       "rc_random": test_random();
       default: begin
         $display("ERROR unknown test %s", name);
@@ -915,6 +970,7 @@ module rc_tb;
       run("rc_sweep");
       run("rc_invalidate");
       run("rc_generations");
+      run("rc_cancel");
       run("rc_random");
     end
     $display("%0d passed, %0d failed, %0d known", passed, failed, known_count);
