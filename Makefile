@@ -15,6 +15,7 @@ help:
 	@echo "elab   Yosys elaboration checks on both builds"
 	@echo "test   numerics cross-check, unit and top-level tests"
 	@echo "throughput  forward throughput runs against the targets"
+	@echo "latency     cache-hit bag latency, large build limit 48 cycles, small build reported"
 	@echo "mutants     planted one-line faults against their tests"
 
 # LINT

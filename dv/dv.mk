@@ -2,7 +2,7 @@ PYTHON  ?= python3
 DV_JOBS ?=
 DV_ARGS := $(if $(DV_JOBS),-j $(DV_JOBS))
 
-.PHONY: test-top-large test-top-small throughput
+.PHONY: test-top-large test-top-small throughput latency
 
 test-top-large:
 	$(PYTHON) dv/run_tests.py --build large $(DV_ARGS)
@@ -12,3 +12,6 @@ test-top-small:
 
 throughput:
 	$(PYTHON) dv/run_tests.py --build both --list dv/tests/throughput.list $(DV_ARGS)
+
+latency:
+	$(PYTHON) dv/run_tests.py --build both --list dv/tests/latency.list $(DV_ARGS)

@@ -179,16 +179,24 @@ def main():
             name, build_name, seed, ok, reason, metrics, seconds, log = outcome
             for m in metrics:
                 print(f"  {build_name:5} {m}")
-            state = "PASS" if ok else "FAIL"
+            why = is_known(known, name, build_name, seed)
+            state = "PASS" if ok else "KNOWN" if why else "FAIL"
             print(f"{state} {name:18} {build_name:5} seed {seed:<4} {seconds:6.1f} s"
                   + ("" if ok else f"  {reason}"), flush=True)
+            if ok and why:
+                print(f"KNOWN-PASS {name} {build_name} {seed}: listed as known but passed", flush=True)
+    known_passes = []
     for name, build_name, seed, ok, reason, metrics, seconds, log in outcomes:
+        why = is_known(known, name, build_name, seed)
         if ok:
             passed += 1
+            if why:
+                known_passes.append(f"{name} {build_name} {seed}")
             continue
-        why = is_known(known, name, build_name, seed)
         if why:
             known_failures.append(f"{name} {build_name} seed {seed}: {why}")
+            if reason == "build failed":
+                print(f"KNOWN {name:18} {build_name:5} seed {seed:<4} build failed")
         else:
             failed += 1
             if reason == "build failed":
@@ -197,6 +205,10 @@ def main():
         print(f"known issues ({len(known_failures)} failed, not counted below):")
         for line in known_failures:
             print(f"  {line}")
+    if known_passes:
+        print(f"known issues that passed ({len(known_passes)}), to be taken off the list:")
+        for line in known_passes:
+            print(f"  KNOWN-PASS {line}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or failed_builds else 0
 

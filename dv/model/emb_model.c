@@ -398,6 +398,47 @@ static int rule_resp(uint64_t lo, uint64_t hi, int is_write)
   return 0;
 }
 
+/* ONE-SHOT READ ERRORS */
+/* A one-shot rule fails the next reads of its range and then lets them pass. Which reads failed is
+   learned from the error log, so the jobs submitted while such a rule exists are checked at the
+   end of the test, when every record has been drained. */
+typedef struct {
+  uint64_t lo, hi;
+  int resp, left;
+} once_t;
+
+static once_t once_rules[16];
+static int once_count;
+static int final_phase;
+
+void emb_mem_err_once(long long lo, long long hi, int resp, int count)
+{
+  if (once_count < 16) {
+    once_t *o = &once_rules[once_count++];
+    o->lo = (uint64_t)lo;
+    o->hi = (uint64_t)hi;
+    o->resp = resp;
+    o->left = count;
+  }
+}
+
+int emb_mem_err_once_left(void)
+{
+  int i, n = 0;
+  for (i = 0; i < once_count; i++) n += once_rules[i].left;
+  return n;
+}
+
+static int once_hit(uint64_t lo, uint64_t hi)
+{
+  int i;
+  uint64_t blo = lo & ~(uint64_t)(beat_bytes - 1);
+  uint64_t bhi = (hi + beat_bytes - 1) & ~(uint64_t)(beat_bytes - 1);
+  for (i = 0; i < once_count; i++)
+    if (once_rules[i].lo < bhi && once_rules[i].hi > blo) return 1;
+  return 0;
+}
+
 int emb_mem_latency(int port, long long addr, int lat_min, int lat_max)
 {
   int i;
@@ -598,6 +639,7 @@ typedef struct {
   int nev, ev_cap;
   int need_fault_code;
   int fault_seen;
+  int late_check;
 } job_t;
 
 typedef struct {
@@ -766,6 +808,7 @@ int emb_js_submit(int ring)
   j->k = k;
   j->state = 1;
   j->cookie = ((uint32_t)(reset_gen & 0xFFF) << 20) | ((uint32_t)ring << 16) | (uint32_t)k;
+  j->late_check = once_count > 0;
   c = j->cmd;
 
   /* bag lengths */
@@ -1002,6 +1045,8 @@ static void add_event(job_t *j, int code, int bag, int pos, int must, int fault)
   e->matched = 0;
 }
 
+static int logged_row_error(const job_t *j, int bag, int pos);
+
 /* Expected vector of bag b. Returns 0 when the bag can only be closed. */
 static int bag_compute(jobctx_t *x, int b, bagres_t *res, int record)
 {
@@ -1032,6 +1077,7 @@ static int bag_compute(jobctx_t *x, int b, bagres_t *res, int record)
     } else {
       uint64_t ra = d->base + (uint64_t)index * (uint64_t)d->stride;
       resp = rule_resp(ra, ra + (uint64_t)d->row_bytes, 0);
+      if (resp < 2 && once_hit(ra, ra + (uint64_t)d->row_bytes)) resp = logged_row_error(x->j, b, (int)k);
       if (resp >= 2) {
         if (d->policy) {
           if (record) add_event(x->j, resp == 2 ? 2 : 3, b, (int)k, 0, 1);
@@ -1224,6 +1270,10 @@ static void check_job(job_t *j)
   x.first_row_fault_bag = -1;
   x.write_err_bag = -1;
 
+  if (j->late_check && !final_phase) {
+    j->stream_deferred = 1;
+    return;
+  }
   if (j->epoch >= epoch_count) {
     failf("ring %d cmd %d: epoch %d in the record, only %d commits were made", j->ring, j->k,
           j->epoch, epoch_count - 1);
@@ -1400,11 +1450,23 @@ int emb_mem_rd_beat(int port, long long addr, svBitVecVal *data)
   uint8_t buf[64];
   int i;
   (void)port;
+  int resp, o;
   if (a >= count_lo && a < count_hi) count_beats++;
   mem_read(a, beat_bytes, buf);
+  resp = rule_resp(a, a + beat_bytes, 0);
+  for (o = 0; o < once_count; o++) {
+    once_t *r = &once_rules[o];
+    if (r->left > 0 && r->lo < a + beat_bytes && r->hi > a) {
+      r->left--;
+      resp = r->resp;
+      /* the failed beat carries inverted data, so a row that ignores the error shows it */
+      for (i = 0; i < beat_bytes; i++) buf[i] = (uint8_t)~buf[i];
+      break;
+    }
+  }
   for (i = 0; i < 16; i++) data[i] = 0;
   for (i = 0; i < beat_bytes; i++) data[i / 4] |= (svBitVecVal)buf[i] << ((i % 4) * 8);
-  return rule_resp(a, a + beat_bytes, 0);
+  return resp;
 }
 
 int emb_mem_wr_beat(int port, long long addr, const svBitVecVal *data, const svBitVecVal *strb)
@@ -1503,6 +1565,19 @@ void emb_errrec(int d0, int d1, int d2, int d3)
   rec_count++;
 }
 
+/* Row read error logged for one index position of a job, 0 when none */
+static int logged_row_error(const job_t *j, int bag, int pos)
+{
+  int i;
+  for (i = 0; i < rec_count; i++) {
+    int code = recs[i].d[0] & 0xFF;
+    if ((code == 2 || code == 3) && recs[i].d[1] == j->cookie && (int)recs[i].d[2] == bag &&
+        (int)recs[i].d[3] == pos)
+      return code;
+  }
+  return 0;
+}
+
 static void match_records(void)
 {
   int i, r, k;
@@ -1598,6 +1673,7 @@ int emb_jobs_done(void)
 int emb_final_check(void)
 {
   int r, k, i;
+  final_phase = 1;
   for (r = 0; r < num_rings; r++)
     for (k = 0; k < 65536; k++) {
       job_t *j = rings[r]->jobs[k];
@@ -1645,6 +1721,7 @@ static void state_clear(void)
   expect_count = 0;
   burst_count = 0;
   watch_from = -1;
+  once_count = 0;
   reset_gen++;
 }
 

@@ -30,6 +30,8 @@ int emb_mem_wr_beat(int port, long long addr, const svBitVecVal *data, const svB
 int emb_mem_latency(int port, long long addr, int lat_min, int lat_max);
 void emb_mem_err_rule(long long lo, long long hi, int resp, int is_write);
 void emb_mem_err_clear(void);
+void emb_mem_err_once(long long lo, long long hi, int resp, int count);
+int emb_mem_err_once_left(void);
 void emb_mem_lat_rule(long long lo, long long hi, int lat_min, int lat_max);
 void emb_mem_lat_clear(void);
 void emb_mem_wlat_rule(long long lo, long long hi, int lat_min, int lat_max);

@@ -52,7 +52,12 @@ module emb_axi_mem #(
     // COUNTERS
     output longint              row_beats,
     output longint              ctrl_beats,
-    output int                  outstanding
+    output int                  outstanding,
+    input  longint              range_lo,           // row bursts counted in [range_lo, range_hi)
+    input  longint              range_hi,
+    output longint              range_ars,
+    input  longint              watch_addr,         // R handshake of the beat holding this byte
+    output longint              watch_cycle
 );
   import emb_dpi_pkg::*;
 
@@ -139,12 +144,17 @@ module emb_axi_mem #(
       rlast <= 1'b0;
       row_beats <= 0;
       ctrl_beats <= 0;
+      range_ars <= 0;
+      watch_cycle <= -1;
     end else begin
       int s, lat, resp, b;
       bit [511:0] beat;
 
       // R handshake
       if (rvalid && rready) begin
+        if (watch_addr >= 0 &&
+            beat_addr(slot_addr[current], int'(slot_beat[current])) == beat_addr(48'(watch_addr), 0))
+          watch_cycle <= cycle;
         if (PORT == 0 && rid >= 8'hC0) ctrl_beats <= ctrl_beats + 1;
         else row_beats <= row_beats + 1;
         slot_beat[current] = slot_beat[current] + 8'd1;
@@ -185,6 +195,9 @@ module emb_axi_mem #(
         slot_seq[free_slot] = id_issued[arid];
         slot_err_beat[free_slot] = (err_burst != 0 && burst_number == err_burst &&
                                     !(PORT == 0 && arid >= 8'hC0)) ? err_beat : -1;
+        if (!(PORT == 0 && arid >= 8'hC0) && longint'(araddr) >= range_lo &&
+            longint'(araddr) < range_hi)
+          range_ars <= range_ars + 1;
         id_issued[arid] = id_issued[arid] + 1;
         busy_count = busy_count + 1;
         emb_mem_ar(PORT, int'(arid), longint'(araddr), int'(arlen),

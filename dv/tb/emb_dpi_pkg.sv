@@ -24,6 +24,9 @@ package emb_dpi_pkg;
   import "DPI-C" function void emb_mem_err_rule(input longint lo, input longint hi, input int resp,
                                                 input int is_write);
   import "DPI-C" function void emb_mem_err_clear();
+  import "DPI-C" function void emb_mem_err_once(input longint lo, input longint hi, input int resp,
+                                                input int count);
+  import "DPI-C" function int emb_mem_err_once_left();
   import "DPI-C" function void emb_mem_lat_rule(input longint lo, input longint hi,
                                                 input int lat_min, input int lat_max);
   import "DPI-C" function void emb_mem_lat_clear();

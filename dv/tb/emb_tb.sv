@@ -142,6 +142,11 @@ module emb_tb;
   longint row_beats [NUM_PORTS];
   longint ctrl_beats[NUM_PORTS];
   int     outstanding[NUM_PORTS];
+  longint range_ars[NUM_PORTS];
+  longint watch_cycle[NUM_PORTS];
+  longint ar_range_lo = 0;
+  longint ar_range_hi = 0;
+  longint r_watch_addr = -1;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_mem
     emb_axi_mem #(
@@ -190,7 +195,12 @@ module emb_tb;
         .bready(m_axi_bready[p]),
         .row_beats(row_beats[p]),
         .ctrl_beats(ctrl_beats[p]),
-        .outstanding(outstanding[p])
+        .outstanding(outstanding[p]),
+        .range_lo(ar_range_lo),
+        .range_hi(ar_range_hi),
+        .range_ars(range_ars[p]),
+        .watch_addr(p == 0 ? r_watch_addr : -1),
+        .watch_cycle(watch_cycle[p])
     );
   end
 
@@ -212,6 +222,13 @@ module emb_tb;
       .beats(stream_beats),
       .bags(stream_bags)
   );
+
+  // TLAST HANDSHAKES
+  longint tlast_cycle = -1;
+  always @(posedge clk) begin
+    if (rst_n && m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1 && m_axis_tlast === 1'b1)
+      tlast_cycle <= cycle;
+  end
 
   // PROTOCOL CHECKS
   emb_tb_checks #(
@@ -440,6 +457,7 @@ module emb_tb;
   endtask
 
 `include "emb_tests.svh"
+`include "emb_rc_tests.svh"
 
   // TEST SELECTION
   initial begin
@@ -477,6 +495,19 @@ module emb_tb;
       "rings_tag_release": test_rings_tag_release();
       "rings_two_stream": test_rings_two_stream();
       "corner_read_error": test_corner_read_error();
+      "fwd_one_row": test_fwd_one_row();
+      "fwd_mixed_len": test_fwd_mixed_len();
+      "fwd_b2b_rings": test_fwd_b2b_rings();
+      "fwd_wsum_int64": test_fwd_wsum_int64();
+      "fwd_oor_pair": test_fwd_oor_pair();
+      "fwd_abort_pair": test_fwd_abort_pair();
+      "latency": test_latency();
+      "rc_hot": test_rc_hot();
+      "rc_merge": test_rc_merge();
+      "rc_class": test_rc_class();
+      "rc_swap": test_rc_swap();
+      "rc_read_error": test_rc_read_error();
+      "rc_abort_reuse": test_rc_abort_reuse();
       default: fail({"unknown test ", test_name});
     endcase
     errlog_poll = 1'b0;

@@ -764,8 +764,13 @@
     wait_done(200000);
   endtask
 
-  // Abort with reads outstanding, then commits until the version slot of the aborted jobs is reused
-  task automatic commit_abort_part(input bit setup_rings);
+  // Abort with reads outstanding, then commits until the version slot of the aborted jobs is reused.
+  // With hot_rows set every job reads only rows below it, so each version uses the same lines.
+  task automatic commit_abort_js(input int hot_rows);
+    if (hot_rows != 0) emb_js_set("idx_hi", hot_rows);
+  endtask
+
+  task automatic commit_abort_part(input bit setup_rings, input int hot_rows = 0);
     longint base;
     int value, slot_old, ci;
     base = emb_tbl_prepare(6, FMT_FP16, 64, 512, 0, 0, 0, 0, 0);
@@ -780,6 +785,7 @@
     slot_old = value & 3;
     for (int i = 0; i < 4; i++) begin
       js_basic(6, 4, 6, 8);
+      commit_abort_js(hot_rows);
       submit(0);
     end
     repeat (700) @(posedge clk);
@@ -810,6 +816,7 @@
       rd(ring_reg(1, 'h18), ci);
       js_basic(6, 3, 4, 8);
       emb_js_set("repeat_pct", 30);
+      commit_abort_js(hot_rows);
       submit(1);
       wait_ci(1, (ci & 'hFFFF) + 1);
     end
@@ -821,6 +828,16 @@
     wait_done(200000);
     emb_ring_abort_ok(0, 0);
     emb_mem_lat_clear();
+
+    // the reused slot's rows read again, from the cache where it holds them
+    if (hot_rows != 0) begin
+      for (int i = 0; i < 4; i++) begin
+        js_basic(6, 4, 6, 8);
+        commit_abort_js(hot_rows);
+        submit(i % 2);
+      end
+      wait_done(100000);
+    end
   endtask
 
   task automatic test_commit();
@@ -1038,4 +1055,265 @@
     end
     tp_running = 1'b0;
     wait_done(400000);
+  endtask
+
+  // EXPANDER
+  // Tables for the expander tests: short FP16 rows, long FP32 rows, INT8 rows and a fault-policy
+  // FP16 table, each with enough rows for INT64 indices above 2^31 to be out of range.
+  task automatic fwd_tables();
+    table_cfg(0, FMT_FP16, 64, 5000, 0, 0, 0, 0);
+    table_cfg(1, FMT_FP32, 128, 3000, 0, 0, 0, 0);
+    table_cfg(2, FMT_INT8, 40, 3000, 0, 0, 0, 1);
+    table_cfg(3, FMT_FP16, 16, 3000, 0, 0, 1, 0);
+    table_cfg(4, FMT_BF16, 300, 2000, 0, 0, 0, 0);
+    ring_cfg(0, 6, 1);
+    ring_cfg(1, 6, 1);
+    commit();
+  endtask
+
+  // One-row bags on every format and pooling mode, many bags per job
+  task automatic test_fwd_one_row();
+    set_fast();
+    cfg_tready = 100;
+    fwd_tables();
+    for (int i = 0; i < 12; i++) begin
+      int t = i % 5 == 3 ? 0 : i % 5;
+      js_basic(t, 24 + emb_rand(40), 1, 1);
+      emb_js_set("pool", i % 4);
+      emb_js_set("wflag", i % 4 == 1 || emb_rand(2));
+      emb_js_set("ofmt", emb_rand(3));
+      emb_js_set("idx64", i % 3 == 0);
+      emb_js_set("empty_pct", i % 4 == 2 ? 10 : 0);
+      submit(i % 2);
+    end
+    wait_done(200000);
+  endtask
+
+  // Bags of 1 to 300 rows mixed with empty and one-row bags
+  task automatic test_fwd_mixed_len();
+    set_fast();
+    fwd_tables();
+    for (int i = 0; i < 8; i++) begin
+      int t = i % 3 == 2 ? 2 : i % 2;
+      js_basic(t, 4 + emb_rand(6), 1, 300);
+      emb_js_set("pool", emb_rand(4));
+      emb_js_set("wflag", 1);
+      emb_js_set("empty_pct", 15);
+      emb_js_set("repeat_pct", 10);
+      emb_js_set("idx64", emb_rand(2));
+      emb_js_set("ofmt", emb_rand(3));
+      emb_js_set("mem", i == 5);
+      submit(i % 2);
+      js_basic(0, 6, 1, 1);
+      submit(1 - i % 2);
+    end
+    wait_done(300000);
+  endtask
+
+  // Jobs of one bag, back to back on two rings, so job boundaries come every few rows. The
+  // stream is parsed by TID, TUSER and the records, as rings_two_stream does.
+  task automatic test_fwd_b2b_rings();
+    int first, k, tag;
+    int pending_k[2][$];
+    set_fast();
+    cfg_tready = 100;
+    cfg_r_stall = 0;
+    fwd_tables();
+    first = emb_stream_bags();
+    for (int i = 0; i < 40; i++) begin
+      for (int r = 0; r < 2; r++) begin
+        js_basic(r == 0 ? 0 : emb_rand(2), 1, 1, 6);
+        emb_js_set("pool", emb_rand(4));
+        emb_js_set("wflag", 1);
+        submit_only(r, k);
+        pending_k[r].push_back(k);
+      end
+    end
+    doorbell(0);
+    doorbell(1);
+    wait_done(200000);
+    for (int seq = first; seq < emb_stream_bags(); seq++) begin
+      int tid = emb_stream_tid(seq), current;
+      if (tid > 1 || pending_k[tid].size() == 0) begin
+        fail($sformatf("stream bag %0d carries TID %0d with no job of that ring left", seq, tid));
+        break;
+      end
+      current = pending_k[tid].pop_front();
+      if (emb_rec_field(tid, current, "seq") != seq)
+        fail($sformatf("ring %0d cmd %0d: record gives sequence %0d, its bag is %0d", tid, current,
+                       emb_rec_field(tid, current, "seq"), seq));
+      tag = int'(emb_rec_field(tid, current, "tag"));
+      if ((emb_stream_tuser(seq) & 15) != tag)
+        fail($sformatf("stream bag %0d carries tag %0d, record tag %0d", seq, emb_stream_tuser(seq) & 15, tag));
+    end
+    for (int r = 0; r < 2; r++)
+      if (pending_k[r].size() != 0) fail($sformatf("ring %0d: %0d jobs without a stream bag", r, pending_k[r].size()));
+  endtask
+
+  // Weighted sums with INT64 indices and offsets, with indices that are out of range only in
+  // their upper half
+  task automatic test_fwd_wsum_int64();
+    set_fast();
+    fwd_tables();
+    for (int i = 0; i < 10; i++) begin
+      int t = i % 3 == 1 ? 1 : i % 3 == 2 ? 4 : 0;
+      js_basic(t, 6 + emb_rand(10), 1, 40);
+      emb_js_set("pool", 1);
+      emb_js_set("wflag", 1);
+      emb_js_set("wmix", i % 4 == 3);
+      emb_js_set("idx64", 1);
+      emb_js_set("repeat_pct", 20);
+      emb_js_set("ofmt", emb_rand(3));
+      if (i % 2) begin
+        emb_js_force(3, 64'h1_0000_0005);
+        emb_js_force(4, 64'h8000_0000_0000_0002);
+      end
+      submit(i % 2);
+    end
+    wait_done(300000);
+  endtask
+
+  // Out-of-range indices at even and odd positions, alone and in pairs, under the zero policy
+  // (tables 0 and 1) and the fault policy (table 3)
+  task automatic test_fwd_oor_pair();
+    set_fast();
+    fwd_tables();
+    // the log holds 64 records, so it is drained after each job
+    for (int i = 0; i < 6; i++) begin
+      js_basic(i % 2, 6, 1, 16);
+      emb_js_set("oor_pct", 10 + 10 * (i % 3));
+      emb_js_set("idx64", i >= 3);
+      emb_js_set("pool", emb_rand(4));
+      emb_js_set("wflag", 1);
+      emb_js_force(4, -1);
+      emb_js_force(5, 5000 + i);
+      submit(i % 2);
+      wait_done(100000);
+      drain_errlog();
+    end
+    for (int pos = 0; pos < 8; pos++) begin
+      js_basic(3, 4, 3, 3);
+      emb_js_set("idx64", pos % 3 == 0);
+      emb_js_force(pos + 1, pos % 2 ? 3000 : -7);
+      if (pos % 4 == 3) emb_js_force(pos + 2, 3001);
+      if (pos % 3 == 0) emb_js_force(pos, 64'h1_0000_0001);
+      submit(pos % 2);
+    end
+    wait_done(200000);
+  endtask
+
+  // Aborts of ring 0 while its rows are slow, so both rows of an issue cycle are in flight, with
+  // ring 1 running on. Each abort is followed by a resume and a job that must complete OK.
+  task automatic test_fwd_abort_pair();
+    longint base;
+    int k, status;
+    set_fast();
+    fwd_tables();
+    base = emb_tbl_prepare(5, FMT_FP16, 64, 4096, 0, 0, 0, 0, 0);
+    table_write(5);
+    emb_mem_lat_rule(base, base + 4096 * 128 + 4096, 300, 600);
+    commit();
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 4; i++) begin
+        js_basic(5, 8, 20, 40);
+        emb_js_set("pool", emb_rand(4));
+        emb_js_set("wflag", 1);
+        submit_only(0, k);
+        js_basic(0, 3, 2, 8);
+        submit_only(1, k);
+      end
+      doorbell(0);
+      doorbell(1);
+      repeat (400 + 300 * round + emb_rand(200)) @(posedge clk);
+      emb_ring_abort_ok(0, 1);
+      wr(ring_reg(0, 'h28), 2);
+      emb_watch(base, base + 4096 * 128 + 4096, cycle + 8);
+      wait_int(16, 50000);
+      if (emb_watch_violations() != 0)
+        fail($sformatf("ring 0 reported idle with %0d reads of its jobs outstanding", emb_watch_violations()));
+      emb_watch(0, 0, -1);
+      wr('h018, 1 << 16);
+      wr(ring_reg(0, 'h28), 4);
+      wait_done(100000);
+      emb_ring_abort_ok(0, 0);
+      js_basic(5, 2, 2, 6);
+      submit_only(0, k);
+      doorbell(0);
+      wait_done(100000);
+      if (emb_rec_field(0, k, "status") != 0) fail($sformatf("job after resume %0d did not complete OK", round));
+    end
+  endtask
+
+  // LATENCY
+  // A bag of eight FP16 rows of dimension 64 whose INT32 indices sit in one R beat, on a quiet
+  // engine with TREADY high. The rows are read first by warm-up jobs, and the measured run must hit
+  // on every row. The index beat is held back in memory so that it is the last control beat to
+  // arrive, and the count runs from its R handshake to the TLAST handshake of the bag.
+  task automatic latency_job(output int k, output int cycles);
+    longint idx;
+    js_basic(0, 1, 8, 8);
+    for (int i = 0; i < 8; i++) emb_js_force(i, 10 + 3 * i);
+    submit_only(0, k);
+    idx = emb_job_field(0, k, "idx");
+    emb_mem_lat_clear();
+    emb_mem_lat_rule(idx, idx + 64, 200, 200);
+    r_watch_addr = idx;
+    doorbell(0);
+    wait_done(20000);
+    cycles = int'(tlast_cycle - watch_cycle[0]);
+    r_watch_addr = -1;
+    emb_mem_lat_clear();
+  endtask
+
+  task automatic test_latency();
+    int k, cycles = -1, best = -1, value, hit_run = 0;
+    bit err;
+    longint hits_before[NUM_PORTS], lookups_before[NUM_PORTS];
+    cfg_lat_min = 20;
+    cfg_lat_max = 40;
+    cfg_r_stall = 0;
+    cfg_ar_bp = 0;
+    cfg_interleave = 0;
+    cfg_tready = 100;
+    table_cfg(0, FMT_FP16, 64, 1024, 0, 0, 0, 0);
+    ring_cfg(0, 4, 1);
+    commit();
+    for (int i = 0; i < 4; i++) latency_job(k, cycles);
+    for (int attempt = 0; attempt < 4 && !hit_run; attempt++) begin
+      int hits = 0, lookups = 0;
+      bit counted = 1'b1;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        hits_before[p] = 0;
+        lookups_before[p] = 0;
+        for (int c = 0; c < 4; c++) begin
+          apb.read('h0C0 + 'h10 * p + 4 * c, value, err);
+          if (err) counted = 1'b0;
+          if (c == 0) hits_before[p] = value;
+          lookups_before[p] += value;
+        end
+      end
+      repeat (200) @(posedge clk);
+      latency_job(k, cycles);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        longint sum = 0;
+        for (int c = 0; c < 4; c++) begin
+          apb.read('h0C0 + 'h10 * p + 4 * c, value, err);
+          if (err) counted = 1'b0;
+          if (c == 0) hits += value - int'(hits_before[p]);
+          sum += value;
+        end
+        lookups += int'(sum - lookups_before[p]);
+      end
+      $display("latency run %0d: %0d cycles, %0d hits of %0d lookups%s", attempt, cycles, hits, lookups,
+               counted ? "" : " (cache counters not readable)");
+      if (best < 0 || cycles < best) best = cycles;
+      if (!counted) break;
+      if (hits == 8 && lookups == 8) begin
+        hit_run = 1;
+        best = cycles;
+      end
+    end
+    $display("METRIC latency_cycles %0d %s", best, EMB_BUILD_SMALL ? "none" : "48");
+    if (!hit_run) fail("the measured bag did not hit the cache on all eight rows");
+    else if (!EMB_BUILD_SMALL && best > 48) fail($sformatf("bag latency %0d cycles, the limit is 48", best));
   endtask

@@ -67,6 +67,7 @@ header.
 | `make test` | NumPy/ml-dtypes cross-check of the C model's numerics, unit testbenches and top-level tests on both builds |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.list` |
 | `make throughput` | the forward throughput runs against the targets (not part of CI) |
+| `make latency` | the cache-hit bag latency on both builds, against 48 cycles on the large build (also one run of `make test`) |
 
 The test command, which CI runs through `.ci/run`, is:
 
@@ -75,7 +76,9 @@ make lint elab test mutants
 ```
 
 Tests that are known to fail are listed in `dv/tests/known_issues.list`.
-They run and are reported, but do not fail the command.
+They run and are reported as `KNOWN`, but do not fail the command. A listed
+test that passes is reported as `KNOWN-PASS`, so that it can come off the
+list.
 
 ## Measured results
 
