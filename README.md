@@ -101,9 +101,13 @@ Measured by `make throughput` (seed 1).
 | `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
 | `make mutants` (units whose own tests pass) | 5 killed, 0 survived | all killed or waived |
 
-The bag latency target (48 cycles for eight cache-hit FP16 rows of dimension
-64) needs the cache and is not measured. The cycle count in
-`doc/design.rst` comes to 54 from the design.
+The bag latency target is 48 cycles for eight cache-hit FP16 rows of
+dimension 64 on the large build, from the R handshake of the index beat to
+the TLAST handshake. `make latency` measures it on both builds and fails
+unless every row hit in the cache. Without the cache the rows miss, and the
+same bag takes 90 cycles on the large build and 102 on the small one with
+memory latencies of 20 to 40 cycles. The cycle count in `doc/design.rst`
+comes to 54 from the design.
 
 ## Known issues
 
