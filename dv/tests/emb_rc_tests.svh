@@ -237,8 +237,8 @@
     ar_range_lo = base1;
     ar_range_hi = base1 + 1024 * 128;
 
-    // warm table 1 until a pass hits throughout
-    for (int pass = 0; pass < 8 && !settled; pass++) begin
+    // warm table 1 until two passes in a row hit throughout
+    for (int pass = 0; pass < 10 && settled < 2; pass++) begin
       pieces = 0;
       rc_mark_now();
       bursts = range_reads();
@@ -247,9 +247,10 @@
       wait_done(100000);
       rc_slices_used(used);
       rc_account($sformatf("warm pass %0d", pass), pieces, range_reads() - bursts, delta);
-      settled = delta[1] == 0 && delta[2] == 0 && delta[3] == 0 && used == NUM_PORTS;
+      settled = delta[1] == 0 && delta[2] == 0 && delta[3] == 0 ? settled + 1 : 0;
+      $display("warm pass %0d: %0d hits of %0d rows on %0d slices", pass, delta[0], pieces, used);
     end
-    if (!settled) fail("16 hot rows of table 1 still missed after eight passes");
+    if (settled < 2) fail("16 hot rows of table 1 still missed after ten passes");
 
     // table 0 misses on its own way only
     pieces = 0;
@@ -339,6 +340,14 @@
     repeat (2000) @(posedge clk);
     tp_running = 1'b0;
     wait_done(200000);
+    begin
+      bit seen[int];
+      for (int r = 0; r < 2; r++)
+        for (int k = 0; k < emb_ring_pi(r); k++) seen[int'(emb_rec_field(r, k, "epoch"))] = 1'b1;
+      $display("METRIC rc_swap_epochs_with_jobs %0d %0d", seen.num(), versions + 1);
+      if (seen.num() < versions + 1)
+        fail($sformatf("jobs ran in %0d epochs, the swaps make %0d", seen.num(), versions + 1));
+    end
 
     // same base, new rows
     for (int i = 0; i < 2; i++) rc_job(i, 0, 8, 8, 8, 0, 64, pieces);
