@@ -67,6 +67,7 @@ header.
 | `make test` | NumPy/ml-dtypes cross-check of the C model's numerics, unit testbenches and top-level tests on both builds |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.list` |
 | `make throughput` | the forward throughput runs against the targets (not part of CI) |
+| `make latency` | the cache-hit bag latency on both builds, against 48 cycles on the large build (also one run of `make test`) |
 
 The test command, which CI runs through `.ci/run`, is:
 
@@ -75,7 +76,9 @@ make lint elab test mutants
 ```
 
 Tests that are known to fail are listed in `dv/tests/known_issues.list`.
-They run and are reported, but do not fail the command.
+They run and are reported as `KNOWN`, but do not fail the command. A listed
+test that passes is reported as `KNOWN-PASS`, so that it can come off the
+list.
 
 ## Measured results
 
@@ -103,9 +106,13 @@ limits).
 | `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
 | `make mutants` (units whose own tests pass) | 5 killed, 0 survived | all killed or waived |
 
-The bag latency target (48 cycles for eight cache-hit FP16 rows of dimension
-64) needs the cache and is not measured. The cycle count in
-`doc/design.rst` comes to 52 from the design.
+The bag latency target is 48 cycles for eight cache-hit FP16 rows of
+dimension 64 on the large build, from the R handshake of the index beat to
+the TLAST handshake. `make latency` measures it on both builds and fails
+unless every row hit in the cache. Without the cache the rows miss, and the
+same bag takes 90 cycles on the large build and 102 on the small one with
+memory latencies of 20 to 40 cycles. The cycle count in `doc/design.rst`
+comes to 54 from the design.
 
 ## Known issues
 
