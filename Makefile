@@ -16,6 +16,7 @@ help:
 	@echo "test   numerics cross-check, unit and top-level tests"
 	@echo "throughput  forward throughput runs against the targets"
 	@echo "mutants     planted one-line faults against their tests"
+	@echo "model       Murphi models of the row cache, checked with rumur"
 
 # LINT
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
@@ -39,5 +40,6 @@ elab-%:
 include dv/unit.mk
 include dv/unit/units.mk
 include dv/dv.mk
+include model/model.mk
 
 test: crosscheck test-unit-red test-unit-rob test-top-large test-top-small
