@@ -588,6 +588,11 @@ output unit.
 
 .. include:: design/out.rst
 
+Models
+------
+
+.. include:: design/model.rst
+
 Latency of a cache-hit bag
 --------------------------
 

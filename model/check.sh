@@ -57,7 +57,7 @@ if [ -z "$edit" ]; then
     exit 1
 fi
 if [ "$status" -ne 0 ] && grep -Eq '^[[:space:]]*[0-9]+ error\(s\) found' "$log"; then
-    reason=$(grep -m1 -A2 'error trace for the error' "$log" | sed -n 3p | sed -E 's/^[[:space:]]*//')
+    reason=$(grep -m1 -E 'Assertion failed|invariant .* failed|liveness property|deadlock|undefined|out-of-range' "$log" | sed -E 's/^[[:space:]]*//')
     echo "PASS $name: planted bug found ($reason) in $seconds s"
     exit 0
 fi

@@ -1,6 +1,6 @@
 # MURPHI MODELS
 MODEL_DIR     := $(BUILD_DIR)/model
-MODEL_SOURCES := model/cache_life.m
+MODEL_SOURCES := model/cache_life.m model/rc_pipe.m
 MODEL_PLANTED := model/planted.tsv
 
 .PHONY: model

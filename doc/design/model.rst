@@ -1,0 +1,113 @@
+The cache protocol is checked by two Murphi models in ``model/``, run by
+``make model`` with rumur. Each model runs at the smallest size where
+requests collide, and each must finish within five minutes. A message or
+beat that a state does not expect stops the run with an error.
+
+Version and line life cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``model/cache_life.m`` follows one table through commits, jobs and the
+cache of one slice at the level of messages. Its size is two version slots,
+one line in a cache of two sets with one way each, one MSHR, and two job
+tags. A job is forward or backward. A forward job reads one line piece, and a
+backward job writes one row.
+
+The model contains commit (only with a free slot and no backward job in
+flight), dispatch with the version stamp, abort, retire, lookup, merge,
+allocation, non-allocating reads, fills with or without an error, the
+backward start pulse that ages every MSHR of its version, invalidation ahead
+of the write, the death of a replaced slot, the sweep with its wrap count,
+and slot reuse. A memory read is served at any time between its issue and
+its return, so a write may land before or after it. Data carries the
+incarnation of its version slot (which flips at every reuse), the number of
+backward writes it contains, and whether its read failed.
+
+It checks:
+
+* every delivered piece without an error holds data of its own version, no
+  older than memory held at its lookup, and never data of a failed read;
+* every valid line holds the current content of a live, replaced or dead
+  version, with no error;
+* a free slot has no line, MSHR or job;
+* from every state, all jobs can retire and every replaced slot can become
+  free (liveness).
+
+We had to decide the following, and the RTL must keep to it:
+
+* A miss allocates only while ``bwd_busy`` of its version is low, and merges
+  only into an MSHR that no backward start has aged. A fill installs only
+  when it had no error and its MSHR was not aged.
+* A way whose fill is pending is neither a victim nor cleared by an
+  invalidation. Its MSHR is aged by then, so it installs nothing.
+* A forward job retires only when every read it issued has returned, also
+  after an abort. A replaced slot dies when no job stamped with it is in
+  flight, and is freed after two wraps of the sweep.
+* The check on writes is stronger than the barrier rule: a lookup made
+  after a write has landed must see it.
+
+It leaves out a second slice (with two slices the run took more than five
+minutes), sectors and more than one way, class masks (a miss may choose to
+bypass, which stands for an empty mask), more than one table, the row fence,
+the read half of a backward update, and more than one write per row and
+version. A commit is applied at once when its conditions hold, because the
+pending state only delays it.
+
+Cache pipeline
+~~~~~~~~~~~~~~
+
+``model/rc_pipe.m`` is the pipeline of one ``emb_rc`` slice cycle by cycle,
+as the row cache design describes it. One rule firing is one clock cycle.
+In each cycle the environment may offer a piece at the intake, return the
+R beat of an outstanding read with or without an error, start a backward
+job that invalidates a line, or land its write. The model holds the ROB
+beats, the compare stage with its registered tags and MSHR match, the line
+tags, line state and data banks, the hit queue, the sequencer, the issue
+queue, the MSHRs with their merge entries, the read IDs, the R input
+register and the ROB write stage. The tag port goes to the invalidation,
+then to the piece at allocation, then to an install. Allocation stalls
+while the hit queue or the issue queue lacks room for the piece in compare
+and the new one. The sequencer gives way to a fill on the same bank and to
+an R beat in the next cycle.
+
+Its size is one set of two ways, two lines, one sector of one beat, two
+MSHRs, one merge entry, two hit queue and two issue queue entries, one read
+ID and two ROB beats.
+
+It checks:
+
+* every ROB beat is written exactly once, by the read or the hit of its own
+  piece, with content that memory held at some time between the lookup and
+  the write;
+* at most one ROB write per cycle;
+* every valid line holds the current content of memory;
+* a way is pending for exactly one MSHR, and a line has at most one live
+  MSHR;
+* from every state the pipeline can drain (liveness).
+
+We had to decide the following, and the RTL must keep to it:
+
+* An install checks the stale bit in the cycle it takes the tag port. A fill
+  that completed before a backward start must not install afterwards: with
+  the install decided at the fill, the model found a line installed in the
+  compare cycle of the invalidation, after its tags had been read, which
+  kept the old row after the write.
+* An error replay also waits while an R beat will be written into the ROB
+  in the next cycle, because it uses the ROB write port.
+* The compare stage must see the MSHR allocated by the piece one cycle
+  ahead. Without it two live MSHRs for one line were found.
+
+It leaves out sectors and multi-beat pieces (so the sector fill of a
+present line is not covered), more sets and ways, class masks (every way is
+permitted), versions and the sweep (covered by the life cycle model), tag
+cancel at the issue queue, the rule that an install takes the port ahead of
+allocation when eight MSHRs wait, the row fence, the counters, AXI bursts of
+more than one beat, and a second read ID. A larger ROB or a second read ID
+made the run take more than five minutes.
+
+Planted bugs
+~~~~~~~~~~~~
+
+``model/planted.tsv`` lists deliberate bugs, one ``sed`` expression each.
+``make model`` applies each to a copy of its model, and the row passes only
+when the copy fails its check. The models themselves must pass. A missing
+tool, a build error or a time-out of five minutes fails the target.

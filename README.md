@@ -66,12 +66,13 @@ header.
 | `make elab` | Yosys (read_slang) elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
 | `make test` | NumPy/ml-dtypes cross-check of the C model's numerics, unit testbenches and top-level tests on both builds |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.list` |
+| `make model` | the Murphi models of the row cache in `model/` with rumur, and their planted bugs |
 | `make throughput` | the forward throughput runs against the targets (not part of CI) |
 
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test mutants
+make lint elab test mutants model
 ```
 
 Tests that are known to fail are listed in `dv/tests/known_issues.list`.
@@ -111,9 +112,9 @@ The bag latency target (48 cycles for eight cache-hit FP16 rows of dimension
 - The cache slice (`emb_rc`), the backward path (`emb_bwd`, `emb_opt`) and
   the backward expander are not built. A backward command completes with
   status `UNSUPPORTED`. The bag latency target depends on the cache.
-- The Murphi models (`make model`), `coverage`, `formal`, `synth` and `pnr`
-  targets do not exist yet. Timing at 400 MHz has only been estimated unit by
-  unit with Yosys and OpenSTA outside these targets, without wires.
+- The `coverage`, `formal`, `synth` and `pnr` targets do not exist yet.
+  Timing at 400 MHz has only been estimated unit by unit with Yosys and
+  OpenSTA outside these targets, without wires.
 - Of the 30 mutants in `dv/mutants/mutants.tsv`, only those of `emb_red`,
   `emb_fp32_add`, `emb_rd` and `emb_rob` run (in CI). The other 25 belong to
   units whose own tests are the top-level tests, and a mutant run per
