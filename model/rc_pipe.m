@@ -39,8 +39,6 @@ type
     line : line_t;
     sect : sect_t;
     acc  : array [wgen_t] of boolean;   -- contents it may return
-    data : data_t;                      -- when written without error
-    err  : boolean;
   end;
 
   -- Piece in the compare stage, with the tags read in its allocation cycle
@@ -113,7 +111,7 @@ type
     err   : boolean;
   end;
 
-  inv_state_t : enum { I_IDLE, I_REQ, I_CMP, I_READY, I_WRITE };
+  inv_state_t : enum { I_IDLE, I_REQ, I_CMP, I_WRITE };
 
   state_t : record
     -- intake and reorder buffer
@@ -204,14 +202,13 @@ end;
 procedure rob_write(var N : state_t; slot : rob_t; d : data_t; err : boolean);
 begin
   assert N.rob[slot].st = B_ALLOC "ROB beat written twice or not allocated";
-  N.rob[slot].st := B_WRITTEN;
-  N.rob[slot].err := err;
   if !err then
     assert d.line = N.rob[slot].line & d.sect = N.rob[slot].sect
       "ROB beat written with another piece's data";
     assert N.rob[slot].acc[d.wgen] "ROB beat written with stale data";
-    N.rob[slot].data := d;
   end;
+  undefine N.rob[slot];
+  N.rob[slot].st := B_WRITTEN;
 end;
 
 function merges_of(m : mshr_t) : boolean;
@@ -286,14 +283,16 @@ end;
 -- CLOCK
 -- piece: 0 none, else a one-beat piece of line (piece-1) / 2, sector
 -- (piece-1) % 2 offered at the intake. ret: 0 none, else the read whose R
--- beat is handed over, with an error when err. ctl: 0 none, 1 + l starts a
--- backward job that invalidates line l, 3 lands its write.
+-- beat is handed over, with an error when err (fills only, because an error
+-- on a non-allocating read only reaches its own ROB beat). ctl: 0 none, 1
+-- starts a backward job that invalidates line 0, 2 lands its write. Line 1
+-- is the same by symmetry.
 ruleset piece : 0..NUM_LINES*NUM_SECTS; ret : 0..NUM_IDS; err : boolean;
         ctl : 0..2 do
 rule "cycle"
-  (ret = 0 -> !err) &
+  (err -> ret > 0) &
+  (ret > 0 -> (S.ids[ret-1].busy & (err -> S.ids[ret-1].mshr_v))) &
   (piece > 0 -> (!S.req_v | alloc_now())) &
-  (ret > 0 -> S.ids[ret-1].busy) &
   (ctl = 1 -> S.inv = I_IDLE) &
   (ctl = 2 -> S.inv = I_WRITE)
 ==>
@@ -323,9 +322,6 @@ begin
     N.bwd_busy := false;
     N.inv := I_IDLE;
     undefine N.inv_line;
-  end;
-  if S.inv = I_READY then
-    N.inv := I_WRITE;
   end;
 
   -- TAG PORT
@@ -362,7 +358,7 @@ begin
         end;
       end;
     end;
-    N.inv := I_READY;
+    N.inv := I_WRITE;
     undefine N.inv_tags;
   end;
   if bwd_start then

@@ -58,8 +58,10 @@ Cache pipeline
 ``model/rc_pipe.m`` is the pipeline of one ``emb_rc`` slice cycle by cycle,
 as the row cache design describes it. One rule firing is one clock cycle.
 In each cycle the environment may offer a piece at the intake, return the
-R beat of an outstanding read with or without an error, start a backward
-job that invalidates a line, or land its write. The model holds the ROB
+R beat of an outstanding read (of a fill with or without an error), start a
+backward job that invalidates a line, or land its write. The beats of an
+errored fill are left undefined in the data bank, so reading them stops the
+run. The model holds the ROB
 beats, the compare stage with its registered tags and MSHR match, the line
 tags, line state and data banks, the hit queue, the sequencer, the issue
 queue, the MSHRs with their merge entries, the read IDs, the R input
@@ -71,7 +73,9 @@ an R beat in the next cycle.
 
 Its size is one set of two ways, two lines, one sector of one beat, two
 MSHRs, one merge entry, two hit queue and two issue queue entries, one read
-ID and two ROB beats.
+ID and two ROB beats. Only line 0 is invalidated, because the two lines are
+interchangeable. A tag or a data beat that nothing can read again is
+dropped from the state.
 
 It checks:
 
@@ -101,8 +105,10 @@ present line is not covered), more sets and ways, class masks (every way is
 permitted), versions and the sweep (covered by the life cycle model), tag
 cancel at the issue queue, the rule that an install takes the port ahead of
 allocation when eight MSHRs wait, the row fence, the counters, AXI bursts of
-more than one beat, and a second read ID. A larger ROB or a second read ID
-made the run take more than five minutes.
+more than one beat, a second read ID and read errors on non-allocating
+reads, which reach only their own ROB beat. Two sectors, a third ROB beat
+or a second read ID each made the run take more than five minutes on a
+loaded machine, most of it in the liveness check.
 
 Planted bugs
 ~~~~~~~~~~~~
