@@ -698,24 +698,24 @@ measures this latency yet.
        cycles apart, so the last entry comes 7 x 3 + 1 = 22 cycles after the
        first
      - design
-   * - 50
+   * - 49
      - ``emb_red``
-     - handshake of the bag's last output word (8 cycles after the last
-       entry)
+     - handshake of the bag's last output word (7 cycles after the last
+       entry, the finish starting in the cycle of the last RAM write)
      - design
-   * - 54
+   * - 51
      - ``emb_out``
      - last stream beat on ``TVALID`` with ``TLAST``, and its handshake
-       (4 cycles after the word was accepted)
+       (2 cycles after the word was accepted, through the head cut-through)
      - design
 
 The tokens of the eight rows leave ``emb_idx`` in cycles 8 to 15, and their
 data reaches ``emb_red`` well before the loop can take it, so the add loop
-sets the total. The count is 54 cycles, which is six more than the 48
+sets the total. The count is 51 cycles, which is three more than the 48
 cycles that the requirement allows, so the design as counted misses the
-latency target. Of the 54 cycles, 20 come before the first loop entry (5 of
-them planned for the cache), 22 are spent in the loop and 12 come after the
-last entry. With FP32 output the bag has four words and the count is 56.
+latency target. Of the 51 cycles, 20 come before the first loop entry (5 of
+them planned for the cache), 22 are spent in the loop and 9 come after the
+last entry. With FP32 output the bag has four words and the count is 53.
 
 Known limits
 ------------
@@ -748,5 +748,5 @@ come from ``make throughput``.
 * The output buffer and bag field RAMs of ``emb_out`` (512 x 515 and 512 x
   97 bits, 1R1W) match no macro of the reference flow, whose 1R1W macros
   are 128 x 64, 64 x 64 and 32 x 46.
-* The latency of a cache-hit bag counts to 54 cycles against the required
+* The latency of a cache-hit bag counts to 51 cycles against the required
   48 (previous section).

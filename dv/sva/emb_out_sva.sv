@@ -20,6 +20,7 @@ module emb_out_sva #(
     input logic [        8:0] ow_s1_addr,
     input logic [      511:0] present_q,
     input logic               hd_issue,
+    input logic               hd_bypass,
     input logic               hd_last,
     input logic [        8:0] rd_ptr_q,
     input logic               bq_rd_pending_q,
@@ -110,9 +111,20 @@ module emb_out_sva #(
   a_write_reserved :
   assert property (ow_s1_valid |-> reserved[ow_s1_addr]);
   a_read_present :
-  assert property (hd_issue |-> present_q[rd_ptr_q]);
+  assert property (hd_issue && !hd_bypass |-> present_q[rd_ptr_q]);
   a_last_word :
-  assert property (hd_issue |-> last_shadow[rd_ptr_q] == hd_last);
+  assert property (hd_issue && !hd_bypass |-> last_shadow[rd_ptr_q] == hd_last);
+
+  // Head cut-through: the word taken in this cycle is the one the head waits on
+  a_bypass_word :
+  assert property (hd_bypass |-> hd_issue && !present_q[rd_ptr_q] && reserved[rd_ptr_q]
+      && (|(ow_valid & ow_ready)) && ((|(ow_ready & ow_last)) == hd_last));
+  generate
+    for (genvar p = 0; p < PORTS; p++) begin : g_bypass
+      a_bypass_addr :
+      assert property (hd_bypass && ow_ready[p] |-> ow_addr[p*9+:9] == rd_ptr_q);
+    end
+  endgenerate
   a_no_overlap :
   assert property (res_valid && res_ready |-> !reserved[res_tail_q]);
 

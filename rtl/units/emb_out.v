@@ -188,6 +188,7 @@ module emb_out (
   wire    [            5:0] res_tail_less_one = res_bytes[5:0] - 6'd1;
   wire    [     TAIL_W-1:0] res_tail_bytes = {1'b0, res_tail_less_one} + 7'd1;
   wire                      hd_issue;
+  wire                      hd_bypass;
 
   assign res_ready = init_done && (res_free_q >= {{(COUNT_W - BAG_WORDS_W) {1'b0}}, res_words});
   assign res_addr  = res_tail_q;
@@ -311,6 +312,7 @@ module emb_out (
   reg  [     BUF_W-1:0] ow_s1_word;
   reg  [OUT_ADDR_W-1:0] ow_sel_addr;
   reg  [     BUF_W-1:0] ow_sel_word;
+  wire                  ow_take = |(ow_valid & ow_ready);
 
   generate
     if (NUM_PORTS > 1) begin : g_ow_arb
@@ -347,7 +349,7 @@ module emb_out (
     if (!rst_n) begin
       ow_s1_valid <= 1'b0;
     end else begin
-      ow_s1_valid <= |(ow_valid & ow_ready);
+      ow_s1_valid <= ow_take && !hd_bypass;
     end
   end
 
@@ -385,7 +387,7 @@ module emb_out (
       .wr_en  (ow_s1_valid),
       .wr_addr(ow_s1_addr),
       .wr_data(ow_s1_word),
-      .rd_en  (hd_issue),
+      .rd_en  (hd_issue && !hd_bypass),
       .rd_addr(rd_ptr_q),
       .rd_data(buf_rd_word)
   );
@@ -481,8 +483,13 @@ module emb_out (
   wire hd_sink_ready = hd_mem ? ((|(w_credit & ow_head_sel)) && (hd_started_q || hd_aw_push))
       : st_credit;
 
-  assign hd_issue = pf_valid && hd_present && hd_sink_ready;
-  assign pf_pop   = hd_issue && hd_last;
+  // A stream word that arrives for the word the head waits on is not written
+  // to the buffer. It goes from the word register to the second stage, two
+  // cycles ahead of a buffer write and read.
+  assign hd_bypass = pf_valid && !hd_mem && !hd_present && st_credit && ow_take
+      && (ow_sel_addr == rd_ptr_q);
+  assign hd_issue = (pf_valid && hd_present && hd_sink_ready) || hd_bypass;
+  assign pf_pop = hd_issue && hd_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -555,16 +562,19 @@ module emb_out (
   reg              s2_burst_end_q;
   reg              s2_single_q;
   reg              s2_rec_high_q;
+  reg              s2_bypass_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid_q  <= 1'b0;
       s2_stream_q <= 1'b0;
       s2_rec_q    <= 1'b0;
+      s2_bypass_q <= 1'b0;
     end else begin
       s2_valid_q  <= hd_issue;
       s2_stream_q <= !hd_mem;
       s2_rec_q    <= rec_go;
+      s2_bypass_q <= hd_bypass;
     end
   end
 
@@ -582,7 +592,8 @@ module emb_out (
 
   wire [ STREAM_KEEP_W-1:0] s2_tail_mask = {STREAM_KEEP_W{1'b1}} >> (7'd64 - s2_tail_bytes_q);
   wire [ STREAM_KEEP_W-1:0] s2_keep = s2_last_q ? s2_tail_mask : {STREAM_KEEP_W{1'b1}};
-  wire [       BFLAG_W-1:0] s2_flags = buf_rd_word[STREAM_W+:BFLAG_W];
+  wire [         BUF_W-1:0] s2_word = s2_bypass_q ? ow_s1_word : buf_rd_word;
+  wire [       BFLAG_W-1:0] s2_flags = s2_word[STREAM_W+:BFLAG_W];
   wire [       TUSER_W-1:0] s2_tuser = {s2_first_q, s2_flags, s2_tag_q};
 
   // STREAM REGISTER
@@ -598,7 +609,7 @@ module emb_out (
       .rst_n    (rst_n),
       .in_valid (st_push),
       .in_ready (st_in_ready),
-      .in_data  ({s2_keep, s2_last_q, s2_ring_q, s2_tuser, buf_rd_word[STREAM_W-1:0]}),
+      .in_data  ({s2_keep, s2_last_q, s2_ring_q, s2_tuser, s2_word[STREAM_W-1:0]}),
       .out_valid(m_axis_tvalid),
       .out_ready(m_axis_tready),
       .out_data (st_entry),

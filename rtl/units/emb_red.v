@@ -32,7 +32,7 @@ module emb_red (
     red_slot_id
 );
 
-`include "emb_defs.vh"
+  `include "emb_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -534,11 +534,30 @@ module emb_red (
   assign red_res_s3 = red_max_s3 ? red_maxv_s3 : red_sum_s3;
 
   // BAG FINISH
+  // A bag of two chunks or more enters the finish queue from s2, one cycle early. The finish
+  // reads chunk 0 first, whose last write is done by then, and reads the last chunk at the
+  // earliest in the cycle after its write in s3. A bag ending in s3 in the same cycle goes first.
+  reg red_early_s3;
+  wire red_done_late = red_valid_s3 && red_end_s3 && !red_early_s3;
+  wire red_done_early = red_valid_s2 && red_end_s2 && (red_key_s2[CHUNK_W-1:0] != {CHUNK_W{1'b0}})
+      && !red_done_late;
+  wire red_done_valid = red_done_late || red_done_early;
+  wire [BAG_SLOT_W-1:0] red_done_slot = red_done_late ? red_key_s3[CHUNK_W+:BAG_SLOT_W]
+      : red_key_s2[CHUNK_W+:BAG_SLOT_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      red_early_s3 <= 1'b0;
+    end else begin
+      red_early_s3 <= red_done_early;
+    end
+  end
+
   emb_red_fin u_fin (
       .clk             (clk),
       .rst_n           (rst_n),
-      .done_valid      (red_valid_s3 && red_end_s3),
-      .done_slot       (red_key_s3[CHUNK_W+:BAG_SLOT_W]),
+      .done_valid      (red_done_valid),
+      .done_slot       (red_done_slot),
       .slot_dim        (red_slot_dim_q),
       .slot_ofmt       (red_slot_ofmt_q),
       .slot_mean       (red_slot_mean_q),

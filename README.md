@@ -101,7 +101,7 @@ Measured by `make throughput` (seed 1).
 
 The bag latency target (48 cycles for eight cache-hit FP16 rows of dimension
 64) needs the cache and is not measured. The cycle count in
-`doc/design.rst` comes to 54 from the design.
+`doc/design.rst` comes to 51 from the design.
 
 ## Known issues
 
