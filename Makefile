@@ -17,6 +17,7 @@ help:
 	@echo "throughput  forward throughput runs against the targets"
 	@echo "latency     cache-hit bag latency, large build limit 48 cycles, small build reported"
 	@echo "mutants     planted one-line faults against their tests"
+	@echo "model       Murphi models of the row cache, checked with rumur"
 
 # LINT
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
@@ -40,5 +41,6 @@ elab-%:
 include dv/unit.mk
 include dv/unit/units.mk
 include dv/dv.mk
+include model/model.mk
 
 test: crosscheck test-unit-red test-unit-rob test-unit-rc test-top-large test-top-small

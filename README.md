@@ -66,13 +66,14 @@ header.
 | `make elab` | Yosys (read_slang) elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
 | `make test` | NumPy/ml-dtypes cross-check of the C model's numerics, unit testbenches and top-level tests on both builds |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.list` |
+| `make model` | the Murphi models of the row cache in `model/` with rumur, and their planted bugs |
 | `make throughput` | the forward throughput runs against the targets (not part of CI) |
 | `make latency` | the cache-hit bag latency on both builds, against 48 cycles on the large build (also one run of `make test`) |
 
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test mutants
+make lint elab test mutants model
 ```
 
 Tests that are known to fail are listed in `dv/tests/known_issues.list`.
