@@ -23,7 +23,11 @@ RED_SOURCES = $(UNIT_LEAVES) rtl/units/emb_red*.v $(wildcard dv/sva/emb_red_sva.
 ROB_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rd.v rtl/units/emb_rob*.v \
 	$(wildcard dv/sva/emb_rd_sva.sv dv/sva/emb_rob_sva.sv) dv/unit/rob/rob_tb.sv
 
-.PHONY: test-unit-red test-unit-rob mutants
+BWD_SOURCES = $(UNIT_LEAVES) rtl/units/emb_crd_arb.v rtl/units/emb_bxp*.v rtl/units/emb_bwd*.v \
+	$(wildcard dv/sva/emb_bxp_sva.sv dv/sva/emb_bwd_sva.sv) dv/unit/bwd/bwd_tb.sv \
+	dv/unit/bwd/bwd_ref.c dv/model/emb_num.c
+
+.PHONY: test-unit-red test-unit-rob test-unit-bwd mutants
 
 # Build and run one unit test in both builds. A failed build or run fails the
 # target only after the other build has run too. Tests listed in the unit's
@@ -53,6 +57,9 @@ test-unit-red:
 
 test-unit-rob:
 	$(call unit_test,rob,rob_tb,$(ROB_SOURCES))
+
+test-unit-bwd:
+	$(call unit_test,bwd,bwd_tb,$(BWD_SOURCES))
 
 # MUTANTS
 mutants:

@@ -244,4 +244,20 @@ localparam INT_STOP_LSB    = 16;    // one bit per ring
 localparam INT_ERRLOG      = 24;
 localparam INT_ERRLOG_OVF  = 25;
 localparam INT_COMMIT      = 26;
+
+// BACKWARD PATH
+localparam BXP_CTRL_ID_BASE = 48;     // control IDs 48..55, backward expander
+localparam BXP_CTRL_IDS    = 8;
+localparam BWD_CTRL_ID_BASE = 56;     // control IDs 56..63, gradient reads
+localparam BWD_CTRL_IDS    = 8;
+localparam STORE_ELEMS     = 16384;   // FP32 elements per combining-store half
+localparam STORE_WORDS     = STORE_ELEMS / LANES;
+localparam STORE_ADDR_W    = (LANES == 32) ? 9 : 10;
+localparam SEGCAP_MAX      = 512;
+localparam SEG_ROWS_W      = 10;      // 0..512 rows in a segment
+localparam SEG_SLOT_W      = 9;
+localparam GBUF_CHUNKS     = 128;     // gradient buffer, chunks of LANES elements
+localparam GBUF_ADDR_W     = 7;
+localparam FP32_ONE        = 32'h3F80_0000;
+localparam FP32_NEG_ZERO   = 32'h8000_0000;
 /* verilator lint_on UNUSEDPARAM */

@@ -1,4 +1,4 @@
-// Control read arbiter between the command fetcher and the expander.
+// Control read arbiter between the command fetcher and the three expander units.
 module emb_crd_arb (
     clk,
     rst_n,
@@ -14,6 +14,18 @@ module emb_crd_arb (
     idx_req_len,
     idx_req_id,
     idx_ret_valid,
+    bxp_req_valid,
+    bxp_req_ready,
+    bxp_req_addr,
+    bxp_req_len,
+    bxp_req_id,
+    bxp_ret_valid,
+    bwd_req_valid,
+    bwd_req_ready,
+    bwd_req_addr,
+    bwd_req_len,
+    bwd_req_id,
+    bwd_ret_valid,
     req_valid,
     req_ready,
     req_addr,
@@ -24,6 +36,8 @@ module emb_crd_arb (
 );
 
 `include "emb_defs.vh"
+
+  localparam REQUESTERS = 4;
 
   input wire clk;
   input wire rst_n;
@@ -39,6 +53,18 @@ module emb_crd_arb (
   input wire [AXI_LEN_W-1:0] idx_req_len;
   input wire [CTRL_ID_W-1:0] idx_req_id;
   output wire idx_ret_valid;
+  input wire bxp_req_valid;
+  output wire bxp_req_ready;
+  input wire [ADDR_W-1:0] bxp_req_addr;
+  input wire [AXI_LEN_W-1:0] bxp_req_len;
+  input wire [CTRL_ID_W-1:0] bxp_req_id;
+  output wire bxp_ret_valid;
+  input wire bwd_req_valid;
+  output wire bwd_req_ready;
+  input wire [ADDR_W-1:0] bwd_req_addr;
+  input wire [AXI_LEN_W-1:0] bwd_req_len;
+  input wire [CTRL_ID_W-1:0] bwd_req_id;
+  output wire bwd_ret_valid;
   output wire req_valid;
   input wire req_ready;
   output wire [ADDR_W-1:0] req_addr;
@@ -48,16 +74,17 @@ module emb_crd_arb (
   input wire [CTRL_ID_W-1:0] ret_id;
 
   // REQUEST ARBITRATION
-  wire [1:0] crd_grant_arb;
-  wire [1:0] crd_grant;
-  reg  [1:0] crd_hold_q;  // grant held while a request waits for ready
+  wire [REQUESTERS-1:0] crd_req = {bwd_req_valid, bxp_req_valid, idx_req_valid, cq_req_valid};
+  wire [REQUESTERS-1:0] crd_grant_arb;
+  wire [REQUESTERS-1:0] crd_grant;
+  reg  [REQUESTERS-1:0] crd_hold_q;  // grant held while a request waits for ready
 
   emb_rr_arb #(
-      .N(2)
+      .N(REQUESTERS)
   ) u_arb (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  ({idx_req_valid, cq_req_valid}),
+      .req  (crd_req),
       .take (req_valid && req_ready),
       .grant(crd_grant_arb)
   );
@@ -66,25 +93,42 @@ module emb_crd_arb (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crd_hold_q <= 2'b00;
+      crd_hold_q <= {REQUESTERS{1'b0}};
     end else if (req_valid && !req_ready) begin
       crd_hold_q <= crd_grant;
     end else begin
-      crd_hold_q <= 2'b00;
+      crd_hold_q <= {REQUESTERS{1'b0}};
     end
   end
 
-  assign req_valid     = cq_req_valid || idx_req_valid;
-  assign req_addr      = crd_grant[0] ? cq_req_addr : idx_req_addr;
-  assign req_len       = crd_grant[0] ? cq_req_len : idx_req_len;
-  assign req_id        = crd_grant[0] ? cq_req_id : idx_req_id;
+  assign req_valid = |crd_req;
+  assign req_addr  = ({ADDR_W{crd_grant[0]}} & cq_req_addr) |
+                     ({ADDR_W{crd_grant[1]}} & idx_req_addr) |
+                     ({ADDR_W{crd_grant[2]}} & bxp_req_addr) |
+                     ({ADDR_W{crd_grant[3]}} & bwd_req_addr);
+  assign req_len   = ({AXI_LEN_W{crd_grant[0]}} & cq_req_len) |
+                     ({AXI_LEN_W{crd_grant[1]}} & idx_req_len) |
+                     ({AXI_LEN_W{crd_grant[2]}} & bxp_req_len) |
+                     ({AXI_LEN_W{crd_grant[3]}} & bwd_req_len);
+  assign req_id    = ({CTRL_ID_W{crd_grant[0]}} & cq_req_id) |
+                     ({CTRL_ID_W{crd_grant[1]}} & idx_req_id) |
+                     ({CTRL_ID_W{crd_grant[2]}} & bxp_req_id) |
+                     ({CTRL_ID_W{crd_grant[3]}} & bwd_req_id);
+
   assign cq_req_ready  = req_ready && crd_grant[0];
   assign idx_req_ready = req_ready && crd_grant[1];
+  assign bxp_req_ready = req_ready && crd_grant[2];
+  assign bwd_req_ready = req_ready && crd_grant[3];
 
   // RETURN ROUTING BY ID RANGE
   wire crd_ret_to_cq = (ret_id < CQ_CTRL_IDS[CTRL_ID_W-1:0]);
+  wire crd_ret_to_bxp = (ret_id >= BXP_CTRL_ID_BASE[CTRL_ID_W-1:0]) &&
+                        (ret_id < BWD_CTRL_ID_BASE[CTRL_ID_W-1:0]);
+  wire crd_ret_to_bwd = (ret_id >= BWD_CTRL_ID_BASE[CTRL_ID_W-1:0]);
 
   assign cq_ret_valid  = ret_valid && crd_ret_to_cq;
-  assign idx_ret_valid = ret_valid && !crd_ret_to_cq;
+  assign idx_ret_valid = ret_valid && !crd_ret_to_cq && !crd_ret_to_bxp && !crd_ret_to_bwd;
+  assign bxp_ret_valid = ret_valid && crd_ret_to_bxp;
+  assign bwd_ret_valid = ret_valid && crd_ret_to_bwd;
 
 endmodule
