@@ -676,7 +676,7 @@ module emb_bxp (
         if (job_weighted && (wk_waddr_next[ADDR_W-1:BEAT_SHIFT] != wk_wbeat)) begin
           wt_valid[wk_wbeat[3:0]] <= 1'b0;
         end
-        if (wk_left == 32'd1) begin
+        if ((wk_left == 32'd1) && !(wk_oob && (job_policy == POLICY_FAULT))) begin
           wk_have <= 1'b0;
           wk_bag  <= wk_bag + 1'b1;
         end

@@ -117,7 +117,7 @@ module emb_bxp_fetch (
       if (fch_avail < BURST_MAX - 1) fch_len[s] = fch_avail[3:0] + 4'd1;
       if (fch_space < {{(BADDR_W - 4) {1'b0}}, fch_len[s]}) fch_len[s] = fch_space[3:0];
       if (fch_to_page < {{(PAGE_W - 3) {1'b0}}, fch_len[s]}) fch_len[s] = fch_to_page[3:0];
-      fch_ready[s] = fch_init[s] && fch_have[s] && !job_cut &&
+      fch_ready[s] = fch_init[s] && fch_have[s] && !job_cut && !job_start &&
                      (fch_next[s] <= fch_last[s]) && (fch_len[s] != 4'd0);
     end
   end

@@ -332,6 +332,7 @@ module bwd_tb;
   string known_text;
   int errors;
   int verbose;
+  string only_test;
   bwd_cfg cfg;
   bwd_job jobs_by_tag[NUM_TAGS];
   bwd_job all_jobs[$];
@@ -421,6 +422,7 @@ module bwd_tb;
       end
       bursts[pick].sent++;
       ret_last = (bursts[pick].sent == bursts[pick].beats);
+      if (verbose && ret_resp != RESP_OKAY) $display("error beat at %h id %0d", beat_addr, ret_id);
       if (ret_last) bursts.delete(pick);
     end
   endtask
@@ -725,6 +727,9 @@ module bwd_tb;
     end
     for (int s = 0; s < 2; s++) begin
       if (rst_n && ev_valid[s] && ev_ready[s]) begin
+        if (verbose) $display("event %0d: code %0d tag %0d bag %0d pos %0d fault %0d", s,
+                              ev_code[s*ERR_CODE_W+:ERR_CODE_W], ev_tag[s*TAG_W+:TAG_W],
+                              ev_bag[s*BAG_W+:BAG_W], ev_pos[s*POS_W+:POS_W], ev_fault[s]);
         ev_seen[s].push_back(longint'(ev_code[s*ERR_CODE_W+:ERR_CODE_W]));
         ev_seen[s].push_back(longint'(ev_bag[s*BAG_W+:BAG_W]));
         ev_seen[s].push_back(longint'(ev_pos[s*POS_W+:POS_W]));
@@ -732,6 +737,14 @@ module bwd_tb;
         ev_seen[s].push_back(longint'(ev_tag[s*TAG_W+:TAG_W]));
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (verbose && u_bxp.or_rd_q)
+      $display("offset elem %0d lo %h hi %h bad %0d lane %0d beat %h", u_bxp.or_elem, u_bxp.or_lo,
+               u_bxp.or_hi, u_bxp.or_bad, u_bxp.or_lane_q, u_bxp.or_beat);
+    if (verbose && u_bxp.fw_en != 0)
+      $display("write stream %b slot %0d", u_bxp.fw_en, u_bxp.fw_slot);
   end
 
   // BUSY COVERAGE OF THE HAND-OFF
@@ -816,6 +829,7 @@ module bwd_tb;
   task automatic run_test();
     longint start_cycle;
     int next_tag = 0;
+    if (only_test != "" && only_test != cfg.name) return;
     errors = 0;
     data_beats = 0;
     ev_seen[0].delete();
@@ -895,6 +909,7 @@ module bwd_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("known=%s", known_tests)) known_tests = "";
     verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("test=%s", only_test)) only_test = "";
     void'($urandom(seed));
     build_name = (LANES == 32) ? "large" : "small";
     known_text = "";
