@@ -16,6 +16,13 @@ rtl/fp/emb_recip_u32.v
 rtl/units/emb_cq.v
 rtl/units/emb_cq_fetch.v
 rtl/units/emb_cq_job.v
+rtl/units/emb_bwd.v
+rtl/units/emb_bwd_comb.v
+rtl/units/emb_bwd_drain.v
+rtl/units/emb_bwd_grad.v
+rtl/units/emb_bwd_sumsq.v
+rtl/units/emb_bxp.v
+rtl/units/emb_bxp_fetch.v
 rtl/units/emb_crd_arb.v
 rtl/units/emb_csr.v
 rtl/units/emb_csr_log.v

@@ -181,6 +181,13 @@ module emb_top (
   wire [AXI_LEN_W-1:0]              idx_crd_req_len;
   wire [CTRL_ID_W-1:0]              idx_crd_req_id;
   wire                              idx_crd_ret_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The backward units are not wired to the arbiter yet.
+  wire                              bxp_crd_req_ready;
+  wire                              bxp_crd_ret_valid;
+  wire                              bwd_crd_req_ready;
+  wire                              bwd_crd_ret_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                              crd_req_valid;
   wire                              crd_req_ready;
   wire [ADDR_W-1:0]                 crd_req_addr;
@@ -351,6 +358,18 @@ module emb_top (
       .idx_req_len      (idx_crd_req_len),
       .idx_req_id       (idx_crd_req_id),
       .idx_ret_valid    (idx_crd_ret_valid),
+      .bxp_req_valid    (1'b0),
+      .bxp_req_ready    (bxp_crd_req_ready),
+      .bxp_req_addr     ({ADDR_W{1'b0}}),
+      .bxp_req_len      ({AXI_LEN_W{1'b0}}),
+      .bxp_req_id       ({CTRL_ID_W{1'b0}}),
+      .bxp_ret_valid    (bxp_crd_ret_valid),
+      .bwd_req_valid    (1'b0),
+      .bwd_req_ready    (bwd_crd_req_ready),
+      .bwd_req_addr     ({ADDR_W{1'b0}}),
+      .bwd_req_len      ({AXI_LEN_W{1'b0}}),
+      .bwd_req_id       ({CTRL_ID_W{1'b0}}),
+      .bwd_ret_valid    (bwd_crd_ret_valid),
       .req_valid        (crd_req_valid),
       .req_ready        (crd_req_ready),
       .req_addr         (crd_req_addr),

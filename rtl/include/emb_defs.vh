@@ -258,6 +258,6 @@ localparam SEG_ROWS_W      = 10;      // 0..512 rows in a segment
 localparam SEG_SLOT_W      = 9;
 localparam GBUF_CHUNKS     = 128;     // gradient buffer, chunks of LANES elements
 localparam GBUF_ADDR_W     = 7;
-localparam FP32_ONE        = 32'h3F80_0000;
-localparam FP32_NEG_ZERO   = 32'h8000_0000;
+localparam BWD_SCALE_ONE   = 32'h3F80_0000;
+localparam BWD_ADD_IDENTITY = 32'h8000_0000;
 /* verilator lint_on UNUSEDPARAM */

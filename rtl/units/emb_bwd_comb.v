@@ -139,7 +139,7 @@ module emb_bwd_comb (
   // ADD, A NEW ROW ADDS -0 SO THAT ITS FIRST CONTRIBUTION IS TAKEN AS IS
   generate
     for (e = 0; e < LANES; e = e + 1) begin : g_add
-      wire [31:0] add_old = pipe_new[3] ? FP32_NEG_ZERO : st_rd_data[e*32+:32];
+      wire [31:0] add_old = pipe_new[3] ? BWD_ADD_IDENTITY : st_rd_data[e*32+:32];
 
       emb_fp32_add u_add (
           .clk(clk),

@@ -39,6 +39,8 @@ module emb_bwd_drain (
   localparam INFO_W = 32 + BAG_W + POS_W;
   localparam FIFO_DEPTH = 4;
   localparam FIFO_W = 2;
+  localparam SQ_DEPTH = 8;  // covers the sumsq latency at one row per header
+  localparam SQ_W = 3;
   localparam CHUNKS_W = CHUNK_W + 1;
   localparam ELEMS_BEAT_SHIFT = BEAT_SHIFT - 2;
 
@@ -100,11 +102,16 @@ module emb_bwd_drain (
   reg sq_slot;
   reg [CHUNKS_W-1:0] sq_chunk;
   reg [STORE_ADDR_W-1:0] sq_base0;
-  reg [2:0] sq_credit;
-  wire [SEG_ROWS_W-1:0] sq_rows_left = dr_count - sq_row;
+  reg [SQ_W:0] sq_credit;
+  wire sq_pair_end = sq_active && sq_slot && (sq_chunk == dr_chunks - 1'b1);
+  wire [SEG_ROWS_W-1:0] sq_row_next =
+      sq_row + (sq_active ? {{(SEG_ROWS_W - 2) {1'b0}}, sq_two, !sq_two} : {SEG_ROWS_W{1'b0}});
+  wire [SEG_ROWS_W-1:0] sq_rows_left = dr_count - sq_row_next;
   wire sq_next_two = (sq_rows_left > {{(SEG_ROWS_W - 1) {1'b0}}, 1'b1});
-  wire [2:0] sq_need = sq_next_two ? 3'd2 : 3'd1;
-  wire sq_start = busy && !sq_active && (sq_row != dr_count) && (sq_credit >= sq_need) && dr_phase;
+  wire [SQ_W:0] sq_need = sq_next_two ? 4'd2 : 4'd1;
+  // A new pair starts in the slot after the last slot of the previous one.
+  wire sq_start = busy && dr_phase && (!sq_active || sq_pair_end) && (sq_row_next != dr_count) &&
+                  (sq_credit >= sq_need);
   wire sq_slot_go = busy && sq_active && dr_phase;
   wire sq_read = sq_slot_go && (!sq_slot || sq_two);
   wire [STORE_ADDR_W-1:0] sq_addr =
@@ -191,15 +198,15 @@ module emb_bwd_drain (
   wire sq_f_in_ready;
   wire in_f_in_ready;
   wire ch_f_in_ready;
-  wire [FIFO_W:0] sq_f_level;
+  wire [SQ_W:0] sq_f_level;
   wire [FIFO_W:0] in_f_level;
   wire [FIFO_W:0] ch_f_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   emb_fifo #(
       .WIDTH (32),
-      .DEPTH (FIFO_DEPTH),
-      .ADDR_W(FIFO_W)
+      .DEPTH (SQ_DEPTH),
+      .ADDR_W(SQ_W)
   ) u_sq_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -283,7 +290,7 @@ module emb_bwd_drain (
       sq_slot    <= 1'b0;
       sq_chunk   <= {CHUNKS_W{1'b0}};
       sq_base0   <= {STORE_ADDR_W{1'b0}};
-      sq_credit  <= FIFO_DEPTH[2:0];
+      sq_credit  <= SQ_DEPTH[SQ_W:0];
       or_addr    <= {(STORE_ADDR_W + 1) {1'b0}};
       or_chunk   <= {CHUNKS_W{1'b0}};
       or_credit  <= FIFO_DEPTH[2:0];
@@ -324,26 +331,27 @@ module emb_bwd_drain (
       end
 
       // sumsq reader
-      if (sq_start) begin
-        sq_active <= 1'b1;
-        sq_two    <= sq_next_two;
-        sq_slot   <= 1'b0;
-        sq_chunk  <= {CHUNKS_W{1'b0}};
-      end
       if (sq_slot_go) begin
         sq_slot <= !sq_slot;
         if (sq_slot) begin
           sq_chunk <= sq_chunk + 1'b1;
           if (sq_chunk_last) begin
             sq_active <= 1'b0;
-            sq_row    <= sq_row + {{(SEG_ROWS_W - 2) {1'b0}}, sq_two, !sq_two};
+            sq_row    <= sq_row_next;
             sq_base0  <= sq_base0 + {{(STORE_ADDR_W - CHUNKS_W) {1'b0}}, dr_chunks} +
                          (sq_two ? {{(STORE_ADDR_W - CHUNKS_W) {1'b0}}, dr_chunks} :
                                    {STORE_ADDR_W{1'b0}});
           end
         end
       end
-      sq_credit <= sq_credit - (sq_start ? sq_need : 3'd0) + {2'd0, sq_f_pop};
+      if (sq_start) begin
+        sq_active <= 1'b1;
+        sq_two    <= sq_next_two;
+        sq_slot   <= 1'b0;
+        sq_chunk  <= {CHUNKS_W{1'b0}};
+      end
+      sq_credit <= sq_credit - (sq_start ? sq_need : {(SQ_W + 1) {1'b0}}) +
+                   {{SQ_W{1'b0}}, sq_f_pop};
 
       // row reader
       if (or_read) begin

@@ -91,6 +91,8 @@ module emb_bwd_grad (
   output wire [NUM_TAGS-1:0] id_tag_busy;
 
   // QUEUE ENTRIES
+  reg [ADDR_W-1:0] ent_addr_q[0:BGQ-1];  // written without reset, read once fetched
+  reg [BEATS_W-1:0] ent_beats_q[0:BGQ-1];
   reg [TAG_W-1:0] ent_tag[0:BGQ-1];
   reg [TID_W-1:0] ent_ring[0:BGQ-1];
   reg [DIM_W-1:0] ent_dim[0:BGQ-1];
@@ -309,10 +311,6 @@ module emb_bwd_grad (
       end
     end
   end
-
-  // Address and beat count of every entry, kept apart from the reset block.
-  reg [ADDR_W-1:0] ent_addr_q[0:BGQ-1];
-  reg [BEATS_W-1:0] ent_beats_q[0:BGQ-1];
 
   always @(posedge clk) begin
     if (bbg_fire) begin

@@ -396,7 +396,8 @@ module emb_bxp (
   wire bq_room = ({2'd0, bq_level} + bq_pending < BQ_DEPTH[6:0]) &&
                  ({2'd0, bb_level} + bq_pending < BQ_DEPTH[6:0]);
 
-  assign bbg_valid = (bb_level != {(BQ_W + 1) {1'b0}}) && !job_cut;
+  // Bag items already queued still go out after a cut, and skip tokens close them.
+  assign bbg_valid = (bb_level != {(BQ_W + 1) {1'b0}});
   assign bbg_tag   = job_tag;
   assign bbg_addr  = bb_mem[bb_rd];
   assign bbg_dim   = job_dim;
@@ -585,7 +586,8 @@ module emb_bxp (
   // TOKEN REGISTER AND WALK
   wire end_go = job_live && !job_init && !job_ended && !btk_valid && !wk_rd_q && !fl_active &&
                 ((!job_cut && wk_all_bags && !wk_have && wk_addr_init) ||
-                 (job_cut && (bbg_sent == bag_closed) && !fetch_busy && (rc_count == 6'd0)));
+                 (job_cut && (bb_level == {(BQ_W + 1) {1'b0}}) && (bbg_sent == bag_closed) &&
+                  !fetch_busy && (rc_count == 6'd0)));
 
   assign btk_tag = job_tag;
 
@@ -685,7 +687,7 @@ module emb_bxp (
           btk_bag      <= wk_bag;
           btk_pos      <= wk_pos;
           btk_row      <= wk_lo;
-          btk_scale    <= job_weighted ? wk_weight : job_mean ? wk_recip : FP32_ONE;
+          btk_scale    <= job_weighted ? wk_weight : job_mean ? wk_recip : BWD_SCALE_ONE;
           btk_skip     <= wk_oob;
           btk_bag_last <= (wk_left == 32'd1);
           btk_end      <= 1'b0;
@@ -757,6 +759,11 @@ module emb_bxp (
   end
 
   // JOB CONTROL
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Byte address of which only the beat number is used.
+  wire [ADDR_W-1:0] or_last_byte =
+      job_off_base + (({16'd0, job_nbags} + 48'd1) << job_ishift) - 48'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire job_fault_now = ev_fe_push || (wk_pop && bq_head_bad) ||
                        (wk_step && wk_oob && (job_policy == POLICY_FAULT));
   wire done_go = job_live && !job_init && job_ended && !fetch_busy && (rc_count == 6'd0) && !ev_valid &&
@@ -822,11 +829,6 @@ module emb_bxp (
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Byte address of which only the beat number is used.
-  wire [ADDR_W-1:0] or_last_byte =
-      job_off_base + (({16'd0, job_nbags} + 48'd1) << job_ishift) - 48'd1;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign bxp_tag_busy = ({NUM_TAGS{job_live}} & ({{(NUM_TAGS - 1) {1'b0}}, 1'b1} << job_tag)) |
                         ({NUM_TAGS{bdsp_fire}} & ({{(NUM_TAGS - 1) {1'b0}}, 1'b1} << bdsp_tag));

@@ -747,6 +747,16 @@ module bwd_tb;
       $display("write stream %b slot %0d", u_bxp.fw_en, u_bxp.fw_slot);
   end
 
+  longint prof_drain, prof_emit, prof_wait_sq, prof_wait_ch, prof_fill_wait, prof_close_wait;
+  always @(posedge clk) begin
+    if (u_bwd.drain_busy) prof_drain++;
+    if (bop_valid) prof_emit++;
+    if (u_bwd.u_drain.busy && !u_bwd.u_drain.em_in_row && u_bwd.u_drain.em_row != u_bwd.u_drain.dr_count && !u_bwd.u_drain.sq_f_valid) prof_wait_sq++;
+    if (u_bwd.u_drain.busy && u_bwd.u_drain.em_in_row && !u_bwd.u_drain.ch_f_valid) prof_wait_ch++;
+    if (btk_valid && !btk_ready) prof_fill_wait++;
+    if (u_bwd.close_pending && !u_bwd.other_half_free) prof_close_wait++;
+  end
+
   // BUSY COVERAGE OF THE HAND-OFF
   always @(posedge clk) begin
     if (rst_n) begin
@@ -887,6 +897,7 @@ module bwd_tb;
     end
     if (cfg.check_rate != 0) begin
       real rate = real'(data_beats) / real'(cycle - start_cycle);
+      if (verbose) $display("drain %0d emit %0d wait_sq %0d wait_ch %0d btk_stall %0d close_wait %0d", prof_drain, prof_emit, prof_wait_sq, prof_wait_ch, prof_fill_wait, prof_close_wait);
       $display("METRIC bwd_beats_per_cycle build=%s value=%0.3f target=0.6", build_name, rate);
       if (rate < 0.6) fail($sformatf("row beats per cycle %0.3f below 0.6", rate));
     end
