@@ -74,6 +74,8 @@ module emb_bwd_comb (
   reg [STAGES-1:1] pipe_last;
   reg [STORE_ADDR_W-1:0] pipe_addr[1:STAGES-1];
   reg [LANE_W:0] elems_s1;
+  reg [LANE_W:0] elems_s2;
+  reg [LANE_W:0] elems_s3;
   reg [31:0] scale_s1;
   integer s;
 
@@ -84,6 +86,8 @@ module emb_bwd_comb (
       pipe_new   <= {(STAGES - 1) {1'b0}};
       pipe_last  <= {(STAGES - 1) {1'b0}};
       elems_s1   <= {(LANE_W + 1) {1'b0}};
+      elems_s2   <= {(LANE_W + 1) {1'b0}};
+      elems_s3   <= {(LANE_W + 1) {1'b0}};
       scale_s1   <= 32'd0;
       for (s = 1; s < STAGES; s = s + 1) begin
         pipe_addr[s] <= {STORE_ADDR_W{1'b0}};
@@ -98,6 +102,8 @@ module emb_bwd_comb (
         pipe_addr[s] <= pipe_addr[s-1];
       end
       elems_s1 <= op_elems;
+      elems_s2 <= elems_s1;
+      elems_s3 <= elems_s2;
       scale_s1 <= op_scale;
     end
   end
@@ -114,17 +120,15 @@ module emb_bwd_comb (
   assign gb_rd_en    = op_valid;
   assign gb_rd_chunk = op_chunk;
 
-  // SCALE, ELEMENTS PAST THE DIMENSION ENTER AS ZERO
+  // SCALE
   wire [CHUNK_BITS-1:0] prod_s3;
   genvar e;
   generate
     for (e = 0; e < LANES; e = e + 1) begin : g_mul
-      wire [31:0] mul_in = (e < elems_s1) ? gb_rd_data[e*32+:32] : 32'd0;
-
       emb_fp32_mul u_mul (
           .clk (clk),
           .en  (1'b1),
-          .a   (mul_in),
+          .a   (gb_rd_data[e*32+:32]),
           .b   (scale_s1),
           .prod(prod_s3[e*32+:32])
       );
@@ -137,14 +141,18 @@ module emb_bwd_comb (
   assign st_rd_addr = pipe_addr[2];
 
   // ADD, A NEW ROW ADDS -0 SO THAT ITS FIRST CONTRIBUTION IS TAKEN AS IS
+  // Lanes past the dimension add +0 to +0 whatever the scale, because the sum of
+  // squares reads them.
   generate
     for (e = 0; e < LANES; e = e + 1) begin : g_add
-      wire [31:0] add_old = pipe_new[3] ? BWD_ADD_IDENTITY : st_rd_data[e*32+:32];
+      wire lane_on = (e < elems_s3);
+      wire [31:0] add_new = lane_on ? prod_s3[e*32+:32] : 32'd0;
+      wire [31:0] add_old = !lane_on ? 32'd0 : pipe_new[3] ? BWD_ADD_IDENTITY : st_rd_data[e*32+:32];
 
       emb_fp32_add u_add (
           .clk(clk),
           .en (1'b1),
-          .a  (prod_s3[e*32+:32]),
+          .a  (add_new),
           .b  (add_old),
           .sum(st_wr_data[e*32+:32])
       );
