@@ -580,6 +580,8 @@ output unit.
 
 .. include:: design/idx.rst
 
+.. include:: design/bwd.rst
+
 .. include:: design/slice.rst
 
 .. include:: design/fp_deq.rst

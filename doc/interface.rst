@@ -133,8 +133,8 @@ beat. The memory may return read bursts of different IDs in any order and
 may interleave their beats. ``SLVERR`` and ``DECERR`` are handled as listed
 under Errors. ``EXOKAY`` is treated as ``OKAY``.
 
-Port 0 carries the control reads (commands, offsets, indices, weights) with
-IDs 0xC0 to 0xFF and row reads with IDs 0x00 to 0xBF. The other ports carry
+Port 0 carries the control reads (commands, offsets, indices, weights and
+pooled gradients) with IDs 0xC0 to 0xFF and row reads with IDs 0x00 to 0xBF. The other ports carry
 row reads with any ID. Memory output of a bag is written through the port of
 the slice that reduced it, with ``AWID`` 0x00. Completion records are written
 through port 0 with ``AWID`` 0x01, each as one beat. On the large build that
@@ -549,6 +549,55 @@ stream layout of the bag. Only the bytes of the bag are written, in
 ``ceil(bytes / 64)`` beats on the large build and ``ceil(bytes / 32)`` on the
 small one.
 
+Backward jobs
+-------------
+
+A backward job takes one pooled FP32 gradient per bag and scatters it to the
+rows of the bag's indices. The offsets, indices and weights are laid out and
+checked as for a forward job. The gradient of bag ``b`` is ``dim`` FP32
+elements at ``gradient + b x stride``, where ``dim`` is the table's dimension.
+Weights are read only in the weighted-sum mode. The gradient of an empty bag is
+not read, and a job with no bags reads nothing.
+
+Each index contributes its bag's gradient, scaled as "Backward numerics"
+says, to its row. Contributions to one row are combined in a combining store,
+and each combined row is then updated once by SGD or row-wise Adagrad. The
+store holds one segment of the job at a time. A segment closes as soon as it
+holds ``SEGCAP`` distinct rows for the table's dimension, or at the end of the
+job, and the next index opens a new segment. The update sequence of a job is
+the rows of its first segment in order of first occurrence, then those of the
+second segment, and so on. A row that occurs in two segments is updated twice,
+in segment order. Segment boundaries depend only on the indices and ``SEGCAP``,
+never on timing, so a job whose distinct rows fit one segment is combined
+exactly as the whole batch.
+
+``SEGCAP`` is the register of that name, read for the table's dimension. It
+is 128 rows for dimension 128 and 16 rows for dimension 1,024 on both builds,
+and 512 rows for dimension 4.
+
+Errors of a backward job:
+
+* An index that is negative or not below ``ROWS`` under the zero policy
+  contributes nothing and takes no place in the segment. A record (code 1, bag
+  and index position) is logged, and it counts in ``n`` of its bag for the
+  mean.
+* Under the fault policy the same index logs a record with the fault bit and
+  faults the job with ``INDEX_FAULT``.
+* A bad offset faults the job with ``BAD_OFFSETS`` as for a forward job.
+* An offset, index, weight or gradient read that returns ``SLVERR`` or
+  ``DECERR`` logs a record (code 4 or 5, fault bit) and faults the job with
+  ``CTRL_ERROR``.
+
+A faulted or aborted job updates a prefix of its update sequence, each row
+whole or not at all. The segment that was open when the job was cut is
+dropped, so no row with a contribution from the faulting index, or from any
+later index, is updated. Which rows of the segments closed before the cut are
+updated depends on timing. A faulted job's rows that were updated stay updated.
+
+The completion record of a backward job gives 0 in the stream sequence field.
+Its bag count is the number of bags whose indices were all processed, which is
+``B`` for a job that completes with ``OK``.
+
 Completion records
 ------------------
 
@@ -725,19 +774,18 @@ with overflow to infinity and with FP16 subnormal results.
 Backward numerics
 ~~~~~~~~~~~~~~~~~
 
-These rules fix the results of the backward path, which is not built yet.
-
-* Combining: each index ``i`` of bag ``b`` contributes ``g_b`` scaled by
-  ``w_i`` (weighted sum) or by ``r_b = 1 / n_b`` rounded (mean), or ``g_b``
-  itself (sum). Contributions to one row are added in index order into a
-  combining store. A segment closes when the store holds as many distinct
-  rows as ``SEGCAP`` gives for the dimension, or at the end of the job. Each
-  segment's distinct rows are updated in order of first occurrence, one
-  update per row per segment.
+* Combining: index ``i`` of bag ``b`` contributes ``c_i = mul(w_i, g_b)``
+  element by element in the weighted-sum mode, ``mul(r_b, g_b)`` in the mean
+  mode, where ``r_b`` is ``1 / n_b`` rounded to FP32, and ``g_b`` itself in the
+  sum mode. Within a segment a row's combined gradient ``G`` is its first
+  contribution, to which every later contribution of the segment is added in
+  index order: ``G = add(G, c_i)``.
 * SGD: ``row = add(row, mul(-lr, G))`` element by element.
 * Row-wise Adagrad: ``s = sum over elements of mul(G_e, G_e)`` formed as an
   add tree over each chunk of ``LANES`` elements (pairs of adjacent lanes,
-  then pairs of those sums) and the chunk sums added in chunk order.
+  then pairs of those sums) and the chunk sums added in chunk order. Chunk
+  ``k`` holds elements ``k x LANES`` to ``k x LANES + LANES - 1``, and the
+  elements of the last chunk past ``dim`` enter the tree as +0.
   ``state = add(state, mul(s, 1 / dim))`` where ``1 / dim`` is rounded to
   FP32. ``row = add(row, mul(mul(-lr, rsqrt(add(state, eps))), G))``.
 * A row update whose row read or Adagrad state read returns an error writes

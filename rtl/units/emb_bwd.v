@@ -647,11 +647,11 @@ module emb_bwd (
   );
 
   assign {ev_code, ev_tag, ev_ring} = ev_data;
-  assign ev_bag     = {BAG_W{1'b0}};
-  assign ev_pos     = {POS_W{1'b0}};
-  assign ev_fault   = 1'b1;
-  assign ev_zero    = 1'b0;
-  assign ev_pending = ev_valid;
+  assign ev_bag                     = {BAG_W{1'b0}};
+  assign ev_pos                     = {POS_W{1'b0}};
+  assign ev_fault                   = 1'b1;
+  assign ev_zero                    = 1'b0;
+  assign ev_pending                 = ev_valid;
 
   // TAG BUSY
   wire [NUM_TAGS-1:0] bbg_onehot = {{(NUM_TAGS - 1) {1'b0}}, bbg_valid && bbg_ready} << bbg_tag;

@@ -94,9 +94,9 @@ module emb_bwd_comb (
       end
     end else begin
       pipe_valid <= {pipe_valid[STAGES-2:1], op_valid};
-      pipe_half  <= {pipe_half[STAGES-2:1], op_half};
-      pipe_new   <= {pipe_new[STAGES-2:1], op_new};
-      pipe_last  <= {pipe_last[STAGES-2:1], op_last};
+      pipe_half <= {pipe_half[STAGES-2:1], op_half};
+      pipe_new <= {pipe_new[STAGES-2:1], op_new};
+      pipe_last <= {pipe_last[STAGES-2:1], op_last};
       pipe_addr[1] <= op_addr;
       for (s = 2; s < STAGES; s = s + 1) begin
         pipe_addr[s] <= pipe_addr[s-1];

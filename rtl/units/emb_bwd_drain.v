@@ -264,15 +264,14 @@ module emb_bwd_drain (
   wire em_beat_last = (em_beat == dr_beats - 1'b1);
   wire em_chunk_done = em_half || (ch_f_data[CHUNK_BITS] && em_beat_last);
   wire em_beat_go = busy && em_in_row && ch_f_valid && (out_free || em_discard);
-  wire em_end_go = busy && !em_in_row && (em_row == dr_count) && dr_last && out_free &&
-                   !end_hold;
+  wire em_end_go = busy && !em_in_row && (em_row == dr_count) && dr_last && out_free && !end_hold;
   wire em_done = busy && !em_in_row && (em_row == dr_count) && (!dr_last || em_end_go);
 
-  assign sq_f_pop = em_head_go;
-  assign in_f_pop = em_head_go;
-  assign ch_f_pop = em_beat_go && em_chunk_done;
+  assign sq_f_pop  = em_head_go;
+  assign in_f_pop  = em_head_go;
+  assign ch_f_pop  = em_beat_go && em_chunk_done;
   assign end_valid = bop_valid && bop_ready && bop_end;
-  assign end_tag = bop_tag;
+  assign end_tag   = bop_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,7 +336,7 @@ module emb_bwd_drain (
           sq_chunk <= sq_chunk + 1'b1;
           if (sq_chunk_last) begin
             sq_active <= 1'b0;
-            sq_row    <= sq_row_next;
+            sq_row <= sq_row_next;
             sq_base0  <= sq_base0 + {{(STORE_ADDR_W - CHUNKS_W) {1'b0}}, dr_chunks} +
                          (sq_two ? {{(STORE_ADDR_W - CHUNKS_W) {1'b0}}, dr_chunks} :
                                    {STORE_ADDR_W{1'b0}});

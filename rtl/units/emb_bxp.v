@@ -36,6 +36,7 @@ module emb_bxp (
     bbg_valid,
     bbg_ready,
     bbg_tag,
+    bbg_ring,
     bbg_addr,
     bbg_dim,
     btk_valid,
@@ -121,6 +122,7 @@ module emb_bxp (
   output wire bbg_valid;
   input wire bbg_ready;
   output wire [TAG_W-1:0] bbg_tag;
+  output wire [TID_W-1:0] bbg_ring;
   output wire [ADDR_W-1:0] bbg_addr;
   output wire [DIM_W-1:0] bbg_dim;
   output reg btk_valid;
@@ -332,7 +334,7 @@ module emb_bxp (
   );
 
   assign {ev_code, ev_bag, ev_pos, ev_fault, ev_zero} = ev_data;
-  assign ev_tag  = job_tag;
+  assign ev_tag = job_tag;
   assign ev_ring = {{(TID_W - RING_W) {1'b0}}, job_ring};
 
   // Control read errors can arrive at any time, so the walker leaves them one place.
@@ -399,6 +401,7 @@ module emb_bxp (
   // Bag items already queued still go out after a cut, and skip tokens close them.
   assign bbg_valid = (bb_level != {(BQ_W + 1) {1'b0}});
   assign bbg_tag   = job_tag;
+  assign bbg_ring  = {{(TID_W - RING_W) {1'b0}}, job_ring};
   assign bbg_addr  = bb_mem[bb_rd];
   assign bbg_dim   = job_dim;
 

@@ -110,10 +110,10 @@ module emb_bxp_fetch (
 
   always @(*) begin
     for (s = 0; s < STREAMS; s = s + 1) begin
-      fch_avail = fch_last[s] - fch_next[s];
-      fch_space = fch_free[s] + fch_size[s] - fch_next[s];
+      fch_avail   = fch_last[s] - fch_next[s];
+      fch_space   = fch_free[s] + fch_size[s] - fch_next[s];
       fch_to_page = PAGE_BEATS[PAGE_W:0] - {1'b0, fch_next[s][PAGE_W-1:0]};
-      fch_len[s] = BURST_MAX[3:0];
+      fch_len[s]  = BURST_MAX[3:0];
       if (fch_avail < BURST_MAX - 1) fch_len[s] = fch_avail[3:0] + 4'd1;
       if (fch_space < {{(BADDR_W - 4) {1'b0}}, fch_len[s]}) fch_len[s] = fch_space[3:0];
       if (fch_to_page < {{(PAGE_W - 3) {1'b0}}, fch_len[s]}) fch_len[s] = fch_to_page[3:0];

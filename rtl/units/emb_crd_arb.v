@@ -35,7 +35,7 @@ module emb_crd_arb (
     ret_id
 );
 
-`include "emb_defs.vh"
+  `include "emb_defs.vh"
 
   localparam REQUESTERS = 4;
 
@@ -115,7 +115,7 @@ module emb_crd_arb (
                      ({CTRL_ID_W{crd_grant[2]}} & bxp_req_id) |
                      ({CTRL_ID_W{crd_grant[3]}} & bwd_req_id);
 
-  assign cq_req_ready  = req_ready && crd_grant[0];
+  assign cq_req_ready = req_ready && crd_grant[0];
   assign idx_req_ready = req_ready && crd_grant[1];
   assign bxp_req_ready = req_ready && crd_grant[2];
   assign bwd_req_ready = req_ready && crd_grant[3];

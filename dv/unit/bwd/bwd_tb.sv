@@ -144,6 +144,7 @@ module bwd_tb;
   wire cq_req_ready, idx_req_ready, cq_ret_valid, idx_ret_valid;
   wire bbg_valid, bbg_ready;
   wire [TAG_W-1:0] bbg_tag;
+  wire [TID_W-1:0] bbg_ring;
   wire [ADDR_W-1:0] bbg_addr;
   wire [DIM_W-1:0] bbg_dim;
   wire btk_valid, btk_ready;
@@ -244,6 +245,7 @@ module bwd_tb;
       .bbg_valid     (bbg_valid),
       .bbg_ready     (bbg_ready),
       .bbg_tag       (bbg_tag),
+      .bbg_ring      (bbg_ring),
       .bbg_addr      (bbg_addr),
       .bbg_dim       (bbg_dim),
       .btk_valid     (btk_valid),
@@ -274,7 +276,7 @@ module bwd_tb;
       .bbg_valid    (bbg_valid),
       .bbg_ready    (bbg_ready),
       .bbg_tag      (bbg_tag),
-      .bbg_ring     ({TID_W{1'b0}}),
+      .bbg_ring     (bbg_ring),
       .bbg_addr     (bbg_addr),
       .bbg_dim      (bbg_dim),
       .btk_valid    (btk_valid),

@@ -1,0 +1,218 @@
+Backward expander and gradient scatter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The backward path starts with two units. The backward expander
+(``emb_bxp``) turns each backward job into a stream of tokens, one per index,
+and a stream of bag items, one per non-empty bag. ``emb_bwd`` fetches each
+bag's pooled gradient, scales it per token and combines the tokens into
+segments of distinct rows, which it hands to ``emb_opt`` one row at a time
+with the row's sum of squares. The forward expander is not involved, so
+forward jobs of every ring go on while a backward job runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``emb_bxp``
+     - job registers, offset reader, reciprocal pipeline, bag queue, index
+       walker, bounds check, tokens, error events, ``bxp_done``
+   * - ``emb_bxp_fetch``
+     - offset, index and weight bursts on control IDs 48 to 55, returns into
+       the stream buffers
+   * - ``emb_bwd``
+     - token accept, tag CAM, slot and address stages, issue stage, store
+       halves, segment control, error events, ``bwd_tag_busy``
+   * - ``emb_bwd_grad``
+     - gradient queue and bursts on control IDs 56 to 63, gradient buffer
+   * - ``emb_bwd_comb``
+     - scale and combine datapath, ``LANES`` multipliers and adders
+   * - ``emb_bwd_drain``
+     - segment drain to ``bop``, row, info and sum-of-squares readers
+   * - ``emb_bwd_sumsq``
+     - square, add tree and chunk-order loop
+
+Backward expander
+^^^^^^^^^^^^^^^^^
+
+The expander holds one job. ``bdsp_ready`` is high when it has none, so a
+second backward job waits in dispatch until ``bxp_done`` of the first. The
+offsets, indices and weights are read in bursts of up to eight beats into
+three ring buffers of 16, 32 and 16 beats. A burst never crosses a 4 KB
+boundary or the free space of its buffer, and index and weight bursts never
+go past the beat that holds the last index of the latest checked offset.
+Every beat is fetched once and read as often as needed, so a beat shared by
+two bags is not read twice. Beats of one ID return in order, and beats of
+different IDs may interleave.
+
+The offset reader takes one offset every two cycles and checks it as the
+forward expander does. Each bag's length goes through ``emb_recip_u32``
+(27 cycles) into a 16-entry bag queue together with the rounded reciprocal.
+The reader stops when the bag queue and the reciprocal pipeline hold 16
+bags. A non-empty bag also leaves a bag item (gradient address, dimension)
+for ``emb_bwd``. The gradient address is a running sum of the stride.
+
+The walker takes one index every two cycles, which is twice the rate that
+``emb_bwd`` can use at dimension 128. Its token carries the tag, bag, index
+position, row, scale (the weight, the reciprocal for the mean, or 1.0) and
+the last-of-bag flag. An index out of range under the zero policy still
+sends a token, with ``btk_skip`` set, so that ``emb_bwd`` releases the bag's
+gradient in order. Under the fault policy it sends none.
+
+A job is cut by ``cq_cancel`` of its tag or by its own fault (index, bad
+offset or control read error). After the cut the expander issues no more
+bursts and no more tokens. It then sends one skip token with the last-of-bag
+flag for every bag item that ``emb_bwd`` took and whose last token was not
+sent, waits for its bursts to return, and sends the end token with
+``btk_cut``. An ordinary job ends with an end token without ``btk_cut``.
+``bxp_done`` follows the end token once the bursts, the reciprocal pipeline
+and the event queue are empty. ``bxp_tag_busy`` is high from the dispatch
+handshake through the cycle of ``bxp_done``.
+
+Interface between the two units
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``bbg_valid``, ``bbg_ready``
+     - 1
+     - bag item handshake, one per non-empty bag in bag order
+   * - ``bbg_tag``, ``bbg_ring``
+     - 4, 3
+     - job
+   * - ``bbg_addr``, ``bbg_dim``
+     - 48, 11
+     - gradient address and dimension
+   * - ``btk_valid``, ``btk_ready``
+     - 1
+     - token handshake
+   * - ``btk_tag``, ``btk_bag``, ``btk_pos``
+     - 4, 32, 32
+     - job, bag and index position
+   * - ``btk_row``, ``btk_scale``
+     - 32, 32
+     - row and FP32 scale
+   * - ``btk_skip``
+     - 1
+     - no contribution (index out of range under the zero policy, or a
+       flushed bag)
+   * - ``btk_bag_last``
+     - 1
+     - last token of its bag, releases the bag's gradient
+   * - ``btk_end``, ``btk_cut``
+     - 1
+     - end of the job's tokens, and whether the job was cut
+
+Every token of a bag comes after its bag item. Tokens never wait for a bag
+item that the expander has not offered, so the two streams cannot block each
+other.
+
+Gradient fetch
+^^^^^^^^^^^^^^
+
+``emb_bwd_grad`` keeps a 16-entry queue of bag items. An item is taken only
+when the gradient buffer has room for its ``ceil(dim / LANES)`` chunks, and
+its bursts (up to 16 beats, not crossing 4 KB) are issued in queue order on
+the eight IDs 56 to 63. The buffer holds 128 chunks in two banks of
+``DATA_W`` bits, even beats in one and odd beats in the other, so one chunk
+of ``LANES`` FP32 elements is read per cycle. A queue entry counts its beats
+down as they return and is ready at zero. A read error marks the entry and
+logs one event (code 4 or 5) per job, which faults the job.
+
+Combining store
+^^^^^^^^^^^^^^^
+
+The store has two halves, each a 1R1W RAM of ``16384 / LANES`` words of one
+chunk, and a row-information RAM of 512 words (row, bag, position) per half.
+One half fills while the other drains. Slot ``j`` of a segment holds its
+row's chunks at words ``j x K`` to ``j x K + K - 1``, with ``K`` the chunks
+per row, so slots are in order of first occurrence and the drain reads the
+words in address order.
+
+The accept stage takes a token when its bag's gradient is complete. It
+compares the row with the 512-entry tag CAM of the open segment in the same
+cycle and, on a miss, writes the CAM entry and the row information at the
+next free slot, so the next token already sees it. Two stages follow: the
+match vector is encoded to a slot, and the slot is multiplied by ``K``. The
+issue stage sends one chunk operation per cycle. A token that is skipped,
+belongs to a cut job or whose gradient had an error only releases its bag.
+
+Each chunk operation reads the gradient chunk, multiplies it by the scale in
+``LANES`` multipliers, reads the store word and adds, and writes the word six
+cycles after issue. A new row adds -0 in place of the stored word, which
+leaves every value as it is, so its first contribution is taken as is. Lanes
+past the dimension write +0. An operation waits at issue while an earlier
+operation to the same word is in the four stages before its write, because
+the RAM returns the old word on a read of the word being written. With
+``K`` of four or more, duplicates one token apart stall at most one cycle.
+
+The segment closes after the token that fills its last slot (``SEGCAP`` for
+the dimension, a table in the RTL) and at the end token. It waits for the
+other half to finish draining, then swaps halves and clears the CAM. The
+drain of the closed half starts when its last operation has written.
+
+Drain and sum of squares
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The drained half has one read port. Odd cycles serve the sum-of-squares
+reader and even cycles the row reader, so each gets one chunk every two
+cycles. The row reader fills a four-chunk queue, from which the emitter
+sends one ``bop`` beat per cycle. A row takes one header cycle and
+``ceil(dim / (DATA_W / 32))`` beat cycles.
+
+The sum-of-squares reader takes rows in pairs and alternates between them,
+chunk 0 of both rows, then chunk 1 of both, and so on. Each chunk is
+squared in ``LANES`` multipliers and summed in the fixed add tree (five
+levels on the large build, four on the small), 17 or 14 cycles. Chunk sums
+of one row then go through one three-stage adder in chunk order. A loop's
+rate is its latency over its delays, so one row alone could use the adder
+only every third cycle. With two rows interleaved and one slot every two
+cycles, a row's chunk sums are four cycles apart and the adder never waits.
+The next pair starts in the slot after the last slot of the previous one.
+Results enter an eight-entry queue, reserved when the pair starts, and the
+emitter sends a header only when its sum and row information are there.
+
+At the header the emitter checks whether the job is cut (``cq_cancel``, a
+gradient error of the tag, or ``btk_cut`` on the end token that closed the
+segment). A cut row is read and discarded without a ``bop`` item, and a row
+whose header has gone out is sent whole. The last segment of a job ends with
+the ``bop_end`` item, which waits until the error event queue is empty.
+
+Job status
+^^^^^^^^^^
+
+``bwd_tag_busy`` is high for a tag from the handshake of its first bag item
+or token until the cycle of its ``bop_end`` handshake, and while a gradient
+burst of the tag is outstanding. Together with ``bxp_tag_busy`` this covers
+a backward job from dispatch to its last row without a gap. ``emb_opt``
+must raise its own busy from the ``bop_end`` handshake.
+
+Throughput
+^^^^^^^^^^
+
+The drain sends at most one beat per cycle, less one header cycle per row,
+so FP32 rows of dimension 128 leave at 8/9 of a beat per cycle on the large
+build and 16/17 on the small. The accept side needs ``K`` cycles per token
+and the expander two. ``make test-unit-bwd`` measures the rate of ``bop``
+data beats over a job of 3,200 indices with 30% duplicates, dimension 128,
+control reads returning after 150 to 400 cycles and ``bop_ready`` always
+high. It reached 0.81 beats per cycle on the large build and 0.88 on the
+small build (seed 1), against the 0.6 that the backward target needs of the
+whole path.
+
+Limits
+^^^^^^
+
+* One backward job is expanded at a time, and the next job's offsets are
+  not fetched ahead.
+* Segments of consecutive jobs do not share a half, so a short job costs a
+  half swap.
+* The gradients of a cut job's bags already in the gradient queue are still
+  fetched.
+* ``emb_bwd`` and ``emb_bxp`` are not yet connected in ``emb_top``. The
+  control read arbiter routes IDs 48 to 63 to them, so the forward expander
+  must keep to IDs 8 to 47.
