@@ -182,12 +182,13 @@ module emb_top (
   wire [CTRL_ID_W-1:0]              idx_crd_req_id;
   wire                              idx_crd_ret_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The backward units are not wired to the arbiter yet.
+  // The backward units are not connected yet, so nothing waits for their grants.
   wire                              bxp_crd_req_ready;
-  wire                              bxp_crd_ret_valid;
   wire                              bwd_crd_req_ready;
-  wire                              bwd_crd_ret_valid;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                              bxp_crd_ret_valid;
+  wire                              bwd_crd_ret_valid;
+  wire                              idx_crd_ret_any;
   wire                              crd_req_valid;
   wire                              crd_req_ready;
   wire [ADDR_W-1:0]                 crd_req_addr;
@@ -379,6 +380,10 @@ module emb_top (
       .ret_id           (crd_ret_id)
   );
 
+  // Until the backward units are connected, returns on their IDs (48 to 63) belong to
+  // the forward expander, which issues index bursts on IDs up to 63.
+  assign idx_crd_ret_any = idx_crd_ret_valid || bxp_crd_ret_valid || bwd_crd_ret_valid;
+
   // FORWARD EXPANDER
   emb_idx u_idx (
       .clk              (clk),
@@ -410,7 +415,7 @@ module emb_top (
       .crd_req_addr     (idx_crd_req_addr),
       .crd_req_len      (idx_crd_req_len),
       .crd_req_id       (idx_crd_req_id),
-      .crd_ret_valid    (idx_crd_ret_valid),
+      .crd_ret_valid    (idx_crd_ret_any),
       .crd_ret_id       (crd_ret_id),
       .crd_ret_data     (crd_ret_data),
       .crd_ret_resp     (crd_ret_resp),
