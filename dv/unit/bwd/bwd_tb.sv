@@ -23,6 +23,7 @@ package bwd_tb_pkg;
     int special;  // per mille of special gradient values
     int long_tokens;  // one long job with this many indices, 30% duplicates
     int check_rate;
+    int reset_mid;  // reset in the middle of every other job, which is then dropped
 
     function new(string test_name);
       name = test_name;
@@ -43,6 +44,7 @@ package bwd_tb_pkg;
       special = 5;
       long_tokens = 0;
       check_rate = 0;
+      reset_mid = 0;
     endfunction
   endclass
 
@@ -880,6 +882,14 @@ module bwd_tb;
           end
         join_none
       end
+      if (cfg.reset_mid != 0 && n % 2 == 0) begin
+        repeat ($urandom_range(20, 600)) @(posedge clk);
+        reset_dut();
+        if (bxp_tag_busy != 0 || bwd_tag_busy != 0 || bop_valid || btk_valid)
+          fail("state left after reset");
+        jobs_by_tag[j.tag] = null;
+        continue;
+      end
       wait_job(j);
       if (j.got_done && j.exact && j.done_bags != j.exp_bags)
         fail($sformatf("tag %0d: done bags %0d expected %0d", j.tag, j.done_bags, j.exp_bags));
@@ -965,6 +975,12 @@ module bwd_tb;
     cfg = new("bwd_cancel");
     cfg.cancel_at = 300;
     cfg.jobs = 6;
+    cfg.max_bags = 30;
+    run_test();
+
+    cfg = new("bwd_reset");
+    cfg.reset_mid = 1;
+    cfg.jobs = 8;
     cfg.max_bags = 30;
     run_test();
 
