@@ -635,6 +635,8 @@ output unit.
 
 .. include:: design/idx.rst
 
+.. include:: design/bwd.rst
+
 .. include:: design/slice.rst
 
 .. include:: design/rc.rst

@@ -25,7 +25,11 @@ ROB_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rd.v rtl/units/emb_rob*.v rtl/units/e
 
 RC_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rc*.v $(wildcard dv/sva/emb_rc_sva.sv) dv/unit/rc/rc_tb.sv
 
-.PHONY: test-unit-red test-unit-rob test-unit-rc mutants
+BWD_SOURCES = $(UNIT_LEAVES) rtl/units/emb_crd_arb.v rtl/units/emb_bxp*.v rtl/units/emb_bwd*.v \
+	$(wildcard dv/sva/emb_bxp_sva.sv dv/sva/emb_bwd_sva.sv) dv/unit/bwd/bwd_tb.sv \
+	dv/unit/bwd/bwd_ref.c dv/model/emb_num.c
+
+.PHONY: test-unit-red test-unit-rob test-unit-rc test-unit-bwd mutants
 
 # Build and run one unit test in both builds. A failed build or run fails the
 # target only after the other build has run too. Tests listed in the unit's
@@ -58,6 +62,8 @@ test-unit-rob:
 
 test-unit-rc:
 	$(call unit_test,rc,rc_tb,$(RC_SOURCES))
+test-unit-bwd:
+	$(call unit_test,bwd,bwd_tb,$(BWD_SOURCES))
 
 # MUTANTS
 mutants:

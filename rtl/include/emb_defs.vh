@@ -29,7 +29,7 @@ localparam ROW_ID_LIMIT_P0 = 192;     // port 0 row reads use IDs 0..191
 localparam CTRL_ID_BASE    = 8'hC0;   // port 0 control reads use 0xC0..0xFF
 localparam CTRL_IDS        = 64;
 localparam CTRL_ID_W       = 6;
-localparam CQ_CTRL_IDS     = 8;       // control IDs 0..7 belong to emb_cq, 8..63 to emb_idx
+localparam CQ_CTRL_IDS     = 8;       // control IDs 0..7 emb_cq, 8..47 emb_idx, 48..63 backward units
 
 // JOBS, TABLES, EPOCHS
 localparam NUM_TAGS        = 16;
@@ -280,4 +280,20 @@ localparam REG_CACHE_CNT   = 16'h00C0;    // + 0x10 x slice: hits, misses, merge
 // BACKWARD DISPATCH
 // 0 completes every backward command as UNSUPPORTED at dispatch, 1 dispatches it.
 localparam BWD_DISPATCH    = 0;
+
+// BACKWARD PATH
+localparam BXP_CTRL_ID_BASE = 48;     // control IDs 48..55, backward expander
+localparam BXP_CTRL_IDS    = 8;
+localparam BWD_CTRL_ID_BASE = 56;     // control IDs 56..63, gradient reads
+localparam BWD_CTRL_IDS    = 8;
+localparam STORE_ELEMS     = 16384;   // FP32 elements per combining-store half
+localparam STORE_WORDS     = STORE_ELEMS / LANES;
+localparam STORE_ADDR_W    = (LANES == 32) ? 9 : 10;
+localparam SEGCAP_MAX      = 512;
+localparam SEG_ROWS_W      = 10;      // 0..512 rows in a segment
+localparam SEG_SLOT_W      = 9;
+localparam GBUF_CHUNKS     = 128;     // gradient buffer, chunks of LANES elements
+localparam GBUF_ADDR_W     = 7;
+localparam BWD_SCALE_ONE   = 32'h3F80_0000;
+localparam BWD_ADD_IDENTITY = 32'h8000_0000;
 /* verilator lint_on UNUSEDPARAM */
