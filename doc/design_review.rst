@@ -26,7 +26,10 @@ exist yet is marked as not yet written.
        in flight at any time since its read was issued (a per-version
        backward generation stamped on the MSHR). Misses on a version with a
        backward job in flight neither allocate nor merge.
-     - not yet written (needs the cache and the backward path)
+     - The cache side only: ``make test-unit-rc`` (generation changes while
+       fills are outstanding) and the life-cycle model of ``make model``.
+       The top-level test with backward writes is not yet written, because
+       the backward units are not connected
    * - R2
      - An aborted job retires while its miss fill is still in memory. Its
        version slot dies, is swept and reused, and the late fill installs
@@ -35,7 +38,9 @@ exist yet is marked as not yet written.
      - A job retires only when every read it issued has returned, aborted
        and faulted jobs included.
      - ``commit_abort_reuse`` (abort with reads outstanding, then commits
-       until the slot is reused, no bag mixes versions)
+       until the slot is reused, no bag mixes versions), ``rc_abort_reuse``
+       (the same with the rows cached), and the life-cycle model of ``make
+       model``
    * - R3
      - A commit of tables A and B is pending while software writes table
        C's shadow. The commit applies between two of those writes and C goes
@@ -51,8 +56,9 @@ exist yet is marked as not yet written.
      - high
      - A fill with any beat not ``OKAY`` installs nothing, and every request
        merged into it takes the error.
-     - ``corner_read_error`` covers the ROB side. The cache side is not yet
-       written
+     - ``corner_read_error`` (ROB side), ``rc_read_error`` (a failed fill
+       with merged requests, the row read again later in the bag and in a
+       later job), ``make test-unit-rc`` and a planted bug of ``make model``
    * - R5
      - A backward job is aborted with 40 rows admitted to the optimizer.
        Their hazard entries are never released, the job never retires, and
@@ -61,7 +67,9 @@ exist yet is marked as not yet written.
      - A hazard entry is released when the discarded read of an aborted row
        returns. An aborted backward job retires when every admitted row is
        written or discarded, and its open segment is dropped.
-     - not yet written (backward path)
+     - ``bwd_cancel`` and ``bwd_reset`` in ``make test-unit-bwd`` cover the
+       dropped segment. The hazard release and the top-level test are not
+       yet run, because the backward units are not connected
    * - R6
      - Row R appears in two combining segments of one backward job and gets
        two updates, which for Adagrad is not the same as one update with the
@@ -71,7 +79,9 @@ exist yet is marked as not yet written.
        stay. The segment rule is deterministic, ``SEGCAP`` gives the capacity
        per dimension, and a job that fits one segment is combined exactly as
        the whole batch. The reference model follows the same rule.
-     - not yet written (backward path)
+     - ``bwd_segments`` in ``make test-unit-bwd`` (unit level). The
+       top-level test is not yet run, because the backward units are not
+       connected
    * - R7
      - Two rings stream at once, and a consumer that counts bags gives one
        job's vectors to the other, because the dispatch order depends on
@@ -112,7 +122,9 @@ exist yet is marked as not yet written.
      - high
      - The sum of squares is formed in ``emb_bwd`` as each combined row
        leaves the store, so ``emb_opt`` makes one pass.
-     - not yet written (backward path)
+     - ``bwd_throughput`` in ``make test-unit-bwd`` (the scatter alone, with
+       the sum of squares on every row). The whole-path run is not yet
+       written
    * - R12
      - The latency budget for eight cache-hit rows adds up to 50 or more
        cycles against 48.
@@ -120,7 +132,7 @@ exist yet is marked as not yet written.
      - Index bypass of the empty stream buffer, weight-stage bypass in
        unweighted modes, head-bag cut-through, and a narrow address
        multiply. The design document keeps the cycle table.
-     - not yet written (needs the cache)
+     - ``latency`` in ``make test`` and ``make latency``
    * - R13
      - With no R stalls and weighted INT64 jobs, control bursts queue behind
        row bursts, and buffers sized for exactly 400 cycles leave no margin.
