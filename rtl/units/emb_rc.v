@@ -652,6 +652,16 @@ module emb_rc (
   wire iq_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A read decided in C goes straight to the AR arbiter when the queue is
+  // empty, so a miss costs no cycle over a read without a cache. A cancelled
+  // piece takes the queue, where its drop finds its MSHR allocated.
+  wire iq_valid;
+  wire [ISS_W-1:0] c_issue_data = {
+    c_issue_addr, c_beats_q, c_start_q, c_row_q, c_tag_q, o_alloc, free_idx, c_lb0_q
+  };
+  wire iq_direct = o_issue && !iq_valid && !cq_cancel[c_tag_q];
+  wire iq_push = o_issue && !(iq_direct && iss_pop);
+
   emb_fifo #(
       .WIDTH (ISS_W),
       .DEPTH (RC_ISSQ),
@@ -659,16 +669,18 @@ module emb_rc (
   ) u_iss_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(o_issue),
+      .in_valid(iq_push),
       .in_ready(iq_in_ready),
-      .in_data({c_issue_addr, c_beats_q, c_start_q, c_row_q, c_tag_q, o_alloc, free_idx, c_lb0_q}),
-      .out_valid(iss_valid),
-      .out_ready(iss_pop),
+      .in_data(c_issue_data),
+      .out_valid(iq_valid),
+      .out_ready(iss_pop && iq_valid),
       .out_data(iq_data),
       .level(iq_level)
   );
 
-  assign {iss_addr, iss_beats, iss_start, iss_row, iss_tag, iss_mshr_valid, iss_mshr, iss_lbeat} = iq_data;
+  assign iss_valid = iq_valid || iq_direct;
+  assign {iss_addr, iss_beats, iss_start, iss_row, iss_tag, iss_mshr_valid, iss_mshr, iss_lbeat} =
+      iq_valid ? iq_data : c_issue_data;
 
   // COUNTERS
   always @(posedge clk or negedge rst_n) begin

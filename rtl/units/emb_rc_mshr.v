@@ -397,7 +397,7 @@ module emb_rc_mshr (
   assign c_b0 = ms_b0[c_idx*RC_LBEAT_W+:RC_LBEAT_W];
   assign c_b1 = ms_b1[c_idx*RC_LBEAT_W+:RC_LBEAT_W];
   assign c_cancelled = cq_cancel[ms_tag[c_idx*TAG_W+:TAG_W]];
-  assign iss_merged = ms_merges[iss_mshr];
+  assign iss_merged = ms_merges[iss_mshr] && (ms_state[iss_mshr*2+:2] == ST_FILL);
   assign fil_set = ms_line[fil_mshr*RC_LINE_ADDR_W+:RC_SET_W];
   assign fil_way = ms_way[fil_mshr*RC_WAY_W+:RC_WAY_W];
   assign mshr_busy = (ms_state != {(MSHRS * 2) {1'b0}});
