@@ -186,7 +186,11 @@ merge into is a bypass.
 Issue and fill
 ^^^^^^^^^^^^^^
 
-The issue queue feeds the AR arbiter of ``emb_rd`` in order. An MSHR read is
+The issue queue feeds the AR arbiter of ``emb_rd`` in order. When it is
+empty, a read decided in C is offered to the arbiter in the same cycle and
+enters the queue only if the arbiter does not take it, so a miss reaches the
+AR register no later than a read did before the cache. A piece of a
+cancelled tag always passes through the queue. An MSHR read is
 sent at the address of the piece rounded down to its beat, so the first beat
 holds a whole beat of the line. A piece of a cancelled tag is dropped at the
 queue head without an AXI read, as a non-allocating read is, unless it owns
