@@ -200,8 +200,9 @@ Job status between the control units
    * - ``out_tag_busy``
      - 16
      - emb_out to emb_cq
-     - the tag has reserved bags not yet streamed, or memory writes
-       without their write response
+     - the tag has reserved bags not yet streamed, memory writes
+       without their write response, or a failed write whose error event
+       has not been accepted
    * - ``out_first_seq``
      - 16 x 32
      - emb_out to emb_cq

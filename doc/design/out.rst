@@ -107,8 +107,9 @@ Responses
      - On the last response
    * - Bag burst
      - 0x00
-     - the bag is done, its tag's count drops, and an error event is raised
-       when any of its bursts returned ``SLVERR`` or ``DECERR``
+     - the bag is done and its tag's count drops. When any of its bursts
+       returned ``SLVERR`` or ``DECERR``, an error event is raised instead,
+       and the count drops when the event is accepted
    * - Completion record
      - 0x01
      - ``cpl_done`` pulses, with ``cpl_done_err`` for ``SLVERR`` or
@@ -131,6 +132,12 @@ A counter per tag counts bags from reservation until the stream accepts
 their ``TLAST`` or the last write response of a memory bag returns.
 ``out_tag_busy`` is the counter being non-zero. The count falls one cycle
 after the write response because responses are registered.
+
+A memory bag whose write failed stays counted until its error event has been
+accepted. The event takes at least two more cycles to leave the port's queue and the
+merge register, and without the hold the job could retire with ``OK`` before
+its status took the write error. This matters once the bags of a job are
+spread over the ports, because the failed bag can then be the job's last.
 
 Initialization
 ^^^^^^^^^^^^^^

@@ -633,6 +633,7 @@ module emb_out (
   // WRITE ENGINES
   wire [NUM_PORTS-1:0] wr_bag_done;
   wire [NUM_PORTS*TAG_W-1:0] wr_bag_done_tag;
+  wire [NUM_PORTS-1:0] wr_bag_done_err;
   wire [NUM_PORTS-1:0] wr_ev_valid;
   wire [NUM_PORTS-1:0] wr_ev_ready;
   wire [NUM_PORTS*EV_W-1:0] wr_ev_entry;
@@ -692,6 +693,7 @@ module emb_out (
           .m_axi_bready (m_axi_bready[port]),
           .bag_done     (wr_bag_done[port]),
           .bag_done_tag (wr_bag_done_tag[port*TAG_W+:TAG_W]),
+          .bag_done_err (wr_bag_done_err[port]),
           .cpl_done     (cpl_done_port),
           .cpl_done_err (cpl_done_err_port),
           .ev_valid     (wr_ev_valid[port]),
@@ -716,6 +718,8 @@ module emb_out (
   endgenerate
 
   // TAGS IN FLIGHT
+  // A bag whose write failed stays counted until its error event is accepted, so the
+  // job cannot retire before its status has taken the write error.
   reg [NUM_TAGS*LIVE_W-1:0] live_q;
   reg [NUM_TAGS*LIVE_W-1:0] live_next;
   reg [LIVE_W-1:0] live_drop;
@@ -728,10 +732,13 @@ module emb_out (
         live_drop = live_drop + 1'b1;
       end
       for (port_index = 0; port_index < NUM_PORTS; port_index = port_index + 1) begin
-        if (wr_bag_done[port_index]
+        if (wr_bag_done[port_index] && !wr_bag_done_err[port_index]
             && (wr_bag_done_tag[port_index*TAG_W+:TAG_W] == tag_index[TAG_W-1:0])) begin
           live_drop = live_drop + 1'b1;
         end
+      end
+      if (ev_valid && ev_ready && (ev_tag == tag_index[TAG_W-1:0])) begin
+        live_drop = live_drop + 1'b1;
       end
       live_next[tag_index*LIVE_W+:LIVE_W] = live_q[tag_index*LIVE_W+:LIVE_W]
           + {{(LIVE_W - 1) {1'b0}}, res_fire && (res_tag == tag_index[TAG_W-1:0])} - live_drop;

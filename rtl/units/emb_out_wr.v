@@ -36,6 +36,7 @@ module emb_out_wr (
     m_axi_bready,
     bag_done,
     bag_done_tag,
+    bag_done_err,
     cpl_done,
     cpl_done_err,
     ev_valid,
@@ -105,6 +106,7 @@ module emb_out_wr (
   // RESULTS
   output wire bag_done;
   output wire [TAG_W-1:0] bag_done_tag;
+  output wire bag_done_err;
   output wire cpl_done;
   output wire cpl_done_err;
   output wire ev_valid;
@@ -328,6 +330,7 @@ module emb_out_wr (
 
   assign bag_done     = trk_pop;
   assign bag_done_tag = trk_tag;
+  assign bag_done_err = trk_pop && trk_err;
 
   // RECORDS IN FLIGHT
   // Record responses return in order on their own ID, so a count is enough.
@@ -361,7 +364,7 @@ module emb_out_wr (
   // ERROR EVENTS
   // A bag raises one event however many of its bursts failed. Record write
   // errors leave through cpl_done_err, and emb_cq logs them with the job's fields.
-  wire ev_push_bag = trk_pop && trk_err;
+  wire ev_push_bag = bag_done_err;
 
   emb_fifo #(
       .WIDTH (EV_W),
