@@ -1,0 +1,74 @@
+// Row fence that holds forward rows whose start address is being written back.
+module emb_fence (
+    clk,
+    rst_n,
+    wfn_set_valid,
+    wfn_set_entry,
+    wfn_set_addr,
+    wfn_clr_valid,
+    wfn_clr_entry,
+    fnc_check_valid,
+    fnc_check_addr,
+    fnc_stall
+);
+
+  `include "emb_defs.vh"
+
+  localparam ENTRIES = 64;
+  localparam ENTRY_W = 6;
+
+  input wire clk;
+  input wire rst_n;
+
+  // SET AND CLEAR FROM EMB_OPT
+  input wire wfn_set_valid;
+  input wire [ENTRY_W-1:0] wfn_set_entry;
+  input wire [ADDR_W-1:0] wfn_set_addr;
+  input wire wfn_clr_valid;
+  input wire [ENTRY_W-1:0] wfn_clr_entry;
+
+  // FORWARD ROW CHECK
+  input wire fnc_check_valid;
+  input wire [ADDR_W-1:0] fnc_check_addr;
+  output wire fnc_stall;
+
+  reg  [       ENTRIES-1:0] fence_valid_q;
+  reg  [ENTRIES*ADDR_W-1:0] fence_addr_q;
+  wire [       ENTRIES-1:0] fence_match;
+
+  // ENTRIES
+  // The address flops of an entry load only on its set, so they need no reset.
+  integer i;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_valid_q <= {ENTRIES{1'b0}};
+    end else begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (wfn_set_valid && (wfn_set_entry == i[ENTRY_W-1:0])) begin
+          fence_valid_q[i] <= 1'b1;
+        end else if (wfn_clr_valid && (wfn_clr_entry == i[ENTRY_W-1:0])) begin
+          fence_valid_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (wfn_set_valid && (wfn_set_entry == i[ENTRY_W-1:0])) begin
+        fence_addr_q[i*ADDR_W+:ADDR_W] <= wfn_set_addr;
+      end
+    end
+  end
+
+  // PARALLEL COMPARE
+  genvar e;
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_match
+      assign fence_match[e] = fence_valid_q[e] && (fence_addr_q[e*ADDR_W+:ADDR_W] == fnc_check_addr);
+    end
+  endgenerate
+
+  assign fnc_stall = fnc_check_valid && (|fence_match);
+
+endmodule
