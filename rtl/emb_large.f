@@ -13,6 +13,8 @@ rtl/fp/emb_fp32_mul.v
 rtl/fp/emb_fp32_to_bf16.v
 rtl/fp/emb_fp32_to_fp16.v
 rtl/fp/emb_recip_u32.v
+rtl/fp/emb_fp32_rsqrt.v
+rtl/fp/emb_fp32_rsqrt_seed.v
 rtl/units/emb_cq.v
 rtl/units/emb_cq_fetch.v
 rtl/units/emb_cq_job.v
@@ -31,6 +33,7 @@ rtl/units/emb_idx_ret.v
 rtl/units/emb_idx_row.v
 rtl/units/emb_idx_sbuf.v
 rtl/units/emb_out.v
+rtl/units/emb_fence.v
 rtl/units/emb_out_wr.v
 rtl/units/emb_rd.v
 rtl/units/emb_red.v

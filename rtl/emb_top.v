@@ -537,6 +537,17 @@ module emb_top (
   assign crd_ret_resp  = slice_crd_ret_resp[0+:2];
   assign crd_ret_last  = slice_crd_ret_last[0];
 
+  // OPTIMIZER WRITES
+  // Held idle until the optimizer is wired in.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_PORTS-1:0] opt_aw_room;
+  wire [NUM_PORTS-1:0] opt_w_room;
+  wire [NUM_PORTS-1:0] opt_b_valid;
+  wire [NUM_PORTS*6-1:0] opt_b_entry;
+  wire [NUM_PORTS-1:0] opt_b_final;
+  wire [NUM_PORTS-1:0] opt_b_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // OUTPUT UNIT
   emb_out u_out (
       .clk              (clk),
@@ -566,6 +577,22 @@ module emb_top (
       .m_axis_tuser     (m_axis_tuser),
       .m_axis_tvalid    (m_axis_tvalid),
       .m_axis_tready    (m_axis_tready),
+      .opt_aw_push      ({NUM_PORTS{1'b0}}),
+      .opt_aw_room      (opt_aw_room),
+      .opt_aw_addr      ({(NUM_PORTS * ADDR_W) {1'b0}}),
+      .opt_aw_beats_a   ({(NUM_PORTS * AXI_LEN_W) {1'b0}}),
+      .opt_aw_beats_b   ({(NUM_PORTS * AXI_LEN_W) {1'b0}}),
+      .opt_aw_entry     ({(NUM_PORTS * 6) {1'b0}}),
+      .opt_aw_final     ({NUM_PORTS{1'b0}}),
+      .opt_w_push       ({NUM_PORTS{1'b0}}),
+      .opt_w_room       (opt_w_room),
+      .opt_w_data       ({(NUM_PORTS * DATA_W) {1'b0}}),
+      .opt_w_strb       ({(NUM_PORTS * STRB_W) {1'b0}}),
+      .opt_w_last       ({NUM_PORTS{1'b0}}),
+      .opt_b_valid      (opt_b_valid),
+      .opt_b_entry      (opt_b_entry),
+      .opt_b_final      (opt_b_final),
+      .opt_b_err        (opt_b_err),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),
       .m_axi_awlen      (m_axi_awlen),

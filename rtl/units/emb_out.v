@@ -27,6 +27,22 @@ module emb_out (
     m_axis_tuser,
     m_axis_tvalid,
     m_axis_tready,
+    opt_aw_push,
+    opt_aw_room,
+    opt_aw_addr,
+    opt_aw_beats_a,
+    opt_aw_beats_b,
+    opt_aw_entry,
+    opt_aw_final,
+    opt_w_push,
+    opt_w_room,
+    opt_w_data,
+    opt_w_strb,
+    opt_w_last,
+    opt_b_valid,
+    opt_b_entry,
+    opt_b_final,
+    opt_b_err,
     m_axi_awid,
     m_axi_awaddr,
     m_axi_awlen,
@@ -145,6 +161,24 @@ module emb_out (
   output wire cpl_done;
   output wire cpl_done_err;
 
+  // OPTIMIZER WRITES, PER PORT
+  input wire [NUM_PORTS-1:0] opt_aw_push;
+  output wire [NUM_PORTS-1:0] opt_aw_room;
+  input wire [NUM_PORTS*ADDR_W-1:0] opt_aw_addr;
+  input wire [NUM_PORTS*AXI_LEN_W-1:0] opt_aw_beats_a;
+  input wire [NUM_PORTS*AXI_LEN_W-1:0] opt_aw_beats_b;
+  input wire [NUM_PORTS*6-1:0] opt_aw_entry;
+  input wire [NUM_PORTS-1:0] opt_aw_final;
+  input wire [NUM_PORTS-1:0] opt_w_push;
+  output wire [NUM_PORTS-1:0] opt_w_room;
+  input wire [NUM_PORTS*DATA_W-1:0] opt_w_data;
+  input wire [NUM_PORTS*STRB_W-1:0] opt_w_strb;
+  input wire [NUM_PORTS-1:0] opt_w_last;
+  output wire [NUM_PORTS-1:0] opt_b_valid;
+  output wire [NUM_PORTS*6-1:0] opt_b_entry;
+  output wire [NUM_PORTS-1:0] opt_b_final;
+  output wire [NUM_PORTS-1:0] opt_b_err;
+
   // JOB STATUS
   output wire [NUM_TAGS-1:0] out_tag_busy;
   output wire [NUM_TAGS*32-1:0] out_first_seq;
@@ -171,7 +205,7 @@ module emb_out (
   localparam STAGE_ADDR_W = 2;
   localparam STREAM_ENTRY_W = STREAM_W + STREAM_KEEP_W + 1 + TID_W + TUSER_W;
   localparam INFO_W = BAG_WORDS_W + TAIL_W + TAG_W + TID_W + 1 + PORT_W + BAG_W + WORD_ADDR_W;
-  localparam EV_W = TAG_W + TID_W + BAG_W + 1;
+  localparam EV_W = TAG_W + BAG_W;
 
   genvar port;
   integer                   tag_index;
@@ -676,6 +710,22 @@ module emb_out (
           .w_single     (w_rec || s2_single_q),
           .w_last       (w_rec || s2_burst_end_q),
           .w_level      (wr_w_level[port*(STAGE_ADDR_W+1)+:STAGE_ADDR_W+1]),
+          .opt_aw_push   (opt_aw_push[port]),
+          .opt_aw_room   (opt_aw_room[port]),
+          .opt_aw_addr   (opt_aw_addr[port*ADDR_W+:ADDR_W]),
+          .opt_aw_beats_a(opt_aw_beats_a[port*AXI_LEN_W+:AXI_LEN_W]),
+          .opt_aw_beats_b(opt_aw_beats_b[port*AXI_LEN_W+:AXI_LEN_W]),
+          .opt_aw_entry  (opt_aw_entry[port*6+:6]),
+          .opt_aw_final  (opt_aw_final[port]),
+          .opt_w_push    (opt_w_push[port]),
+          .opt_w_room    (opt_w_room[port]),
+          .opt_w_data    (opt_w_data[port*DATA_W+:DATA_W]),
+          .opt_w_strb    (opt_w_strb[port*STRB_W+:STRB_W]),
+          .opt_w_last    (opt_w_last[port]),
+          .opt_b_valid   (opt_b_valid[port]),
+          .opt_b_entry   (opt_b_entry[port*6+:6]),
+          .opt_b_final   (opt_b_final[port]),
+          .opt_b_err     (opt_b_err[port]),
           .m_axi_awid   (m_axi_awid[port*AXI_ID_W+:AXI_ID_W]),
           .m_axi_awaddr (m_axi_awaddr[port*ADDR_W+:ADDR_W]),
           .m_axi_awlen  (m_axi_awlen[port*AXI_LEN_W+:AXI_LEN_W]),
@@ -804,7 +854,11 @@ module emb_out (
   end
 
   assign ev_valid = ev_valid_q;
-  assign {ev_tag, ev_ring, ev_bag, ev_fault} = ev_entry_q;
+  // Every event here is a bag write error, which always faults. The log takes
+  // the ring from the job table.
+  assign {ev_tag, ev_bag} = ev_entry_q;
+  assign ev_ring = {TID_W{1'b0}};
+  assign ev_fault = 1'b1;
   assign ev_code = ERR_WRITE;
   assign ev_pos = {POS_W{1'b0}};
   assign ev_zero = 1'b0;
