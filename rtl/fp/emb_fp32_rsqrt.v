@@ -45,9 +45,12 @@ module emb_fp32_rsqrt (
   wire [22:0] seed_fraction;
   wire [ 7:0] norm_exp = rsq_norm_s2[30:23];
   wire        norm_parity = !norm_exp[0];  // parity of the unbiased exponent
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The even exponent has bit 0 clear, and the seed exponent stays within 8 bits.
   wire [ 8:0] norm_even = {1'b0, norm_exp} - 9'd127 - {8'd0, norm_parity};
   wire [ 8:0] norm_half = {norm_even[8], norm_even[8:1]};
   wire [ 8:0] seed_exp = 9'd126 - norm_half;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   emb_fp32_rsqrt_seed u_seed (
       .index   ({norm_parity, rsq_norm_s2[22:12]}),

@@ -1,0 +1,635 @@
+// Optimizer update path with the row buffers, the step size and the beat datapath.
+module emb_opt_upd (
+    clk,
+    rst_n,
+    grad_wr_en,
+    grad_wr_port,
+    grad_wr_addr,
+    grad_wr_data,
+    row_wr_en,
+    row_wr_addr,
+    row_wr_data,
+    iss_valid,
+    iss_room,
+    iss_entry,
+    iss_port,
+    iss_discard,
+    iss_adagrad,
+    iss_fmt,
+    iss_gbeats,
+    iss_base,
+    iss_addr,
+    iss_bytes,
+    iss_state_addr,
+    iss_sumsq,
+    iss_state,
+    iss_inv_dim,
+    iss_eps,
+    iss_lr,
+    free_valid,
+    free_port,
+    free_beats,
+    done_valid,
+    done_entry,
+    opt_aw_push,
+    opt_aw_room,
+    opt_aw_addr,
+    opt_aw_beats_a,
+    opt_aw_beats_b,
+    opt_aw_entry,
+    opt_aw_final,
+    opt_w_push,
+    opt_w_room,
+    opt_w_data,
+    opt_w_strb,
+    opt_w_last
+);
+
+  `include "emb_defs.vh"
+
+  parameter BUF_ADDR_W = 8;
+
+  localparam ENTRY_W = 6;
+  localparam BYTES_W = 13;
+  localparam GBEATS_W = 8;
+  localparam LANES32 = DATA_W / 32;
+  localparam SLOTS = 32;
+  localparam SLOT_W = 5;
+  localparam SCALAR_LATENCY = 27;
+  localparam SLOT_DATA_W = ENTRY_W + PORT_W + 2 + FMT_W + GBEATS_W + BUF_ADDR_W + ADDR_W + BYTES_W + ADDR_W;
+  localparam BEAT_LATENCY = 8;  // issue to the output register
+  localparam OUTQ_DEPTH = 16;
+  localparam OUTQ_ADDR_W = 4;
+  localparam OUTQ_W = PORT_W + 1 + STRB_W + DATA_W;
+  localparam REM_W = BEAT_SHIFT + 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // BUFFER WRITES
+  input wire grad_wr_en;
+  input wire [PORT_W-1:0] grad_wr_port;
+  input wire [BUF_ADDR_W-1:0] grad_wr_addr;
+  input wire [DATA_W-1:0] grad_wr_data;
+  input wire [NUM_PORTS-1:0] row_wr_en;
+  input wire [NUM_PORTS*BUF_ADDR_W-1:0] row_wr_addr;
+  input wire [NUM_PORTS*DATA_W-1:0] row_wr_data;
+
+  // ROWS IN BUFFER ORDER
+  input wire iss_valid;
+  output wire iss_room;
+  input wire [ENTRY_W-1:0] iss_entry;
+  input wire [PORT_W-1:0] iss_port;
+  input wire iss_discard;
+  input wire iss_adagrad;
+  input wire [FMT_W-1:0] iss_fmt;
+  input wire [GBEATS_W-1:0] iss_gbeats;
+  input wire [BUF_ADDR_W-1:0] iss_base;
+  input wire [ADDR_W-1:0] iss_addr;
+  input wire [BYTES_W-1:0] iss_bytes;
+  input wire [ADDR_W-1:0] iss_state_addr;
+  input wire [31:0] iss_sumsq;
+  input wire [31:0] iss_state;
+  input wire [31:0] iss_inv_dim;
+  input wire [31:0] iss_eps;
+  input wire [31:0] iss_lr;
+
+  // BUFFER RELEASE AND DISCARDS
+  output reg free_valid;
+  output reg [PORT_W-1:0] free_port;
+  output reg [GBEATS_W-1:0] free_beats;
+  output reg done_valid;
+  output reg [ENTRY_W-1:0] done_entry;
+
+  // WRITES THROUGH EMB_OUT
+  output wire [NUM_PORTS-1:0] opt_aw_push;
+  input wire [NUM_PORTS-1:0] opt_aw_room;
+  output wire [NUM_PORTS*ADDR_W-1:0] opt_aw_addr;
+  output wire [NUM_PORTS*AXI_LEN_W-1:0] opt_aw_beats_a;
+  output wire [NUM_PORTS*AXI_LEN_W-1:0] opt_aw_beats_b;
+  output wire [NUM_PORTS*ENTRY_W-1:0] opt_aw_entry;
+  output wire [NUM_PORTS-1:0] opt_aw_final;
+  output wire [NUM_PORTS-1:0] opt_w_push;
+  input wire [NUM_PORTS-1:0] opt_w_room;
+  output wire [NUM_PORTS*DATA_W-1:0] opt_w_data;
+  output wire [NUM_PORTS*STRB_W-1:0] opt_w_strb;
+  output wire [NUM_PORTS-1:0] opt_w_last;
+
+  genvar p;
+  genvar lane;
+  integer i;
+
+  // SLOTS
+  // Rows take a slot in issue order. The step size joins the slot when the
+  // scalar pipeline delivers it, and the beat path takes slots in order.
+  reg  [SLOT_W:0] slot_tail_q;
+  reg  [SLOT_W:0] slot_head_q;
+  reg  [SLOTS-1:0] slot_ready_q;
+  reg  [SLOTS*32-1:0] slot_coef_q;
+  reg  [SLOTS*32-1:0] slot_state_q;
+  wire [SLOT_W:0] slot_count = slot_tail_q - slot_head_q;
+  wire [SLOT_W-1:0] slot_head = slot_head_q[SLOT_W-1:0];
+  wire            slot_issue = iss_valid && iss_room;
+  wire            slot_pop;
+  wire            scalar_valid;
+  wire [SLOT_W-1:0] scalar_slot;
+  wire [31:0]     scalar_coef;
+  wire [31:0]     scalar_state;
+
+  // Room for the row being picked and the one being issued.
+  assign iss_room = (slot_count < SLOTS - 2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_tail_q  <= {(SLOT_W + 1) {1'b0}};
+      slot_head_q  <= {(SLOT_W + 1) {1'b0}};
+      slot_ready_q <= {SLOTS{1'b0}};
+    end else begin
+      if (slot_issue) begin
+        slot_tail_q <= slot_tail_q + 1'b1;
+      end
+      if (slot_pop) begin
+        slot_head_q <= slot_head_q + 1'b1;
+      end
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (scalar_valid && (scalar_slot == i[SLOT_W-1:0])) begin
+          slot_ready_q[i] <= 1'b1;
+        end else if (slot_pop && (slot_head == i[SLOT_W-1:0])) begin
+          slot_ready_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (scalar_valid && (scalar_slot == i[SLOT_W-1:0])) begin
+        slot_coef_q[i*32+:32]  <= scalar_coef;
+        slot_state_q[i*32+:32] <= scalar_state;
+      end
+    end
+  end
+
+  wire [SLOT_DATA_W-1:0] slot_rd_data;
+
+  emb_ram_1r1w #(
+      .WIDTH (SLOT_DATA_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_W)
+  ) u_slots (
+      .clk    (clk),
+      .wr_en  (slot_issue),
+      .wr_addr(slot_tail_q[SLOT_W-1:0]),
+      .wr_data({iss_entry, iss_port, iss_discard, iss_adagrad, iss_fmt, iss_gbeats, iss_base,
+                iss_addr, iss_bytes, iss_state_addr}),
+      .rd_en  (1'b1),
+      .rd_addr(slot_head),
+      .rd_data(slot_rd_data)
+  );
+
+  // STEP SIZE
+  // Every row takes the same path. SGD rows use -lr at the end.
+  reg  [SCALAR_LATENCY*(1+SLOT_W+1)-1:0] sc_ctl_line;
+  reg  [  2*32-1:0] sc_state_line;
+  reg  [  5*32-1:0] sc_eps_line;
+  reg  [ 27*32-1:0] sc_lr_line;
+  reg  [ 22*32-1:0] sc_new_line;
+  wire [      31:0] sc_share_s2;
+  wire [      31:0] sc_state_s5;
+  wire [      31:0] sc_sum_s8;
+  wire [      31:0] sc_root_s25;
+  wire [      31:0] sc_step_s27;
+  wire [      31:0] sc_neg_lr = {!iss_lr[31], iss_lr[30:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sc_ctl_line <= {(SCALAR_LATENCY * (SLOT_W + 2)) {1'b0}};
+    end else begin
+      sc_ctl_line <= {sc_ctl_line[(SCALAR_LATENCY-1)*(SLOT_W+2)-1:0],
+                      slot_issue, slot_tail_q[SLOT_W-1:0], iss_adagrad};
+    end
+  end
+
+  always @(posedge clk) begin
+    sc_state_line <= {sc_state_line[31:0], iss_state};
+    sc_eps_line   <= {sc_eps_line[4*32-1:0], iss_eps};
+    sc_lr_line    <= {sc_lr_line[26*32-1:0], sc_neg_lr};
+    sc_new_line   <= {sc_new_line[21*32-1:0], sc_state_s5};
+  end
+
+  emb_fp32_mul u_share (
+      .clk (clk),
+      .en  (1'b1),
+      .a   (iss_sumsq),
+      .b   (iss_inv_dim),
+      .prod(sc_share_s2)
+  );
+
+  emb_fp32_add u_state (
+      .clk(clk),
+      .en (1'b1),
+      .a  (sc_state_line[32+:32]),
+      .b  (sc_share_s2),
+      .sum(sc_state_s5)
+  );
+
+  emb_fp32_add u_eps (
+      .clk(clk),
+      .en (1'b1),
+      .a  (sc_state_s5),
+      .b  (sc_eps_line[4*32+:32]),
+      .sum(sc_sum_s8)
+  );
+
+  emb_fp32_rsqrt u_rsqrt (
+      .clk(clk),
+      .en (1'b1),
+      .x  (sc_sum_s8),
+      .y  (sc_root_s25)
+  );
+
+  emb_fp32_mul u_step (
+      .clk (clk),
+      .en  (1'b1),
+      .a   (sc_lr_line[24*32+:32]),
+      .b   (sc_root_s25),
+      .prod(sc_step_s27)
+  );
+
+  wire sc_adagrad_s27;
+  assign {scalar_valid, scalar_slot, sc_adagrad_s27} =
+      sc_ctl_line[(SCALAR_LATENCY-1)*(SLOT_W+2)+:SLOT_W+2];
+  assign scalar_coef = sc_adagrad_s27 ? sc_step_s27 : sc_lr_line[26*32+:32];
+  assign scalar_state = sc_new_line[21*32+:32];
+
+  // ROW BUFFERS
+  reg  [NUM_PORTS*BUF_ADDR_W-1:0] buf_rd_grad_addr;
+  reg  [NUM_PORTS*BUF_ADDR_W-1:0] buf_rd_row_addr;
+  wire [    NUM_PORTS*DATA_W-1:0] buf_grad_data;
+  wire [    NUM_PORTS*DATA_W-1:0] buf_row_data;
+
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_buf
+      emb_ram_1r1w #(
+          .WIDTH (DATA_W),
+          .DEPTH (1 << BUF_ADDR_W),
+          .ADDR_W(BUF_ADDR_W)
+      ) u_grad (
+          .clk    (clk),
+          .wr_en  (grad_wr_en && (grad_wr_port == p[PORT_W-1:0])),
+          .wr_addr(grad_wr_addr),
+          .wr_data(grad_wr_data),
+          .rd_en  (1'b1),
+          .rd_addr(buf_rd_grad_addr[p*BUF_ADDR_W+:BUF_ADDR_W]),
+          .rd_data(buf_grad_data[p*DATA_W+:DATA_W])
+      );
+
+      emb_ram_1r1w #(
+          .WIDTH (DATA_W),
+          .DEPTH (1 << BUF_ADDR_W),
+          .ADDR_W(BUF_ADDR_W)
+      ) u_row (
+          .clk    (clk),
+          .wr_en  (row_wr_en[p]),
+          .wr_addr(row_wr_addr[p*BUF_ADDR_W+:BUF_ADDR_W]),
+          .wr_data(row_wr_data[p*DATA_W+:DATA_W]),
+          .rd_en  (1'b1),
+          .rd_addr(buf_rd_row_addr[p*BUF_ADDR_W+:BUF_ADDR_W]),
+          .rd_data(buf_row_data[p*DATA_W+:DATA_W])
+      );
+    end
+  endgenerate
+
+  // ROW SEQUENCER
+  wire [     ENTRY_W-1:0] hd_entry;
+  wire [      PORT_W-1:0] hd_port;
+  wire                    hd_discard;
+  wire                    hd_adagrad;
+  wire [       FMT_W-1:0] hd_fmt;
+  wire [    GBEATS_W-1:0] hd_gbeats;
+  wire [  BUF_ADDR_W-1:0] hd_base;
+  wire [      ADDR_W-1:0] hd_addr;
+  wire [     BYTES_W-1:0] hd_bytes;
+  wire [      ADDR_W-1:0] hd_state_addr;
+  reg  [      SLOT_W-1:0] hd_read_slot_q;  // slot whose fields the RAM holds
+  reg                     hd_read_valid_q;
+
+  assign {hd_entry, hd_port, hd_discard, hd_adagrad, hd_fmt, hd_gbeats, hd_base, hd_addr, hd_bytes,
+          hd_state_addr} = slot_rd_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hd_read_slot_q  <= {SLOT_W{1'b0}};
+      hd_read_valid_q <= 1'b0;
+    end else begin
+      hd_read_slot_q  <= slot_head;
+      hd_read_valid_q <= !slot_pop;
+    end
+  end
+
+  wire hd_ready = (slot_count != {(SLOT_W + 1) {1'b0}}) && slot_ready_q[slot_head]
+      && hd_read_valid_q && (hd_read_slot_q == slot_head);
+  wire hd_fp32 = (hd_fmt == FMT_FP32);
+
+  // Write beats and the 4 KB split of the row burst.
+  wire [BEAT_SHIFT-1:0] hd_offset = hd_addr[BEAT_SHIFT-1:0];
+  wire [BYTES_W-1:0] hd_span = {{(BYTES_W - BEAT_SHIFT) {1'b0}}, hd_offset} + hd_bytes
+      + (BEAT_BYTES[BYTES_W-1:0] - 1'b1);
+  wire [BYTES_W-1:0] hd_beats = hd_span >> BEAT_SHIFT;
+  wire [12:0] hd_page_room = 13'h1000 - {1'b0, hd_addr[11:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}};
+  wire [BYTES_W-1:0] hd_page_beats = hd_page_room >> BEAT_SHIFT;
+  wire hd_split = hd_beats > hd_page_beats;
+  wire [AXI_LEN_W-1:0] hd_beats_a = hd_split ? hd_page_beats[AXI_LEN_W-1:0] : hd_beats[AXI_LEN_W-1:0];
+  wire [AXI_LEN_W-1:0] hd_beats_b = hd_split ? hd_beats[AXI_LEN_W-1:0] - hd_page_beats[AXI_LEN_W-1:0]
+      : {AXI_LEN_W{1'b0}};
+
+  reg                 sq_active_q;
+  reg                 sq_state_step_q;
+  reg [GBEATS_W-1:0]  sq_cycle_q;
+  reg [BYTES_W-1:0]   sq_rest_q;  // row bytes from the current write beat on
+  wire [OUTQ_ADDR_W:0] out_level;
+  reg  [OUTQ_ADDR_W:0] out_inflight_q;
+  wire                out_credit = ({1'b0, out_level} + {1'b0, out_inflight_q}) < (OUTQ_DEPTH - 1);
+  wire                hd_room = opt_aw_room[hd_port];
+  wire                sq_last_cycle = (sq_cycle_q == hd_gbeats - 1'b1);
+
+  wire sq_discard = !sq_active_q && hd_ready && hd_discard;
+  wire sq_start = !sq_active_q && hd_ready && !hd_discard && hd_room;
+  wire sq_beat = sq_active_q && !sq_state_step_q && out_credit;
+  wire sq_state = sq_active_q && sq_state_step_q && out_credit && hd_room;
+  wire sq_row_end = sq_beat && sq_last_cycle && !hd_adagrad;
+  wire sq_emit = sq_beat && (hd_fp32 || sq_cycle_q[0] || sq_last_cycle);
+
+  assign slot_pop = sq_discard || sq_row_end || sq_state;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_active_q     <= 1'b0;
+      sq_state_step_q <= 1'b0;
+      sq_cycle_q      <= {GBEATS_W{1'b0}};
+      sq_rest_q       <= {BYTES_W{1'b0}};
+    end else begin
+      if (sq_start) begin
+        sq_active_q     <= 1'b1;
+        sq_state_step_q <= 1'b0;
+        sq_cycle_q      <= {GBEATS_W{1'b0}};
+        sq_rest_q       <= hd_bytes;
+      end else if (sq_row_end || sq_state) begin
+        sq_active_q <= 1'b0;
+      end else if (sq_beat) begin
+        sq_cycle_q <= sq_cycle_q + 1'b1;
+        if (sq_last_cycle) begin
+          sq_state_step_q <= 1'b1;
+        end
+        if (sq_emit) begin
+          sq_rest_q <= sq_rest_q - BEAT_BYTES[BYTES_W-1:0];
+        end
+      end
+    end
+  end
+
+  // Buffer release, one row per cycle at most.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid <= 1'b0;
+      free_port  <= {PORT_W{1'b0}};
+      free_beats <= {GBEATS_W{1'b0}};
+      done_valid <= 1'b0;
+      done_entry <= {ENTRY_W{1'b0}};
+    end else begin
+      free_valid <= sq_discard || (sq_beat && sq_last_cycle);
+      free_port  <= hd_port;
+      free_beats <= hd_gbeats;
+      done_valid <= sq_discard;
+      done_entry <= hd_entry;
+    end
+  end
+
+  // Buffer read addresses
+  wire [BUF_ADDR_W-1:0] rd_grad = hd_base + {{(BUF_ADDR_W - GBEATS_W) {1'b0}}, sq_cycle_q};
+  wire [BUF_ADDR_W-1:0] rd_row = hd_base + {{(BUF_ADDR_W - GBEATS_W) {1'b0}},
+      hd_fp32 ? sq_cycle_q : {1'b0, sq_cycle_q[GBEATS_W-1:1]}};
+
+  always @(*) begin
+    buf_rd_grad_addr = {NUM_PORTS{rd_grad}};
+    buf_rd_row_addr  = {NUM_PORTS{rd_row}};
+  end
+
+  // Write addresses
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_aw
+      assign opt_aw_push[p] = (sq_start || sq_state) && (hd_port == p[PORT_W-1:0]);
+      assign opt_aw_addr[p*ADDR_W+:ADDR_W] = sq_state
+          ? {hd_state_addr[ADDR_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}}
+          : {hd_addr[ADDR_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}};
+      assign opt_aw_beats_a[p*AXI_LEN_W+:AXI_LEN_W] = sq_state ? 8'd1 : hd_beats_a;
+      assign opt_aw_beats_b[p*AXI_LEN_W+:AXI_LEN_W] = sq_state ? 8'd0 : hd_beats_b;
+      assign opt_aw_entry[p*ENTRY_W+:ENTRY_W] = hd_entry;
+      assign opt_aw_final[p] = sq_state || !hd_adagrad;
+    end
+  endgenerate
+
+  // BEAT PIPELINE
+  // Control of each cycle travels beside the datapath to the output register.
+  localparam CTL_W = 1 + 1 + 1 + 1 + 1 + PORT_W + FMT_W + REM_W + BEAT_SHIFT + 32;
+  reg [BEAT_LATENCY*CTL_W-1:0] bp_ctl_line;
+  wire [REM_W-1:0] sq_rem = (sq_rest_q >= BEAT_BYTES[BYTES_W-1:0]) ? BEAT_BYTES[REM_W-1:0]
+      : sq_rest_q[REM_W-1:0];
+  wire [BEAT_SHIFT-1:0] sq_shift = sq_state ? hd_state_addr[BEAT_SHIFT-1:0] : hd_offset;
+  wire [REM_W-1:0] sq_bytes = sq_state ? 4 : sq_rem;
+  wire sq_item = sq_beat || sq_state;
+  wire sq_last = sq_state || (sq_beat && sq_last_cycle);
+  wire [31:0] hd_coef = slot_coef_q[slot_head*32+:32];
+  wire [31:0] hd_state = slot_state_q[slot_head*32+:32];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bp_ctl_line <= {(BEAT_LATENCY * CTL_W) {1'b0}};
+    end else begin
+      bp_ctl_line <= {bp_ctl_line[(BEAT_LATENCY-1)*CTL_W-1:0], sq_item, sq_emit || sq_state, sq_last,
+                      sq_state, sq_cycle_q[0], hd_port, hd_fmt, sq_bytes, sq_shift, hd_state};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_inflight_q <= {(OUTQ_ADDR_W + 1) {1'b0}};
+    end else begin
+      out_inflight_q <= out_inflight_q + {{OUTQ_ADDR_W{1'b0}}, sq_item}
+          - {{OUTQ_ADDR_W{1'b0}}, bp_ctl_line[(BEAT_LATENCY-1)*CTL_W+CTL_W-1]};
+    end
+  end
+
+  // Stage 1: buffer words
+  reg [PORT_W-1:0] bp_port_s1;
+  reg bp_half_s1;
+  reg [FMT_W-1:0] bp_fmt_s1;
+  reg [31:0] bp_coef_s1;
+  always @(posedge clk) begin
+    bp_port_s1 <= hd_port;
+    bp_half_s1 <= sq_cycle_q[0];
+    bp_fmt_s1  <= hd_fmt;
+    bp_coef_s1 <= hd_coef;
+  end
+
+  wire [DATA_W-1:0] bp_grad_s1 = buf_grad_data[bp_port_s1*DATA_W+:DATA_W];
+  wire [DATA_W-1:0] bp_row_s1 = buf_row_data[bp_port_s1*DATA_W+:DATA_W];
+
+  // Stage 2: row elements to FP32
+  reg [DATA_W-1:0] bp_grad_s2;
+  reg [DATA_W-1:0] bp_row_s2;
+  reg [31:0] bp_coef_s2;
+  wire [DATA_W-1:0] bp_row_f32;
+
+  generate
+    for (lane = 0; lane < LANES32; lane = lane + 1) begin : g_in
+      wire [15:0] half_word = bp_row_s1[(bp_half_s1 ? LANES32 + lane : lane)*16+:16];
+      wire [31:0] from_fp16;
+      wire [31:0] from_bf16;
+      wire [31:0] from_fp32 = bp_row_s1[lane*32+:32];
+
+      emb_fp16_to_fp32 u_fp16 (
+          .in (half_word),
+          .out(from_fp16)
+      );
+
+      emb_bf16_to_fp32 u_bf16 (
+          .in (half_word),
+          .out(from_bf16)
+      );
+
+      assign bp_row_f32[lane*32+:32] = (bp_fmt_s1 == FMT_FP16) ? from_fp16
+          : (bp_fmt_s1 == FMT_BF16) ? from_bf16 : from_fp32;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    bp_grad_s2 <= bp_grad_s1;
+    bp_row_s2  <= bp_row_f32;
+    bp_coef_s2 <= bp_coef_s1;
+  end
+
+  // Stages 3 to 7: product, then sum
+  reg  [DATA_W-1:0] bp_row_s3;
+  reg  [DATA_W-1:0] bp_row_s4;
+  wire [DATA_W-1:0] bp_step_s4;
+  wire [DATA_W-1:0] bp_new_s7;
+
+  always @(posedge clk) begin
+    bp_row_s3 <= bp_row_s2;
+    bp_row_s4 <= bp_row_s3;
+  end
+
+  generate
+    for (lane = 0; lane < LANES32; lane = lane + 1) begin : g_lane
+      emb_fp32_mul u_mul (
+          .clk (clk),
+          .en  (1'b1),
+          .a   (bp_coef_s2),
+          .b   (bp_grad_s2[lane*32+:32]),
+          .prod(bp_step_s4[lane*32+:32])
+      );
+
+      emb_fp32_add u_add (
+          .clk(clk),
+          .en (1'b1),
+          .a  (bp_row_s4[lane*32+:32]),
+          .b  (bp_step_s4[lane*32+:32]),
+          .sum(bp_new_s7[lane*32+:32])
+      );
+    end
+  endgenerate
+
+  // Stage 8: output format, packing and byte placement
+  wire bp_item_s7;
+  wire bp_emit_s7;
+  wire bp_last_s7;
+  wire bp_state_s7;
+  wire bp_half_s7;
+  wire [PORT_W-1:0] bp_port_s7;
+  wire [FMT_W-1:0] bp_fmt_s7;
+  wire [REM_W-1:0] bp_bytes_s7;
+  wire [BEAT_SHIFT-1:0] bp_shift_s7;
+  wire [31:0] bp_state_value_s7;
+
+  assign {bp_item_s7, bp_emit_s7, bp_last_s7, bp_state_s7, bp_half_s7, bp_port_s7, bp_fmt_s7,
+          bp_bytes_s7, bp_shift_s7, bp_state_value_s7} = bp_ctl_line[(BEAT_LATENCY-2)*CTL_W+:CTL_W];
+
+  wire [DATA_W/2-1:0] bp_narrow_s7;
+
+  generate
+    for (lane = 0; lane < LANES32; lane = lane + 1) begin : g_out
+      wire [15:0] to_fp16;
+      wire [15:0] to_bf16;
+
+      emb_fp32_to_fp16 u_fp16 (
+          .in (bp_new_s7[lane*32+:32]),
+          .out(to_fp16)
+      );
+
+      emb_fp32_to_bf16 u_bf16 (
+          .in (bp_new_s7[lane*32+:32]),
+          .out(to_bf16)
+      );
+
+      assign bp_narrow_s7[lane*16+:16] = (bp_fmt_s7 == FMT_BF16) ? to_bf16 : to_fp16;
+    end
+  endgenerate
+
+  reg [DATA_W/2-1:0] bp_low_q;  // lower half of a 16-bit beat
+
+  always @(posedge clk) begin
+    if (bp_item_s7 && !bp_half_s7) begin
+      bp_low_q <= bp_narrow_s7;
+    end
+  end
+
+  wire [DATA_W-1:0] bp_packed = bp_state_s7 ? {{(DATA_W - 32) {1'b0}}, bp_state_value_s7}
+      : (bp_fmt_s7 == FMT_FP32) ? bp_new_s7
+      : bp_half_s7 ? {bp_narrow_s7, bp_low_q} : {{(DATA_W / 2) {1'b0}}, bp_narrow_s7};
+  wire [STRB_W-1:0] bp_ones = ~({STRB_W{1'b1}} << bp_bytes_s7);
+  wire [DATA_W-1:0] bp_data = bp_packed << {bp_shift_s7, 3'b000};
+  wire [STRB_W-1:0] bp_strb = bp_ones << bp_shift_s7;
+
+  // OUTPUT QUEUE
+  wire            out_valid;
+  wire [OUTQ_W-1:0] out_entry;
+  wire            out_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The credit count keeps the queue from overflowing.
+  wire            out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PORT_W-1:0] out_port;
+  wire            out_last;
+  wire [STRB_W-1:0] out_strb;
+  wire [DATA_W-1:0] out_data;
+
+  emb_fifo #(
+      .WIDTH (OUTQ_W),
+      .DEPTH (OUTQ_DEPTH),
+      .ADDR_W(OUTQ_ADDR_W)
+  ) u_out_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bp_item_s7 && bp_emit_s7),
+      .in_ready (out_in_ready),
+      .in_data  ({bp_port_s7, bp_last_s7, bp_strb, bp_data}),
+      .out_valid(out_valid),
+      .out_ready(out_pop),
+      .out_data (out_entry),
+      .level    (out_level)
+  );
+
+  assign {out_port, out_last, out_strb, out_data} = out_entry;
+  assign out_pop = out_valid && opt_w_room[out_port];
+
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_w
+      assign opt_w_push[p] = out_pop && (out_port == p[PORT_W-1:0]);
+      assign opt_w_data[p*DATA_W+:DATA_W] = out_data;
+      assign opt_w_strb[p*STRB_W+:STRB_W] = out_strb;
+      assign opt_w_last[p] = out_last;
+    end
+  endgenerate
+
+endmodule
