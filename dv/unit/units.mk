@@ -23,7 +23,12 @@ RED_SOURCES = $(UNIT_LEAVES) rtl/units/emb_red*.v $(wildcard dv/sva/emb_red_sva.
 ROB_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rd.v rtl/units/emb_rob*.v \
 	$(wildcard dv/sva/emb_rd_sva.sv dv/sva/emb_rob_sva.sv) dv/unit/rob/rob_tb.sv
 
-.PHONY: test-unit-red test-unit-rob mutants
+OPT_SOURCES = $(UNIT_LEAVES) rtl/units/emb_opt*.v rtl/units/emb_out_wr.v rtl/units/emb_fence.v \
+	$(wildcard dv/sva/emb_opt_sva.sv dv/sva/emb_fence_sva.sv) dv/unit/opt/opt_tb.sv dv/model/emb_num.c
+
+RSQRT_SOURCES = $(UNIT_LEAVES) dv/unit/opt/rsqrt_tb.sv dv/model/emb_num.c
+
+.PHONY: test-unit-red test-unit-rob test-unit-opt mutants
 
 # Build and run one unit test in both builds. A failed build or run fails the
 # target only after the other build has run too. Tests listed in the unit's
@@ -53,6 +58,10 @@ test-unit-red:
 
 test-unit-rob:
 	$(call unit_test,rob,rob_tb,$(ROB_SOURCES))
+
+test-unit-opt:
+	$(call unit_test,opt,rsqrt_tb,$(RSQRT_SOURCES))
+	$(call unit_test,opt,opt_tb,$(OPT_SOURCES))
 
 # MUTANTS
 mutants:

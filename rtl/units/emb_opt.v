@@ -375,7 +375,7 @@ module emb_opt (
   wire [NUM_PORTS*(REQ_ADDR_W+1)-1:0] rd_level;
   wire [NUM_PORTS-1:0] ord_room;
   wire [INV_ADDR_W:0] inv_level;
-  reg  [1:0] ad_pending;  // admissions in the address stages
+  reg  [1:0] ad_pending;  // admissions in the address stages, not yet queued
   wire hdr_req_room = (rd_level[hdr_port*(REQ_ADDR_W+1)+:REQ_ADDR_W+1] + {2'b00, ad_pending}) < 4'd8;
   wire hdr_inv_room = ({1'b0, inv_level} + {2'b00, ad_pending}) < INV_DEPTH;
   wire hdr_cancel = cq_cancel[hdr_tag_q];
@@ -464,7 +464,7 @@ module emb_opt (
   wire [STRIDE_W-1:0]  ad0_stride = job_stride_q[ad0_tag_q*STRIDE_W+:STRIDE_W];
 
   always @(*) begin
-    ad_pending = {1'b0, ad0_valid_q} + {1'b0, ad1_valid_q};
+    ad_pending = {1'b0, ad0_valid_q} + {1'b0, ad1_valid_q} + {1'b0, ad2_valid_q};
   end
 
   always @(posedge clk or negedge rst_n) begin

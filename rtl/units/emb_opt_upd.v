@@ -347,6 +347,7 @@ module emb_opt_upd (
   reg                 sq_state_step_q;
   reg [GBEATS_W-1:0]  sq_cycle_q;
   reg [BYTES_W-1:0]   sq_rest_q;  // row bytes from the current write beat on
+  reg [AXI_LEN_W-1:0] sq_wbeat_q;  // write beat within the row
   wire [OUTQ_ADDR_W:0] out_level;
   reg  [OUTQ_ADDR_W:0] out_inflight_q;
   wire                out_credit = ({1'b0, out_level} + {1'b0, out_inflight_q}) < (OUTQ_DEPTH - 1);
@@ -368,12 +369,14 @@ module emb_opt_upd (
       sq_state_step_q <= 1'b0;
       sq_cycle_q      <= {GBEATS_W{1'b0}};
       sq_rest_q       <= {BYTES_W{1'b0}};
+      sq_wbeat_q      <= {AXI_LEN_W{1'b0}};
     end else begin
       if (sq_start) begin
         sq_active_q     <= 1'b1;
         sq_state_step_q <= 1'b0;
         sq_cycle_q      <= {GBEATS_W{1'b0}};
         sq_rest_q       <= hd_bytes;
+        sq_wbeat_q      <= {AXI_LEN_W{1'b0}};
       end else if (sq_row_end || sq_state) begin
         sq_active_q <= 1'b0;
       end else if (sq_beat) begin
@@ -382,7 +385,8 @@ module emb_opt_upd (
           sq_state_step_q <= 1'b1;
         end
         if (sq_emit) begin
-          sq_rest_q <= sq_rest_q - BEAT_BYTES[BYTES_W-1:0];
+          sq_rest_q  <= sq_rest_q - BEAT_BYTES[BYTES_W-1:0];
+          sq_wbeat_q <= sq_wbeat_q + 1'b1;
         end
       end
     end
@@ -438,7 +442,9 @@ module emb_opt_upd (
   wire [BEAT_SHIFT-1:0] sq_shift = sq_state ? hd_state_addr[BEAT_SHIFT-1:0] : hd_offset;
   wire [REM_W-1:0] sq_bytes = sq_state ? 4 : sq_rem;
   wire sq_item = sq_beat || sq_state;
-  wire sq_last = sq_state || (sq_beat && sq_last_cycle);
+  // A row that crosses 4 KB ends its first burst early.
+  wire sq_last = sq_state || (sq_beat && sq_last_cycle)
+      || (sq_beat && hd_split && (sq_wbeat_q == hd_beats_a - 1'b1));
   wire [31:0] hd_coef = slot_coef_q[slot_head*32+:32];
   wire [31:0] hd_state = slot_state_q[slot_head*32+:32];
 
