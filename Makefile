@@ -40,4 +40,4 @@ include dv/unit.mk
 include dv/unit/units.mk
 include dv/dv.mk
 
-test: crosscheck test-unit-red test-unit-rob test-top-large test-top-small
+test: crosscheck test-unit-red test-unit-rob test-unit-opt test-top-large test-top-small

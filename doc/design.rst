@@ -606,6 +606,8 @@ output unit.
 
 .. include:: design/out.rst
 
+.. include:: design/opt.rst
+
 Latency of a cache-hit bag
 --------------------------
 

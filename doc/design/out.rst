@@ -81,9 +81,24 @@ word is one beat. On the small build it is two 256-bit beats, or one when
 the last word holds 32 bytes or fewer, so a bag takes
 ``ceil(res_bytes / 32)`` beats. Strobes cover exactly the bag's bytes.
 
-Write data is queued in the order in which the bursts were queued, and
-every burst's data comes from one source, so W never interleaves. W may be
-offered before its AW is accepted. The AW stage never waits for W.
+Write data of bags and records is queued in the order in which their
+bursts were queued. A one-bit order FIFO (eight bursts) records the source
+of every accepted AW, and W is taken from that source until its ``WLAST``,
+so W never interleaves and never runs ahead of its AW. The AW stage waits
+only when the order FIFO is full.
+
+Optimizer writes
+^^^^^^^^^^^^^^^^
+
+``emb_opt`` writes rows and Adagrad state words through the engine of the
+port that read them. Each write is one entry in a separate four-entry
+address FIFO (address, beats before and after a 4 KB boundary, hazard entry,
+and a flag for the last write of the entry), and its beats go into a
+separate four-entry data FIFO of ``DATA_W`` bits with their own strobes and
+``WLAST``. When both address FIFOs hold an entry, the bag or record side and
+the optimizer side take turns. Optimizer bursts use their own ID, and a
+64-entry tracker returns each response to ``emb_opt`` as ``opt_b_valid``
+with the hazard entry, the final flag and ``opt_b_err``.
 
 Completion records
 ^^^^^^^^^^^^^^^^^^
@@ -113,14 +128,20 @@ Responses
      - 0x01
      - ``cpl_done`` pulses, with ``cpl_done_err`` for ``SLVERR`` or
        ``DECERR``, and an error event without the fault bit is raised
+   * - Optimizer row or state write
+     - 0x02
+     - ``opt_b_valid`` with the entry, and ``opt_b_final`` on the entry's
+       last write
 
 Each kind keeps its own ID, so responses of one kind return in order and
 match the trackers (32 bags and 8 records per port). B is registered before
 use, and ``bready`` drops when the port's four-entry event FIFO could not
 take another event. ``EXOKAY`` counts as ``OKAY``.
 
-Error events carry ``ERR_WRITE``. A bag event gives the tag, the bag number
-within the job, and the fault bit. A record event gives the record's tag and
+Error events carry ``ERR_WRITE``. A bag event gives the tag and the bag
+number within the job. It always faults and carries no ring, so
+``emb_out`` drives the fault bit high and the ring field with zero, and the
+log takes the ring from the job table. A record event gives the record's tag and
 ring from its bytes 1 and 2, and its command index in the bag field. Events
 of the ports are merged round-robin into one output register.
 

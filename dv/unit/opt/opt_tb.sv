@@ -564,10 +564,7 @@ module opt_tb;
     if (!rst_n) rmw_live.delete();
     else begin
       for (int p = 0; p < P; p++) begin
-        if (opt_b_valid[p] && opt_b_final[p]) begin
-          automatic int e = int'(opt_b_entry[p*6+:6]);
-          rmw_live.delete(entry_row_addr[e]);
-        end
+        if (p == 0 && wfn_clr_valid) rmw_live.delete(entry_row_addr[wfn_clr_entry]);
       end
       for (int p = 0; p < P; p++) begin
         if (orq_valid[p] && orq_ready[p] && orq_row_first[p] && !orq_state[p]) begin
@@ -963,15 +960,22 @@ module opt_tb;
       bit ok;
       byte unsigned step[longint];
       foreach (all[k]) if (all[k].row == r) mine.push_back(all[k]);
-      step = ref_m;
-      ok = row_equal(step, mem, r);
-      foreach (mine[k]) begin
-        job_t j = jobs[mine[k].tag];
-        if (debug_row == r) $display("  update %0d tag %0d pos %0d grad0 %h", k, mine[k].tag, mine[k].pos, mine[k].grad[0]);
-        if (row_err.exists(r) || state_err.exists(r)) break;
-        apply(step, mine[k], j);
-        if (tag_cancelled.exists(mine[k].tag)) ok = ok || row_equal(step, mem, r);
-        else ok = row_equal(step, mem, r);
+      // Updates of cut jobs come first in a row's list. Any prefix of them
+      // may have been applied, then every update of the other jobs.
+      ok = 0;
+      begin
+        int ncut = 0;
+        foreach (mine[k]) if (tag_cancelled.exists(mine[k].tag)) ncut = k + 1;
+        for (int m = 0; m <= ncut && !ok; m++) begin
+          step = ref_m;
+          if (!(row_err.exists(r) || state_err.exists(r))) begin
+            foreach (mine[k]) begin
+              if (k < ncut && k >= m) continue;
+              apply(step, mine[k], jobs[mine[k].tag]);
+            end
+          end
+          ok = row_equal(step, mem, r);
+        end
       end
       if (!ok) begin
         bad++;
