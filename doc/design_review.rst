@@ -61,7 +61,9 @@ exist yet is marked as not yet written.
      - A hazard entry is released when the discarded read of an aborted row
        returns. An aborted backward job retires when every admitted row is
        written or discarded, and its open segment is dropped.
-     - not yet written (backward path)
+     - unit: ``test-unit-opt`` (``abort_sgd``, ``abort_adagrad``,
+       ``cancel_mid_job``) for the optimizer side. Top level not yet
+       written (backward path)
    * - R6
      - Row R appears in two combining segments of one backward job and gets
        two updates, which for Adagrad is not the same as one update with the
@@ -138,7 +140,9 @@ exist yet is marked as not yet written.
        state read fails, neither is written, the hazard entry is released
        after both reads return, and the error is logged or faults the job as
        the table's policy says.
-     - not yet written (backward path)
+     - unit: ``test-unit-opt`` (``read_error_row``, ``read_error_state``,
+       ``read_error_fault``) for the optimizer side. Top level not yet
+       written (backward path)
    * - B2
      - A forward miss merges into an MSHR whose read was issued before a
        backward update completed, and so returns the old row to a job that
