@@ -953,7 +953,6 @@ module opt_tb;
     byte unsigned ref_m[longint];
     int touched[int];
     int bad = 0;
-    ref_m = mem_orig;
     foreach (all[k]) touched[all[k].row] = 1;
     foreach (touched[r]) begin
       occ_t mine[$];
@@ -967,7 +966,9 @@ module opt_tb;
         int ncut = 0;
         foreach (mine[k]) if (tag_cancelled.exists(mine[k].tag)) ncut = k + 1;
         for (int m = 0; m <= ncut && !ok; m++) begin
-          step = ref_m;
+          step.delete();
+          for (int b = 0; b < tb.dim * esize(); b++) step[row_addr(r)+b] = mem_orig[row_addr(r)+b];
+          for (int b = 0; b < 4; b++) step[tb.state_base+4*r+b] = mem_orig[tb.state_base+4*r+b];
           if (!(row_err.exists(r) || state_err.exists(r))) begin
             foreach (mine[k]) begin
               if (k < ncut && k >= m) continue;
@@ -983,7 +984,7 @@ module opt_tb;
           $display("ERROR %s: row %0d at %h differs from the reference (%0d updates)", test_name, r, row_addr(r), mine.size());
           foreach (mine[k]) begin
             byte unsigned alt[longint];
-            alt = ref_m;
+            alt = mem_orig;
             apply(alt, mine[k], jobs[mine[k].tag]);
             $display("  update %0d alone (tag %0d pos %0d) matches: %0d grad0 %h", k, mine[k].tag, mine[k].pos, row_equal(alt, mem, r), mine[k].grad[0]);
           end
