@@ -379,6 +379,7 @@ module opt_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (wfn_set_valid) begin
+        entry_row_addr[wfn_set_entry] = wfn_set_addr;
         entry_set[wfn_set_entry] <= 1;
         entry_snap_cycle[wfn_set_entry] <= cycle + 2;
         entry_inv[wfn_set_entry] <= 0;
@@ -462,7 +463,6 @@ module opt_tb;
             building[p].cut = 0;
             if (!orq_state[p]) begin
               entry_tag[orq_entry[p*6+:6]] = orq_tag[p*TAG_W+:TAG_W];
-              entry_row_addr[orq_entry[p*6+:6]] = a;
             end
           end
           building[p].addr.push_back(a);
@@ -1014,6 +1014,7 @@ module opt_tb;
 
   byte unsigned mem_orig[longint];
   int debug_row = -1;
+  bit known[string];
 
   // Expected error records
   task automatic check_events(occ_t all[$]);
@@ -1181,7 +1182,11 @@ module opt_tb;
     // State writes are not row beats.
     rate = real'(write_beats - (adagrad ? 600 : 0)) / real'(last_write_cycle - first_write_cycle + 1);
     $display("METRIC %s row_write_beats_per_cycle=%0.3f target=0.600", test_name, rate);
-    if (rate < 0.6) $display("FAIL %s below target", test_name);
+    if (rate < 0.6 && known.exists(test_name)) $display("KNOWN %s below target", test_name);
+    else if (rate < 0.6) begin
+      errors++;
+      $display("FAIL %s below target", test_name);
+    end
     else if (errors == start_errors) $display("PASS %s", test_name);
     else $display("FAIL %s (%0d errors)", test_name, errors - start_errors);
   endtask
@@ -1192,6 +1197,19 @@ module opt_tb;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", only)) only = "";
     void'($value$plusargs("trace=%h", trace_addr));
+    begin
+      string list;
+      string name;
+      if ($value$plusargs("known=%s", list)) begin
+        name = "";
+        for (int c = 0; c <= list.len(); c++) begin
+          if (c == list.len() || list[c] == ",") begin
+            if (name != "") known[name] = 1;
+            name = "";
+          end else name = {name, string'(list[c])};
+        end
+      end
+    end
     lat_min = 20;
     lat_max = 120;
     blat_min = 10;
@@ -1255,7 +1273,7 @@ module opt_tb;
       run_throughput(1);
     end
     if (errors == 0) $display("PASS opt_tb all tests");
-    else $display("FAIL opt_tb %0d errors", errors);
+    else $fatal(1, "FAIL opt_tb %0d errors", errors);
     $finish;
   end
 
@@ -1275,11 +1293,12 @@ module opt_tb;
     void'($value$plusargs("max_cycles=%d", limit));
     wait (cycle > limit);
     $display("FAIL opt_tb watchdog at cycle %0d", cycle);
+    errors++;
     $display("  hdr %0d admit %0d match %0d free %0d buf %0d req %0d inv %0d ready %0d valid %h done %h row %h inv %h drained %h",
              dut.hdr_valid_q, dut.admit, |dut.hdr_match, dut.free_any, dut.hdr_buf_room, dut.hdr_req_room,
              dut.hdr_inv_room, dut.job_ready_q[dut.hdr_tag_q], dut.ent_valid_q, dut.ent_done_q, dut.ent_row_q, dut.ent_inv_q, dut.ent_drained_q);
     $display("  sel %h slots %0d fence busy %0d", dut.sel_request, dut.u_upd.slot_count, dut.fn_busy_q);
-    $finish;
+    $fatal(1, "watchdog");
   end
 
 endmodule

@@ -56,7 +56,7 @@ module rsqrt_tb;
       expect_line[0] = emb_rsqrt(x);
     end
     if (errors == 0) $display("PASS rsqrt %0d values", checked);
-    else $display("FAIL rsqrt %0d of %0d values", errors, checked);
+    else $fatal(1, "FAIL rsqrt %0d of %0d values", errors, checked);
     $finish;
   end
 
