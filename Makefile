@@ -43,4 +43,4 @@ include dv/unit/units.mk
 include dv/dv.mk
 include model/model.mk
 
-test: crosscheck test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-top-large test-top-small
+test: crosscheck test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-top-large test-top-small

@@ -648,6 +648,8 @@ output unit.
 
 .. include:: design/out.rst
 
+.. include:: design/opt.rst
+
 Models
 ------
 

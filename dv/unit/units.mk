@@ -29,7 +29,12 @@ BWD_SOURCES = $(UNIT_LEAVES) rtl/units/emb_crd_arb.v rtl/units/emb_bxp*.v rtl/un
 	$(wildcard dv/sva/emb_bxp_sva.sv dv/sva/emb_bwd_sva.sv) dv/unit/bwd/bwd_tb.sv \
 	dv/unit/bwd/bwd_ref.c dv/model/emb_num.c
 
-.PHONY: test-unit-red test-unit-rob test-unit-rc test-unit-bwd mutants
+OPT_SOURCES = $(UNIT_LEAVES) rtl/units/emb_opt*.v rtl/units/emb_out_wr.v rtl/units/emb_fence.v \
+	$(wildcard dv/sva/emb_opt_sva.sv dv/sva/emb_fence_sva.sv) dv/unit/opt/opt_tb.sv dv/model/emb_num.c
+
+RSQRT_SOURCES = $(UNIT_LEAVES) dv/unit/opt/rsqrt_tb.sv dv/model/emb_num.c
+
+.PHONY: test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt mutants
 
 # Build and run one unit test in both builds. A failed build or run fails the
 # target only after the other build has run too. Tests listed in the unit's
@@ -64,6 +69,9 @@ test-unit-rc:
 	$(call unit_test,rc,rc_tb,$(RC_SOURCES))
 test-unit-bwd:
 	$(call unit_test,bwd,bwd_tb,$(BWD_SOURCES))
+test-unit-opt:
+	$(call unit_test,opt,rsqrt_tb,$(RSQRT_SOURCES))
+	$(call unit_test,opt,opt_tb,$(OPT_SOURCES))
 
 # MUTANTS
 mutants:
