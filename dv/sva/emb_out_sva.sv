@@ -224,9 +224,10 @@ module emb_out_wr_sva #(
     input logic        w_push,
     input logic        w_in_ready,
     input logic        b_valid_q,
-    input logic        b_rec_q,
+    input logic [ 1:0] b_kind_q,
     input logic        trk_valid,
     input logic        rtrk_valid,
+    input logic        otrk_valid,
     input logic        ev_push_bag,
     input logic        ev_in_ready,
     input logic        ev_valid,
@@ -261,13 +262,16 @@ module emb_out_wr_sva #(
   a_aw_align :
   assert property (m_axi_awvalid |-> (m_axi_awaddr & 48'(BEAT_BYTES - 1)) == 48'd0);
   a_aw_id :
-  assert property (m_axi_awvalid |-> m_axi_awid <= 8'd1);
+  assert property (m_axi_awvalid |-> m_axi_awid <= 8'd2);
   a_b_id :
-  assert property (m_axi_bvalid && m_axi_bready |-> m_axi_bid == 8'd0 || (HAS_RECORDS != 0 && m_axi_bid == 8'd1));
+  assert property (m_axi_bvalid && m_axi_bready |-> m_axi_bid == 8'd0 || m_axi_bid == 8'd2 ||
+                   (HAS_RECORDS != 0 && m_axi_bid == 8'd1));
   a_bag_resp :
-  assert property (b_valid_q && !b_rec_q |-> trk_valid);
+  assert property (b_valid_q && b_kind_q == 2'd0 |-> trk_valid);
   a_rec_resp :
-  assert property (b_valid_q && b_rec_q |-> rtrk_valid);
+  assert property (b_valid_q && b_kind_q == 2'd1 |-> rtrk_valid);
+  a_opt_resp :
+  assert property (b_valid_q && b_kind_q == 2'd2 |-> otrk_valid);
   a_ev_hold :
   assert property (ev_valid && !ev_ready |=> ev_valid);
 
