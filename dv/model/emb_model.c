@@ -16,7 +16,7 @@ enum { ST_OK, ST_INDEX_FAULT, ST_ROW_FAULT, ST_CTRL_ERROR, ST_WRITE_ERROR, ST_AB
 enum { FMT_FP32, FMT_FP16, FMT_BF16, FMT_INT8, FMT_INT4 };
 enum { POOL_SUM, POOL_WSUM, POOL_MEAN, POOL_MAX };
 enum { MIX_MODERATE, MIX_SPECIAL, MIX_WIDE };
-enum { REG_NOISE, REG_TABLE };
+enum { REG_NOISE, REG_TABLE, REG_STATE };
 
 static const char *status_name[] = {"OK", "INDEX_FAULT", "ROW_FAULT", "CTRL_ERROR",
                                     "WRITE_ERROR", "ABORTED", "UNSUPPORTED", "BAD_TABLE",
@@ -227,6 +227,11 @@ static uint8_t gen_byte(uint64_t addr)
   int o;
   if (!r) return (uint8_t)hash3(mem_seed, addr >> 3, 0) >> ((addr & 7) * 8);
   if (r->kind == REG_NOISE) return (uint8_t)(hash3(r->seed, addr >> 3, 1) >> ((addr & 7) * 8));
+  if (r->kind == REG_STATE) {
+    uint64_t h = hash3(r->seed, (addr - r->base) >> 2, 3);
+    uint32_t v = ((uint32_t)(127 - 4 + (h >> 40) % 9) << 23) | ((uint32_t)h & 0x007FFFFFu);
+    return (uint8_t)(v >> (((addr - r->base) & 3) * 8));
+  }
   off = addr - r->base;
   row = off / (uint64_t)r->stride;
   o = (int)(off % (uint64_t)r->stride);
@@ -598,6 +603,8 @@ typedef struct {
   int nev, ev_cap;
   int need_fault_code;
   int fault_seen;
+  int fwd_any;
+  struct bwd_job *bwd;
 } job_t;
 
 typedef struct {
@@ -611,6 +618,14 @@ typedef struct {
 } ring_t;
 
 static ring_t *rings[MAX_RINGS];
+
+static void bwd_submit_gradients(uint64_t *grad, uint64_t *gstride, long long nb);
+static void bwd_submit(job_t *j);
+static void bwd_check_job(job_t *j);
+static void bwd_final_check(void);
+static void bwd_clear(void);
+static uint64_t wcount_lo, wcount_hi;
+static long long wcount_beats;
 
 typedef struct {
   int code, ring, data2, matched;
@@ -673,6 +688,7 @@ typedef struct {
   long long op, table, nbags, len_min, len_max, pool, ofmt, idx64, wflag, mem, irq, barrier;
   long long oor_pct, empty_pct, repeat_pct, idx_lo, idx_hi, ostride, off0;
   long long bad_offsets, big_offset, misalign, wmix, opcode_raw;
+  long long opt, lr, eps, gstride, fwd_any, lean, gmix, gerr_bag;
 } jobspec_t;
 
 static jobspec_t js;
@@ -691,6 +707,9 @@ void emb_js_clear(void)
   js.bad_offsets = -1;
   js.big_offset = -1;
   js.opcode_raw = -1;
+  js.lr = 0x3D4CCCCD;
+  js.eps = 0x358637BD;
+  js.gerr_bag = -1;
   js_force_count = 0;
 }
 
@@ -710,7 +729,11 @@ void emb_js_set(const char *key, long long v)
               {"idx_hi", &js.idx_hi},   {"ostride", &js.ostride},
               {"off0", &js.off0},       {"bad_offsets", &js.bad_offsets},
               {"big_offset", &js.big_offset}, {"misalign", &js.misalign},
-              {"wmix", &js.wmix},       {"opcode_raw", &js.opcode_raw}};
+              {"wmix", &js.wmix},       {"opcode_raw", &js.opcode_raw},
+              {"opt", &js.opt},         {"lr", &js.lr},
+              {"eps", &js.eps},         {"gstride", &js.gstride},
+              {"fwd_any", &js.fwd_any}, {"lean", &js.lean},
+              {"gmix", &js.gmix},       {"gerr_bag", &js.gerr_bag}};
   unsigned i;
   for (i = 0; i < sizeof(keys) / sizeof(keys[0]); i++) {
     if (!strcmp(keys[i].name, key)) {
@@ -814,7 +837,8 @@ int emb_js_submit(int ring)
       mem_wle(wgt + (uint64_t)(js.off0 + i) * 4, w, 4);
     }
   }
-  if (js.mem) {
+  if (js.op == 2) bwd_submit_gradients(&out, &ostride, nb);
+  if (js.mem && js.op != 2) {
     ostride = js.ostride ? (uint64_t)js.ostride : 4096;
     out = (uint64_t)emb_alloc((long long)(nb ? nb : 1) * (long long)ostride, 4096);
     region_add(out, (uint64_t)(nb ? nb : 1) * ostride, REG_NOISE);
@@ -825,7 +849,7 @@ int emb_js_submit(int ring)
   if (js.misalign == 1) offs += 2;
   if (js.misalign == 2) idx += 2;
   if (js.misalign == 3) out += 32;
-  if (js.misalign == 4) ostride = 16;
+  if (js.misalign == 4 && js.op != 2) ostride = 16;
 
   memset(c, 0, 64);
   c[0] = (uint8_t)(js.opcode_raw >= 0 ? js.opcode_raw : js.op);
@@ -840,6 +864,8 @@ int emb_js_submit(int ring)
   cmd_put(c, 0x20, out, 8);
   cmd_put(c, 0x28, ostride, 4);
   cmd_put(c, 0x2C, j->cookie, 4);
+  j->fwd_any = (int)js.fwd_any;
+  if (js.op == 2) bwd_submit(j);
   for (i = 0; i < 64; i++) mem_wr8((uint64_t)emb_cmd_addr(ring, k) + i, c[i]);
   r->sub_next = (r->sub_next + 1) & 0xFFFF;
   return k;
@@ -986,6 +1012,8 @@ typedef struct {
   int write_err_bag;
 } jobctx_t;
 
+static int bwd_fwd_any_ok(jobctx_t *x, int b, const uint8_t *got, int got_bytes);
+
 static void add_event(job_t *j, int code, int bag, int pos, int must, int fault)
 {
   event_t *e;
@@ -1110,8 +1138,10 @@ static void check_bag(jobctx_t *x, int b, int status, const uint8_t *got, int go
   static bagres_t res;
   static uint8_t want[MAX_DIM * 4];
   job_t *j = x->j;
-  int exact_ok = bag_compute(x, b, &res, 0);
+  int exact_ok;
   int closed_flag = status == ST_ABORTED ? 0x40 : 0x20;
+  if (j->fwd_any && bwd_fwd_any_ok(x, b, got, got_bytes)) return;
+  exact_ok = bag_compute(x, b, &res, 0);
   if (got_bytes != x->bag_bytes) {
     failf("ring %d cmd %d bag %d (%s): %d bytes, expected %d", j->ring, j->k, b, where, got_bytes,
           x->bag_bytes);
@@ -1202,6 +1232,10 @@ static void check_job(job_t *j)
   int op = c[0], flags = c[1], table = c[2], mode = c[3];
   int allowed = 0, b;
   desc_t d;
+  if (op == 2) {
+    bwd_check_job(j);
+    return;
+  }
   memset(&x, 0, sizeof(x));
   x.j = j;
   j->nev = 0;
@@ -1413,6 +1447,7 @@ int emb_mem_wr_beat(int port, long long addr, const svBitVecVal *data, const svB
   uint64_t s = ((uint64_t)strb[1] << 32) | strb[0];
   int resp = rule_resp(a, a + beat_bytes, 1), i, r;
   (void)port;
+  if (a >= wcount_lo && a < wcount_hi) wcount_beats++;
   if (resp >= 2) return resp;
   for (i = 0; i < beat_bytes; i++)
     if ((s >> i) & 1) mem_wr8(a + i, (uint8_t)(data[i / 4] >> ((i % 4) * 8)));
@@ -1534,14 +1569,16 @@ static void match_records(void)
       failf("error record for ring %d cmd %d, which never completed", r, k);
       continue;
     }
-    if (ring != j->ring || tag != j->tag || (j->cmd[0] == 1 && table != j->cmd[2]))
+    if (ring != j->ring || tag != j->tag || (j->cmd[0] != 0 && table != j->cmd[2]))
       failf("error record for ring %d cmd %d: ring %d tag %d table %d, job has ring %d tag %d table %d", r, k,
             ring, tag, table, j->ring, j->tag, j->cmd[2]);
     for (e = 0; e < j->nev; e++) {
       event_t *ev = &j->ev[e];
       int exact = code == 1 || code == 2 || code == 3 || code == 6;
       if (ev->matched || ev->code != code) continue;
-      if (exact && (ev->bag != (int)recs[i].d[2] || (code != 6 && ev->pos != (int)recs[i].d[3]))) continue;
+      if (exact && ((ev->bag >= 0 && ev->bag != (int)recs[i].d[2]) ||
+                    (code != 6 && ev->pos != (int)recs[i].d[3])))
+        continue;
       if (fault && !ev->fault) continue;
       ev->matched = 1;
       found = 1;
@@ -1606,6 +1643,7 @@ int emb_final_check(void)
         if (j->stream_deferred) failf("ring %d cmd %d: its stream bags never arrived", r, k);
       }
     }
+  bwd_final_check();
   match_records();
   for (i = 0; i < sbag_count; i++)
     if (!sbags[i].used) {
@@ -1645,6 +1683,7 @@ static void state_clear(void)
   expect_count = 0;
   burst_count = 0;
   watch_from = -1;
+  bwd_clear();
   reset_gen++;
 }
 
@@ -1666,4 +1705,666 @@ void emb_model_init(int small, int seed)
   mem_seed = splitmix((uint64_t)seed);
   emb_js_clear();
   state_clear();
+}
+
+/* BACKWARD EXPECTED MEMORY */
+typedef struct {
+  uint64_t addr;
+  int nbytes, pad, table;
+  uint8_t *cur;
+  uint8_t **ver;
+  int nver, ver_cap;
+  struct bwd_job *last_job;
+  int last_touch;
+} bent_t;
+
+typedef struct {
+  bent_t *row, *state;
+  int v_before, s_before, v_count;
+} btouch_t;
+
+typedef struct {
+  int64_t row;
+  int bag, pos;
+  uint32_t *g;
+} bupd_t;
+
+struct bwd_job {
+  job_t *j;
+  desc_t d;
+  int table, isize, pool, opt, nb, wflag, lean;
+  uint64_t offs, idx, wgt, grad, gstride, state;
+  uint32_t lr, eps;
+  int reject;
+  int stop_code, ctrl_code, row_fault, write_err, oor, zero_upd, segments, updates;
+  btouch_t *t;
+  int nt, tcap;
+};
+
+typedef struct bwd_job bjob_t;
+
+static bent_t **bents;
+static uint64_t bent_cap, bent_used;
+static int bwd_pending[MAX_TABLES];
+static int bwd_close_on_full = 1;
+
+typedef struct {
+  uint64_t table_base, state_base;
+} bstate_t;
+
+static bstate_t bstates[256];
+static int bstate_count;
+
+static bent_t *bent_find(uint64_t addr, int create, int nbytes, int pad, int table)
+{
+  uint64_t i;
+  bent_t *e;
+  if (bent_cap == 0 || (create && 2 * (bent_used + 1) > bent_cap)) {
+    uint64_t old_cap = bent_cap, k;
+    bent_t **old = bents;
+    bent_cap = bent_cap ? 2 * bent_cap : 4096;
+    bents = (bent_t **)calloc(bent_cap, sizeof(bent_t *));
+    for (k = 0; k < old_cap; k++) {
+      if (old[k]) {
+        uint64_t m = splitmix(old[k]->addr) & (bent_cap - 1);
+        while (bents[m]) m = (m + 1) & (bent_cap - 1);
+        bents[m] = old[k];
+      }
+    }
+    free(old);
+  }
+  i = splitmix(addr) & (bent_cap - 1);
+  while (bents[i]) {
+    if (bents[i]->addr == addr) return bents[i];
+    i = (i + 1) & (bent_cap - 1);
+  }
+  if (!create) return NULL;
+  e = (bent_t *)calloc(1, sizeof(bent_t));
+  e->addr = addr;
+  e->nbytes = nbytes;
+  e->pad = pad;
+  e->table = table;
+  e->cur = (uint8_t *)malloc((size_t)(nbytes + pad));
+  mem_read(addr, nbytes + pad, e->cur);
+  e->ver_cap = 4;
+  e->ver = (uint8_t **)malloc(sizeof(uint8_t *) * e->ver_cap);
+  e->ver[0] = (uint8_t *)malloc((size_t)nbytes);
+  memcpy(e->ver[0], e->cur, (size_t)nbytes);
+  e->nver = 1;
+  bents[i] = e;
+  bent_used++;
+  return e;
+}
+
+static void bent_push(bent_t *e)
+{
+  if (e->nver == e->ver_cap) {
+    e->ver_cap *= 2;
+    e->ver = (uint8_t **)realloc(e->ver, sizeof(uint8_t *) * e->ver_cap);
+  }
+  e->ver[e->nver] = (uint8_t *)malloc((size_t)e->nbytes);
+  memcpy(e->ver[e->nver], e->cur, (size_t)e->nbytes);
+  e->nver++;
+}
+
+static void bwd_clear(void)
+{
+  uint64_t i;
+  int v;
+  for (i = 0; i < bent_cap; i++) {
+    bent_t *e = bents[i];
+    if (!e) continue;
+    for (v = 0; v < e->nver; v++) free(e->ver[v]);
+    free(e->ver);
+    free(e->cur);
+    free(e);
+    bents[i] = NULL;
+  }
+  bent_used = 0;
+  memset(bwd_pending, 0, sizeof(bwd_pending));
+}
+
+/* State words of a table live in their own region, one FP32 word per row */
+static uint64_t bwd_state_for(const desc_t *d)
+{
+  int i;
+  uint64_t base, bytes = (uint64_t)d->rows * 4 + 4096;
+  for (i = 0; i < bstate_count; i++)
+    if (bstates[i].table_base == d->base) return bstates[i].state_base;
+  base = (uint64_t)emb_alloc((long long)bytes, 4096);
+  region_add(base, bytes, REG_STATE);
+  if (bstate_count < 256) {
+    bstates[bstate_count].table_base = d->base;
+    bstates[bstate_count].state_base = base;
+    bstate_count++;
+  }
+  return base;
+}
+
+long long emb_bwd_state_addr(int table, long long row)
+{
+  desc_t d = epochs[epoch_count - 1][table];
+  return (long long)(bwd_state_for(&d) + 4 * (uint64_t)row);
+}
+
+void emb_wcount_range(long long lo, long long hi)
+{
+  wcount_lo = (uint64_t)lo;
+  wcount_hi = (uint64_t)hi;
+}
+
+long long emb_wcount_beats(void) { return wcount_beats; }
+
+static int bwd_lanes(void) { return beat_bytes / 2; }
+
+int emb_bwd_segcap(int dim)
+{
+  int lanes = bwd_lanes(), cap;
+  if (dim < 4 || dim > 1024) return 0;
+  cap = 16384 / (lanes * ((dim + lanes - 1) / lanes));
+  return cap > 512 ? 512 : cap;
+}
+
+/* BACKWARD NUMERICS */
+static uint32_t bwd_sumsq(const uint32_t *g, int dim)
+{
+  uint32_t lane[32], s = 0;
+  int lanes = bwd_lanes(), c, l, w;
+  for (c = 0; c * lanes < dim; c++) {
+    for (l = 0; l < lanes; l++) {
+      int e = c * lanes + l;
+      lane[l] = e < dim ? emb_f32_mul(g[e], g[e]) : 0;
+    }
+    for (w = lanes; w > 1; w /= 2)
+      for (l = 0; l < w / 2; l++) lane[l] = emb_f32_add(lane[2 * l], lane[2 * l + 1]);
+    s = c == 0 ? lane[0] : emb_f32_add(s, lane[0]);
+  }
+  return s;
+}
+
+static void bwd_put_elem(const desc_t *d, uint8_t *row, int e, uint32_t v)
+{
+  if (d->fmt == FMT_FP32) {
+    row[4 * e] = (uint8_t)v;
+    row[4 * e + 1] = (uint8_t)(v >> 8);
+    row[4 * e + 2] = (uint8_t)(v >> 16);
+    row[4 * e + 3] = (uint8_t)(v >> 24);
+  } else {
+    uint16_t h = d->fmt == FMT_FP16 ? emb_f32_to_f16(v) : emb_f32_to_bf16(v);
+    row[2 * e] = (uint8_t)h;
+    row[2 * e + 1] = (uint8_t)(h >> 8);
+  }
+}
+
+/* One row update with the combined gradient g */
+static void bwd_step(const bjob_t *x, const uint32_t *g, uint8_t *row, uint8_t *state)
+{
+  const desc_t *d = &x->d;
+  uint32_t neg_lr = x->lr ^ 0x80000000u, step;
+  int e;
+  if (x->opt) {
+    uint32_t s = bwd_sumsq(g, d->dim);
+    uint32_t st = (uint32_t)state[0] | ((uint32_t)state[1] << 8) | ((uint32_t)state[2] << 16) |
+                  ((uint32_t)state[3] << 24);
+    st = emb_f32_add(st, emb_f32_mul(s, emb_recip_u32((uint32_t)d->dim)));
+    state[0] = (uint8_t)st;
+    state[1] = (uint8_t)(st >> 8);
+    state[2] = (uint8_t)(st >> 16);
+    state[3] = (uint8_t)(st >> 24);
+    step = emb_f32_mul(neg_lr, emb_rsqrt(emb_f32_add(st, x->eps)));
+  } else {
+    step = neg_lr;
+  }
+  for (e = 0; e < d->dim; e++)
+    bwd_put_elem(d, row, e, emb_f32_add(elem_of(d, row, e), emb_f32_mul(step, g[e])));
+}
+
+/* BACKWARD PLAN */
+static btouch_t *bwd_touch(bjob_t *x, bent_t *row, bent_t *state)
+{
+  btouch_t *t;
+  if (row->last_job == x) return &x->t[row->last_touch];
+  if (x->nt == x->tcap) {
+    x->tcap = x->tcap ? 2 * x->tcap : 64;
+    x->t = (btouch_t *)realloc(x->t, sizeof(btouch_t) * x->tcap);
+  }
+  t = &x->t[x->nt];
+  t->row = row;
+  t->state = state;
+  t->v_before = row->nver - 1;
+  t->s_before = state ? state->nver - 1 : 0;
+  t->v_count = 0;
+  row->last_job = x;
+  row->last_touch = x->nt++;
+  return t;
+}
+
+static void bwd_apply(bjob_t *x, const bupd_t *u)
+{
+  const desc_t *d = &x->d;
+  uint64_t ra = d->base + (uint64_t)u->row * (uint64_t)d->stride;
+  uint64_t sa = x->state + 4 * (uint64_t)u->row;
+  int pad = d->stride - d->row_bytes, rr, sr;
+  static uint8_t row[4096], state[4];
+  bent_t *re, *se = NULL;
+  btouch_t *t;
+  if (pad > 64) pad = 64;
+  re = bent_find(ra, 1, d->row_bytes, pad, x->table);
+  if (x->opt) se = bent_find(sa, 1, 4, 0, x->table);
+  t = bwd_touch(x, re, se);
+  t->v_count++;
+  x->updates++;
+  rr = rule_resp(ra, ra + (uint64_t)d->row_bytes, 0);
+  sr = x->opt ? rule_resp(sa, sa + 4, 0) : 0;
+  if (rr >= 2 || sr >= 2) {
+    int code = rr >= 2 ? rr : sr;
+    add_event(x->j, code == 2 ? 2 : 3, u->bag, u->pos, !d->policy, d->policy);
+    if (d->policy) x->row_fault = 1;
+    x->zero_upd++;
+  } else {
+    memcpy(row, re->cur, (size_t)d->row_bytes);
+    if (se) memcpy(state, se->cur, 4);
+    bwd_step(x, u->g, row, state);
+    if (rule_resp(ra, ra + (uint64_t)d->row_bytes, 1) >= 2) {
+      add_event(x->j, 6, -1, 0, 0, 1);
+      x->write_err = 1;
+    } else {
+      memcpy(re->cur, row, (size_t)d->row_bytes);
+    }
+    if (se) {
+      if (rule_resp(sa, sa + 4, 1) >= 2) {
+        add_event(x->j, 6, -1, 0, 0, 1);
+        x->write_err = 1;
+      } else {
+        memcpy(se->cur, state, 4);
+      }
+    }
+  }
+  if (!x->lean) {
+    bent_push(re);
+    if (se) bent_push(se);
+  }
+}
+
+/* Open segment: rows in first-occurrence order, a small hash from row to slot */
+typedef struct {
+  bupd_t *u;
+  int n, cap;
+  int *slot;
+  int hsize;
+} bseg_t;
+
+static void bseg_flush(bjob_t *x, bseg_t *s)
+{
+  int i;
+  for (i = 0; i < s->n; i++) bwd_apply(x, &s->u[i]);
+  if (s->n) x->segments++;
+  s->n = 0;
+  for (i = 0; i < s->hsize; i++) s->slot[i] = -1;
+}
+
+static void bseg_add(bjob_t *x, bseg_t *s, int64_t row, int bag, int pos, const uint32_t *c,
+                     int cap)
+{
+  int dim = x->d.dim, e;
+  uint64_t h = splitmix((uint64_t)row) & (uint64_t)(s->hsize - 1);
+  bupd_t *u;
+  while (s->slot[h] >= 0) {
+    u = &s->u[s->slot[h]];
+    if (u->row == row) {
+      for (e = 0; e < dim; e++) u->g[e] = emb_f32_add(u->g[e], c[e]);
+      return;
+    }
+    h = (h + 1) & (uint64_t)(s->hsize - 1);
+  }
+  if (!bwd_close_on_full && s->n == cap) {
+    bseg_flush(x, s);
+    bseg_add(x, s, row, bag, pos, c, cap);
+    return;
+  }
+  u = &s->u[s->n];
+  u->row = row;
+  u->bag = bag;
+  u->pos = pos;
+  memcpy(u->g, c, sizeof(uint32_t) * (size_t)dim);
+  s->slot[h] = s->n++;
+  if (bwd_close_on_full && s->n == cap) bseg_flush(x, s);
+}
+
+static void bwd_plan(bjob_t *x)
+{
+  const desc_t *d = &x->d;
+  int cap = emb_bwd_segcap(d->dim), b, i, e;
+  uint64_t *o = (uint64_t *)calloc((size_t)x->nb + 1, sizeof(uint64_t));
+  uint32_t *g = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)d->dim);
+  uint32_t *c = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)d->dim);
+  bseg_t seg;
+  int nb_ok = x->nb;
+  memset(&seg, 0, sizeof(seg));
+  seg.cap = cap;
+  seg.u = (bupd_t *)calloc((size_t)cap, sizeof(bupd_t));
+  for (i = 0; i < cap; i++) seg.u[i].g = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)d->dim);
+  seg.hsize = 1024;
+  seg.slot = (int *)malloc(sizeof(int) * (size_t)seg.hsize);
+  for (i = 0; i < seg.hsize; i++) seg.slot[i] = -1;
+
+  /* offsets */
+  for (b = 0; b <= x->nb; b++) {
+    o[b] = mem_le(x->offs + (uint64_t)b * x->isize, x->isize);
+    if (x->isize == 4 && (o[b] & 0x80000000ull)) o[b] |= 0xFFFFFFFF00000000ull;
+    if (o[b] >= 0x100000000ull || (b > 0 && o[b] < o[b - 1])) {
+      if (x->stop_code == 0) {
+        x->stop_code = ST_BAD_OFFSETS;
+        add_event(x->j, 8, 0, 0, 0, 1);
+      }
+      if (nb_ok == x->nb) nb_ok = b > 0 ? b - 1 : 0;
+    }
+  }
+  if (rule_resp(x->offs, x->offs + (uint64_t)(x->nb + 1) * x->isize, 0) >= 2) {
+    x->ctrl_code = rule_resp(x->offs, x->offs + (uint64_t)(x->nb + 1) * x->isize, 0) == 2 ? 4 : 5;
+    nb_ok = 0;
+  }
+
+  /* bags in batch order */
+  for (b = 0; b < nb_ok && !x->ctrl_code && x->stop_code != ST_INDEX_FAULT; b++) {
+    uint64_t k, n = o[b + 1] - o[b], ga = x->grad + (uint64_t)b * x->gstride;
+    uint32_t rb = emb_recip_u32((uint32_t)n);
+    int r;
+    if (n == 0) continue;
+    r = rule_resp(ga, ga + 4 * (uint64_t)d->dim, 0);
+    if (r < 2) r = rule_resp(x->idx + o[b] * x->isize, x->idx + o[b + 1] * x->isize, 0);
+    if (r < 2 && x->pool == POOL_WSUM) r = rule_resp(x->wgt + o[b] * 4, x->wgt + o[b + 1] * 4, 0);
+    if (r >= 2) {
+      x->ctrl_code = r == 2 ? 4 : 5;
+      break;
+    }
+    for (e = 0; e < d->dim; e++) g[e] = (uint32_t)mem_le(ga + 4 * (uint64_t)e, 4);
+    for (k = o[b]; k < o[b + 1]; k++) {
+      int64_t index;
+      if (x->isize == 8) index = (int64_t)mem_le(x->idx + k * 8, 8);
+      else index = (int32_t)mem_le(x->idx + k * 4, 4);
+      if (index < 0 || (uint64_t)index >= d->rows) {
+        if (d->policy) {
+          add_event(x->j, 1, b, (int)k, 0, 1);
+          x->stop_code = ST_INDEX_FAULT;
+          break;
+        }
+        add_event(x->j, 1, b, (int)k, 1, 0);
+        x->oor++;
+        continue;
+      }
+      for (e = 0; e < d->dim; e++) {
+        if (x->pool == POOL_WSUM) c[e] = emb_f32_mul((uint32_t)mem_le(x->wgt + k * 4, 4), g[e]);
+        else if (x->pool == POOL_MEAN) c[e] = emb_f32_mul(g[e], rb);
+        else c[e] = g[e];
+      }
+      bseg_add(x, &seg, index, b, (int)k, c, cap);
+    }
+  }
+  if (x->ctrl_code) add_event(x->j, x->ctrl_code, 0, 0, 0, 1);
+
+  /* A cut job may or may not flush its open segment, so it is planned as flushed and the
+     record check accepts any prefix of each row's updates. */
+  bseg_flush(x, &seg);
+  for (i = 0; i < cap; i++) free(seg.u[i].g);
+  free(seg.u);
+  free(seg.slot);
+  free(o);
+  free(g);
+  free(c);
+}
+
+/* BACKWARD SUBMISSION */
+static void bwd_submit_gradients(uint64_t *grad, uint64_t *gstride, long long nb)
+{
+  desc_t d;
+  uint64_t stride, base;
+  long long b;
+  int e;
+  if (js.table >= num_tables) d.dim = 4;
+  else d = epochs[epoch_count - 1][js.table];
+  if (d.dim < 4 || d.dim > 1024) d.dim = 4;
+  stride = js.gstride ? (uint64_t)js.gstride : (uint64_t)(4 * d.dim + 63) / 64 * 64;
+  base = (uint64_t)emb_alloc((nb ? nb : 1) * (long long)stride + 64, 4096);
+  region_add(base, (uint64_t)(nb ? nb : 1) * stride + 64, REG_NOISE);
+  for (b = 0; b < nb; b++)
+    for (e = 0; e < d.dim; e++)
+      mem_wle(base + (uint64_t)b * stride + 4 * (uint64_t)e,
+              gen_f32(next_rand(&rng_job), js.gmix ? MIX_SPECIAL : MIX_MODERATE), 4);
+  if (js.gerr_bag >= 0 && js.gerr_bag < nb)
+    emb_mem_err_rule((long long)(base + (uint64_t)js.gerr_bag * stride),
+                     (long long)(base + (uint64_t)js.gerr_bag * stride + 4 * (uint64_t)d.dim), 2, 0);
+  *grad = base;
+  *gstride = stride;
+}
+
+static void bwd_submit(job_t *j)
+{
+  uint8_t *c = j->cmd;
+  bjob_t *x = (bjob_t *)calloc(1, sizeof(bjob_t));
+  desc_t *d = &x->d;
+  int bad = 0;
+  j->bwd = x;
+  x->j = j;
+  x->table = c[2];
+  x->isize = (c[1] & 2) ? 8 : 4;
+  x->wflag = (c[1] >> 2) & 1;
+  x->pool = c[3] & 3;
+  x->opt = js.opt ? 1 : 0;
+  x->lean = (int)js.lean;
+  x->nb = (int)cmd_get(c, 0x04, 4);
+  x->offs = cmd_get(c, 0x08, 8);
+  x->idx = cmd_get(c, 0x10, 8);
+  x->wgt = cmd_get(c, 0x18, 8);
+  x->grad = cmd_get(c, 0x20, 8);
+  x->gstride = cmd_get(c, 0x28, 4);
+  x->lr = (uint32_t)js.lr;
+  x->eps = (uint32_t)js.eps;
+  c[3] = (uint8_t)(c[3] | (x->opt << 4));
+  if (x->table < num_tables) *d = epochs[epoch_count - 1][x->table];
+  if (d->valid) x->state = x->opt ? bwd_state_for(d) : 0;
+  if (js.misalign == 4) x->gstride = (uint64_t)((4 * d->dim - 1) / 64 * 64);
+  if (js.misalign == 5) x->state += 2;
+  if (js.misalign == 6) x->gstride += 4;
+  cmd_put(c, 0x28, x->gstride, 4);
+  cmd_put(c, 0x30, x->lr, 4);
+  cmd_put(c, 0x34, x->eps, 4);
+  cmd_put(c, 0x38, x->state, 8);
+
+  /* dispatch checks, in any order: tests break one rule at a time */
+  if (x->table >= num_tables || !d->valid) bad |= 1 << ST_BAD_TABLE;
+  else {
+    if (x->offs % x->isize || x->idx % x->isize || (x->pool == POOL_WSUM && (!x->wflag || x->wgt % 4)) ||
+        ((c[3] >> 2) & 3) == 3)
+      bad |= 1 << ST_BAD_COMMAND;
+    if (d->fmt >= FMT_INT8 || x->pool == POOL_MAX) bad |= 1 << ST_UNSUPPORTED;
+    if (x->grad % 64 || x->gstride % 64 || x->gstride < 4 * (uint64_t)d->dim ||
+        (x->opt && x->state % 4))
+      bad |= 1 << ST_BAD_COMMAND;
+  }
+  x->reject = bad;
+  if (bad) return;
+  bwd_pending[x->table]++;
+  bwd_plan(x);
+}
+
+/* BACKWARD CHECKS */
+static int bent_compare(bent_t *e, const char *when)
+{
+  static uint8_t got[4200];
+  int i;
+  mem_read(e->addr, e->nbytes + e->pad, got);
+  for (i = 0; i < e->nbytes + e->pad; i++) {
+    if (got[i] != e->cur[i]) {
+      int w = i & ~3;
+      uint32_t gv = 0, ev = 0;
+      memcpy(&gv, got + w, 4);
+      memcpy(&ev, e->cur + w, 4);
+      if (i >= e->nbytes)
+        failf("%s: table %d %s at 0x%llx: byte %d past the row was written", when, e->table,
+              e->nbytes == 4 ? "state word" : "row", (long long)e->addr, i);
+      else
+        failf("%s: table %d %s at 0x%llx: bytes %d..%d expected 0x%08x, seen 0x%08x", when, e->table,
+              e->nbytes == 4 ? "state word" : "row", (long long)e->addr, w, w + 3, ev, gv);
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* A cut job leaves each row at a whole prefix of its updates, the row and its state at the same one */
+static void bwd_check_cut(bjob_t *x)
+{
+  static uint8_t got[4200], sgot[4];
+  job_t *j = x->j;
+  int i, p, bad = 0;
+  if (x->lean) {
+    failf("ring %d cmd %d: cut backward job submitted without history", j->ring, j->k);
+    return;
+  }
+  for (i = 0; i < x->nt && bad < 5; i++) {
+    btouch_t *t = &x->t[i];
+    int found = -1, row_any = 0;
+    mem_read(t->row->addr, t->row->nbytes, got);
+    if (t->state) mem_read(t->state->addr, 4, sgot);
+    for (p = 0; p <= t->v_count; p++) {
+      int rm = !memcmp(got, t->row->ver[t->v_before + p], (size_t)t->row->nbytes);
+      int sm = !t->state || !memcmp(sgot, t->state->ver[t->s_before + p], 4);
+      row_any |= rm;
+      if (rm && sm) {
+        found = p;
+        break;
+      }
+    }
+    if (found < 0) {
+      bad++;
+      failf("ring %d cmd %d (%s): table %d row at 0x%llx %s", j->ring, j->k, status_name[j->status],
+            x->table, (long long)t->row->addr,
+            row_any ? "and its state word were left by different numbers of updates"
+                    : "matches no whole prefix of its updates");
+      continue;
+    }
+    if (found != t->v_count) {
+      if (bwd_pending[x->table])
+        failf("ring %d cmd %d: a later backward job on table %d was planned on rows this cut job left "
+              "unknown",
+              j->ring, j->k, x->table);
+      memcpy(t->row->cur, got, (size_t)t->row->nbytes);
+      bent_push(t->row);
+      if (t->state) {
+        memcpy(t->state->cur, sgot, 4);
+        bent_push(t->state);
+      }
+    }
+  }
+}
+
+static void bwd_check_job(job_t *j)
+{
+  bjob_t *x = j->bwd;
+  int allowed, abort_ok = rings[j->ring]->abort_ok, i;
+  if (!x) {
+    failf("ring %d cmd %d: backward job without a plan", j->ring, j->k);
+    return;
+  }
+  if (j->first_seq != 0) failf("ring %d cmd %d: backward job with sequence %u", j->ring, j->k, j->first_seq);
+  if (x->reject) {
+    allowed = x->reject | (abort_ok << ST_ABORTED);
+    if (!((allowed >> j->status) & 1))
+      failf("ring %d cmd %d: backward status %s, expected %s", j->ring, j->k,
+            status_name[j->status % 10], status_name[__builtin_ctz(x->reject)]);
+    if (j->bags != 0) failf("ring %d cmd %d: %d bags for a rejected backward job", j->ring, j->k, j->bags);
+    return;
+  }
+  bwd_pending[x->table]--;
+  allowed = 0;
+  if (x->stop_code) allowed |= 1 << x->stop_code;
+  if (x->ctrl_code) allowed |= 1 << ST_CTRL_ERROR;
+  if (x->row_fault) allowed |= 1 << ST_ROW_FAULT;
+  if (x->write_err) allowed |= 1 << ST_WRITE_ERROR;
+  if (!allowed) allowed = 1 << ST_OK;
+  if (abort_ok) allowed |= 1 << ST_ABORTED;
+  if (j->status > 9 || !((allowed >> j->status) & 1)) {
+    failf("ring %d cmd %d: backward status %d (%s), allowed mask 0x%x", j->ring, j->k, j->status,
+          j->status <= 9 ? status_name[j->status] : "?", allowed);
+    return;
+  }
+  if (j->cmd[2] != x->table) failf("ring %d cmd %d: backward record table", j->ring, j->k);
+  if (j->zrows > x->oor + x->zero_upd)
+    failf("ring %d cmd %d: %d zero rows in the record, at most %d", j->ring, j->k, j->zrows,
+          x->oor + x->zero_upd);
+  if (j->bags > x->nb) failf("ring %d cmd %d: %d bags, the job has %d", j->ring, j->k, j->bags, x->nb);
+
+  if (j->status == ST_OK || j->status == ST_WRITE_ERROR) {
+    if (j->bags != x->nb && j->bags != 0)
+      failf("ring %d cmd %d: %d bags in the record, the job has %d", j->ring, j->k, j->bags, x->nb);
+    if (j->status == ST_WRITE_ERROR) j->need_fault_code = 6;
+    if (bwd_pending[x->table] == 0) {
+      int bad = 0;
+      for (i = 0; i < x->nt && bad < 5; i++) {
+        bad += bent_compare(x->t[i].row, "backward record");
+        if (x->t[i].state) bad += bent_compare(x->t[i].state, "backward record");
+      }
+    }
+    return;
+  }
+  for (i = 0; i < j->nev; i++) j->ev[i].must = 0;
+  if (j->status == ST_INDEX_FAULT) j->need_fault_code = 1;
+  if (j->status == ST_ROW_FAULT) j->need_fault_code = 2;
+  if (j->status == ST_CTRL_ERROR) j->need_fault_code = x->ctrl_code;
+  if (j->status == ST_BAD_OFFSETS) j->need_fault_code = 8;
+  bwd_check_cut(x);
+}
+
+static void bwd_final_check(void)
+{
+  uint64_t i;
+  int bad = 0;
+  for (i = 0; i < bent_cap && bad < 10; i++)
+    if (bents[i]) bad += bent_compare(bents[i], "final table");
+}
+
+int emb_bwd_compare(void)
+{
+  uint64_t i;
+  int bad = 0;
+  for (i = 0; i < bent_cap && bad < 10; i++)
+    if (bents[i]) bad += bent_compare(bents[i], "table check");
+  return bad;
+}
+
+int emb_bwd_updates(int ring, int index)
+{
+  job_t *j = rings[ring]->jobs[index & 0xFFFF];
+  return j && j->bwd ? j->bwd->updates : -1;
+}
+
+int emb_bwd_segments(int ring, int index)
+{
+  job_t *j = rings[ring]->jobs[index & 0xFFFF];
+  return j && j->bwd ? j->bwd->segments : -1;
+}
+
+/* A forward bag of one row read without a barrier may see any whole version of the row */
+static int bwd_fwd_any_ok(jobctx_t *x, int b, const uint8_t *got, int got_bytes)
+{
+  static bagres_t res;
+  static uint8_t want[MAX_DIM * 4];
+  const desc_t *d = x->d;
+  uint64_t k = x->o[b];
+  int64_t index;
+  bent_t *en;
+  int v, e;
+  if (x->o[b + 1] - k != 1 || got_bytes != x->bag_bytes || x->pool != POOL_SUM) return 0;
+  if (x->isize == 8) index = (int64_t)mem_le(x->idx + k * 8, 8);
+  else index = (int32_t)mem_le(x->idx + k * 4, 4);
+  if (index < 0 || (uint64_t)index >= d->rows) return 0;
+  en = bent_find(d->base + (uint64_t)index * (uint64_t)d->stride, 0, 0, 0, 0);
+  if (!en) return 0;
+  for (v = 0; v < en->nver; v++) {
+    for (e = 0; e < d->dim; e++) res.acc[e] = elem_of(d, en->ver[v], e);
+    bag_bytes_of(x, &res, want);
+    if (!memcmp(want, got, (size_t)x->bag_bytes)) return 1;
+  }
+  return 0;
 }

@@ -66,6 +66,15 @@ void emb_apb_seen(int addr, int data, int strb, int slverr);
 void emb_stream_beat(const svBitVecVal *data, const svBitVecVal *keep, int last, int tid, int tuser);
 void emb_errrec(int d0, int d1, int d2, int d3);
 
+/* BACKWARD JOBS */
+long long emb_bwd_state_addr(int table, long long row);
+int emb_bwd_segcap(int dim);
+int emb_bwd_compare(void);
+int emb_bwd_updates(int ring, int index);
+int emb_bwd_segments(int ring, int index);
+void emb_wcount_range(long long lo, long long hi);
+long long emb_wcount_beats(void);
+
 /* RESULTS */
 int emb_jobs_pending(void);
 int emb_jobs_done(void);

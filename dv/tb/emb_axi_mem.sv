@@ -17,6 +17,7 @@ module emb_axi_mem #(
     input  int                  err_burst,          // row burst N after arming, 0 off
     input  int                  err_beat,
     input  int                  err_resp,
+    input  int                  wr_apply_gap,       // 0: beats land at W, else one beat per N cycles
 
     // READ
     input  logic [7:0]          arid,
@@ -86,6 +87,20 @@ module emb_axi_mem #(
   logic [1:0]     b_resp_q    [$];
   longint         b_due_q     [$];
   int             b_pick;
+
+  // DEFERRED WRITE BEATS
+  // Accepted beats wait here and land one at a time, so that a row write stays half applied for
+  // many cycles and a read that is not fenced against it sees the mix.
+  longint         b_seq_q     [$];
+  longint         pend_seq_q  [$];
+  logic [47:0]    pend_addr_q [$];
+  bit [511:0]     pend_data_q [$];
+  bit [63:0]      pend_strb_q [$];
+  bit             pend_last_q [$];
+  int             pend_lat_q  [$];
+  longint         w_burst_seq;
+  longint         apply_due;
+  int             pend_resp;
 
   assign outstanding = busy_count;
 
@@ -229,6 +244,16 @@ module emb_axi_mem #(
       b_id_q.delete();
       b_resp_q.delete();
       b_due_q.delete();
+      b_seq_q.delete();
+      pend_seq_q.delete();
+      pend_addr_q.delete();
+      pend_data_q.delete();
+      pend_strb_q.delete();
+      pend_last_q.delete();
+      pend_lat_q.delete();
+      w_burst_seq = 0;
+      apply_due = 0;
+      pend_resp = 0;
       awready <= 1'b0;
       wready <= 1'b0;
       bvalid <= 1'b0;
@@ -254,7 +279,17 @@ module emb_axi_mem #(
         if (aw_addr_q.size() == 0) begin
           emb_fail($sformatf("port %0d: W beat accepted without a write address", PORT));
         end else begin
-          r = emb_mem_wr_beat(PORT, longint'(beat_addr(aw_addr_q[0], w_beat)), d, st);
+          if (wr_apply_gap > 0) begin
+            pend_seq_q.push_back(w_burst_seq);
+            pend_addr_q.push_back(beat_addr(aw_addr_q[0], w_beat));
+            pend_data_q.push_back(d);
+            pend_strb_q.push_back(st);
+            pend_last_q.push_back(wlast || w_beat == int'(aw_len_q[0]));
+            pend_lat_q.push_back(aw_lat_q[0]);
+            r = 0;
+          end else begin
+            r = emb_mem_wr_beat(PORT, longint'(beat_addr(aw_addr_q[0], w_beat)), d, st);
+          end
           if (r > w_resp) w_resp = r;
           if (wlast != (w_beat == int'(aw_len_q[0])))
             emb_fail($sformatf("port %0d: WLAST %0d on beat %0d of a %0d-beat burst", PORT, wlast,
@@ -262,8 +297,11 @@ module emb_axi_mem #(
           if (wlast || w_beat == int'(aw_len_q[0])) begin
             b_id_q.push_back(aw_id_q[0]);
             b_resp_q.push_back(w_resp[1:0]);
-            b_due_q.push_back(cycle + (aw_lat_q[0] >= 0 ? longint'(aw_lat_q[0]) :
-                                                         2 + longint'(emb_tb_rand(20))));
+            b_due_q.push_back(wr_apply_gap > 0 ? longint'(64'h7FFF_FFFF_FFFF_FFFF) :
+                              cycle + (aw_lat_q[0] >= 0 ? longint'(aw_lat_q[0]) :
+                                                          2 + longint'(emb_tb_rand(20))));
+            b_seq_q.push_back(w_burst_seq);
+            w_burst_seq = w_burst_seq + 1;
             aw_id_q.pop_front();
             aw_addr_q.pop_front();
             aw_len_q.pop_front();
@@ -275,12 +313,36 @@ module emb_axi_mem #(
           end
         end
       end
+      // deferred beats, the response of a burst is due once its last beat has landed
+      if (pend_seq_q.size() != 0 && cycle >= apply_due) begin
+        r = emb_mem_wr_beat(PORT, longint'(pend_addr_q[0]), pend_data_q[0], pend_strb_q[0]);
+        if (r > pend_resp) pend_resp = r;
+        if (pend_last_q[0]) begin
+          for (int i = 0; i < b_seq_q.size(); i++) begin
+            if (b_seq_q[i] == pend_seq_q[0]) begin
+              b_resp_q[i] = pend_resp[1:0];
+              b_due_q[i] = cycle + (pend_lat_q[0] >= 0 ? longint'(pend_lat_q[0]) :
+                                                        2 + longint'(emb_tb_rand(20)));
+            end
+          end
+          pend_resp = 0;
+        end
+        pend_seq_q.pop_front();
+        pend_addr_q.pop_front();
+        pend_data_q.pop_front();
+        pend_strb_q.pop_front();
+        pend_last_q.pop_front();
+        pend_lat_q.pop_front();
+        apply_due = cycle + longint'(wr_apply_gap);
+      end
+
       // responses of one ID leave in order, different IDs pass each other
       if (bvalid && bready) begin
         bvalid <= 1'b0;
         b_id_q.delete(b_pick);
         b_resp_q.delete(b_pick);
         b_due_q.delete(b_pick);
+        b_seq_q.delete(b_pick);
       end else if (!bvalid) begin
         bit [255:0] blocked;
         blocked = '0;

@@ -71,6 +71,15 @@ package emb_dpi_pkg;
                                                input int last, input int tid, input int tuser);
   import "DPI-C" function void emb_errrec(input int d0, input int d1, input int d2, input int d3);
 
+  // BACKWARD JOBS
+  import "DPI-C" function longint emb_bwd_state_addr(input int tbl, input longint row);
+  import "DPI-C" function int emb_bwd_segcap(input int dim);
+  import "DPI-C" function int emb_bwd_compare();
+  import "DPI-C" function int emb_bwd_updates(input int ring, input int index);
+  import "DPI-C" function int emb_bwd_segments(input int ring, input int index);
+  import "DPI-C" function void emb_wcount_range(input longint lo, input longint hi);
+  import "DPI-C" function longint emb_wcount_beats();
+
   // RESULTS
   import "DPI-C" function int emb_jobs_pending();
   import "DPI-C" function int emb_jobs_done();

@@ -28,6 +28,7 @@ module emb_tb;
   int cfg_err_burst = 0;
   int cfg_err_beat = 0;
   int cfg_err_resp = 2;
+  int cfg_wr_apply_gap = 0;
 
   // DUT PORTS
   wire [NUM_PORTS*AXI_ID_W-1:0]  m_axi_awid;
@@ -161,6 +162,7 @@ module emb_tb;
         .err_burst(cfg_err_port == p ? cfg_err_burst : 0),
         .err_beat(cfg_err_beat),
         .err_resp(cfg_err_resp),
+        .wr_apply_gap(cfg_wr_apply_gap),
         .arid(m_axi_arid[p*AXI_ID_W+:AXI_ID_W]),
         .araddr(m_axi_araddr[p*ADDR_W+:ADDR_W]),
         .arlen(m_axi_arlen[p*AXI_LEN_W+:AXI_LEN_W]),
@@ -440,6 +442,7 @@ module emb_tb;
   endtask
 
 `include "emb_tests.svh"
+`include "emb_bwd_tests.svh"
 
   // TEST SELECTION
   initial begin
@@ -477,6 +480,21 @@ module emb_tb;
       "rings_tag_release": test_rings_tag_release();
       "rings_two_stream": test_rings_two_stream();
       "corner_read_error": test_corner_read_error();
+      "bwd_sgd_formats": test_bwd_formats(0);
+      "bwd_adagrad_formats": test_bwd_formats(1);
+      "bwd_segments": test_bwd_segments();
+      "bwd_scaling": test_bwd_scaling();
+      "bwd_dispatch_checks": test_bwd_dispatch_checks();
+      "bwd_read_error": test_bwd_read_error();
+      "bwd_index_policy": test_bwd_index_policy();
+      "bwd_grad_error": test_bwd_grad_error();
+      "bwd_write_error": test_bwd_write_error();
+      "bwd_abort": test_bwd_abort();
+      "bwd_fences": test_bwd_fences();
+      "bwd_fwd_barrier": test_bwd_fwd_barrier();
+      "bwd_fwd_nobarrier": test_bwd_fwd_nobarrier();
+      "bwd_beside_fwd": test_bwd_beside_fwd();
+      "bwd_throughput": test_bwd_throughput();
       default: fail({"unknown test ", test_name});
     endcase
     errlog_poll = 1'b0;

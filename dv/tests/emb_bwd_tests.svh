@@ -1,0 +1,588 @@
+  // BACKWARD STEPS
+  task automatic js_bwd(input int tbl, input int nbags, input int len_min, input int len_max,
+                        input int opt);
+    js_basic(tbl, nbags, len_min, len_max);
+    emb_js_set("op", 2);
+    emb_js_set("opt", opt);
+  endtask
+
+  task automatic submit_k(input int r, output int k);
+    submit_only(r, k);
+    doorbell(r);
+  endtask
+
+  function automatic bit job_done(input int r, input int k);
+    return emb_rec_field(r, k, "status") >= 0;
+  endfunction
+
+  task automatic wait_job(input int r, input int k, input longint limit);
+    longint start = cycle;
+    while (!job_done(r, k)) begin
+      repeat (16) @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("ring %0d cmd %0d not complete after %0d cycles", r, k, limit));
+        return;
+      end
+    end
+  endtask
+
+  task automatic expect_status(input int r, input int k, input int status, input string label);
+    longint seen = emb_rec_field(r, k, "status");
+    if (seen != status)
+      fail($sformatf("%s: ring %0d cmd %0d completed with status %0d, expected %0d", label, r, k,
+                     seen, status));
+  endtask
+
+  task automatic bwd_table(input int t, input int fmt, input int dim, input int rows,
+                           input int policy);
+    void'(emb_tbl_prepare(t, fmt, dim, rows, 0, 0, policy, 0, 0));
+    table_write(t);
+  endtask
+
+  function automatic longint row_bytes(input int fmt, input int dim);
+    return fmt == FMT_FP32 ? 4 * dim : 2 * dim;
+  endfunction
+
+  // FORMATS AND DIMENSIONS
+  task automatic test_bwd_formats(input int opt);
+    int dims[4] = '{4, 100, 128, 1024};
+    int fmts[3] = '{FMT_FP32, FMT_FP16, FMT_BF16};
+    int k;
+    set_fast();
+    for (int f = 0; f < 3; f++)
+      for (int d = 0; d < 4; d++) bwd_table(4 * f + d, fmts[f], dims[d], 600, 0);
+    ring_cfg(0, 5, 1);
+    ring_cfg(1, 5, 1);
+    commit();
+
+    // duplicates within and across bags, then a second pass over the same rows
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int t = 0; t < 12; t++) begin
+        js_bwd(t, 6, 1, 8, opt);
+        emb_js_set("idx_hi", dims[t % 4] == 1024 ? 24 : 40);
+        emb_js_set("repeat_pct", 30);
+        emb_js_set("empty_pct", 10);
+        submit(t % 2);
+      end
+    end
+    wait_done(300000);
+  endtask
+
+  // SEGMENTS
+  task automatic test_bwd_segments();
+    int k, segs;
+    int cap128 = emb_bwd_segcap(128), cap4 = emb_bwd_segcap(4);
+    set_fast();
+    bwd_table(0, FMT_FP32, 128, 4000, 0);
+    bwd_table(1, FMT_FP32, 128, 4000, 0);
+    bwd_table(2, FMT_BF16, 4, 20000, 0);
+    ring_cfg(0, 5, 1);
+    ring_cfg(1, 5, 1);
+    commit();
+
+    // unique rows within one segment, combined as the whole batch
+    js_bwd(0, 16, 6, 10, 0);
+    emb_js_set("idx_hi", cap128 - 8);
+    submit_k(0, k);
+    wait_job(0, k, 100000);
+    segs = emb_bwd_segments(0, k);
+    if (segs != 1) fail($sformatf("one-segment job planned as %0d segments", segs));
+
+    // duplicates straddling segment boundaries, SGD and Adagrad
+    for (int opt = 0; opt < 2; opt++) begin
+      js_bwd(opt, 40, 8, 12, opt);
+      emb_js_set("idx_hi", 2 * cap128 + cap128 / 2);
+      emb_js_set("repeat_pct", 20);
+      submit_k(opt, k);
+      wait_job(opt, k, 200000);
+      segs = emb_bwd_segments(opt, k);
+      if (segs < 3) fail($sformatf("segment job planned as %0d segments, at least 3 wanted", segs));
+    end
+
+    // short rows, the largest segment
+    js_bwd(2, 100, 8, 10, 1);
+    emb_js_set("idx_hi", 3 * cap4);
+    submit_k(0, k);
+    wait_job(0, k, 200000);
+    segs = emb_bwd_segments(0, k);
+    if (segs < 2) fail($sformatf("dimension 4 job planned as %0d segments", segs));
+    wait_done(100000);
+  endtask
+
+  // WEIGHTED AND MEAN SCALING
+  task automatic test_bwd_scaling();
+    set_fast();
+    bwd_table(0, FMT_FP16, 64, 500, 0);
+    bwd_table(1, FMT_FP32, 128, 500, 0);
+    bwd_table(2, FMT_BF16, 100, 500, 0);
+    ring_cfg(0, 5, 1);
+    commit();
+    for (int i = 0; i < 12; i++) begin
+      int pool = i % 3;
+      js_bwd(i % 3, 8, 1, 9, (i / 3) % 2);
+      emb_js_set("pool", pool);
+      emb_js_set("wflag", pool == POOL_WSUM);
+      emb_js_set("idx_hi", 60);
+      emb_js_set("repeat_pct", 25);
+      emb_js_set("empty_pct", 15);
+      emb_js_set("idx64", i >= 6);
+      submit(0);
+    end
+    wait_done(300000);
+  endtask
+
+  // DISPATCH CHECKS
+  task automatic test_bwd_dispatch_checks();
+    int k;
+    set_fast();
+    bwd_table(0, FMT_FP32, 128, 500, 0);
+    void'(emb_tbl_prepare(1, FMT_INT8, 64, 500, 0, 0, 0, 0, 0));
+    table_write(1);
+    void'(emb_tbl_prepare(2, FMT_INT4, 64, 500, 0, 1, 0, 0, 0));
+    table_write(2);
+    ring_cfg(0, 5, 1);
+    commit();
+
+    js_bwd(1, 2, 1, 4, 0);
+    submit_k(0, k);
+    wait_job(0, k, 20000);
+    expect_status(0, k, ST_UNSUPPORTED, "INT8 table");
+    js_bwd(2, 2, 1, 4, 1);
+    submit_k(0, k);
+    wait_job(0, k, 20000);
+    expect_status(0, k, ST_UNSUPPORTED, "INT4 table");
+    js_bwd(0, 2, 1, 4, 0);
+    emb_js_set("pool", POOL_MAX);
+    submit_k(0, k);
+    wait_job(0, k, 20000);
+    expect_status(0, k, ST_UNSUPPORTED, "max pooling");
+    js_bwd(5, 2, 1, 4, 0);
+    submit_k(0, k);
+    wait_job(0, k, 20000);
+    expect_status(0, k, ST_BAD_TABLE, "invalid table");
+    js_bwd(0, 2, 1, 4, 0);
+    emb_js_set("pool", POOL_WSUM);
+    submit_k(0, k);
+    wait_job(0, k, 20000);
+    expect_status(0, k, ST_BAD_COMMAND, "weighted sum without weights");
+    for (int m = 3; m <= 6; m++) begin
+      js_bwd(0, 2, 1, 4, m == 5);
+      emb_js_set("misalign", m);
+      submit_k(0, k);
+      wait_job(0, k, 20000);
+      expect_status(0, k, ST_BAD_COMMAND, $sformatf("gradient or state field rule %0d", m));
+    end
+    js_bwd(0, 4, 1, 4, 1);
+    submit_k(0, k);
+    wait_job(0, k, 50000);
+    expect_status(0, k, ST_OK, "valid job after the rejected ones");
+  endtask
+
+  // ROW AND STATE READ ERRORS
+  // Row 7 is read with an error, and under Adagrad the state word of row 9. The rule covers the
+  // whole beat, so the state words that share it fail too, in the model as in memory.
+  task automatic test_bwd_read_error();
+    int k[5];
+    int opts[5] = '{0, 1, 1, 1, 0};
+    int policy[5] = '{0, 0, 0, 1, 1};
+    int state_err[5] = '{0, 0, 1, 1, 0};
+    set_fast();
+    for (int t = 0; t < 5; t++) begin
+      longint ra;
+      bwd_table(t, FMT_FP32, 64, 300, policy[t]);
+    end
+    ring_cfg(0, 5, 1);
+    commit();
+    for (int t = 0; t < 5; t++) begin
+      longint a;
+      if (state_err[t]) begin
+        a = emb_bwd_state_addr(t, 9);
+        emb_mem_err_rule(a, a + 4, t % 2 ? 3 : 2, 0);
+      end else begin
+        a = emb_row_addr(t, 7);
+        emb_mem_err_rule(a, a + 256, t % 2 ? 3 : 2, 0);
+      end
+      js_bwd(t, 6, 3, 6, opts[t]);
+      emb_js_set("idx_hi", 40);
+      emb_js_force(2, state_err[t] ? 9 : 7);
+      emb_js_force(11, state_err[t] ? 9 : 7);
+      emb_js_set("repeat_pct", 20);
+      submit_k(0, k[t]);
+      wait_job(0, k[t], 100000);
+      expect_status(0, k[t], policy[t] ? ST_ROW_FAULT : ST_OK, $sformatf("read error case %0d", t));
+    end
+    emb_mem_err_clear();
+  endtask
+
+  // OUT-OF-RANGE INDICES
+  task automatic test_bwd_index_policy();
+    int k;
+    set_fast();
+    bwd_table(0, FMT_FP16, 64, 300, 0);
+    bwd_table(1, FMT_FP32, 64, 300, 1);
+    ring_cfg(0, 5, 1);
+    commit();
+
+    // zero policy: the index updates nothing and is logged
+    for (int opt = 0; opt < 2; opt++) begin
+      js_bwd(0, 8, 2, 8, opt);
+      emb_js_set("idx_hi", 50);
+      emb_js_set("oor_pct", 10);
+      emb_js_set("idx64", opt);
+      emb_js_force(3, -5);
+      submit_k(0, k);
+      wait_job(0, k, 100000);
+      expect_status(0, k, ST_OK, "out-of-range index, zero policy");
+    end
+
+    // fault policy: the job faults, rows written before stay whole
+    js_bwd(1, 16, 4, 4, 1);
+    emb_js_set("idx_hi", 50);
+    emb_js_force(37, 300);
+    submit_k(0, k);
+    wait_job(0, k, 100000);
+    expect_status(0, k, ST_INDEX_FAULT, "out-of-range index, fault policy");
+
+    // the table takes further jobs
+    js_bwd(1, 4, 2, 4, 1);
+    emb_js_set("idx_hi", 50);
+    submit_k(0, k);
+    wait_job(0, k, 100000);
+    expect_status(0, k, ST_OK, "job after the index fault");
+  endtask
+
+  // GRADIENT READ ERROR
+  task automatic test_bwd_grad_error();
+    int k;
+    set_fast();
+    bwd_table(0, FMT_FP32, 128, 400, 0);
+    ring_cfg(0, 5, 1);
+    commit();
+    for (int opt = 0; opt < 2; opt++) begin
+      js_bwd(0, 12, 2, 6, opt);
+      emb_js_set("idx_hi", 100);
+      emb_js_set("gerr_bag", 5 + opt);
+      submit_k(0, k);
+      wait_job(0, k, 100000);
+      expect_status(0, k, ST_CTRL_ERROR, "gradient read error");
+      emb_mem_err_clear();
+    end
+    js_bwd(0, 4, 2, 6, 1);
+    emb_js_set("idx_hi", 100);
+    submit_k(0, k);
+    wait_job(0, k, 100000);
+    expect_status(0, k, ST_OK, "job after the gradient errors");
+  endtask
+
+  // WRITE ERROR
+  task automatic test_bwd_write_error();
+    int k;
+    longint a;
+    set_fast();
+    bwd_table(0, FMT_FP32, 64, 300, 0);
+    bwd_table(1, FMT_BF16, 128, 300, 1);
+    ring_cfg(0, 5, 1);
+    commit();
+
+    // row write fails, state written (SGD on table 0, Adagrad on table 1)
+    for (int t = 0; t < 2; t++) begin
+      a = emb_row_addr(t, 5);
+      emb_mem_err_rule(a, a + row_bytes(t == 0 ? FMT_FP32 : FMT_BF16, t == 0 ? 64 : 128), 2, 1);
+      js_bwd(t, 8, 2, 6, t);
+      emb_js_set("idx_hi", 40);
+      emb_js_force(4, 5);
+      submit_k(0, k);
+      wait_job(0, k, 100000);
+      expect_status(0, k, ST_WRITE_ERROR, "row write error");
+      emb_mem_err_clear();
+    end
+
+    // state write fails, row written
+    a = emb_bwd_state_addr(1, 12);
+    emb_mem_err_rule(a, a + 4, 2, 1);
+    js_bwd(1, 8, 2, 6, 1);
+    emb_js_set("idx_hi", 40);
+    emb_js_force(1, 12);
+    submit_k(0, k);
+    wait_job(0, k, 100000);
+    expect_status(0, k, ST_WRITE_ERROR, "state write error");
+    emb_mem_err_clear();
+  endtask
+
+  // ABORT
+  task automatic test_bwd_abort();
+    int k, k2, status;
+    longint base;
+    set_fast();
+    base = emb_tbl_prepare(0, FMT_FP32, 128, 2000, 0, 0, 0, 0, 0);
+    table_write(0);
+    emb_mem_lat_rule(base, base + 2000 * 512, 600, 1000);
+    ring_cfg(0, 5, 1);
+    commit();
+
+    for (int opt = 0; opt < 2; opt++) begin
+      js_bwd(0, 64, 12, 16, opt);
+      emb_js_set("idx_hi", 900);
+      emb_js_set("repeat_pct", 30);
+      submit_k(0, k);
+      wait_ci(0, k + 1);
+      repeat (2500 + 1000 * opt) @(posedge clk);
+      if (job_done(0, k)) fail("backward job finished before the abort, make it longer");
+      emb_ring_abort_ok(0, 1);
+      wr('h018, 1 << 16);
+      wr(ring_reg(0, 'h28), 2);
+      wait_int(16, 100000);
+      wait_job(0, k, 50000);
+      expect_status(0, k, ST_ABORTED, "aborted backward job");
+      emb_ring_abort_ok(0, 0);
+      wr('h018, 1 << 16);
+      wr(ring_reg(0, 'h28), 4);
+
+      // the rows take a new job, and a commit of the table applies
+      js_bwd(0, 16, 8, 12, opt);
+      emb_js_set("idx_hi", 900);
+      submit_k(0, k2);
+      table_write(0);
+      commit();
+      wait_job(0, k2, 200000);
+      expect_status(0, k2, ST_OK, "backward job after the abort");
+    end
+    emb_mem_lat_clear();
+  endtask
+
+  // FENCES
+  // Table 0 rows 0 to 199 are slow, so its first backward job is long. A commit of table 0 then
+  // pends, a second backward job on table 0 waits, and a backward job on table 1 and a forward job
+  // on the fast rows of table 0 go on.
+  task automatic test_bwd_fences();
+    int k0, k1, k2, k3, value, epoch0;
+    longint base;
+    set_fast();
+    base = emb_tbl_prepare(0, FMT_FP32, 64, 4000, 0, 0, 0, 0, 0);
+    table_write(0);
+    bwd_table(1, FMT_FP16, 64, 400, 0);
+    emb_mem_lat_rule(base, base + 200 * 256, 2500, 3000);
+    for (int r = 0; r < 4; r++) ring_cfg(r, 4, 1);
+    commit();
+    rd('h010, epoch0);
+
+    js_bwd(0, 8, 6, 8, 1);
+    emb_js_set("idx_hi", 200);
+    submit_k(0, k0);
+    wait_ci(0, k0 + 1);
+    repeat (200) @(posedge clk);
+
+    // commit of table 0 pends behind the backward job
+    table_write(0);
+    wr('h00C, 1);
+    repeat (50) @(posedge clk);
+    rd('h008, value);
+    if (!value[1]) fail("commit of a table with a backward job in flight is not pending");
+
+    js_bwd(0, 4, 2, 4, 0);
+    emb_js_set("idx_hi", 200);
+    submit_k(1, k1);
+    js_bwd(1, 6, 2, 6, 1);
+    submit_k(2, k2);
+    js_basic(0, 6, 2, 6);
+    emb_js_set("idx_lo", 1000);
+    submit_k(3, k3);
+
+    wait_job(2, k2, 20000);
+    wait_job(3, k3, 20000);
+    if (job_done(0, k0)) fail("fence check needs the first backward job still in flight");
+    rd('h008, value);
+    if (!value[1]) fail("commit applied while the backward job on its table is in flight");
+    rd(ring_reg(1, 'h18), value);
+    if ((value & 'hFFFF) != k1) fail("backward job dispatched on a table with a commit pending");
+    rd('h010, value);
+    if (value != epoch0 + 0) fail($sformatf("EPOCH moved to %0d with the commit pending", value));
+
+    wait_job(0, k0, 100000);
+    wait_job(1, k1, 100000);
+    if (emb_rec_field(0, k0, "epoch") != epoch0)
+      fail("first backward job not stamped with the epoch before the commit");
+    if (emb_rec_field(1, k1, "epoch") != epoch0 + 1)
+      fail($sformatf("fenced backward job stamped with epoch %0d, expected %0d",
+                     emb_rec_field(1, k1, "epoch"), epoch0 + 1));
+    emb_mem_lat_clear();
+  endtask
+
+  // FORWARD BEHIND BACKWARD WITH A BARRIER
+  task automatic fwd_rows(input int r, input int tbl, input int lo, input int count,
+                          input bit barrier, input bit any_version, output int k);
+    js_basic(tbl, count, 1, 1);
+    emb_js_set("idx_lo", lo);
+    emb_js_set("idx_hi", lo + count);
+    emb_js_set("barrier", barrier);
+    emb_js_set("fwd_any", any_version);
+    for (int i = 0; i < count; i++) emb_js_force(i, lo + i);
+    submit_k(r, k);
+  endtask
+
+  task automatic test_bwd_fwd_barrier();
+    int kf, kb, kw;
+    longint base;
+    set_fast();
+    base = emb_tbl_prepare(0, FMT_FP32, 64, 1024, 0, 0, 0, 0, 0);
+    table_write(0);
+    ring_cfg(0, 5, 1);
+    ring_cfg(1, 5, 1);
+    commit();
+
+    // B2: a slow forward miss, an update, then a barrier job that must not merge into the old fill.
+    // Bags leave in sequence order, so the barrier job completes after the slow one in any case.
+    emb_mem_lat_rule(base, base + 32 * 256, 3000, 3500);
+    fwd_rows(1, 0, 0, 32, 0, 1, kw);
+    repeat (400) @(posedge clk);
+    emb_mem_lat_clear();
+    js_bwd(0, 8, 4, 4, 0);
+    emb_js_set("idx_hi", 32);
+    submit_k(0, kb);
+    fwd_rows(0, 0, 0, 32, 1, 0, kf);
+    wait_job(0, kf, 100000);
+    wait_job(1, kw, 100000);
+    fwd_rows(0, 0, 0, 32, 1, 0, kf);
+    wait_job(0, kf, 50000);
+
+    // R1: rows in the cache, forward misses while the writes land slowly, then a barrier job
+    fwd_rows(0, 0, 64, 32, 0, 0, kf);
+    wait_job(0, kf, 50000);
+    fwd_rows(0, 0, 64, 32, 0, 0, kf);
+    wait_job(0, kf, 50000);
+    cfg_wr_apply_gap = 8;
+    js_bwd(0, 8, 4, 4, 1);
+    emb_js_set("idx_lo", 64);
+    emb_js_set("idx_hi", 96);
+    submit_k(0, kb);
+    for (int i = 0; i < 6; i++) begin
+      fwd_rows(1, 0, 64, 32, 0, 1, kw);
+      repeat (300) @(posedge clk);
+    end
+    fwd_rows(0, 0, 64, 32, 1, 0, kf);
+    wait_done(200000);
+    cfg_wr_apply_gap = 0;
+    fwd_rows(0, 0, 64, 32, 1, 0, kf);
+    wait_done(50000);
+  endtask
+
+  // FORWARD BESIDE BACKWARD WITHOUT A BARRIER
+  // Write beats land one every few cycles, so a row read that is not fenced against its update
+  // returns a mix of old and new beats, which matches no version of the row.
+  task automatic test_bwd_fwd_nobarrier();
+    int k, kb;
+    set_fast();
+    bwd_table(0, FMT_FP32, 128, 512, 0);
+    ring_cfg(0, 5, 1);
+    ring_cfg(1, 5, 1);
+    commit();
+    fwd_rows(1, 0, 0, 48, 0, 0, k);
+    wait_job(1, k, 50000);
+    cfg_wr_apply_gap = 3;
+    for (int i = 0; i < 4; i++) begin
+      js_bwd(0, 8, 6, 6, i % 2);
+      emb_js_set("idx_hi", 48);
+      emb_js_set("repeat_pct", 20);
+      submit_k(0, kb);
+    end
+    while (!job_done(0, kb)) begin
+      int pending;
+      ring_pending(1, pending);
+      if (pending < 3) fwd_rows(1, 0, 0, 48, 0, 1, k);
+      repeat (100) @(posedge clk);
+    end
+    wait_done(200000);
+    cfg_wr_apply_gap = 0;
+  endtask
+
+  // BACKWARD BESIDE FORWARD TRAFFIC
+  bit bwd_feed_run;
+
+  task automatic bwd_feed(input int r, input int tbl, input int opt, input int bags);
+    while (bwd_feed_run) begin
+      int pending;
+      ring_pending(r, pending);
+      if (pending < 3) begin
+        js_bwd(tbl, bags, 32, 32, opt);
+        emb_js_set("repeat_pct", 30);
+        emb_js_set("lean", 1);
+        submit(r);
+      end
+      repeat (64) @(posedge clk);
+    end
+  endtask
+
+  task automatic tp_memory(input int stall);
+    cfg_lat_min = 150;
+    cfg_lat_max = 400;
+    cfg_r_stall = stall;
+    cfg_ar_bp = 0;
+    cfg_aw_bp = 0;
+    cfg_w_bp = 0;
+    cfg_interleave = 30;
+    cfg_tready = 100;
+  endtask
+
+  task automatic test_bwd_beside_fwd();
+    int window = plusarg_int("tp_window", 20000);
+    int warm = plusarg_int("tp_warm", 4000);
+    real steady, beside, all0, all1;
+    longint fbase, bbase;
+    tp_memory(20);
+    fbase = emb_tbl_prepare(0, FMT_FP16, 128, 4194304, 0, 0, 0, 0, 0);
+    table_write(0);
+    emb_count_range(fbase, fbase + longint'(4194304) * longint'(emb_tbl_word(0, 4)));
+    bbase = emb_tbl_prepare(1, FMT_FP32, 128, 4194304, 0, 0, 0, 0, 0);
+    table_write(1);
+    ring_cfg(0, 6, 1);
+    ring_cfg(1, 6, 1);
+    commit();
+    tp_running = 1'b1;
+    fork
+      tp_feed(1, 0, 16, 0, 0);
+    join_none
+    repeat (warm) @(posedge clk);
+    tp_measure(window, all0, steady);
+    bwd_feed_run = 1'b1;
+    fork
+      bwd_feed(1, 1, 0, 64);
+    join_none
+    repeat (warm) @(posedge clk);
+    tp_measure(window, all1, beside);
+    $display("METRIC fwd_beside_bwd_over_steady %0.3f 0.95", beside / steady);
+    if (beside / steady < 0.95)
+      fail($sformatf("forward throughput beside a backward job %0.3f of steady", beside / steady));
+    bwd_feed_run = 1'b0;
+    tp_running = 1'b0;
+    wait_done(600000);
+  endtask
+
+  // BACKWARD THROUGHPUT
+  task automatic test_bwd_throughput();
+    int opt = plusarg_int("tp_opt", 0);
+    int window = plusarg_int("tp_window", 20000);
+    int warm = plusarg_int("tp_warm", 6000);
+    longint base, beats0, start;
+    real figure;
+    string name;
+    tp_memory(plusarg_int("tp_stall", 20));
+    base = emb_tbl_prepare(0, FMT_FP32, 128, 4194304, 0, 0, 0, 0, 0);
+    table_write(0);
+    emb_wcount_range(base, base + longint'(4194304) * 512);
+    ring_cfg(0, 6, 1);
+    commit();
+    bwd_feed_run = 1'b1;
+    fork
+      bwd_feed(0, 0, opt, 64);
+    join_none
+    repeat (warm) @(posedge clk);
+    beats0 = emb_wcount_beats();
+    start = cycle;
+    repeat (window) @(posedge clk);
+    figure = real'(emb_wcount_beats() - beats0) / real'(cycle - start);
+    name = opt ? "bwd_adagrad_fp32_d128_wbeats" : "bwd_sgd_fp32_d128_wbeats";
+    $display("METRIC %s %0.3f 0.6", name, figure);
+    if (figure < 0.6) fail($sformatf("%s %0.3f below 0.6 of one port", name, figure));
+    bwd_feed_run = 1'b0;
+    wait_done(1000000);
+  endtask
