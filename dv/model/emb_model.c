@@ -627,6 +627,12 @@ static void bwd_clear(void);
 static uint64_t wcount_lo, wcount_hi;
 static long long wcount_beats;
 
+/* Backward commands complete with UNSUPPORTED while the specification says the path is not built.
+   The backward tests turn the backward model on. */
+static int bwd_enabled;
+
+void emb_bwd_enable(int on) { bwd_enabled = on; }
+
 typedef struct {
   int code, ring, data2, matched;
 } expect_t;
@@ -837,7 +843,7 @@ int emb_js_submit(int ring)
       mem_wle(wgt + (uint64_t)(js.off0 + i) * 4, w, 4);
     }
   }
-  if (js.op == 2) bwd_submit_gradients(&out, &ostride, nb);
+  if (js.op == 2 && bwd_enabled) bwd_submit_gradients(&out, &ostride, nb);
   if (js.mem && js.op != 2) {
     ostride = js.ostride ? (uint64_t)js.ostride : 4096;
     out = (uint64_t)emb_alloc((long long)(nb ? nb : 1) * (long long)ostride, 4096);
@@ -865,7 +871,7 @@ int emb_js_submit(int ring)
   cmd_put(c, 0x28, ostride, 4);
   cmd_put(c, 0x2C, j->cookie, 4);
   j->fwd_any = (int)js.fwd_any;
-  if (js.op == 2) bwd_submit(j);
+  if (js.op == 2 && bwd_enabled) bwd_submit(j);
   for (i = 0; i < 64; i++) mem_wr8((uint64_t)emb_cmd_addr(ring, k) + i, c[i]);
   r->sub_next = (r->sub_next + 1) & 0xFFFF;
   return k;
@@ -1232,7 +1238,7 @@ static void check_job(job_t *j)
   int op = c[0], flags = c[1], table = c[2], mode = c[3];
   int allowed = 0, b;
   desc_t d;
-  if (op == 2) {
+  if (op == 2 && j->bwd) {
     bwd_check_job(j);
     return;
   }
@@ -1716,6 +1722,7 @@ typedef struct {
   int nver, ver_cap;
   struct bwd_job *last_job;
   int last_touch;
+  int unknown;
 } bent_t;
 
 typedef struct {
@@ -1746,7 +1753,7 @@ typedef struct bwd_job bjob_t;
 static bent_t **bents;
 static uint64_t bent_cap, bent_used;
 static int bwd_pending[MAX_TABLES];
-static int bwd_close_on_full = 1;
+static int bwd_close_on_full = 0;
 
 typedef struct {
   uint64_t table_base, state_base;
@@ -1968,6 +1975,7 @@ static void bwd_apply(bjob_t *x, const bupd_t *u)
     if (rule_resp(ra, ra + (uint64_t)d->row_bytes, 1) >= 2) {
       add_event(x->j, 6, -1, 0, 0, 1);
       x->write_err = 1;
+      re->unknown = 1;
     } else {
       memcpy(re->cur, row, (size_t)d->row_bytes);
     }
@@ -1975,6 +1983,7 @@ static void bwd_apply(bjob_t *x, const bupd_t *u)
       if (rule_resp(sa, sa + 4, 1) >= 2) {
         add_event(x->j, 6, -1, 0, 0, 1);
         x->write_err = 1;
+        se->unknown = 1;
       } else {
         memcpy(se->cur, state, 4);
       }
@@ -2171,17 +2180,15 @@ static void bwd_submit(job_t *j)
   cmd_put(c, 0x34, x->eps, 4);
   cmd_put(c, 0x38, x->state, 8);
 
-  /* dispatch checks, in any order: tests break one rule at a time */
-  if (x->table >= num_tables || !d->valid) bad |= 1 << ST_BAD_TABLE;
-  else {
-    if (x->offs % x->isize || x->idx % x->isize || (x->pool == POOL_WSUM && (!x->wflag || x->wgt % 4)) ||
-        ((c[3] >> 2) & 3) == 3)
-      bad |= 1 << ST_BAD_COMMAND;
-    if (d->fmt >= FMT_INT8 || x->pool == POOL_MAX) bad |= 1 << ST_UNSUPPORTED;
-    if (x->grad % 64 || x->gstride % 64 || x->gstride < 4 * (uint64_t)d->dim ||
-        (x->opt && x->state % 4))
-      bad |= 1 << ST_BAD_COMMAND;
-  }
+  /* dispatch checks in order, output format and flag 3 mean nothing here */
+  if (x->table >= num_tables || !d->valid) bad = 1 << ST_BAD_TABLE;
+  else if (x->offs % x->isize || x->idx % x->isize ||
+           (x->pool == POOL_WSUM && (!x->wflag || x->wgt % 4)))
+    bad = 1 << ST_BAD_COMMAND;
+  else if (d->fmt >= FMT_INT8 || x->pool == POOL_MAX) bad = 1 << ST_UNSUPPORTED;
+  else if (x->grad % 64 || x->gstride % 64 || x->gstride < 4 * (uint64_t)d->dim ||
+           (x->opt && x->state % 4))
+    bad = 1 << ST_BAD_COMMAND;
   x->reject = bad;
   if (bad) return;
   bwd_pending[x->table]++;
@@ -2194,6 +2201,12 @@ static int bent_compare(bent_t *e, const char *when)
   static uint8_t got[4200];
   int i;
   mem_read(e->addr, e->nbytes + e->pad, got);
+  if (e->unknown) {
+    /* after a failed write the contents are the memory's own */
+    memcpy(e->cur, got, (size_t)(e->nbytes + e->pad));
+    e->unknown = 0;
+    return 0;
+  }
   for (i = 0; i < e->nbytes + e->pad; i++) {
     if (got[i] != e->cur[i]) {
       int w = i & ~3;
@@ -2296,8 +2309,11 @@ static void bwd_check_job(job_t *j)
   if (j->bags > x->nb) failf("ring %d cmd %d: %d bags, the job has %d", j->ring, j->k, j->bags, x->nb);
 
   if (j->status == ST_OK || j->status == ST_WRITE_ERROR) {
-    if (j->bags != x->nb && j->bags != 0)
+    if (j->bags != x->nb)
       failf("ring %d cmd %d: %d bags in the record, the job has %d", j->ring, j->k, j->bags, x->nb);
+    if (j->zrows != x->oor + x->zero_upd)
+      failf("ring %d cmd %d: %d zero rows in the record, expected %d", j->ring, j->k, j->zrows,
+            x->oor + x->zero_upd);
     if (j->status == ST_WRITE_ERROR) j->need_fault_code = 6;
     if (bwd_pending[x->table] == 0) {
       int bad = 0;

@@ -67,6 +67,7 @@ void emb_stream_beat(const svBitVecVal *data, const svBitVecVal *keep, int last,
 void emb_errrec(int d0, int d1, int d2, int d3);
 
 /* BACKWARD JOBS */
+void emb_bwd_enable(int on);
 long long emb_bwd_state_addr(int table, long long row);
 int emb_bwd_segcap(int dim);
 int emb_bwd_compare(void);

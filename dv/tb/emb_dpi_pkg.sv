@@ -72,6 +72,7 @@ package emb_dpi_pkg;
   import "DPI-C" function void emb_errrec(input int d0, input int d1, input int d2, input int d3);
 
   // BACKWARD JOBS
+  import "DPI-C" function void emb_bwd_enable(input int on);
   import "DPI-C" function longint emb_bwd_state_addr(input int tbl, input longint row);
   import "DPI-C" function int emb_bwd_segcap(input int dim);
   import "DPI-C" function int emb_bwd_compare();
