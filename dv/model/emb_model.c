@@ -88,6 +88,7 @@ static uint64_t page_cap, page_used;
 typedef struct {
   uint64_t base, size, seed;
   int kind, fmt, dim, stride, scale, mix, row_bytes;
+  int bwd_watch;
 } region_t;
 
 static region_t *regions;
@@ -2172,6 +2173,8 @@ static void bwd_submit(job_t *j)
   c[3] = (uint8_t)(c[3] | (x->opt << 4));
   if (x->table < num_tables) *d = epochs[epoch_count - 1][x->table];
   if (d->valid) x->state = x->opt ? bwd_state_for(d) : 0;
+  if (d->valid && region_find(d->base)) region_find(d->base)->bwd_watch = 1;
+  if (x->state && region_find(x->state)) region_find(x->state)->bwd_watch = 1;
   if (js.misalign == 4) x->gstride = (uint64_t)((4 * d->dim - 1) / 64 * 64);
   if (js.misalign == 5) x->state += 2;
   if (js.misalign == 6) x->gstride += 4;
@@ -2332,12 +2335,39 @@ static void bwd_check_job(job_t *j)
   bwd_check_cut(x);
 }
 
+/* Bytes of a watched table or state region outside every expected row were never written */
+static void bwd_stray_check(void)
+{
+  uint64_t i;
+  int bad = 0, b;
+  for (i = 0; i < page_cap && bad < 5; i++) {
+    uint64_t base;
+    if (!pages[i].key) continue;
+    base = (pages[i].key - 1) << 12;
+    for (b = 0; b < PAGE_BYTES && bad < 5; b++) {
+      uint64_t a = base + (uint64_t)b, off, start;
+      region_t *r = region_find(a);
+      bent_t *e;
+      if (!r || !r->bwd_watch || pages[i].data[b] == gen_byte(a)) continue;
+      off = a - r->base;
+      if (r->kind == REG_STATE) start = a & ~3ull;
+      else start = r->base + off / (uint64_t)r->stride * (uint64_t)r->stride;
+      e = bent_find(start, 0, 0, 0, 0);
+      if (e && a - start < (uint64_t)(e->nbytes + e->pad)) continue;
+      failf("byte at 0x%llx in a %s region changed, no backward update covers it", (long long)a,
+            r->kind == REG_STATE ? "state" : "table");
+      bad++;
+    }
+  }
+}
+
 static void bwd_final_check(void)
 {
   uint64_t i;
   int bad = 0;
   for (i = 0; i < bent_cap && bad < 10; i++)
     if (bents[i]) bad += bent_compare(bents[i], "final table");
+  bwd_stray_check();
 }
 
 int emb_bwd_compare(void)
