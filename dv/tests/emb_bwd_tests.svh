@@ -169,12 +169,12 @@
     submit_k(0, k);
     wait_job(0, k, 20000);
     expect_status(0, k, ST_BAD_COMMAND, "weighted sum without weights");
-    for (int m = 3; m <= 6; m++) begin
+    for (int m = 1; m <= 6; m++) begin
       js_bwd(0, 2, 1, 4, m == 5);
       emb_js_set("misalign", m);
       submit_k(0, k);
       wait_job(0, k, 20000);
-      expect_status(0, k, ST_BAD_COMMAND, $sformatf("gradient or state field rule %0d", m));
+      expect_status(0, k, ST_BAD_COMMAND, $sformatf("misplaced field %0d", m));
     end
     js_bwd(0, 4, 1, 4, 1);
     submit_k(0, k);
