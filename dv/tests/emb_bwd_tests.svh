@@ -398,7 +398,9 @@
     emb_js_set("idx_lo", 1000);
     submit_k(3, k3);
 
-    wait_job(2, k2, 20000);
+    // the fence holds dispatch only, so the jobs beside it need only dispatch
+    wait_ci(2, k2 + 1);
+    wait_ci(3, k3 + 1);
     wait_job(3, k3, 20000);
     if (job_done(0, k0)) fail("fence check needs the first backward job still in flight");
     rd('h008, value);
@@ -410,6 +412,7 @@
 
     wait_job(0, k0, 100000);
     wait_job(1, k1, 100000);
+    wait_job(2, k2, 100000);
     if (emb_rec_field(0, k0, "epoch") != epoch0)
       fail("first backward job not stamped with the epoch before the commit");
     if (emb_rec_field(1, k1, "epoch") != epoch0 + 1)
@@ -558,7 +561,7 @@
     tp_measure(window, all0, steady);
     bwd_feed_run = 1'b1;
     fork
-      bwd_feed(1, 1, 0, 64);
+      bwd_feed(1, 1, 0, plusarg_int("tp_bwd_bags", 64));
     join_none
     repeat (warm) @(posedge clk);
     tp_measure(window, all1, beside);
