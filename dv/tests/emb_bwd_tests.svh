@@ -129,6 +129,20 @@
       emb_js_set("repeat_pct", 25);
       emb_js_set("empty_pct", 15);
       emb_js_set("idx64", i >= 6);
+      emb_js_set("off0", i % 4 == 1 ? 7 : 0);
+      submit(0);
+    end
+
+    // special gradients and weights: NaN, infinities, signed zeros, subnormals
+    for (int i = 0; i < 4; i++) begin
+      js_bwd(i % 3, 6, 1, 6, i % 2);
+      emb_js_set("pool", i < 2 ? POOL_WSUM : POOL_SUM);
+      emb_js_set("wflag", i < 2);
+      emb_js_set("wmix", 1);
+      emb_js_set("gmix", 1);
+      emb_js_set("idx_lo", 100);
+      emb_js_set("idx_hi", 140);
+      emb_js_set("repeat_pct", 25);
       submit(0);
     end
     wait_done(300000);
