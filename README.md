@@ -9,16 +9,19 @@ committed atomically, and jobs in flight finish on the version they were
 dispatched with.
 
 ```
- APB --> emb_csr <--> emb_tdt (descriptors, versions, epochs)
+ APB --> emb_csr <--> emb_tdt (descriptors, versions, epochs, way masks)
             |             |
- rings --> emb_cq ---> emb_idx --(bags, steered)--> port slice p = 0..P-1
- (control reads          |                            emb_rd, emb_rc --> AXI AR/R
-  on port 0)             |                            emb_rob (512 beats)
-                         |                            emb_deq --> emb_red
-                         |                                           |
-                         +--(bag reservations)--> emb_out <--(words)-+
+ rings --> emb_cq ---> emb_idx --(bags, per slice)--> port slice p = 0..P-1
+ (control reads          |                              emb_rd --> AXI AR/R
+  on port 0)             |                              emb_rc (row cache)
+                         |                              emb_rob (512 beats)
+                         |                              emb_deq --> emb_red
+                         |                                             |
+                         +--(bag reservations)--> emb_out <--(words)---+
                                                   AXI4-Stream, AXI AW/W/B,
                                                   completion records
+
+ built, not yet connected: emb_bxp --> emb_bwd --> emb_opt (emb_fence per slice)
 ```
 
 ## Builds
@@ -27,6 +30,7 @@ dispatched with.
 |---|---|---|
 | AXI4 ports | 4 x 512-bit | 1 x 256-bit |
 | FP32 reduction lanes | 128 (32 per port) | 16 |
+| row cache | 4 x 64 KB | 32 KB |
 | tables, rings | 64, 8 | 16, 4 |
 | file list | `rtl/emb_large.f` | `rtl/emb_small.f` |
 
@@ -47,8 +51,18 @@ header.
 - Tables in FP32, FP16, BF16 and row-wise quantized INT8 and INT4 with FP16 or
   FP32 scale and bias, dimensions 4 to 1,024, strides of 8, 16, 32 or a
   multiple of 64 bytes.
+- A forward expander that issues up to two rows per cycle on the large
+  build, with its own request path to each slice, and overlaps consecutive
+  jobs.
+- A row cache in every slice: 8 ways, 256-byte lines of four 64-byte
+  sectors, lines tagged by table, version slot and line, per-class way masks
+  committed like descriptors, 64 MSHRs that merge misses to a line being
+  filled, non-allocating reads when no MSHR or way is free, no install from
+  an errored fill, a sweep that clears replaced versions before their slot
+  is reused, and hit, miss, merge and bypass counters per slice.
 - Bit-exact FP32 accumulation in index order with round to nearest even,
-  interleaved through the three-stage add loop.
+  interleaved through the three-stage add loop. Results do not depend on
+  hits, misses or memory latency.
 - Shadow descriptors with atomic commit, four version slots per table, and
   unlimited live epochs. Jobs finish on the descriptors they were dispatched
   with.
@@ -66,7 +80,7 @@ header.
 | `make elab` | Yosys (read_slang) elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
 | `make test` | NumPy/ml-dtypes cross-check of the C model's numerics, unit testbenches and top-level tests on both builds |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.list` |
-| `make model` | the Murphi models of the row cache in `model/` with rumur, and their planted bugs |
+| `make model` | the Murphi models of the version and line life cycle and of the row cache pipeline in `model/`, checked with rumur, and their planted bugs |
 | `make throughput` | the forward throughput runs against the targets (not part of CI) |
 | `make latency` | the cache-hit bag latency on both builds, against 48 cycles on the large build (also one run of `make test`) |
 
@@ -81,60 +95,40 @@ They run and are reported as `KNOWN`, but do not fail the command. A listed
 test that passes is reported as `KNOWN-PASS`, so that it can come off the
 list.
 
-## Measured results
-
-Throughput is row-data R beats accepted on all ports over ports x cycles
-(x 0.8 with 20% R stalls), FP16 rows, 32 rows per bag, indices uniform over
-four million rows, bursts returned out of order after 150 to 400 cycles.
-Measured by `make throughput` (seed 1).
-
-| run | target | large | small |
-|---|---|---|---|
-| dimension 128, 20% R stalls | 0.85 | 0.873 | 0.888 |
-| dimension 128, no R stalls | 0.85 | 0.942 | 0.924 |
-| dimension 128, weighted INT64 jobs, no R stalls | 0.85 | 0.856 | 0.901 |
-| dimension 64, 20% R stalls | reported | 0.781 | 0.842 |
-| dimension 16, 20% R stalls | reported | 0.536 | 0.501 |
-| steady state of the swap run (dimension 128, 20% R stalls) | 0.85 | 0.860 | 0.894 |
-| other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 1.014, every commit applied within 6 cycles | 0.969, every commit applied within 6 cycles |
-
-With dimension 128 the large build is now limited by the reorder buffers,
-which stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known
-limits).
-
-| check | result | target |
-|---|---|---|
-| `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
-| `make mutants` (units whose own tests pass) | 5 killed, 0 survived | all killed or waived |
-
-The bag latency target is 48 cycles for eight cache-hit FP16 rows of
-dimension 64 on the large build, from the R handshake of the index beat to
-the TLAST handshake. `make latency` measures it on both builds and fails
-unless every row hit in the cache. Without the cache the rows miss, and the
-same bag takes 90 cycles on the large build and 102 on the small one with
-memory latencies of 20 to 40 cycles. The cycle count in `doc/design.rst`
-comes to 54 from the design.
-
+MEASURED
 ## Known issues
 
-- Forward throughput with dimension 128 meets the target on both builds, but
-  the weighted INT64 run and the swap run's steady state on the large build
-  are within 0.01 of it, with the reorder buffers full.
-- The row cache (`emb_rc`) is built in every slice and passes its unit test
-  (`make test-unit-rc`), but `emb_top` holds every way mask at zero until the
-  control plane keeps the active masks and `emb_idx` sends the job stamps, so
-  at the top level no line is allocated and every row is read from memory.
-  The slices do not yet take `emb_opt`'s row and state reads.
-- The backward path (`emb_bwd`, `emb_opt`) and the backward expander are not
-  built. A backward command completes with status `UNSUPPORTED`. The bag
-  latency target depends on the cache.
-- The Murphi models (`make model`), `coverage`, `formal`, `synth` and `pnr`
-  targets do not exist yet. Timing at 400 MHz has only been estimated unit by
-  unit with Yosys and OpenSTA outside these targets, without wires.
-- Of the 28 mutants in `dv/mutants/mutants.tsv`, only those of `emb_red`,
-  `emb_fp32_add`, `emb_rd` and `emb_rob` run (in CI). The other 23 belong to
-  units whose own tests are the top-level tests, and a mutant run per
-  top-level suite does not yet fit the CI budget.
+- The cache-hit bag latency on the large build is 49 cycles against the
+  required 48 (`make latency`). The add loop takes 22 of them, and the
+  index bypass of an empty stream buffer is not built.
+- The backward expander (`emb_bxp`), `emb_bwd`, `emb_opt`, the row fence
+  (`emb_fence`) and the reciprocal square root are built and pass their own
+  testbenches (`make test-unit-bwd`, `make test-unit-opt`), but `emb_top`
+  does not connect them. The slices do not yet take `emb_opt`'s row and
+  state reads. A backward command completes with `UNSUPPORTED`, and the
+  top-level backward tests are listed as known issues.
+- `emb_opt` alone reaches 0.566 (SGD) and 0.592 (Adagrad) row write beats
+  per cycle on the large build against the 0.6 target, in its unit
+  testbench with 150 to 400 cycles of memory latency.
+- Forward throughput with dimension 128 is set by the reorder buffers,
+  which stay nearly full. The weighted INT64 run and the swap run's steady
+  state on the large build are within a few hundredths of the target.
+- Three row cache mutants (M033, M035, M038) survive their unit test. Each
+  changes a reset value that is written before it is read, which we take to
+  be equivalent but have not proved, so `emb_rc` is not in
+  `dv/mutants/ci_units.list`. The `emb_idx` mutants do not run in CI either
+  (M005 survives, also a reset value, and M008 and M014 took longer than
+  the runner's time limit).
+- Of the mutants of units whose own tests are the top-level tests, none
+  runs in CI, because a mutant run per top-level suite does not fit the CI
+  budget.
+- `coverage`, `formal`, `synth` and `pnr` targets do not exist yet. Timing
+  at 400 MHz has only been estimated unit by unit with Yosys and OpenSTA
+  outside these targets, without wires, and not at all for the row cache,
+  the new expander and the backward units.
+- The Murphi models run at small sizes (one slice in the life-cycle model,
+  one set of two ways in the pipeline model). `doc/design/model.rst` lists
+  what each leaves out.
 - `emb_out`'s two 512-word 1R1W RAMs match no ASAP7 macro in the flow and
   will need banking before layout.
 - Yosys warns about loop indices and function locals assigned inside
