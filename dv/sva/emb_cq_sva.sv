@@ -69,9 +69,7 @@ endmodule
 module emb_cq_fetch_sva #(
     parameter NUM_RINGS = 8,
     parameter RING_W = 3,
-    parameter BEAT_SHIFT = 6,
-    parameter CNT_W = 4,
-    parameter RING_PREFETCH = 8
+    parameter BEAT_SHIFT = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -81,9 +79,9 @@ module emb_cq_fetch_sva #(
     input logic [47:0] crd_req_addr,
     input logic [7:0] crd_req_len,
     input logic [5:0] crd_req_id,
-    input logic [NUM_RINGS*CNT_W-1:0] fch_inflight_q,
-    input logic [NUM_RINGS*CNT_W-1:0] fch_discard_q,
-    input logic [NUM_RINGS*CNT_W-1:0] fch_filled_q,
+    input logic [NUM_RINGS*3-1:0] fch_inflight_q,
+    input logic [NUM_RINGS*3-1:0] fch_discard_q,
+    input logic [NUM_RINGS*3-1:0] fch_filled_q,
     input logic crd_ret_valid,
     input logic [5:0] crd_ret_id,
     input logic pop_valid,
@@ -114,12 +112,12 @@ module emb_cq_fetch_sva #(
     for (r = 0; r < NUM_RINGS; r = r + 1) begin : g_ring
       a_room :
       assert property (@(posedge clk) disable iff (!rst_n)
-          fch_filled_q[r*CNT_W+:CNT_W] + fch_inflight_q[r*CNT_W+:CNT_W] <= CNT_W'(RING_PREFETCH));
+          fch_filled_q[r*3+:3] + fch_inflight_q[r*3+:3] <= 3'd4);
       a_discard :
-      assert property (@(posedge clk) disable iff (!rst_n) fch_discard_q[r*CNT_W+:CNT_W] <= fch_inflight_q[r*CNT_W+:CNT_W]);
+      assert property (@(posedge clk) disable iff (!rst_n) fch_discard_q[r*3+:3] <= fch_inflight_q[r*3+:3]);
       a_pop_filled :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pop_valid && (pop_ring == RING_W'(r)) |-> fch_filled_q[r*CNT_W+:CNT_W] != '0);
+          pop_valid && (pop_ring == RING_W'(r)) |-> fch_filled_q[r*3+:3] != 3'd0);
     end
   endgenerate
 
@@ -208,9 +206,7 @@ bind emb_cq emb_cq_sva #(
 bind emb_cq_fetch emb_cq_fetch_sva #(
     .NUM_RINGS(NUM_RINGS),
     .RING_W(RING_W),
-    .BEAT_SHIFT(BEAT_SHIFT),
-    .CNT_W(CNT_W),
-    .RING_PREFETCH(RING_PREFETCH)
+    .BEAT_SHIFT(BEAT_SHIFT)
 ) u_cq_fetch_sva (.*);
 bind emb_cq_job emb_cq_job_sva #(
     .NUM_RINGS(NUM_RINGS),
