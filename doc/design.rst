@@ -670,7 +670,8 @@ other traffic. Each row is one line piece of two beats and two chunks.
 
 The rows below are counted from the design, the row cache's hit path as
 built included. ``make latency`` measures the same bag: 49 cycles on the
-large build, which agrees with the count, and SMALLFIG cycles on the small build.
+large build, which agrees with the count, and 60 cycles on the
+small build.
 
 .. list-table::
    :header-rows: 1

@@ -95,7 +95,39 @@ They run and are reported as `KNOWN`, but do not fail the command. A listed
 test that passes is reported as `KNOWN-PASS`, so that it can come off the
 list.
 
-MEASURED
+## Measured results
+
+Throughput is row-data R beats accepted on all ports over ports x cycles
+(x 0.8 with 20% R stalls), FP16 rows, 32 rows per bag, indices uniform over
+four million rows, bursts returned out of order after 150 to 400 cycles.
+The first table comes from `make throughput` (seed 1), run with the new
+expander before the row cache was connected. With the cache connected we
+have run only the short throughput run of `make test` (3,000-cycle window),
+which gave 0.892 on the large build and 0.927 on the small one for
+dimension 128 with 20% R stalls (TPSHORT).
+
+| run | target | large | small |
+|---|---|---|---|
+| dimension 128, 20% R stalls | 0.85 | 0.873 | 0.888 |
+| dimension 128, no R stalls | 0.85 | 0.942 | 0.924 |
+| dimension 128, weighted INT64 jobs, no R stalls | 0.85 | 0.856 | 0.901 |
+| dimension 64, 20% R stalls | reported | 0.781 | 0.842 |
+| dimension 16, 20% R stalls | reported | 0.536 | 0.501 |
+| steady state of the swap run (dimension 128, 20% R stalls) | 0.85 | 0.860 | 0.894 |
+| other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 1.014, every commit applied within 6 cycles | 0.969, every commit applied within 6 cycles |
+
+With dimension 128 the large build is limited by the reorder buffers, which
+stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
+
+| check | result | target |
+|---|---|---|
+| cache-hit bag latency, `make latency` (also in `make test`) | 49 cycles large (below target), 60 small | 48 (large) |
+| 48 hot rows reused over six passes, `rc_hot` in `make test` | last pass 6.56 hits and 0.25 row reads per bag (large), 6.94 and 0.00 (small), bags of 4 to 12 rows | reported |
+| `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
+| `make model` | both Murphi models pass and all seven planted bugs are found | all |
+| `make mutants` (units whose own tests pass) | 10 killed, 1 survived and waived (M039) | all killed or waived |
+| `make test-unit-bwd`, backward scatter alone | 0.81 row beats per cycle (large), 0.875 (small) | 0.6 for the whole backward path |
+
 ## Known issues
 
 - The cache-hit bag latency on the large build is 49 cycles against the
