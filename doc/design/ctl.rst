@@ -117,7 +117,7 @@ Rings and prefetch
 ^^^^^^^^^^^^^^^^^^
 
 Ring ``r`` uses control ID ``r``. Its bursts return in request order, so
-returns fill the ring's eight-command buffer in order. A burst holds up to the
+returns fill the ring's four-command buffer in order. A burst holds up to the
 free buffer room and stops at the end of the ring and at a 4 KB page. Room is
 reserved when the request is loaded. A command that returns with an error is
 buffered as failed and the ring fetches no further. When it reaches the head,

@@ -35,8 +35,8 @@ module emb_cq_fetch (
   `include "emb_defs.vh"
 
   localparam BEATS = CMD_W / DATA_W;  // 1 large, 2 small
-  localparam SLOT_W = 3;
-  localparam CNT_W = 4;  // 0 to RING_PREFETCH
+  localparam SLOT_W = 2;
+  localparam CNT_W = 3;  // 0 to RING_PREFETCH
   localparam BUF_ADDR_W = RING_W + SLOT_W;
   localparam BUF_DEPTH = NUM_RINGS * RING_PREFETCH;
   localparam SIZE_W = 4;
@@ -169,10 +169,10 @@ module emb_cq_fetch (
   wire [NUM_RINGS-1:0] ferr_here = ret_fault ? ({{(NUM_RINGS - 1) {1'b0}}, 1'b1} << ret_ring) : {NUM_RINGS{1'b0}};
 
   // BURST SIZE, AT MOST ONE RING WRAP OR 4 KB PAGE
-  function [CNT_W-1:0] clamp_room;
+  function [CNT_W-1:0] clamp4;
     input [RING_IDX_W:0] value;
     begin
-      clamp_room = (value > RING_PREFETCH) ? RING_PREFETCH[CNT_W-1:0] : value[CNT_W-1:0];
+      clamp4 = (value > RING_PREFETCH) ? RING_PREFETCH[CNT_W-1:0] : value[CNT_W-1:0];
     end
   endfunction
 
@@ -188,9 +188,9 @@ module emb_cq_fetch (
   wire [6:0] sz_to_page = 7'd64 - {1'b0, sz_addr[11:6]};
   wire [CNT_W-1:0] sz_room = RING_PREFETCH[CNT_W-1:0] - fch_filled_q[pick_ring_q*CNT_W+:CNT_W] -
       fch_inflight_q[pick_ring_q*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] sz_a = clamp_room({1'b0, sz_avail});
-  wire [CNT_W-1:0] sz_b = clamp_room(sz_to_wrap);
-  wire [CNT_W-1:0] sz_c = clamp_room({{(RING_IDX_W - 6) {1'b0}}, sz_to_page});
+  wire [CNT_W-1:0] sz_a = clamp4({1'b0, sz_avail});
+  wire [CNT_W-1:0] sz_b = clamp4(sz_to_wrap);
+  wire [CNT_W-1:0] sz_c = clamp4({{(RING_IDX_W - 6) {1'b0}}, sz_to_page});
   wire [CNT_W-1:0] sz_ab = (sz_a < sz_b) ? sz_a : sz_b;
   wire [CNT_W-1:0] sz_abc = (sz_ab < sz_c) ? sz_ab : sz_c;
   wire [CNT_W-1:0] sz_count = (sz_abc < sz_room) ? sz_abc : sz_room;
