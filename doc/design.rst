@@ -803,11 +803,13 @@ come from ``make throughput``.
   400 cycles of memory latency. Bags of more than 512 elements hold two
   slots each, so a slice keeps at most four of them open, and a slice whose
   slots all hold bags that are finishing takes no new bag.
-* ``emb_idx`` takes at most three jobs ahead of the bag walker. With four,
-  the share of a ring of weight 3 in the ``rings`` test fell to 2.22 of ring
-  0's on the small build, against 2.5 to 3.5 required. We take this to be
-  the command prefetch of that ring falling behind the faster dispatch of
-  one-bag jobs, which we have not measured.
+* ``emb_idx`` takes at most three jobs ahead of the bag walker, and each
+  ring prefetches four commands. With jobs of one bag the command prefetch
+  of a ring of weight 3 runs dry, the ring is skipped, and its share in the
+  ``rings`` test on the small build is 2.22 of ring 0's, against 2.5 to 3.5.
+  An eight-command prefetch gave 3.33 but lowered the small build's short
+  throughput run to 0.829, so the weights set the shares only while every
+  ring has fetched commands waiting.
 * The output buffer and bag field RAMs of ``emb_out`` (512 x 515 and 512 x
   97 bits, 1R1W) match no macro of the reference flow, whose 1R1W macros
   are 128 x 64, 64 x 64 and 32 x 46.

@@ -104,7 +104,7 @@ The first table comes from `make throughput` (seed 1), run with the new
 expander before the row cache was connected. With the cache connected we
 have run only the short throughput run of `make test` (3,000-cycle window),
 which gave 0.892 on the large build and 0.927 on the small one for
-dimension 128 with 20% R stalls (TPSHORT).
+dimension 128 with 20% R stalls.
 
 | run | target | large | small |
 |---|---|---|---|
@@ -142,6 +142,12 @@ stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
 - `emb_opt` alone reaches 0.566 (SGD) and 0.592 (Adagrad) row write beats
   per cycle on the large build against the 0.6 target, in its unit
   testbench with 150 to 400 cycles of memory latency.
+- The `rings` test fails on the small build: with weights 1 and 3 and jobs
+  of one bag, ring 1 gets 2.22 of ring 0's dispatches against 2.5 to 3.5.
+  The weight-3 ring's four-command prefetch runs dry at the faster dispatch
+  and the ring is skipped. An eight-command prefetch gave 3.33, but dropped
+  the small build's short throughput run to 0.829 and its swap share to
+  0.948, so it was not kept.
 - Forward throughput with dimension 128 is set by the reorder buffers,
   which stay nearly full. The weighted INT64 run and the swap run's steady
   state on the large build are within a few hundredths of the target.
