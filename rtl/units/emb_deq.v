@@ -161,9 +161,9 @@ module emb_deq (
   wire beat_done = kind_zero ? chunk_at_end : (data_beat & fmt_quant) ? (sub_last | chunk_at_end) : 1'b1;
 
   // ISSUE
-  // Quantized chunks take the multiply and add, five stages more than the
-  // others. A chunk of the short path waits until the long path is empty up
-  // to its last stage, so chunks leave in order.
+  // Quantized chunks take the multiply and add, six stages more than the
+  // others, which go straight to the output buffer. A chunk of the short path
+  // waits until the long path is empty, so chunks leave in order.
   wire issue = kind_end | kind_zero | data_chunk;
   wire issue_slow = data_chunk & fmt_quant;
   wire slow_busy;
@@ -244,6 +244,7 @@ module emb_deq (
   end
 
   wire [CHUNK_DATA_W-1:0] issue_value;
+  wire [LANES*8-1:0] issue_code;  // INT8 or INT4 code of each lane
 
   genvar lane;
   generate
@@ -294,6 +295,7 @@ module emb_deq (
       end
 
       assign issue_value[32*lane+:32] = value;
+      assign issue_code[8*lane+:8] = value[7:0];
     end
   endgenerate
 
@@ -324,27 +326,24 @@ module emb_deq (
     dlv_ofmt
   };
 
-  // STAGE 1: SELECTED LANES
-  reg deq_valid_s1;
+  // STAGE 1: QUANTIZED CODES
   reg deq_slow_s1;
-  reg [CHUNK_DATA_W-1:0] deq_value_s1;
+  reg [LANES*8-1:0] deq_code_s1;
   reg [SCALE_FIELDS_W-1:0] deq_scale_s1;
   reg [31:0] deq_bias_s1;
   reg [INFO_W-1:0] deq_info_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      deq_valid_s1 <= 1'b0;
-      deq_slow_s1  <= 1'b0;
+      deq_slow_s1 <= 1'b0;
     end else if (pipe_en) begin
-      deq_valid_s1 <= take & issue;
-      deq_slow_s1  <= take & issue_slow;
+      deq_slow_s1 <= take & issue_slow;
     end
   end
 
   always @(posedge clk) begin
-    if (pipe_en) begin
-      deq_value_s1 <= issue_value;
+    if (take & issue_slow) begin
+      deq_code_s1  <= issue_code;
       deq_scale_s1 <= row_scale_fields;
       deq_bias_s1  <= row_bias;
       deq_info_s1  <= issue_info;
@@ -373,7 +372,7 @@ module emb_deq (
       deq_slow_a2 <= 1'b0;
       deq_slow_a3 <= 1'b0;
     end else if (pipe_en) begin
-      deq_slow_m1 <= deq_valid_s1 & deq_slow_s1;
+      deq_slow_m1 <= deq_slow_s1;
       deq_slow_m2 <= deq_slow_m1;
       deq_slow_a1 <= deq_slow_m2;
       deq_slow_a2 <= deq_slow_a1;
@@ -393,7 +392,7 @@ module emb_deq (
     end
   end
 
-  assign slow_busy = (deq_valid_s1 & deq_slow_s1) | deq_slow_m1 | deq_slow_m2 | deq_slow_a1 | deq_slow_a2;
+  assign slow_busy = deq_slow_s1 | deq_slow_m1 | deq_slow_m2 | deq_slow_a1 | deq_slow_a2 | deq_slow_a3;
 
   wire [CHUNK_DATA_W-1:0] slow_value;
 
@@ -405,7 +404,7 @@ module emb_deq (
           .clk (clk),
           .en  (pipe_en),
           .scale(deq_scale_s1),
-          .q   (deq_value_s1[32*lane+:8]),
+          .q   (deq_code_s1[8*lane+:8]),
           .prod(product)
       );
 
@@ -420,10 +419,10 @@ module emb_deq (
   endgenerate
 
   // MERGE
-  wire fast_valid = deq_valid_s1 & ~deq_slow_s1;
+  wire fast_valid = take & issue & ~issue_slow;
   wire merge_valid = fast_valid | deq_slow_a3;
-  wire [INFO_W-1:0] merge_info = deq_slow_a3 ? deq_info_a3 : deq_info_s1;
-  wire [CHUNK_DATA_W-1:0] merge_raw = deq_slow_a3 ? slow_value : deq_value_s1;
+  wire [INFO_W-1:0] merge_info = deq_slow_a3 ? deq_info_a3 : issue_info;
+  wire [CHUNK_DATA_W-1:0] merge_raw = deq_slow_a3 ? slow_value : issue_value;
   wire [LANES-1:0] merge_mask = merge_info[INFO_W-1-:LANES];
   wire [CHUNK_DATA_W-1:0] merge_data;
 

@@ -223,6 +223,7 @@ module emb_out (
   wire    [     TAIL_W-1:0] res_tail_bytes = {1'b0, res_tail_less_one} + 7'd1;
   wire                      hd_issue;
   wire                      hd_bypass;
+  wire                      hd_direct;
 
   assign res_ready = init_done && (res_free_q >= {{(COUNT_W - BAG_WORDS_W) {1'b0}}, res_words});
   assign res_addr  = res_tail_q;
@@ -518,10 +519,12 @@ module emb_out (
       : st_credit;
 
   // A stream word that arrives for the word the head waits on is not written
-  // to the buffer. It goes from the word register to the second stage, two
-  // cycles ahead of a buffer write and read.
+  // to the buffer. It enters the stream FIFO in the cycle it is accepted, or,
+  // when the second stage pushes a stream word in that cycle, one cycle later
+  // from the word register.
   assign hd_bypass = pf_valid && !hd_mem && !hd_present && st_credit && ow_take
       && (ow_sel_addr == rd_ptr_q);
+  assign hd_direct = hd_bypass && !(s2_valid_q && s2_stream_q);
   assign hd_issue = (pf_valid && hd_present && hd_sink_ready) || hd_bypass;
   assign pf_pop = hd_issue && hd_last;
 
@@ -605,10 +608,10 @@ module emb_out (
       s2_rec_q    <= 1'b0;
       s2_bypass_q <= 1'b0;
     end else begin
-      s2_valid_q  <= hd_issue;
+      s2_valid_q  <= hd_issue && !hd_direct;
       s2_stream_q <= !hd_mem;
       s2_rec_q    <= rec_go;
-      s2_bypass_q <= hd_bypass;
+      s2_bypass_q <= hd_bypass && !hd_direct;
     end
   end
 
@@ -624,15 +627,23 @@ module emb_out (
     s2_rec_high_q   <= (DATA_W == STREAM_W) && rec_addr_q[5];
   end
 
-  wire [ STREAM_KEEP_W-1:0] s2_tail_mask = {STREAM_KEEP_W{1'b1}} >> (7'd64 - s2_tail_bytes_q);
-  wire [ STREAM_KEEP_W-1:0] s2_keep = s2_last_q ? s2_tail_mask : {STREAM_KEEP_W{1'b1}};
-  wire [         BUF_W-1:0] s2_word = s2_bypass_q ? ow_s1_word : buf_rd_word;
-  wire [       BFLAG_W-1:0] s2_flags = s2_word[STREAM_W+:BFLAG_W];
-  wire [       TUSER_W-1:0] s2_tuser = {s2_first_q, s2_flags, s2_tag_q};
+  wire [STREAM_KEEP_W-1:0] s2_tail_mask = {STREAM_KEEP_W{1'b1}} >> (7'd64 - s2_tail_bytes_q);
+  wire [STREAM_KEEP_W-1:0] s2_keep = s2_last_q ? s2_tail_mask : {STREAM_KEEP_W{1'b1}};
+  wire [BUF_W-1:0] s2_word = s2_bypass_q ? ow_s1_word : buf_rd_word;
+  wire [BFLAG_W-1:0] s2_flags = s2_word[STREAM_W+:BFLAG_W];
+  wire [TUSER_W-1:0] s2_tuser = {s2_first_q, s2_flags, s2_tag_q};
+
+  // Head word taken straight from the slices
+  wire [STREAM_KEEP_W-1:0] hd_tail_mask = {STREAM_KEEP_W{1'b1}} >> (7'd64 - hd_tail_bytes);
+  wire [STREAM_KEEP_W-1:0] hd_keep = hd_last ? hd_tail_mask : {STREAM_KEEP_W{1'b1}};
+  wire [TUSER_W-1:0] hd_tuser = {hd_first, ow_sel_word[STREAM_W+:BFLAG_W], hd_tag};
 
   // STREAM REGISTER
-  wire                      st_push = s2_valid_q && s2_stream_q;
+  wire st_push = (s2_valid_q && s2_stream_q) || hd_direct;
   wire [STREAM_ENTRY_W-1:0] st_entry;
+  wire [STREAM_ENTRY_W-1:0] st_in_entry = hd_direct ?
+      {hd_keep, hd_last, hd_ring, hd_tuser, ow_sel_word[STREAM_W-1:0]} :
+      {s2_keep, s2_last_q, s2_ring_q, s2_tuser, s2_word[STREAM_W-1:0]};
 
   emb_fifo #(
       .WIDTH (STREAM_ENTRY_W),
@@ -643,7 +654,7 @@ module emb_out (
       .rst_n    (rst_n),
       .in_valid (st_push),
       .in_ready (st_in_ready),
-      .in_data  ({s2_keep, s2_last_q, s2_ring_q, s2_tuser, s2_word[STREAM_W-1:0]}),
+      .in_data  (st_in_entry),
       .out_valid(m_axis_tvalid),
       .out_ready(m_axis_tready),
       .out_data (st_entry),
@@ -702,26 +713,26 @@ module emb_out (
       emb_out_wr #(
           .HAS_RECORDS(port == 0)
       ) u_wr (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .init_done    (init_done),
-          .bag_push     (hd_aw_push && ow_head_sel[port]),
-          .bag_room     (wr_bag_room[port]),
-          .bag_addr     ({hd_word_addr, 6'd0}),
-          .bag_beats_a  (hd_beats_a),
-          .bag_beats_b  (hd_beats_b),
-          .bag_tag      (hd_tag),
-          .bag_number   (hd_bag),
-          .rec_push     ((port == 0) && rec_go),
-          .rec_room     (rec_room_port),
-          .rec_addr     (rec_beat_addr),
-          .w_push       (w_bag || w_rec),
-          .w_in_ready   (wr_w_in_ready[port]),
-          .w_data       (w_data),
-          .w_strb       (w_strb),
-          .w_single     (w_rec || s2_single_q),
-          .w_last       (w_rec || s2_burst_end_q),
-          .w_level      (wr_w_level[port*(STAGE_ADDR_W+1)+:STAGE_ADDR_W+1]),
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .init_done     (init_done),
+          .bag_push      (hd_aw_push && ow_head_sel[port]),
+          .bag_room      (wr_bag_room[port]),
+          .bag_addr      ({hd_word_addr, 6'd0}),
+          .bag_beats_a   (hd_beats_a),
+          .bag_beats_b   (hd_beats_b),
+          .bag_tag       (hd_tag),
+          .bag_number    (hd_bag),
+          .rec_push      ((port == 0) && rec_go),
+          .rec_room      (rec_room_port),
+          .rec_addr      (rec_beat_addr),
+          .w_push        (w_bag || w_rec),
+          .w_in_ready    (wr_w_in_ready[port]),
+          .w_data        (w_data),
+          .w_strb        (w_strb),
+          .w_single      (w_rec || s2_single_q),
+          .w_last        (w_rec || s2_burst_end_q),
+          .w_level       (wr_w_level[port*(STAGE_ADDR_W+1)+:STAGE_ADDR_W+1]),
           .opt_aw_push   (opt_aw_push[port]),
           .opt_aw_room   (opt_aw_room[port]),
           .opt_aw_addr   (opt_aw_addr[port*ADDR_W+:ADDR_W]),
@@ -738,28 +749,28 @@ module emb_out (
           .opt_b_entry   (opt_b_entry[port*6+:6]),
           .opt_b_final   (opt_b_final[port]),
           .opt_b_err     (opt_b_err[port]),
-          .m_axi_awid   (m_axi_awid[port*AXI_ID_W+:AXI_ID_W]),
-          .m_axi_awaddr (m_axi_awaddr[port*ADDR_W+:ADDR_W]),
-          .m_axi_awlen  (m_axi_awlen[port*AXI_LEN_W+:AXI_LEN_W]),
-          .m_axi_awvalid(m_axi_awvalid[port]),
-          .m_axi_awready(m_axi_awready[port]),
-          .m_axi_wdata  (m_axi_wdata[port*DATA_W+:DATA_W]),
-          .m_axi_wstrb  (m_axi_wstrb[port*STRB_W+:STRB_W]),
-          .m_axi_wlast  (m_axi_wlast[port]),
-          .m_axi_wvalid (m_axi_wvalid[port]),
-          .m_axi_wready (m_axi_wready[port]),
-          .m_axi_bid    (m_axi_bid[port*AXI_ID_W+:AXI_ID_W]),
-          .m_axi_bresp  (m_axi_bresp[port*2+:2]),
-          .m_axi_bvalid (m_axi_bvalid[port]),
-          .m_axi_bready (m_axi_bready[port]),
-          .bag_done     (wr_bag_done[port]),
-          .bag_done_tag (wr_bag_done_tag[port*TAG_W+:TAG_W]),
-          .bag_done_err (wr_bag_done_err[port]),
-          .cpl_done     (cpl_done_port),
-          .cpl_done_err (cpl_done_err_port),
-          .ev_valid     (wr_ev_valid[port]),
-          .ev_ready     (wr_ev_ready[port]),
-          .ev_entry     (wr_ev_entry[port*EV_W+:EV_W])
+          .m_axi_awid    (m_axi_awid[port*AXI_ID_W+:AXI_ID_W]),
+          .m_axi_awaddr  (m_axi_awaddr[port*ADDR_W+:ADDR_W]),
+          .m_axi_awlen   (m_axi_awlen[port*AXI_LEN_W+:AXI_LEN_W]),
+          .m_axi_awvalid (m_axi_awvalid[port]),
+          .m_axi_awready (m_axi_awready[port]),
+          .m_axi_wdata   (m_axi_wdata[port*DATA_W+:DATA_W]),
+          .m_axi_wstrb   (m_axi_wstrb[port*STRB_W+:STRB_W]),
+          .m_axi_wlast   (m_axi_wlast[port]),
+          .m_axi_wvalid  (m_axi_wvalid[port]),
+          .m_axi_wready  (m_axi_wready[port]),
+          .m_axi_bid     (m_axi_bid[port*AXI_ID_W+:AXI_ID_W]),
+          .m_axi_bresp   (m_axi_bresp[port*2+:2]),
+          .m_axi_bvalid  (m_axi_bvalid[port]),
+          .m_axi_bready  (m_axi_bready[port]),
+          .bag_done      (wr_bag_done[port]),
+          .bag_done_tag  (wr_bag_done_tag[port*TAG_W+:TAG_W]),
+          .bag_done_err  (wr_bag_done_err[port]),
+          .cpl_done      (cpl_done_port),
+          .cpl_done_err  (cpl_done_err_port),
+          .ev_valid      (wr_ev_valid[port]),
+          .ev_ready      (wr_ev_ready[port]),
+          .ev_entry      (wr_ev_entry[port*EV_W+:EV_W])
       );
 
       if (port == 0) begin : g_record_port
