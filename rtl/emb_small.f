@@ -5,6 +5,8 @@ rtl/common/emb_ram_1r1w.v
 rtl/common/emb_fifo.v
 rtl/common/emb_rst_sync.v
 rtl/common/emb_rr_arb.v
+rtl/common/emb_crd_ret.v
+rtl/common/emb_crd_issue.v
 rtl/fp/emb_bf16_to_fp32.v
 rtl/fp/emb_fp16_to_fp32.v
 rtl/fp/emb_fp32_add.v

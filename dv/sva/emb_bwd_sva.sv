@@ -121,6 +121,6 @@ bind emb_bwd emb_bwd_sva #(
     .ch_push_ready(u_drain.ch_f_in_ready),
     .in_push(u_drain.in_rd_q),
     .in_push_ready(u_drain.in_f_in_ready),
-    .gb_write(u_grad.ret_valid_q),
-    .gb_write_owned(u_grad.id_busy[u_grad.ret_id_q])
+    .gb_write(u_grad.ret_valid),
+    .gb_write_owned(u_grad.id_busy[u_grad.u_issue.ret_id])
 );

@@ -58,11 +58,11 @@ module emb_bwd_grad (
   input wire [ADDR_W-1:0] bbg_addr;
   input wire [DIM_W-1:0] bbg_dim;
 
-  output reg crd_req_valid;
+  output wire crd_req_valid;
   input wire crd_req_ready;
-  output reg [ADDR_W-1:0] crd_req_addr;
-  output reg [AXI_LEN_W-1:0] crd_req_len;
-  output reg [CTRL_ID_W-1:0] crd_req_id;
+  output wire [ADDR_W-1:0] crd_req_addr;
+  output wire [AXI_LEN_W-1:0] crd_req_len;
+  output wire [CTRL_ID_W-1:0] crd_req_id;
   input wire crd_ret_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // The arbiter routes IDs 56 to 63 here, so the low bits name the ID.
@@ -106,6 +106,7 @@ module emb_bwd_grad (
   reg [BGQ_W:0] q_rel;
   reg [GBUF_ADDR_W:0] gb_used;
   reg [GBUF_ADDR_W-1:0] gb_wr;
+  integer i;
 
   // ALLOCATION
   /* verilator lint_off UNUSEDSIGNAL */
@@ -150,80 +151,79 @@ module emb_bwd_grad (
       fe_len = {{(BEATS_W - PAGE_W - 1) {1'b0}}, fe_to_page};
   end
 
-  reg [BWD_CTRL_IDS-1:0] id_busy;
-  reg [BGQ_W-1:0] id_entry[0:BWD_CTRL_IDS-1];
-  reg [POS_W_GB-1:0] id_pos[0:BWD_CTRL_IDS-1];
-  reg [TAG_W-1:0] id_tag[0:BWD_CTRL_IDS-1];
-  reg [ID_W-1:0] id_pick;
-  reg id_any;
-  integer i;
+  wire fe_issue_ready;
+  wire fe_take = fe_loaded && (fe_left != {BEATS_W{1'b0}}) && fe_issue_ready;
 
-  always @(*) begin
-    id_pick = {ID_W{1'b0}};
-    id_any  = 1'b0;
-    for (i = BWD_CTRL_IDS - 1; i >= 0; i = i - 1) begin
-      if (!id_busy[i]) begin
-        id_pick = i[ID_W-1:0];
-        id_any  = 1'b1;
-      end
-    end
-  end
+  // BURSTS AND RETURNS
+  wire ret_valid;
+  wire [POS_W_GB-1:0] ret_pos;
+  wire [DATA_W-1:0] ret_data;
+  wire [1:0] ret_resp;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Beats count down per queue entry, so the end of a burst is not needed here.
+  wire ret_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BWD_CTRL_IDS-1:0] id_busy;
+  wire [BWD_CTRL_IDS*BGQ_W-1:0] id_ctx_all;
+  wire [BGQ_W-1:0] ret_entry;
 
-  wire fe_take = fe_loaded && (fe_left != {BEATS_W{1'b0}}) && id_any &&
-                 (!crd_req_valid || crd_req_ready);
-
-  // RETURN REGISTER
-  reg ret_valid_q;
-  reg [ID_W-1:0] ret_id_q;
-  reg [DATA_W-1:0] ret_data_q;
-  reg [1:0] ret_resp_q;
-  reg ret_last_q;
-  wire [BGQ_W-1:0] ret_entry = id_entry[ret_id_q];
-  wire [POS_W_GB-1:0] ret_pos = id_pos[ret_id_q];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ret_valid_q <= 1'b0;
-      ret_id_q    <= {ID_W{1'b0}};
-      ret_resp_q  <= RESP_OKAY;
-      ret_last_q  <= 1'b0;
-    end else begin
-      ret_valid_q <= crd_ret_valid;
-      ret_id_q    <= crd_ret_id[ID_W-1:0];
-      ret_resp_q  <= crd_ret_resp;
-      ret_last_q  <= crd_ret_last;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (crd_ret_valid) begin
-      ret_data_q <= crd_ret_data;
-    end
-  end
+  emb_crd_issue #(
+      .ADDR_W  (ADDR_W),
+      .LEN_W   (AXI_LEN_W),
+      .REQ_ID_W(CTRL_ID_W),
+      .ID_BASE (BWD_CTRL_ID_BASE),
+      .IDS     (BWD_CTRL_IDS),
+      .ID_W    (ID_W),
+      .CTX_W   (BGQ_W),
+      .POS_W   (POS_W_GB),
+      .DATA_W  (DATA_W)
+  ) u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue_valid  (fe_loaded && (fe_left != {BEATS_W{1'b0}})),
+      .issue_ready  (fe_issue_ready),
+      .issue_addr   (fe_addr),
+      .issue_len    (fe_len - 1'b1),
+      .issue_ctx    (q_fe_slot),
+      .issue_pos    (fe_pos),
+      .crd_req_valid(crd_req_valid),
+      .crd_req_ready(crd_req_ready),
+      .crd_req_addr (crd_req_addr),
+      .crd_req_len  (crd_req_len),
+      .crd_req_id   (crd_req_id),
+      .crd_ret_valid(crd_ret_valid),
+      .crd_ret_id   (crd_ret_id[ID_W-1:0]),
+      .crd_ret_data (crd_ret_data),
+      .crd_ret_resp (crd_ret_resp),
+      .crd_ret_last (crd_ret_last),
+      .ret_valid    (ret_valid),
+      .ret_ctx      (ret_entry),
+      .ret_pos      (ret_pos),
+      .ret_data     (ret_data),
+      .ret_resp     (ret_resp),
+      .ret_last     (ret_last),
+      .id_busy      (id_busy),
+      .id_ctx_all   (id_ctx_all)
+  );
 
   // QUEUE CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_wr          <= {(BGQ_W + 1) {1'b0}};
-      q_fe          <= {(BGQ_W + 1) {1'b0}};
-      q_acc         <= {(BGQ_W + 1) {1'b0}};
-      q_rel         <= {(BGQ_W + 1) {1'b0}};
-      gb_used       <= {(GBUF_ADDR_W + 1) {1'b0}};
-      gb_wr         <= {GBUF_ADDR_W{1'b0}};
-      ent_err       <= {BGQ{1'b0}};
-      fe_addr       <= {ADDR_W{1'b0}};
-      fe_left       <= {BEATS_W{1'b0}};
-      fe_pos        <= {POS_W_GB{1'b0}};
-      fe_loaded     <= 1'b0;
-      crd_req_valid <= 1'b0;
-      crd_req_addr  <= {ADDR_W{1'b0}};
-      crd_req_len   <= {AXI_LEN_W{1'b0}};
-      crd_req_id    <= {CTRL_ID_W{1'b0}};
-      id_busy       <= {BWD_CTRL_IDS{1'b0}};
-      err_valid     <= 1'b0;
-      err_code      <= ERR_CTRL_SLVERR;
-      err_tag       <= {TAG_W{1'b0}};
-      err_ring      <= {TID_W{1'b0}};
+      q_wr      <= {(BGQ_W + 1) {1'b0}};
+      q_fe      <= {(BGQ_W + 1) {1'b0}};
+      q_acc     <= {(BGQ_W + 1) {1'b0}};
+      q_rel     <= {(BGQ_W + 1) {1'b0}};
+      gb_used   <= {(GBUF_ADDR_W + 1) {1'b0}};
+      gb_wr     <= {GBUF_ADDR_W{1'b0}};
+      ent_err   <= {BGQ{1'b0}};
+      fe_addr   <= {ADDR_W{1'b0}};
+      fe_left   <= {BEATS_W{1'b0}};
+      fe_pos    <= {POS_W_GB{1'b0}};
+      fe_loaded <= 1'b0;
+      err_valid <= 1'b0;
+      err_code  <= ERR_CTRL_SLVERR;
+      err_tag   <= {TAG_W{1'b0}};
+      err_ring  <= {TID_W{1'b0}};
       for (i = 0; i < BGQ; i = i + 1) begin
         ent_tag[i]    <= {TAG_W{1'b0}};
         ent_ring[i]   <= {TID_W{1'b0}};
@@ -231,11 +231,6 @@ module emb_bwd_grad (
         ent_base[i]   <= {GBUF_ADDR_W{1'b0}};
         ent_chunks[i] <= {(GBUF_ADDR_W + 1) {1'b0}};
         ent_out[i]    <= {BEATS_W{1'b0}};
-      end
-      for (i = 0; i < BWD_CTRL_IDS; i = i + 1) begin
-        id_entry[i] <= {BGQ_W{1'b0}};
-        id_pos[i]   <= {POS_W_GB{1'b0}};
-        id_tag[i]   <= {TAG_W{1'b0}};
       end
     end else begin
       err_valid <= 1'b0;
@@ -258,21 +253,17 @@ module emb_bwd_grad (
       if (bbg_fire) begin
         ent_out[q_wr[BGQ_W-1:0]] <= bbg_beats;
       end
-      if (ret_valid_q) begin
+      if (ret_valid) begin
         ent_out[ret_entry] <= ent_out[ret_entry] - 1'b1;
-        if (ret_resp_q[1]) begin
+        if (ret_resp[1]) begin
           ent_err[ret_entry] <= 1'b1;
           if (!ent_err[ret_entry]) begin
             err_valid <= 1'b1;
-            err_code  <= ret_resp_q[0] ? ERR_CTRL_DECERR : ERR_CTRL_SLVERR;
+            err_code  <= ret_resp[0] ? ERR_CTRL_DECERR : ERR_CTRL_SLVERR;
             err_tag   <= ent_tag[ret_entry];
             err_ring  <= ent_ring[ret_entry];
           end
         end
-        if (ret_last_q) begin
-          id_busy[ret_id_q] <= 1'b0;
-        end
-        id_pos[ret_id_q] <= id_pos[ret_id_q] + 1'b1;
       end
 
       if (acc_next) begin
@@ -283,9 +274,6 @@ module emb_bwd_grad (
       end
 
       // burst issue, one entry at a time in queue order
-      if (crd_req_valid && crd_req_ready) begin
-        crd_req_valid <= 1'b0;
-      end
       if (!fe_loaded && fe_have) begin
         fe_loaded <= 1'b1;
         fe_addr   <= ent_addr_q[q_fe_slot];
@@ -293,14 +281,6 @@ module emb_bwd_grad (
         fe_pos    <= {ent_base[q_fe_slot], 1'b0};
       end
       if (fe_take) begin
-        crd_req_valid <= 1'b1;
-        crd_req_addr <= fe_addr;
-        crd_req_len <= fe_len - 1'b1;
-        crd_req_id <= BWD_CTRL_ID_BASE[CTRL_ID_W-1:0] + {{(CTRL_ID_W - ID_W) {1'b0}}, id_pick};
-        id_busy[id_pick] <= 1'b1;
-        id_entry[id_pick] <= q_fe_slot;
-        id_pos[id_pick] <= fe_pos;
-        id_tag[id_pick] <= ent_tag[q_fe_slot];
         fe_addr <= fe_addr + {{(ADDR_W - BEATS_W - BEAT_SHIFT) {1'b0}}, fe_len, {BEAT_SHIFT{1'b0}}};
         fe_left <= fe_left - fe_len;
         fe_pos <= fe_pos + fe_len[POS_W_GB-1:0];
@@ -325,14 +305,14 @@ module emb_bwd_grad (
   always @(*) begin
     id_tag_or = {NUM_TAGS{1'b0}};
     for (i = 0; i < BWD_CTRL_IDS; i = i + 1) begin
-      if (id_busy[i]) id_tag_or[id_tag[i]] = 1'b1;
+      if (id_busy[i]) id_tag_or[ent_tag[id_ctx_all[i*BGQ_W+:BGQ_W]]] = 1'b1;
     end
   end
 
   assign id_tag_busy = id_tag_or;
 
   // GRADIENT BUFFER, EVEN AND ODD BEATS IN TWO BANKS
-  wire [1:0] gb_wr_en = {ret_valid_q && ret_pos[0], ret_valid_q && !ret_pos[0]};
+  wire [1:0] gb_wr_en = {ret_valid && ret_pos[0], ret_valid && !ret_pos[0]};
   wire [DATA_W-1:0] gb_rd_even;
   wire [DATA_W-1:0] gb_rd_odd;
 
@@ -344,7 +324,7 @@ module emb_bwd_grad (
       .clk    (clk),
       .wr_en  (gb_wr_en[0]),
       .wr_addr(ret_pos[POS_W_GB-1:1]),
-      .wr_data(ret_data_q),
+      .wr_data(ret_data),
       .rd_en  (rd_en),
       .rd_addr(rd_chunk),
       .rd_data(gb_rd_even)
@@ -358,7 +338,7 @@ module emb_bwd_grad (
       .clk    (clk),
       .wr_en  (gb_wr_en[1]),
       .wr_addr(ret_pos[POS_W_GB-1:1]),
-      .wr_data(ret_data_q),
+      .wr_data(ret_data),
       .rd_en  (rd_en),
       .rd_addr(rd_chunk),
       .rd_data(gb_rd_odd)

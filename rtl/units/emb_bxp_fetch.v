@@ -61,11 +61,11 @@ module emb_bxp_fetch (
   input wire [BADDR_W-1:0] wt_last;
   input wire [BADDR_W-1:0] wt_free;
 
-  output reg crd_req_valid;
+  output wire crd_req_valid;
   input wire crd_req_ready;
-  output reg [ADDR_W-1:0] crd_req_addr;
-  output reg [AXI_LEN_W-1:0] crd_req_len;
-  output reg [CTRL_ID_W-1:0] crd_req_id;
+  output wire [ADDR_W-1:0] crd_req_addr;
+  output wire [AXI_LEN_W-1:0] crd_req_len;
+  output wire [CTRL_ID_W-1:0] crd_req_id;
   input wire crd_ret_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // The arbiter routes IDs 48 to 55 here, so the low bits name the ID.
@@ -122,29 +122,11 @@ module emb_bxp_fetch (
     end
   end
 
-  // ID TABLE
-  reg [BXP_CTRL_IDS-1:0] id_busy;
-  reg [1:0] id_stream[0:BXP_CTRL_IDS-1];
-  reg [SLOT_W-1:0] id_slot[0:BXP_CTRL_IDS-1];
-  reg [ID_W-1:0] id_free_pick;
-  reg id_free_any;
-  integer i;
-
-  always @(*) begin
-    id_free_pick = {ID_W{1'b0}};
-    id_free_any  = 1'b0;
-    for (i = BXP_CTRL_IDS - 1; i >= 0; i = i - 1) begin
-      if (!id_busy[i]) begin
-        id_free_pick = i[ID_W-1:0];
-        id_free_any  = 1'b1;
-      end
-    end
-  end
-
   // STREAM CHOICE
   wire [STREAMS-1:0] fch_grant;
-  wire fch_take;
-  wire [1:0] fch_pick;
+  wire fch_issue_ready;
+  wire fch_take = (|fch_grant) && fch_issue_ready;
+  wire [1:0] fch_pick = {fch_grant[2], fch_grant[1]};
 
   emb_rr_arb #(
       .N(STREAMS)
@@ -156,32 +138,70 @@ module emb_bxp_fetch (
       .grant(fch_grant)
   );
 
-  assign fch_take = id_free_any && (|fch_grant) && (!crd_req_valid || crd_req_ready);
-  assign fch_pick = {fch_grant[2], fch_grant[1]};
-
   wire [SLOT_W-1:0] fch_pick_slot =
       (fch_pick == 2'd1) ? fch_next[1][SLOT_W-1:0] : {1'b0, fch_next[fch_pick][SLOT_W-2:0]};
 
-  // REQUEST REGISTER
+  // BURSTS AND RETURNS
+  wire ret_valid;
+  wire [1:0] ret_stream;
+  wire [SLOT_W-1:0] ret_slot;
+  wire [DATA_W-1:0] ret_data;
+  wire [1:0] ret_resp;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Beats are placed by slot, so the end of a burst is not needed here.
+  wire ret_last;
+  wire [2*BXP_CTRL_IDS-1:0] id_streams;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BXP_CTRL_IDS-1:0] id_busy;
+
+  emb_crd_issue #(
+      .ADDR_W  (ADDR_W),
+      .LEN_W   (AXI_LEN_W),
+      .REQ_ID_W(CTRL_ID_W),
+      .ID_BASE (BXP_CTRL_ID_BASE),
+      .IDS     (BXP_CTRL_IDS),
+      .ID_W    (ID_W),
+      .CTX_W   (2),
+      .POS_W   (SLOT_W),
+      .DATA_W  (DATA_W)
+  ) u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue_valid  (|fch_grant),
+      .issue_ready  (fch_issue_ready),
+      .issue_addr   ({fch_next[fch_pick], {BEAT_SHIFT{1'b0}}}),
+      .issue_len    ({4'd0, fch_len[fch_pick] - 4'd1}),
+      .issue_ctx    (fch_pick),
+      .issue_pos    (fch_pick_slot),
+      .crd_req_valid(crd_req_valid),
+      .crd_req_ready(crd_req_ready),
+      .crd_req_addr (crd_req_addr),
+      .crd_req_len  (crd_req_len),
+      .crd_req_id   (crd_req_id),
+      .crd_ret_valid(crd_ret_valid),
+      .crd_ret_id   (crd_ret_id[ID_W-1:0]),
+      .crd_ret_data (crd_ret_data),
+      .crd_ret_resp (crd_ret_resp),
+      .crd_ret_last (crd_ret_last),
+      .ret_valid    (ret_valid),
+      .ret_ctx      (ret_stream),
+      .ret_pos      (ret_slot),
+      .ret_data     (ret_data),
+      .ret_resp     (ret_resp),
+      .ret_last     (ret_last),
+      .id_busy      (id_busy),
+      .id_ctx_all   (id_streams)
+  );
+
+  // STREAM POINTER UPDATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crd_req_valid <= 1'b0;
-      crd_req_addr  <= {ADDR_W{1'b0}};
-      crd_req_len   <= {AXI_LEN_W{1'b0}};
-      crd_req_id    <= {CTRL_ID_W{1'b0}};
-      fch_init      <= {STREAMS{1'b0}};
-      for (i = 0; i < STREAMS; i = i + 1) begin
-        fch_next[i] <= {BADDR_W{1'b0}};
+      fch_init <= {STREAMS{1'b0}};
+      for (s = 0; s < STREAMS; s = s + 1) begin
+        fch_next[s] <= {BADDR_W{1'b0}};
       end
     end else begin
-      if (crd_req_valid && crd_req_ready) begin
-        crd_req_valid <= 1'b0;
-      end
       if (fch_take) begin
-        crd_req_valid <= 1'b1;
-        crd_req_addr <= {fch_next[fch_pick], {BEAT_SHIFT{1'b0}}};
-        crd_req_len <= {4'd0, fch_len[fch_pick] - 4'd1};
-        crd_req_id <= BXP_CTRL_ID_BASE[CTRL_ID_W-1:0] + {{(CTRL_ID_W - ID_W) {1'b0}}, id_free_pick};
         fch_next[fch_pick] <= fch_next[fch_pick] + {{(BADDR_W - 4) {1'b0}}, fch_len[fch_pick]};
       end
       if (job_start) begin
@@ -199,74 +219,33 @@ module emb_bxp_fetch (
     end
   end
 
-  // RETURN REGISTER
-  reg ret_valid_q;
-  reg [ID_W-1:0] ret_id_q;
-  reg [DATA_W-1:0] ret_data_q;
-  reg [1:0] ret_resp_q;
-  reg ret_last_q;
-
+  // BEAT PLACEMENT
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ret_valid_q <= 1'b0;
-      ret_id_q    <= {ID_W{1'b0}};
-      ret_resp_q  <= RESP_OKAY;
-      ret_last_q  <= 1'b0;
-    end else begin
-      ret_valid_q <= crd_ret_valid;
-      ret_id_q    <= crd_ret_id[ID_W-1:0];
-      ret_resp_q  <= crd_ret_resp;
-      ret_last_q  <= crd_ret_last;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (crd_ret_valid) begin
-      ret_data_q <= crd_ret_data;
-    end
-  end
-
-  // ID ALLOCATION AND BEAT PLACEMENT
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      id_busy   <= {BXP_CTRL_IDS{1'b0}};
       wr_en     <= {STREAMS{1'b0}};
       wr_slot   <= {SLOT_W{1'b0}};
       err_valid <= 1'b0;
       err_code  <= ERR_CTRL_SLVERR;
-      for (i = 0; i < BXP_CTRL_IDS; i = i + 1) begin
-        id_stream[i] <= 2'd0;
-        id_slot[i]   <= {SLOT_W{1'b0}};
-      end
     end else begin
       wr_en     <= {STREAMS{1'b0}};
       err_valid <= 1'b0;
-      if (ret_valid_q) begin
-        wr_en[id_stream[ret_id_q]] <= 1'b1;
-        wr_slot <= id_slot[ret_id_q];
-        id_slot[ret_id_q] <= id_slot[ret_id_q] + 1'b1;
-        if (ret_last_q) begin
-          id_busy[ret_id_q] <= 1'b0;
-        end
-        if (ret_resp_q[1]) begin
+      if (ret_valid) begin
+        wr_en[ret_stream] <= 1'b1;
+        wr_slot <= ret_slot;
+        if (ret_resp[1]) begin
           err_valid <= 1'b1;
-          err_code  <= ret_resp_q[0] ? ERR_CTRL_DECERR : ERR_CTRL_SLVERR;
+          err_code  <= ret_resp[0] ? ERR_CTRL_DECERR : ERR_CTRL_SLVERR;
         end
-      end
-      if (fch_take) begin
-        id_busy[id_free_pick]   <= 1'b1;
-        id_stream[id_free_pick] <= fch_pick;
-        id_slot[id_free_pick]   <= fch_pick_slot;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (ret_valid_q) begin
-      wr_data <= ret_data_q;
+    if (ret_valid) begin
+      wr_data <= ret_data;
     end
   end
 
-  assign fetch_busy = (|id_busy) || crd_req_valid || ret_valid_q || (|wr_en);
+  assign fetch_busy = (|id_busy) || crd_req_valid || ret_valid || (|wr_en);
 
 endmodule

@@ -24,6 +24,7 @@ package bwd_tb_pkg;
     int long_tokens;  // one long job with this many indices, 30% duplicates
     int check_rate;
     int reset_mid;  // reset in the middle of every other job, which is then dropped
+    int back_to_back;  // dispatch every job as soon as the expander takes it
 
     function new(string test_name);
       name = test_name;
@@ -45,6 +46,7 @@ package bwd_tb_pkg;
       long_tokens = 0;
       check_rate = 0;
       reset_mid = 0;
+      back_to_back = 0;
     endfunction
   endclass
 
@@ -669,6 +671,8 @@ module bwd_tb;
   bwd_row cur_row;
   int cur_beat;
   longint data_beats;
+  longint first_beat_cycle;
+  longint last_beat_cycle;
   longint ev_seen[2][$];
 
   function automatic bwd_job job_of(int tag);
@@ -701,6 +705,8 @@ module bwd_tb;
         end
         cur_beat = 0;
       end else begin
+        if (data_beats == 0) first_beat_cycle = cycle;
+        last_beat_cycle = cycle;
         data_beats++;
         if (cur_row != null) begin
           for (int e = 0; e < ELEMS_BEAT; e++) begin
@@ -840,6 +846,34 @@ module bwd_tb;
                      source_events.size() / 4));
   endtask
 
+  task automatic run_back_to_back(int first_tag);
+    bwd_job batch[$];
+    for (int n = 0; n < cfg.jobs; n++) begin
+      bwd_job j = make_job((first_tag + n) % NUM_TAGS, cfg.long_tokens);
+      jobs_by_tag[j.tag] = j;
+      place_job(j);
+      reference(j);
+      j.exact = 1;
+      batch.push_back(j);
+    end
+    fork
+      foreach (batch[q]) dispatch(batch[q]);
+    join_none
+    foreach (batch[q]) begin
+      wait_job(batch[q]);
+      if (batch[q].got_done && batch[q].done_bags != batch[q].exp_bags)
+        fail($sformatf("tag %0d: done bags %0d expected %0d", batch[q].tag, batch[q].done_bags,
+                       batch[q].exp_bags));
+      check_events(batch[q], batch[q].exp_events);
+    end
+    repeat (3) @(posedge clk);
+    if (bxp_tag_busy != 0 || bwd_tag_busy != 0) fail("busy after the jobs ended");
+    foreach (batch[q]) begin
+      jobs_by_tag[batch[q].tag] = null;
+      all_jobs.push_back(batch[q]);
+    end
+  endtask
+
   task automatic run_test();
     longint start_cycle;
     int next_tag = 0;
@@ -853,6 +887,8 @@ module bwd_tb;
     err_beat_pending = 0;
     reset_dut();
     start_cycle = cycle;
+    if (cfg.back_to_back != 0) run_back_to_back(next_tag);
+    else
     for (int n = 0; n < cfg.jobs; n++) begin
       bwd_job j = make_job(next_tag, cfg.long_tokens);
       jobs_by_tag[next_tag] = j;
@@ -909,8 +945,12 @@ module bwd_tb;
     end
     if (cfg.check_rate != 0) begin
       real rate = real'(data_beats) / real'(cycle - start_cycle);
+      real steady = real'(data_beats) / real'(last_beat_cycle - first_beat_cycle + 1);
       if (verbose) $display("drain %0d emit %0d wait_sq %0d wait_ch %0d btk_stall %0d close_wait %0d", prof_drain, prof_emit, prof_wait_sq, prof_wait_ch, prof_fill_wait, prof_close_wait);
-      $display("METRIC bwd_beats_per_cycle build=%s value=%0.3f target=0.6", build_name, rate);
+      $display("METRIC bwd_beats_per_cycle test=%s build=%s value=%0.3f target=0.6", cfg.name,
+               build_name, rate);
+      $display("METRIC bwd_beats_per_cycle_first_to_last test=%s build=%s value=%0.3f", cfg.name,
+               build_name, steady);
       if (rate < 0.6) fail($sformatf("row beats per cycle %0.3f below 0.6", rate));
     end
     if (errors == 0) begin
@@ -993,6 +1033,18 @@ module bwd_tb;
     cfg.ready_pct = 100;
     cfg.special = 0;
     cfg.check_rate = 1;
+    run_test();
+
+    cfg = new("bwd_throughput_jobs");
+    cfg.jobs = 4;
+    cfg.dims = '{128};
+    cfg.long_tokens = 2048;
+    cfg.lat_min = 150;
+    cfg.lat_max = 400;
+    cfg.ready_pct = 100;
+    cfg.special = 0;
+    cfg.check_rate = 1;
+    cfg.back_to_back = 1;
     run_test();
 
     $display("%0d passed, %0d failed, %0d known", tests_passed, tests_failed, tests_known);
