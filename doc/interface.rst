@@ -566,17 +566,21 @@ with no bags.
 #. A no operation completes with ``OK`` and no bags, without a table check.
 #. ``BAD_TABLE`` when the table number is outside the build or the table's
    active descriptor is invalid.
-#. ``UNSUPPORTED`` for a backward command on an INT8 or INT4 table or with
-   max pooling.
 #. ``BAD_COMMAND`` when the offsets or indices address is not aligned to the
    index size, or the pooling mode is weighted sum without flag 2 or with a
    weights address that is not 4-byte aligned. A forward command also fails
    when the output format is 3 or, for memory output, when the output
    address or stride is not a multiple of 64 or the stride is below the
-   bag's output size. A backward command also fails when the gradient
-   address or stride is not a multiple of 64, when the stride is below
-   ``4 x dim`` bytes, or when the optimizer is Adagrad and the state base
-   address is not 4-byte aligned.
+   bag's output size.
+#. ``UNSUPPORTED`` for a backward command on an INT8 or INT4 table or with
+   max pooling.
+#. ``BAD_COMMAND`` for a backward command whose gradient address or stride
+   is not a multiple of 64, whose stride is below ``4 x dim`` bytes, or
+   whose optimizer is Adagrad with a state base address that is not 4-byte
+   aligned.
+
+The output format and flag 3 mean nothing for a backward command and are
+not checked.
 
 A backward command whose table is in the captured set of a pending commit
 waits at the head of its ring until the commit has applied, while the other
@@ -597,16 +601,19 @@ A backward job takes one pooled FP32 gradient per bag and scatters it to the
 rows of the bag's indices. The offsets, indices and weights are laid out and
 checked as for a forward job. The gradient of bag ``b`` is ``dim`` FP32
 elements at ``gradient + b x stride``, where ``dim`` is the table's dimension.
-Weights are read only in the weighted-sum mode. The gradient of an empty bag is
-not read, and a job with no bags reads nothing.
+For Adagrad, the state of row ``r`` is the FP32 word at ``state base + 4r``.
+The gradient of an empty bag is not read, and a job with no bags reads
+nothing.
 
 Each index contributes its bag's gradient, scaled as "Backward numerics"
 says, to its row. Contributions to one row are combined in a combining store,
-and each combined row is then updated once by SGD or row-wise Adagrad. The
-store holds one segment of the job at a time. A segment closes as soon as it
-holds ``SEGCAP`` distinct rows for the table's dimension, or at the end of the
-job, and the next index opens a new segment. The update sequence of a job is
-the rows of its first segment in order of first occurrence, then those of the
+and each combined row is then updated once by SGD or row-wise Adagrad, row
+and state together. The store holds one segment of the job at a time. A
+segment closes at the end of the job, or when an index brings a new distinct
+row while the segment already holds ``SEGCAP`` distinct rows for the table's
+dimension. That index opens the next segment. An index whose row is already in
+a full segment still combines into it. The update sequence of a job is the
+rows of its first segment in order of first occurrence, then those of the
 second segment, and so on. A row that occurs in two segments is updated twice,
 in segment order. Segment boundaries depend only on the indices and ``SEGCAP``,
 never on timing, so a job whose distinct rows fit one segment is combined
@@ -616,28 +623,50 @@ exactly as the whole batch.
 is 128 rows for dimension 128 and 16 rows for dimension 1,024 on both builds,
 and 512 rows for dimension 4.
 
+Updates of one row by different backward jobs are applied in the order in
+which the jobs were dispatched, and jobs of one ring dispatch in command
+order. The dispatch order of two rings' jobs depends on timing, so the
+updates of backward jobs on one table from different rings are not ordered
+against each other.
+
 Errors of a backward job:
 
 * An index that is negative or not below ``ROWS`` under the zero policy
   contributes nothing and takes no place in the segment. A record (code 1, bag
-  and index position) is logged, and it counts in ``n`` of its bag for the
-  mean.
+  and index position) is logged.
 * Under the fault policy the same index logs a record with the fault bit and
   faults the job with ``INDEX_FAULT``.
 * A bad offset faults the job with ``BAD_OFFSETS`` as for a forward job.
 * An offset, index, weight or gradient read that returns ``SLVERR`` or
   ``DECERR`` logs a record (code 4 or 5, fault bit) and faults the job with
   ``CTRL_ERROR``.
+* A row or state read that returns ``SLVERR`` or ``DECERR`` writes neither
+  the row nor the state of that update. The record has code 2 or 3, from the
+  first failed read, with the bag and index position of the row's first
+  occurrence in its segment. Under the fault policy it has the fault bit and
+  faults the job with ``ROW_FAULT``.
+* A row or state write whose response is not ``OKAY`` logs a record (code 6,
+  fault bit) at most once per row update, and the job completes with
+  ``WRITE_ERROR``. The job is not cut. ``ERR_DATA2`` and ``ERR_DATA3`` of
+  this record are not specified. The other write of the same update is still
+  issued, and the bytes of the failed burst hold whatever the memory left in
+  them.
 
-A faulted or aborted job updates a prefix of its update sequence, each row
-whole or not at all. The segment that was open when the job was cut is
-dropped, so no row with a contribution from the faulting index, or from any
-later index, is updated. Which rows of the segments closed before the cut are
-updated depends on timing. A faulted job's rows that were updated stay updated.
+A faulted or aborted job updates, for every row, a prefix of that row's
+updates in segment order, and the Adagrad state of the row is at the same
+prefix. Each update writes its row whole or not at all. The segment that was
+open when the job was cut is dropped, so no row with a contribution from the
+faulting index, or from any later index, is updated. Which updates of the
+segments closed before the cut are applied depends on timing. A faulted job's
+rows that were updated stay updated.
 
 The completion record of a backward job gives 0 in the stream sequence field.
-Its bag count is the number of bags whose indices were all processed, which is
-``B`` for a job that completes with ``OK``.
+Its bag count is the number of bags whose gradients were taken, which is
+``B`` for a job that was not cut. Its count of rows replaced by zeros counts,
+under the zero policy, every occurrence of an out-of-range index (a row
+index that is out of range twice counts twice), and every combined row update
+that was not written because of a row or state read error (once per segment
+in which the row appears).
 
 Completion records
 ------------------
@@ -672,17 +701,14 @@ command order within its ring.
      - epoch the job was stamped with
    * - 0x0C
      - 4
-     - bags output. For a backward job, the number of bags whose gradients
-       were taken
+     - bags output. For a backward job, as "Backward jobs" says
    * - 0x10
      - 4
-     - rows replaced by zeros. For a backward job, the number of rows not
-       updated because of an out-of-range index, or of a row or state read
-       error, under the zero-and-log policy
+     - rows replaced by zeros. For a backward job, as "Backward jobs" says
    * - 0x14
      - 4
      - sequence number of the job's first stream bag. 0 for a memory-output
-       job, a backward job and a job with no bags
+       job and a job with no bags
    * - 0x18
      - 2
      - command index
@@ -820,7 +846,8 @@ Backward numerics
 
 * Combining: index ``i`` of bag ``b`` contributes ``c_i = mul(w_i, g_b)``
   element by element in the weighted-sum mode, ``mul(r_b, g_b)`` in the mean
-  mode, where ``r_b`` is ``1 / n_b`` rounded to FP32, and ``g_b`` itself in the
+  mode, where ``r_b`` is ``1 / n_b`` rounded to FP32 and ``n_b`` counts every
+  index of bag ``b``, out-of-range ones included, and ``g_b`` itself in the
   sum mode. Within a segment a row's combined gradient ``G`` is its first
   contribution, to which every later contribution of the segment is added in
   index order: ``G = add(G, c_i)``.
@@ -831,10 +858,8 @@ Backward numerics
   ``k`` holds elements ``k x LANES`` to ``k x LANES + LANES - 1``, and the
   elements of the last chunk past ``dim`` enter the tree as +0.
   ``state = add(state, mul(s, 1 / dim))`` where ``1 / dim`` is rounded to
-  FP32. ``row = add(row, mul(mul(-lr, rsqrt(add(state, eps))), G))``.
-* A row update whose row read or Adagrad state read returns an error writes
-  neither the row nor the state. The error is logged, and under the fault
-  policy it faults the job.
+  FP32. ``row = add(row, mul(mul(-lr, rsqrt(add(state, eps))), G))``, with
+  the state just updated.
 * Reciprocal square root of a positive normal ``x``: let ``x = m x 2^e`` with
   ``m`` in [1, 2). The seed is ``T[i] x 2^(-floor(e / 2))``, where ``i`` is
   the parity of ``e`` followed by the top 11 fraction bits of ``x``, and
@@ -900,8 +925,10 @@ Ordering
   ordered against each other, and the memory holds one of them. Within one
   job, bags are written in bag order.
 * A forward read of a row that a backward job is updating, without a
-  barrier: the forward job may see the row before or after the update, but
-  never a mix within one row. With a barrier it sees the update.
+  barrier: the forward job sees one whole version of the row, from before
+  the job's first update of it or after any one of its updates (a row can be
+  updated once per segment), never a mix within one row. With a barrier it
+  sees every update.
 * Bags of two rings on the stream: the rings' jobs interleave job by job,
   never bag by bag, in dispatch order.
 * Completion records of one ring are written in command order, whatever the

@@ -20,6 +20,10 @@ forward jobs of every ring go on while a backward job runs.
    * - ``emb_bxp_fetch``
      - offset, index and weight bursts on control IDs 48 to 55, returns into
        the stream buffers
+   * - ``emb_crd_issue``
+     - shared by the two fetchers: request register, lowest free ID, the
+       context and next beat position of each ID, and ``emb_crd_ret``, the
+       registered return beat
    * - ``emb_bwd``
      - token accept, tag CAM, slot and address stages, issue stage, store
        halves, segment control, error events, ``bwd_tag_busy``
@@ -114,6 +118,14 @@ other.
 Gradient fetch
 ^^^^^^^^^^^^^^
 
+Both fetchers issue through ``emb_crd_issue``. It holds one request
+register, gives each burst the lowest free ID of its range, and keeps per ID
+a context (the stream in ``emb_bxp_fetch``, the queue entry in
+``emb_bwd_grad``) and the buffer position of the next beat, which counts up
+as beats return. Return beats are registered once in ``emb_crd_ret`` before
+they are placed, and an ID is free again in the cycle after its last beat
+is placed.
+
 ``emb_bwd_grad`` keeps a 16-entry queue of bag items. An item is taken only
 when the gradient buffer has room for its ``ceil(dim / LANES)`` chunks, and
 its bursts (up to 16 beats, not crossing 4 KB) are issued in queue order on
@@ -150,10 +162,13 @@ operation to the same word is in the four stages before its write, because
 the RAM returns the old word on a read of the word being written. With
 ``K`` of four or more, duplicates one token apart stall at most one cycle.
 
-The segment closes after the token that fills its last slot (``SEGCAP`` for
-the dimension, a table in the RTL) and at the end token. It waits for the
-other half to finish draining, then swaps halves and clears the CAM. The
-drain of the closed half starts when its last operation has written.
+A segment holds up to ``SEGCAP`` rows for the dimension (a table in the
+RTL). A full segment stays open, so later duplicates of its rows still
+combine into it. It closes when a token with a new row finds it full, and
+that token waits at accept until the next segment is open. The end token
+closes the last segment. A close waits for the other half to finish
+draining, then swaps halves and clears the CAM. The drain of the closed half
+starts when its last operation has written.
 
 Drain and sum of squares
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -197,18 +212,76 @@ Throughput
 The drain sends at most one beat per cycle, less one header cycle per row,
 so FP32 rows of dimension 128 leave at 8/9 of a beat per cycle on the large
 build and 16/17 on the small. The accept side needs ``K`` cycles per token
-and the expander two. ``make test-unit-bwd`` measures the rate of ``bop``
-data beats over a job of 3,200 indices with 30% duplicates, dimension 128,
-control reads returning after 150 to 400 cycles and ``bop_ready`` always
-high. It reached 0.81 beats per cycle on the large build and 0.88 on the
-small build (seed 1), against the 0.6 that the backward target needs of the
-whole path.
+and the expander two, so at dimension 128 with 30% duplicates the store
+fills faster than it drains and the drain sets the rate.
+
+The expander holds one job, and the next job's offsets are fetched only
+after ``bxp_done``. Between two jobs the tokens stop for about two control
+read round trips (offsets, then indices and gradients). The drain of the
+last one or two segments of the previous job covers most of that gap, so
+the cost is a few percent, not a limit.
+
+``make test-unit-bwd`` measures ``bop`` data beats per cycle with control
+reads returning after 150 to 400 cycles and ``bop_ready`` always high,
+FP32 dimension 128, bags of 32 indices and 30% duplicates (seed 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Large build
+     - Small build
+   * - one job of 3,200 indices, whole run
+     - 0.807
+     - 0.871
+   * - same, first to last data beat
+     - 0.860
+     - 0.919
+   * - four jobs of 2,048 indices back to back, whole run
+     - 0.804
+     - 0.873
+   * - same, first to last data beat
+     - 0.822
+     - 0.891
+
+The back-to-back case loses about 4% (large) and 3% (small) against one
+long job, which is the cost of holding one job at a time. Every figure is
+above the 0.6 that the backward target needs of the whole path, so neither
+the job handling, the gradient fetch nor the scatter limits it. The
+gradient fetch needs a quarter of a beat per index at these sizes and has
+16 bags of lead in its queue and buffer.
+
+Control read share
+^^^^^^^^^^^^^^^^^^
+
+Port 0's control reads are shared by four requesters in ``emb_crd_arb``:
+``emb_cq``, the forward expander, ``emb_bxp`` and ``emb_bwd``. The arbiter
+is a round robin that gives each requester one burst per turn. A burst that
+waits for ``req_ready`` keeps its grant, and while it waits it is the only
+request the round robin sees, so the turn always moves past the requester
+that was served. A forward index read therefore waits for at most three
+other bursts, and for at most two from the backward units, whatever they
+request. The share is fixed by the arbitration and has no register.
+
+The backward units cannot flood port 0 either. They have 16 control IDs
+between them, bursts of at most 8 beats (``emb_bxp``) and 16 beats
+(``emb_bwd``), and they issue a burst only into buffer space reserved for
+it, so their read rate follows the rate at which ``emb_bwd`` consumes
+tokens. At dimension 128 with bags of 32 indices that is about 0.06 beats
+per cycle on the large build. ``make test-unit-bwd`` raises forward index
+reads beside the back-to-back case and checks that none waits for more than
+two backward bursts.
 
 Limits
 ^^^^^^
 
 * One backward job is expanded at a time, and the next job's offsets are
-  not fetched ahead.
+  not fetched ahead. This costs about 4% of the scatter rate between jobs
+  of 64 bags, and more for short jobs.
+* Bags of one index at dimension 128 need eight gradient beats per token,
+  so such a job can take a large part of port 0's read beats while it
+  runs. The arbiter bounds the wait of forward requests but not the share
+  of read beats.
 * Segments of consecutive jobs do not share a half, so a short job costs a
   half swap.
 * The gradients of a cut job's bags already in the gradient queue are still

@@ -42,7 +42,10 @@ module emb_bwd_sva #(
     input logic              ev_push,
     input logic              ev_in_ready,
     input logic              gb_write,
-    input logic              gb_write_owned
+    input logic              gb_write_owned,
+    input logic              tok_alloc,
+    input logic              seg_full,
+    input logic              seg_full_hit
 );
 
   `include "emb_defs.vh"
@@ -77,6 +80,8 @@ module emb_bwd_sva #(
   assert property (bop_valid |-> bwd_tag_busy[bop_tag]);
 
   // COMBINING STORE
+  a_alloc_room :
+  assert property (tok_alloc |-> !seg_full);
   a_cam_unique :
   assert property (tok_go && !tok_skip |-> $onehot0(cam_match));
   a_no_write_to_drain :
@@ -105,6 +110,8 @@ module emb_bwd_sva #(
   cover property (tok_go && !tok_skip && (cam_match != '0));
   c_hazard_stall :
   cover property (is_hazard);
+  c_full_segment_hit :
+  cover property (seg_full_hit);
   c_drain_overlap :
   cover property (drain_busy && tok_go);
 
@@ -122,5 +129,7 @@ bind emb_bwd emb_bwd_sva #(
     .in_push(u_drain.in_rd_q),
     .in_push_ready(u_drain.in_f_in_ready),
     .gb_write(u_grad.ret_valid),
-    .gb_write_owned(u_grad.id_busy[u_grad.u_issue.ret_id])
+    .gb_write_owned(u_grad.id_busy[u_grad.u_issue.ret_id]),
+    .seg_full(fill_count == acc_segcap),
+    .seg_full_hit(tok_go && !tok_skip && cam_hit && (fill_count == acc_segcap))
 );

@@ -246,8 +246,15 @@ module emb_bwd (
   wire close_go = other_half_free && (close_pending || (btk_valid && btk_end));
   wire a1_free;
   wire tok_skip = btk_skip || tag_cut[btk_tag] || acc_err;
-  wire tok_go = btk_valid && !btk_end && !close_pending && acc_valid && acc_ready && a1_free;
-  wire tok_alloc = tok_go && !tok_skip && !cam_hit;
+  wire tok_new_row = !tok_skip && !cam_hit;
+
+  // A new row that finds the segment full closes it and waits for the next segment, while
+  // duplicates of the full segment's rows still combine into it.
+  wire tok_overflow = btk_valid && !btk_end && !close_pending && acc_valid && acc_ready &&
+                      tok_new_row && (fill_count == acc_segcap);
+  wire tok_go = btk_valid && !btk_end && !close_pending && acc_valid && acc_ready && a1_free &&
+                !(tok_new_row && (fill_count == acc_segcap));
+  wire tok_alloc = tok_go && tok_new_row;
 
   assign btk_ready = tok_go || (close_go && !close_pending);
   assign acc_next  = tok_go && btk_bag_last;
@@ -544,9 +551,9 @@ module emb_bwd (
       if (tok_alloc) begin
         cam_valid[fill_count[SEG_SLOT_W-1:0]] <= 1'b1;
         fill_count <= fill_count + 1'b1;
-        if (fill_count + 1'b1 == acc_segcap) begin
-          close_pending <= 1'b1;
-        end
+      end
+      if (tok_overflow) begin
+        close_pending <= 1'b1;
       end
 
       // tokens with store operations in flight, per half

@@ -74,22 +74,21 @@ module emb_crd_arb (
   input wire [CTRL_ID_W-1:0] ret_id;
 
   // REQUEST ARBITRATION
+  // Every requester gets one burst per turn. A burst that waits for ready keeps its grant and
+  // is the only request the arbiter sees, so the turn moves past the requester actually served.
   wire [REQUESTERS-1:0] crd_req = {bwd_req_valid, bxp_req_valid, idx_req_valid, cq_req_valid};
-  wire [REQUESTERS-1:0] crd_grant_arb;
   wire [REQUESTERS-1:0] crd_grant;
-  reg  [REQUESTERS-1:0] crd_hold_q;  // grant held while a request waits for ready
+  reg  [REQUESTERS-1:0] crd_hold_q;
 
   emb_rr_arb #(
       .N(REQUESTERS)
   ) u_arb (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (crd_req),
+      .req  ((|crd_hold_q) ? crd_hold_q : crd_req),
       .take (req_valid && req_ready),
-      .grant(crd_grant_arb)
+      .grant(crd_grant)
   );
-
-  assign crd_grant = (|crd_hold_q) ? crd_hold_q : crd_grant_arb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -25,6 +25,7 @@ package bwd_tb_pkg;
     int check_rate;
     int reset_mid;  // reset in the middle of every other job, which is then dropped
     int back_to_back;  // dispatch every job as soon as the expander takes it
+    int fwd_reads;  // per mille of cycles that raise a forward index read beside the job
 
     function new(string test_name);
       name = test_name;
@@ -47,6 +48,7 @@ package bwd_tb_pkg;
       check_rate = 0;
       reset_mid = 0;
       back_to_back = 0;
+      fwd_reads = 0;
     endfunction
   endclass
 
@@ -146,6 +148,7 @@ module bwd_tb;
   logic [1:0] ret_resp;
   logic ret_last;
   wire cq_req_ready, idx_req_ready, cq_ret_valid, idx_ret_valid;
+  logic idx_req_valid = 1'b0;
   wire bbg_valid, bbg_ready;
   wire [TAG_W-1:0] bbg_tag;
   wire [TID_W-1:0] bbg_ring;
@@ -185,11 +188,11 @@ module bwd_tb;
       .cq_req_len   ({AXI_LEN_W{1'b0}}),
       .cq_req_id    ({CTRL_ID_W{1'b0}}),
       .cq_ret_valid (cq_ret_valid),
-      .idx_req_valid(1'b0),
+      .idx_req_valid(idx_req_valid),
       .idx_req_ready(idx_req_ready),
-      .idx_req_addr ({ADDR_W{1'b0}}),
+      .idx_req_addr (48'h0_8000_0000),
       .idx_req_len  ({AXI_LEN_W{1'b0}}),
-      .idx_req_id   ({CTRL_ID_W{1'b0}}),
+      .idx_req_id   (6'd8),
       .idx_ret_valid(idx_ret_valid),
       .bxp_req_valid(bxp_req_valid),
       .bxp_req_ready(bxp_req_ready),
@@ -543,6 +546,11 @@ module bwd_tb;
             for (int e = 0; e < j.dim; e++)
               row.data[e] = bwd_add(row.data[e], bwd_mul(grad_elem(j, b, e), s));
           end else begin
+            if (seg.size() == cap) begin
+              foreach (seg[q]) j.want.push_back(seg[q]);
+              seg.delete();
+              slot_of.delete();
+            end
             row = new();
             row.row = r;
             row.bag = b;
@@ -550,11 +558,6 @@ module bwd_tb;
             for (int e = 0; e < j.dim; e++) row.data.push_back(bwd_mul(grad_elem(j, b, e), s));
             slot_of[r] = seg.size();
             seg.push_back(row);
-            if (seg.size() == cap) begin
-              foreach (seg[q]) j.want.push_back(seg[q]);
-              seg.delete();
-              slot_of.delete();
-            end
           end
         end
       end
@@ -779,6 +782,34 @@ module bwd_tb;
     end
   end
 
+  // FORWARD INDEX READS BESIDE THE BACKWARD UNITS
+  // Every requester gets one burst per turn, so a waiting forward read lets at most the two
+  // backward requesters go first.
+  int idx_wait_grants;
+  int idx_wait_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idx_wait_grants <= 0;
+    end else if (idx_req_valid) begin
+      if (idx_req_ready) begin
+        if (idx_wait_grants > idx_wait_max) idx_wait_max = idx_wait_grants;
+        idx_wait_grants <= 0;
+      end else if ((bxp_req_valid && bxp_req_ready) || (bwd_req_valid && bwd_req_ready)) begin
+        idx_wait_grants <= idx_wait_grants + 1;
+      end
+    end
+  end
+
+  // Draws only in the tests that use these reads, so the other tests keep their stimulus.
+  always @(posedge clk) begin
+    if (!rst_n) idx_req_valid <= 0;
+    else if (idx_req_valid && idx_req_ready) idx_req_valid <= 0;
+    else if (!idx_req_valid && cfg.fwd_reads != 0) begin
+      if ($urandom_range(0, 999) < cfg.fwd_reads) idx_req_valid <= 1;
+    end
+  end
+
   // DRIVERS
   always @(negedge clk) begin
     cycle++;
@@ -880,6 +911,7 @@ module bwd_tb;
     if (only_test != "" && only_test != cfg.name) return;
     errors = 0;
     data_beats = 0;
+    idx_wait_max = 0;
     ev_seen[0].delete();
     ev_seen[1].delete();
     mem.delete();
@@ -952,6 +984,11 @@ module bwd_tb;
       $display("METRIC bwd_beats_per_cycle_first_to_last test=%s build=%s value=%0.3f", cfg.name,
                build_name, steady);
       if (rate < 0.6) fail($sformatf("row beats per cycle %0.3f below 0.6", rate));
+    end
+    if (cfg.fwd_reads != 0) begin
+      $display("METRIC crd_idx_wait_grants test=%s build=%s max=%0d limit=2", cfg.name, build_name,
+               idx_wait_max);
+      if (idx_wait_max > 2) fail($sformatf("forward read waited for %0d other bursts", idx_wait_max));
     end
     if (errors == 0) begin
       tests_passed++;
@@ -1045,6 +1082,7 @@ module bwd_tb;
     cfg.special = 0;
     cfg.check_rate = 1;
     cfg.back_to_back = 1;
+    cfg.fwd_reads = 60;
     run_test();
 
     $display("%0d passed, %0d failed, %0d known", tests_passed, tests_failed, tests_known);
