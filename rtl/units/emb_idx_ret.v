@@ -82,10 +82,10 @@ module emb_idx_ret (
   output wire [IDX_JOB_W-1:0] err_ctx;
   output wire err_gen;
   output wire [ERR_CODE_W-1:0] err_code;
-  output reg r_off_last;  // last beat of an offset burst written this cycle
-  output reg [2:0] r_oid;
-  output reg r_chk_last;  // last beat of a chunk burst written this cycle
-  output reg [CHK_ID_W-1:0] r_cid;
+  output wire r_off_last;  // last beat of an offset burst written this cycle
+  output wire [2:0] r_oid;
+  output wire r_chk_last;  // last beat of a chunk burst written this cycle
+  output wire [CHK_ID_W-1:0] r_cid;
 
   integer i;
 
@@ -156,10 +156,41 @@ module emb_idx_ret (
   end
 
   // RETURN INPUT REGISTER
-  reg                 r_valid;
-  reg                 r_is_off;
-  reg [   DATA_W-1:0] r_data;
-  reg [          1:0] r_resp;
+  wire r_valid;
+  wire [CTRL_ID_W-1:0] r_id;
+  wire [DATA_W-1:0] r_data;
+  wire [1:0] r_resp;
+  wire r_last;
+
+  emb_crd_ret #(
+      .ID_W  (CTRL_ID_W),
+      .DATA_W(DATA_W)
+  ) u_ret (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .crd_ret_valid(crd_ret_valid),
+      .crd_ret_id   (crd_ret_id),
+      .crd_ret_data (crd_ret_data),
+      .crd_ret_resp (crd_ret_resp),
+      .crd_ret_last (crd_ret_last),
+      .ret_valid    (r_valid),
+      .ret_id       (r_id),
+      .ret_data     (r_data),
+      .ret_resp     (r_resp),
+      .ret_last     (r_last)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CTRL_ID_W-1:0] r_cid_full = r_id - CHK_ID_BASE[CTRL_ID_W-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire r_is_off = (r_id < CHK_ID_BASE[CTRL_ID_W-1:0]);
+
+  assign r_oid      = r_id[2:0];
+  assign r_cid      = r_cid_full[CHK_ID_W-1:0];
+  assign r_off_last = r_valid && r_last && r_is_off;
+  assign r_chk_last = r_valid && r_last && !r_is_off;
+
+  // Placement of the beat in the return register
   reg [          3:0] r_cnt;
   reg [          4:0] r_slot;
   reg [IDX_JOB_W-1:0] r_ctx;
@@ -173,9 +204,6 @@ module emb_idx_ret (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r_valid    <= 1'b0;
-      r_is_off   <= 1'b0;
-      r_resp     <= 2'b00;
       r_cnt      <= 4'd0;
       r_slot     <= 5'd0;
       r_ctx      <= {IDX_JOB_W{1'b0}};
@@ -186,41 +214,24 @@ module emb_idx_ret (
       r_lane_lo  <= {BANK_W{1'b0}};
       r_lane_hi  <= {BANK_W{1'b0}};
       r_lastbeat <= 4'd0;
-      r_oid      <= 3'd0;
-      r_cid      <= {CHK_ID_W{1'b0}};
-      r_off_last <= 1'b0;
-      r_chk_last <= 1'b0;
-    end else begin
-      r_valid    <= crd_ret_valid;
-      r_off_last <= crd_ret_valid && crd_ret_last && ret_off;
-      r_chk_last <= crd_ret_valid && crd_ret_last && !ret_off;
-      if (crd_ret_valid) begin
-        r_is_off <= ret_off;
-        r_resp   <= crd_ret_resp;
-        r_oid    <= ret_oid;
-        r_cid    <= ret_cid;
-        if (ret_off) begin
-          r_cnt  <= oid_cnt[ret_oid*4+:4];
-          r_slot <= oid_slot[ret_oid*5+:5] + {1'b0, oid_cnt[ret_oid*4+:4]};
-          r_ctx  <= oid_ctx[ret_oid*IDX_JOB_W+:IDX_JOB_W];
-          r_gen  <= oid_gen[ret_oid];
-        end else begin
-          r_cnt      <= cid_cnt[ret_cid*4+:4];
-          r_ctx      <= cid_ctx[ret_cid*IDX_JOB_W+:IDX_JOB_W];
-          r_gen      <= cid_gen[ret_cid];
-          r_wgt      <= cid_wgt[ret_cid];
-          r_i64      <= cid_i64[ret_cid];
-          r_p0       <= cid_p0[ret_cid*10+:10];
-          r_lane_lo  <= cid_lane_lo[ret_cid*BANK_W+:BANK_W];
-          r_lane_hi  <= cid_lane_hi[ret_cid*BANK_W+:BANK_W];
-          r_lastbeat <= cid_last[ret_cid*4+:4];
-        end
+    end else if (crd_ret_valid) begin
+      if (ret_off) begin
+        r_cnt  <= oid_cnt[ret_oid*4+:4];
+        r_slot <= oid_slot[ret_oid*5+:5] + {1'b0, oid_cnt[ret_oid*4+:4]};
+        r_ctx  <= oid_ctx[ret_oid*IDX_JOB_W+:IDX_JOB_W];
+        r_gen  <= oid_gen[ret_oid];
+      end else begin
+        r_cnt      <= cid_cnt[ret_cid*4+:4];
+        r_ctx      <= cid_ctx[ret_cid*IDX_JOB_W+:IDX_JOB_W];
+        r_gen      <= cid_gen[ret_cid];
+        r_wgt      <= cid_wgt[ret_cid];
+        r_i64      <= cid_i64[ret_cid];
+        r_p0       <= cid_p0[ret_cid*10+:10];
+        r_lane_lo  <= cid_lane_lo[ret_cid*BANK_W+:BANK_W];
+        r_lane_hi  <= cid_lane_hi[ret_cid*BANK_W+:BANK_W];
+        r_lastbeat <= cid_last[ret_cid*4+:4];
       end
     end
-  end
-
-  always @(posedge clk) begin
-    if (crd_ret_valid) r_data <= crd_ret_data;
   end
 
   // OFFSET BEAT WRITE
