@@ -25,7 +25,7 @@ of ``emb_deq`` are below.
      - 2
      - FP32 times an unsigned 8-bit code
    * - ``emb_deq``, FP32, FP16, BF16, ZERO and END
-     - 2
+     - 1
      - from the ``dlv`` handshake of the beat that completes the chunk to
        ``chk_valid``, with ``chk_ready`` high
    * - ``emb_deq``, INT8 and INT4
@@ -72,19 +72,22 @@ emb_deq
 ^^^^^^^
 
 ``emb_deq`` takes one delivery beat per cycle and sends at most one chunk per
-cycle. It has one issue stage, a five-stage dequantization path, and a
+cycle. It has an issue stage, a six-stage dequantization path, and a
 two-entry output buffer.
 
 * The issue stage decodes the token, selects the elements of the chunk from
   the beat, converts FP16 and BF16 exactly, and replaces FP32 NaNs by the
   canonical NaN. For INT8 and INT4 it selects the codes and attaches the
-  row's decoded scale and its bias in FP32. Its register is the first
-  pipeline stage.
+  row's decoded scale and its bias in FP32.
 * An FP32, FP16 or BF16 chunk, and every ZERO and END chunk, goes from the
-  issue register straight to the output buffer.
-* An INT8 or INT4 chunk goes through ``emb_deq_qmul`` (scale times code, two
-  stages) and ``emb_fp32_add`` (plus bias, three stages) in every lane. The
-  chunk fields travel beside it in a delay line.
+  issue stage straight into the output buffer, so it is on ``chk_valid`` in
+  the cycle after its ``dlv`` handshake. The delivery beat comes from a
+  register in ``emb_rob``, and the path is the beat shift, one conversion
+  and two multiplexers.
+* An INT8 or INT4 chunk is registered in ``s1`` and goes through
+  ``emb_deq_qmul`` (scale times code, two stages) and ``emb_fp32_add`` (plus
+  bias, three stages) in every lane. The chunk fields travel beside it in a
+  delay line.
 * Lanes outside ``chk_mask`` are forced to +0 before the output buffer.
 
 Every stage moves on one enable, ``pipe_en``, which is the inverse of the
@@ -95,9 +98,9 @@ payload, never on ``chk_ready``.
 
 A short-path chunk must not overtake a quantized chunk that is still in the
 multiply or the add. The issue stage therefore holds a short-path chunk until
-the long path is empty up to its last stage. This costs five cycles when a
-slice switches from a quantized row to a row of another format, a ZERO or an
-END token, and nothing otherwise.
+the long path is empty. This holds the issue for six cycles when a slice
+switches from a quantized row to a row of another format, a ZERO or an END
+token, and costs nothing otherwise.
 
 Rows and beats
 """"""""""""""

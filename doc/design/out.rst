@@ -51,10 +51,12 @@ every cycle while the sink drains every cycle.
 A stream bag therefore cuts through as soon as its first word is present.
 When the head of a stream bag waits on the very word that a slice delivers
 and the stream FIFO has room, the word skips the buffer. It is not written
-and its present bit is not set, and it goes from the word register straight
-to the second stage, so it is offered on the stream two cycles after the
-cycle it was accepted in. A word that arrives ahead of the head takes the
-buffer and is offered four cycles after it was accepted at the earliest.
+and its present bit is not set. It enters the stream FIFO in the cycle it is
+accepted and is offered on the stream in the next cycle. When the second
+stage pushes a stream word in that cycle, the word waits in the word
+register and enters the FIFO from the second stage one cycle later. A word
+that arrives ahead of the head takes the buffer and is offered four cycles
+after it was accepted at the earliest.
 The stream FIFO
 drives the stream outputs, and ``TKEEP``, ``TLAST``, ``TID`` and ``TUSER``
 are held at zero while ``TVALID`` is low.
