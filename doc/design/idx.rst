@@ -88,8 +88,11 @@ Control IDs 8 to 15 carry offset bursts and IDs 16 to 47 carry index and
 weight bursts (IDs 48 to 63 belong to the backward units). An ID is held
 from its allocation until its burst commits. The chunk fetcher looks up its
 free IDs one cycle before it allocates them, so an ID freed in that cycle is
-used from the next chunk on. Every return beat is registered, then written
-to its buffer. Bursts commit in issue order, an index chunk when both of its
+used from the next chunk on. Every return beat is registered in the shared
+control read return register (``emb_crd_ret``, also used by the backward
+units), then written to its buffer. The beat's placement (context, buffer
+position and lanes) is looked up by its ID in the same cycle and registered
+beside it. Bursts commit in issue order, an index chunk when both of its
 bursts are complete. The committed index position of the job is the point up
 to which indices may be issued. A returned beat that completes the oldest
 chunk is readable by the issue stage two cycles after it arrives.
