@@ -7,6 +7,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 2
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
+proofs=dv/mutants/proofs.tsv
 units_list=dv/mutants/ci_units.list
 out=build/mutants
 timeout_seconds=${MUTANT_TIMEOUT:-1800}
@@ -136,7 +137,16 @@ run_one() {
   timeout "$timeout_seconds" make --no-print-directory -C "$dir" $target >"$dir/test.log" 2>&1
   rc=$?
   if [ $rc -eq 0 ]; then
-    echo "survived the test passed" >"$dir/result"
+    # A survivor with a proof row is equivalent only if its proof passes.
+    if awk -F'\t' -v id="$id" '!/^#/ && $1 == id { found = 1 } END { exit !found }' "$proofs"; then
+      if verdict=$(dv/mutants/proof/prove.sh "$id" "$dir/rtl" "$dir/proof"); then
+        echo "proved $verdict" >"$dir/result"
+      else
+        echo "survived the test passed and the proof did not ($verdict)" >"$dir/result"
+      fi
+    else
+      echo "survived the test passed" >"$dir/result"
+    fi
   elif [ $rc -eq 124 ]; then
     echo "timeout wall-clock limit of ${timeout_seconds} s, no kill" >"$dir/result"
   elif grep -Eq '\(exit 124,|wall-clock time-out' "$dir/test.log"; then
@@ -177,6 +187,7 @@ wait
 
 # REPORT
 killed=0
+proved=0
 survived=0
 unwaived=0
 broken=0
@@ -190,6 +201,7 @@ while IFS=$'\t' read -r id file line unit class old new test; do
   fi
   case $status in
     killed) killed=$((killed + 1)) ;;
+    proved) proved=$((proved + 1)) ;;
     survived | timeout)
       survived=$((survived + 1))
       if [ -n "$waiver" ]; then
@@ -206,5 +218,5 @@ done <"$selected"
 if [ "$broken" -gt 0 ]; then
   echo "run: $broken rows did not build, no longer match their line, or could not run"
 fi
-echo "mutants: $killed killed, $survived survived"
+echo "mutants: $killed killed, $proved proved equivalent, $survived survived"
 [ "$unwaived" -eq 0 ] && [ "$broken" -eq 0 ]

@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+"""Builds the equivalence miter of a mutant proof from the two flattened sides.
+
+Usage: miter.py GOLD_JSON GATE_JSON TOP RELAX GUARD OUT_DIR
+
+Both sides get the same inputs. Their flip-flops are turned into ports and held
+in the miter: every register that RELAX does not match is one register shared
+by both sides, and the miter asserts that both sides compute the same next
+value and the same reset value for it, so the sharing holds in every reachable
+state. The registers that RELAX matches (the mutated ones) are kept apart, one
+per side, and are asserted equal wherever GUARD is false ('-' for never).
+GUARD names a register as {name}, with \\1 and so on taken from RELAX. Every
+output and every RAM stub request is asserted equal, and the RAM stub read
+words are shared inputs, which the request assertions justify.
+"""
+import json
+import re
+import sys
+
+STATE_TYPES = {"$mem", "$mem_v2", "$memrd", "$memwr", "$memrd_v2", "$memwr_v2", "$meminit",
+               "$meminit_v2", "$dlatch", "$adlatch", "$dlatchsr", "$sr", "$ff", "$anyinit",
+               "$dffe", "$adffe", "$aldffe", "$sdff", "$sdffe", "$sdffce", "$dffsr", "$dffsre"}
+FF_TYPES = {"$dff", "$adff", "$aldff"}
+
+
+def fail(message):
+    sys.exit(f"miter: {message}")
+
+
+def ident(name):
+    return re.sub(r"[^A-Za-z0-9_]", "_", name)
+
+
+def param(cell, key):
+    value = cell["parameters"][key]
+    return int(value, 2) if isinstance(value, str) else int(value)
+
+
+def load(path, top):
+    with open(path) as f:
+        design = json.load(f)
+    if top not in design["modules"] or len(design["modules"]) != 1:
+        fail(f"{path} does not hold {top} alone, flattened")
+    return design, design["modules"][top]
+
+
+def evert(path, top, new_name):
+    """Turns every flip-flop into ports and returns the register list."""
+    design, module = load(path, top)
+    public = {}
+    for name, net in module["netnames"].items():
+        if net.get("hide_name", 0) == 0:
+            for offset, bit in enumerate(net["bits"]):
+                if isinstance(bit, int):
+                    public.setdefault(bit, (name, offset))
+    ports = module["ports"]
+    regs = {}
+
+    def add_port(port, bits, direction):
+        if port in ports:
+            fail(f"{path}: port name {port} is not unique")
+        ports[port] = {"direction": direction, "bits": bits}
+
+    for cell_name, cell in list(module["cells"].items()):
+        kind = cell["type"]
+        if kind in STATE_TYPES or not kind.startswith("$"):
+            fail(f"{path}: {cell_name} of type {kind} cannot be compared")
+        if kind not in FF_TYPES:
+            continue
+        if param(cell, "CLK_POLARITY") != 1:
+            fail(f"{path}: {cell_name} is clocked on the falling edge")
+        conns = cell["connections"]
+        q = conns["Q"]
+        name = None
+        first = public.get(q[0])
+        if first is not None:
+            net, low = first
+            bits = module["netnames"][net]["bits"]
+            if bits[low:low + len(q)] == q:
+                name = net if (low == 0 and len(q) == len(bits)) else f"{net}[{low}+:{len(q)}]"
+        if name is None:
+            name = re.sub(r"\$\d+", "", cell_name)
+        if name in regs:
+            fail(f"{path}: two registers share the name {name}")
+        key = ident(name)
+        reg = {"width": len(q), "key": key}
+        add_port("q_" + key, q, "input")
+        add_port("d_" + key, conns["D"], "output")
+        if kind == "$adff":
+            reg["load"] = "ar_" + key
+            reg["load_high"] = param(cell, "ARST_POLARITY") == 1
+            reg["value"] = param(cell, "ARST_VALUE")
+            add_port("ar_" + key, conns["ARST"], "output")
+        elif kind == "$aldff":
+            reg["load"] = "al_" + key
+            reg["load_high"] = param(cell, "ALOAD_POLARITY") == 1
+            reg["value"] = None
+            add_port("al_" + key, conns["ALOAD"], "output")
+            add_port("ad_" + key, conns["AD"], "output")
+        del module["cells"][cell_name]
+        regs[name] = reg
+
+    for name, net in module["netnames"].items():
+        if name.endswith("proof_rdata"):
+            add_port("rd_" + ident(name), net["bits"], "input")
+        elif name.endswith("proof_request"):
+            add_port("rq_" + ident(name), net["bits"], "output")
+    design["modules"] = {new_name: module}
+    return design, regs
+
+
+def main():
+    gold_path, gate_path, top, relax, guard, out_dir = sys.argv[1:7]
+    gold, gold_regs = evert(gold_path, top, "gold")
+    gate, gate_regs = evert(gate_path, top, "gate")
+    if set(gold_regs) != set(gate_regs):
+        diff = sorted(set(gold_regs) ^ set(gate_regs))[:5]
+        fail(f"the two sides have different registers, for example {diff}")
+    gold_ports = gold["modules"]["gold"]["ports"]
+    gate_ports = gate["modules"]["gate"]["ports"]
+    shape = lambda ports: {k: (v["direction"], len(v["bits"])) for k, v in ports.items()}
+    if shape(gold_ports) != shape(gate_ports):
+        fail("the two sides have different ports")
+    if gold_ports.get("clk", {}).get("direction") != "input":
+        fail("the unit has no clock input clk")
+
+    relaxed = {}
+    if relax != "-":
+        relaxed = {n: m for n in gold_regs for m in [re.fullmatch(relax, n)] if m}
+        if not relaxed:
+            fail(f"no register matches {relax}")
+    guards = {}
+    for name, match in relaxed.items():
+        if guard != "-":
+            expr = match.expand(guard)
+            guards[name] = re.sub(r"\{([^}]+)\}", lambda m: "gold_q_" + ident(m.group(1)), expr)
+    for name, reg in gold_regs.items():
+        other = gate_regs[name]
+        if name not in relaxed and (reg.get("value") != other.get("value")
+                                    or reg.get("load") != other.get("load")):
+            fail(f"register {name} differs in its reset between the two sides")
+
+    with open(f"{out_dir}/gold.json", "w") as f:
+        json.dump(gold, f)
+    with open(f"{out_dir}/gate.json", "w") as f:
+        json.dump(gate, f)
+
+    # MITER
+    state_in = {"q_" + r["key"] for r in gold_regs.values()}
+    inputs = [(p, len(v["bits"])) for p, v in gold_ports.items()
+              if v["direction"] == "input" and p not in state_in]
+    outputs = [(p, len(v["bits"])) for p, v in gold_ports.items() if v["direction"] == "output"]
+    state_out = set()
+    for r in gold_regs.values():
+        state_out |= {"d_" + r["key"], "ar_" + r["key"], "al_" + r["key"], "ad_" + r["key"]}
+    lines = ["module proof_top ("]
+    lines += [f"    input wire [{w - 1}:0] {p}," for p, w in inputs if p != "clk"]
+    lines += ["    input wire clk", ");", ""]
+    for p, w in outputs:
+        lines.append(f"  wire [{w - 1}:0] gold_{p};")
+        lines.append(f"  wire [{w - 1}:0] gate_{p};")
+    for side in ("gold", "gate"):
+        conns = [f"      .{p}({p})" for p, _ in inputs]
+        for name, r in gold_regs.items():
+            source = f"gold_q_{r['key']}"
+            if name in relaxed and side == "gate":
+                source = f"gate_q_{r['key']}"
+                if name in guards:
+                    source = f"(({guards[name]}) ? gate_q_{r['key']} : gold_q_{r['key']})"
+            conns.append(f"      .q_{r['key']}({source})")
+        conns += [f"      .{p}({side}_{p})" for p, _ in outputs]
+        lines += [f"\n  {side} u_{side} (", ",\n".join(conns), "  );"]
+
+    lines.append("")
+    checks = []
+    for name in gold_regs:
+        key, width = gold_regs[name]["key"], gold_regs[name]["width"]
+        apart = name in relaxed
+        for side in ("gold", "gate"):
+            r = gate_regs[name] if side == "gate" else gold_regs[name]
+            held = f"{side}_s_{key}" if apart else f"gold_s_{key}"
+            if side == "gold" or apart:
+                lines.append(f"  reg [{width - 1}:0] {held};")
+            if r.get("load") is None:
+                visible = held
+                after = f"{side}_d_{key}"
+            else:
+                active = f"{side}_{r['load']}" if r["load_high"] else f"!{side}_{r['load']}"
+                value = f"{width}'d{r['value']}" if r["value"] is not None else f"{side}_ad_{key}"
+                visible = f"({active} ? {value} : {held})"
+                after = f"({active} ? {value} : {side}_d_{key})"
+            if side == "gold" or apart:
+                lines.append(f"  wire [{width - 1}:0] {side}_q_{key} = {visible};")
+                lines.append(f"  always @(posedge clk) {held} <= {after};")
+            else:
+                lines.append(f"  wire [{width - 1}:0] gate_view_{key} = {visible};")
+                checks.append(f"    assert (gate_view_{key} == gold_q_{key});")
+                lines.append(f"  wire [{width - 1}:0] gate_next_{key} = {after};")
+                lines.append(f"  wire [{width - 1}:0] gold_next_{key} = "
+                             f"{after.replace('gate_', 'gold_')};")
+                checks.append(f"    assert (gate_next_{key} == gold_next_{key});")
+        if apart and name in guards:
+            checks.append(f"    assert (({guards[name]}) || gold_q_{key} == gate_q_{key});")
+    for p, _ in outputs:
+        if p not in state_out:
+            checks.append(f"    assert (gate_{p} == gold_{p});")
+
+    lines += ["", "  reg [2:0] step = 3'd0;", "",
+              "  always @(posedge clk) begin",
+              "    if (step != 3'd7) step <= step + 3'd1;",
+              "  end", "",
+              "  always @* begin",
+              "    if (step < 3'd2) assume (!rst_n);"]
+    lines += checks
+    lines += ["    cover (step == 3'd6);", "  end", "", "endmodule", ""]
+    with open(f"{out_dir}/proof_top.sv", "w") as f:
+        f.write("\n".join(lines))
+    print(f"miter: {len(gold_regs)} registers, {len(relaxed)} relaxed, {len(inputs)} inputs, "
+          f"{len(checks)} assertions")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,98 @@
+#!/usr/bin/env bash
+# Usage: dv/mutants/proof/prove.sh ID MUTATED_RTL OUT_DIR
+# Proves a mutant equivalent to the original by k-induction on a miter of the two, as set in
+# dv/mutants/proofs.tsv. Exits 0 only when both the proof and its cover check pass.
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+here=$root/dv/mutants/proof
+table=$root/dv/mutants/proofs.tsv
+id=$1
+gate_rtl=$(cd "$2" && pwd)
+out=$3
+timeout_seconds=${PROOF_TIMEOUT:-1200}
+
+row=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' "$table")
+if [ -z "$row" ]; then
+  echo "prove: no row for $id in $table"
+  exit 2
+fi
+IFS=$'\t' read -r _ top build depth relax guard sizes <<<"$row"
+
+rm -rf "$out"
+mkdir -p "$out"
+cd "$out" || exit 2
+
+# BOTH SIDES, FLATTENED
+# Reduced sizes replace localparam values of emb_defs.vh on both sides.
+for side in gold gate; do
+  rtl=$root/rtl
+  [ $side = gate ] && rtl=$gate_rtl
+  mkdir -p $side-include
+  cp "$rtl/include/emb_defs.vh" $side-include/
+  for size in ${sizes//,/ }; do
+    [ "$size" = - ] && continue
+    if ! grep -Eq "^localparam ${size%%=*} +=" $side-include/emb_defs.vh; then
+      echo "prove: no localparam ${size%%=*} in emb_defs.vh"
+      exit 1
+    fi
+    sed -i -E "s/^(localparam ${size%%=*} +=) *[^;]*;/\1 ${size#*=};/" $side-include/emb_defs.vh
+  done
+  if ! yosys -q -l $side.log -c "$here/prep.tcl" -- "$rtl" "$build" "$top" ${side}_raw.json \
+    "$(pwd)/$side-include" >/dev/null 2>&1; then
+    echo "prove: yosys failed on the $side side, see $out/$side.log"
+    exit 1
+  fi
+done
+
+if ! python3 "$here/miter.py" gold_raw.json gate_raw.json "$top" "$relax" "$guard" . >miter.log 2>&1; then
+  echo "prove: $(tail -n 1 miter.log)"
+  exit 1
+fi
+rm -f gold_raw.json gate_raw.json
+
+# K-INDUCTION AND COVER
+# The cover task shows that the reset and start assumptions leave traces to check.
+cat >proof.sby <<EOF
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth $depth
+cover: mode cover
+cover: depth 7
+
+[engines]
+smtbmc yices
+
+[script]
+read_json gold.json
+read_json gate.json
+read -formal proof_top.sv
+prep -flatten -top proof_top
+opt -full
+
+[files]
+gold.json
+gate.json
+proof_top.sv
+EOF
+
+timeout "$timeout_seconds" sby -f proof.sby >sby.log 2>&1
+rc=$?
+prove_status=$(cat proof_prove/status 2>/dev/null | awk '{ print $1 }')
+cover_status=$(cat proof_cover/status 2>/dev/null | awk '{ print $1 }')
+rm -f gold.json gate.json proof_prove/src/*.json proof_cover/src/*.json proof_*/model/*.il \
+  proof_*/model/*.smt2
+if [ $rc -eq 124 ]; then
+  echo "prove: no result within ${timeout_seconds} s"
+  exit 1
+fi
+if [ "$prove_status" != PASS ] || [ "$cover_status" != PASS ]; then
+  echo "prove: proof ${prove_status:-none}, cover ${cover_status:-none}, see $out/sby.log"
+  exit 1
+fi
+echo "proved by $(sed -n 1p miter.log | sed 's/^miter: //'), k-induction depth $depth, $build build, $top${sizes:+ with $sizes}"
+exit 0
