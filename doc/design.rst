@@ -669,9 +669,9 @@ slot reserved), sum pooling, FP16 output (two words), ``TREADY`` high and no
 other traffic. Each row is one line piece of two beats and two chunks.
 
 The rows below are counted from the design, the row cache's hit path as
-built included. ``make latency`` measures the same bag: 49 cycles on the
-large build, which agrees with the count, and 60 cycles on the
-small build.
+built included. ``make latency`` measures the same bag: 46 cycles on the
+large build, which agrees with the count, and 57 cycles on the small
+build.
 
 .. list-table::
    :header-rows: 1
@@ -679,100 +679,87 @@ small build.
    * - Cycle
      - Unit
      - Register or event
-     - Basis
    * - 0
      - ``emb_rd`` (port 0)
      - R handshake of the index beat
-     - design
    * - 1
      - ``emb_rd``
      - R input register, beat on ``crd_ret``
-     - design
    * - 2
      - ``emb_idx_ret``
      - return register, stream buffer write, the index chunk commits
-     - design
    * - 3
      - ``emb_idx_bag``
      - issue stage reads the position of row 0
-     - design
    * - 4
      - ``emb_idx_row``
      - stage A, buffer data, bounds check and partial products
-     - design
    * - 5
      - ``emb_idx_row``
      - stage B, row address, the row passes the empty row queue and loads
        the slice request register
-     - design
    * - 6
      - ``emb_rd``
      - ``sreq`` handshake into the intake queue
-     - design
    * - 7
      - ``emb_rd``, ``emb_rob``
      - ROB allocation (``alc_valid``)
-     - design
    * - 8
      - ``emb_rc``
      - tag read
-     - design
    * - 9
      - ``emb_rc``
      - tag compare and way select
-     - design
    * - 10
      - ``emb_rc``
      - data read of beat 0
-     - design
    * - 11, 12
      - ``emb_rob``
      - write of beats 0 and 1, as a returning R beat is written
-     - design
    * - 13
      - ``emb_rob``
      - row seen complete, store read of beat 0
-     - design
    * - 14
      - ``emb_rob``
      - read stage
-     - design
    * - 15
      - ``emb_rob``
      - beat 0 on ``dlv_valid`` and taken
-     - design
-   * - 17
+   * - 16
      - ``emb_deq``
-     - chunk 0 on ``chk_valid`` (2 cycles)
-     - design
-   * - 18
+     - chunk 0 on ``chk_valid``, straight from the issue stage
+   * - 17
      - ``emb_red``
      - chunk 0 of row 0 at the loop entry
-     - design
-   * - 40
+   * - 39
      - ``emb_red``
      - chunk 1 of row 7 at the loop entry. The rows of one bag enter three
        cycles apart, so the last entry comes 7 x 3 + 1 = 22 cycles after the
        first
-     - design
-   * - 47
+   * - 41
      - ``emb_red``
-     - handshake of the bag's last output word (7 cycles after the last
-       entry, the finish starting in the cycle of the last RAM write)
-     - design
-   * - 49
+     - row 7 in ``s1``, the bag enters the finish queue
+   * - 42, 43
+     - ``emb_red``
+     - finish reads of chunks 0 and 1, each in the cycle of its last write
+       in ``s3`` and forwarded
+   * - 45
+     - ``emb_red``
+     - handshake of the bag's last output word
+   * - 46
      - ``emb_out``
-     - last stream beat on ``TVALID`` with ``TLAST``, and its handshake
-       (2 cycles after the word was accepted, through the head cut-through)
-     - design
+     - last stream beat on ``TVALID`` with ``TLAST``, and its handshake (the
+       word entered the stream FIFO in the cycle it was accepted)
 
 The tokens of the eight rows leave ``emb_idx`` in cycles 6 to 13, and their
 data reaches ``emb_red`` well before the loop can take it, so the add loop
-sets the total. The count is 49 cycles, which is one more than the 48
-cycles that the requirement allows, so the design as counted misses the
-latency target. Of the 49 cycles, 18 come before the first loop entry, 22
-are spent in the loop and 9 come after the last entry. With FP32 output the
-bag has four words and the count is 51.
+sets the total. The count is 46 cycles against the 48 that the requirement
+allows. Of the 46 cycles, 17 come before the first loop entry, 22 are spent
+in the loop and 7 come after the last entry. With FP32 output the bag has
+four words and the count is 48.
+
+The index bypass of an empty stream buffer is not built. It would take one
+more cycle off the count before the loop.
 
 Known limits
 ------------
@@ -813,8 +800,6 @@ come from ``make throughput``.
 * The output buffer and bag field RAMs of ``emb_out`` (512 x 515 and 512 x
   97 bits, 1R1W) match no macro of the reference flow, whose 1R1W macros
   are 128 x 64, 64 x 64 and 32 x 46.
-* The latency of a cache-hit bag counts to 49 cycles against the required
-  48 (previous section).
 * The backward units (``emb_bxp``, ``emb_bwd``, ``emb_opt``, ``emb_fence``)
   are built and pass their own testbenches, but ``emb_top`` does not connect
   them yet. The slices do not take ``emb_opt``'s row and state reads, the

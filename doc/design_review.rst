@@ -131,9 +131,12 @@ exist yet is marked as not yet written.
      - The latency budget for eight cache-hit rows adds up to 50 or more
        cycles against 48.
      - high
-     - Index bypass of the empty stream buffer, weight-stage bypass in
-       unweighted modes, head-bag cut-through, and a narrow address
-       multiply. The design document keeps the cycle table.
+     - Weight-stage bypass in unweighted modes, a narrow address multiply,
+       one register on the dequantizer's short path, a finish that starts
+       from the loop with the last writes forwarded, and a head-bag
+       cut-through straight into the stream FIFO. The index bypass of an
+       empty stream buffer is not built. The design document keeps the
+       cycle table.
      - ``latency`` in ``make test`` and ``make latency``
    * - R13
      - With no R stalls and weighted INT64 jobs, control bursts queue behind

@@ -12,6 +12,13 @@ gate_rtl=$(cd "$2" && pwd)
 out=$3
 timeout_seconds=${PROOF_TIMEOUT:-1200}
 
+for tool in yosys sby yices-smt2 python3; do
+  if ! command -v $tool >/dev/null; then
+    echo "prove: missing tool $tool"
+    exit 1
+  fi
+done
+
 row=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' "$table")
 if [ -z "$row" ]; then
   echo "prove: no row for $id in $table"

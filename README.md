@@ -121,7 +121,7 @@ stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
 
 | check | result | target |
 |---|---|---|
-| cache-hit bag latency, `make latency` (also in `make test`) | 49 cycles large (below target), 60 small | 48 (large) |
+| cache-hit bag latency, `make latency` (also in `make test`) | 46 cycles large, 57 small | 48 (large) |
 | 48 hot rows reused over six passes, `rc_hot` in `make test` | last pass 6.56 hits and 0.25 row reads per bag (large), 6.94 and 0.00 (small), bags of 4 to 12 rows | reported |
 | `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
 | `make model` | both Murphi models pass and all seven planted bugs are found | all |
@@ -130,9 +130,6 @@ stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
 
 ## Known issues
 
-- The cache-hit bag latency on the large build is 49 cycles against the
-  required 48 (`make latency`). The add loop takes 22 of them, and the
-  index bypass of an empty stream buffer is not built.
 - The backward expander (`emb_bxp`), `emb_bwd`, `emb_opt`, the row fence
   (`emb_fence`) and the reciprocal square root are built and pass their own
   testbenches (`make test-unit-bwd`, `make test-unit-opt`), but `emb_top`
@@ -151,12 +148,15 @@ stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
 - Forward throughput with dimension 128 is set by the reorder buffers,
   which stay nearly full. The weighted INT64 run and the swap run's steady
   state on the large build are within a few hundredths of the target.
-- Three row cache mutants (M033, M035, M038) survive their unit test. Each
-  changes a reset value that is written before it is read, which we take to
-  be equivalent but have not proved, so `emb_rc` is not in
-  `dv/mutants/ci_units.list`. The `emb_idx` mutants do not run in CI either
-  (M005 survives, also a reset value, and M008 and M014 took longer than
-  the runner's time limit).
+- Three row cache mutants (M033, M035, M038) and one expander mutant (M005)
+  survive their tests. Each changes a reset value that is written before it
+  is read, and `dv/mutants/run.sh` proves each one equivalent with
+  SymbiYosys (k-induction of depth 2 on a miter of the original and the
+  mutated copy, rows in `dv/mutants/proofs.tsv`). The row cache proofs run
+  on the small build with 4 MSHRs and 4 merge entries instead of 64, so
+  they do not cover the full size. The `emb_idx` mutants do not run in CI,
+  because each needs a top-level build, and M008 and M014 have no recorded
+  run against their test.
 - Of the mutants of units whose own tests are the top-level tests, none
   runs in CI, because a mutant run per top-level suite does not fit the CI
   budget.
