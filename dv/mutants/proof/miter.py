@@ -1,17 +1,12 @@
 #!/usr/bin/env python3
-"""Builds the equivalence miter of a mutant proof from the two flattened sides.
+"""Usage: miter.py GOLD_JSON GATE_JSON TOP RELAX GUARD OUT_DIR
 
-Usage: miter.py GOLD_JSON GATE_JSON TOP RELAX GUARD OUT_DIR
-
-Both sides get the same inputs. Their flip-flops are turned into ports and held
-in the miter: every register that RELAX does not match is one register shared
-by both sides, and the miter asserts that both sides compute the same next
-value and the same reset value for it, so the sharing holds in every reachable
-state. The registers that RELAX matches (the mutated ones) are kept apart, one
-per side, and are asserted equal wherever GUARD is false ('-' for never).
-GUARD names a register as {name}, with \\1 and so on taken from RELAX. Every
-output and every RAM stub request is asserted equal, and the RAM stub read
-words are shared inputs, which the request assertions justify.
+Every register that RELAX does not match is held once and read by both sides,
+and the miter asserts that both sides compute the same next and reset value for
+it, so the sharing holds in every reachable state. The mutated registers are
+held per side and asserted equal wherever GUARD is false, and there the gate
+side reads the original's copy, which that assertion justifies. GUARD names a
+register as {name}, with \\1 and so on taken from RELAX.
 """
 import json
 import re

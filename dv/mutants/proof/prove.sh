@@ -25,6 +25,7 @@ if [ -z "$row" ]; then
   exit 2
 fi
 IFS=$'\t' read -r _ top build depth relax guard sizes <<<"$row"
+[ "$sizes" = - ] && sizes=""
 
 rm -rf "$out"
 mkdir -p "$out"
@@ -38,7 +39,6 @@ for side in gold gate; do
   mkdir -p $side-include
   cp "$rtl/include/emb_defs.vh" $side-include/
   for size in ${sizes//,/ }; do
-    [ "$size" = - ] && continue
     if ! grep -Eq "^localparam ${size%%=*} +=" $side-include/emb_defs.vh; then
       echo "prove: no localparam ${size%%=*} in emb_defs.vh"
       exit 1

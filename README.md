@@ -103,8 +103,9 @@ four million rows, bursts returned out of order after 150 to 400 cycles.
 The first table comes from `make throughput` (seed 1), run with the new
 expander before the row cache was connected. With the cache connected we
 have run only the short throughput run of `make test` (3,000-cycle window),
-which gave 0.892 on the large build and 0.927 on the small one for
-dimension 128 with 20% R stalls.
+which gave 0.885 on the large build and 0.833 on the small one for
+dimension 128 with 20% R stalls. The small figure is below the target
+(Known issues).
 
 | run | target | large | small |
 |---|---|---|---|
@@ -130,6 +131,11 @@ stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
 
 ## Known issues
 
+- The short throughput run of `make test` (`throughput_short`) gives 0.833
+  on the small build against 0.85. It gave 0.927 before the shorter
+  cache-hit latency path and the shared control read return register and
+  arbiter turn were merged, and we have not yet found which of them costs
+  the difference.
 - The backward expander (`emb_bxp`), `emb_bwd`, `emb_opt`, the row fence
   (`emb_fence`) and the reciprocal square root are built and pass their own
   testbenches (`make test-unit-bwd`, `make test-unit-opt`), but `emb_top`
