@@ -547,7 +547,9 @@ module emb_red (
   wire red_done_valid = red_done_late || red_done_early;
   wire [BAG_SLOT_W-1:0] red_done_slot = red_done_late ? red_key_s3[CHUNK_W+:BAG_SLOT_W]
       : red_key_s1[CHUNK_W+:BAG_SLOT_W];
-  wire red_fin_fwd = red_fin_grant && red_acc_wr_en && (acc_addr(red_key_s3) == red_acc_rd_addr);
+  wire [ACC_ADDR_W-1:0] red_fin_word = acc_addr(red_fin_addr);
+  wire [ACC_ADDR_W-1:0] red_s3_word = acc_addr(red_key_s3);
+  wire red_fin_fwd = red_fin_grant && red_acc_wr_en && (red_s3_word == red_fin_word);
   wire [CHUNK_BITS-1:0] red_fin_data = red_fin_fwd_q ? red_res_s4 : red_acc_rd_data;
 
   always @(posedge clk or negedge rst_n) begin
