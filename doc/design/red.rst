@@ -97,15 +97,13 @@ mean bag waits for it. The bound checker compares the reducer's copy of
 Finish
 ^^^^^^
 
-A bag of one chunk enters the finish queue when its end marker leaves
-``s3``, one cycle after its last RAM write. A bag of two chunks or more
-enters from ``s1``. The finish reads chunk 0 first and one chunk per cycle
-after it, so it reads each chunk no sooner than the cycle in which ``s3``
-writes its final value. A read of the word that ``s3`` writes in the same
-cycle takes the value from the register behind ``s3``, because the RAM
-returns the old word. When a bag leaves ``s3`` in the cycle in which another
-would enter from ``s1``, the ``s3`` bag goes first and the other one enters
-when it reaches ``s3``. The finish reads chunk after chunk of the head bag. It shares the RAM read port with the loop. The loop wins unless the
+A bag enters the finish queue when its end marker leaves ``s3``, one cycle
+after its last RAM write. A bag of two chunks or more enters one cycle
+earlier, from ``s2``, because the finish reads chunk 0 first, whose last
+write is done by then, and reaches the last chunk only after its write.
+When a bag leaves ``s3`` in the same cycle, it goes first and the other bag
+enters from ``s3`` one cycle later. The finish reads chunk after chunk of the head
+bag. It shares the RAM read port with the loop. The loop wins unless the
 finish was refused in the previous cycle, so under contention the two
 alternate and each read of the finish costs the loop at most one cycle.
 
@@ -157,19 +155,19 @@ no contention on the read port.
    * - entry
      - RAM write in ``s3``
      - 4
-   * - bag's end chunk in ``s1`` (two chunks or more) or ``s3`` (one chunk)
+   * - RAM write of the bag's last chunk
      - first finish read
-     - 1
+     - 1, or 0 for a bag of two chunks or more
    * - finish read
      - word in the output queue (``ow_valid``)
      - 2, or 4 for a mean bag
    * - ``chk`` handshake of a bag's last chunk, unweighted
      - handshake of its last word
      - 7 plus the larger of its chunk count and its word count, or 9 plus
-       that for a mean bag, two less for a bag of two chunks or more
+       that for a mean bag, one less for a bag of two chunks or more
 
 The last chunk of a bag of eight two-chunk rows enters the loop 22 cycles
 after the first, and with FP16 output (two words in the large build) the
-handshake of the bag's last word comes 6 cycles after that entry. A mean
+handshake of the bag's last word comes 7 cycles after that entry. A mean
 bag waits for its reciprocal when it closes less than 27 cycles after it
 opened, and this eight-row bag waits one cycle.

@@ -61,13 +61,11 @@ module emb_red_sva (
     word_queue_level,
     fin_reserved,
     red_valid_s3,
-    red_writer_s3,
     red_end_s3,
     red_key_s3,
     red_fin_addr,
     red_done_valid,
     red_early_s3,
-    red_fin_fwd,
     red_recip_latency,
     leaf_recip_latency
 );
@@ -137,12 +135,10 @@ module emb_red_sva (
   input wire [3:0] word_queue_level;
   input wire [4:0] fin_reserved;
   input wire red_valid_s3;
-  input wire red_writer_s3;
   input wire [KEY_W-1:0] red_key_s3;
   input wire [KEY_W-1:0] red_fin_addr;
   input wire red_done_valid;
   input wire red_early_s3;
-  input wire red_fin_fwd;
   input wire red_end_s3;
   input wire [31:0] red_recip_latency;
   input wire [31:0] leaf_recip_latency;
@@ -260,16 +256,13 @@ module emb_red_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       red_done_valid |-> fin_queue_ready);
 
-  // The finish reads a chunk no sooner than its last write in s3, which is then forwarded
+  // The finish reads a chunk only after its last write in s3
   a_fin_read_final :
   assert property (@(posedge clk) disable iff (!rst_n)
       red_fin_grant |-> !(red_valid_s0 && red_key_s0 == red_fin_addr)
       && !(red_valid_s1 && red_key_s1 == red_fin_addr)
-      && !(red_valid_s2 && red_key_s2 == red_fin_addr));
-
-  a_fin_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      red_fin_grant && red_valid_s3 && red_writer_s3 && red_key_s3 == red_fin_addr |-> red_fin_fwd);
+      && !(red_valid_s2 && red_key_s2 == red_fin_addr)
+      && !(red_valid_s3 && red_key_s3 == red_fin_addr));
 
   a_done_once :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -534,33 +534,22 @@ module emb_red (
   assign red_res_s3 = red_max_s3 ? red_maxv_s3 : red_sum_s3;
 
   // BAG FINISH
-  // A bag of two chunks or more enters the finish queue from s1, two cycles early. The finish
-  // then reads chunk k no sooner than the cycle in which s3 writes its final value, and such a
-  // read takes the value from the register behind s3 instead of the RAM, which would return
-  // the old one. A bag ending in s3 in the same cycle goes first.
-  reg red_early_s2;
+  // A bag of two chunks or more enters the finish queue from s2, one cycle early. The finish
+  // reads chunk 0 first, whose last write is done by then, and reads the last chunk at the
+  // earliest in the cycle after its write in s3. A bag ending in s3 in the same cycle goes first.
   reg red_early_s3;
-  reg red_fin_fwd_q;
   wire red_done_late = red_valid_s3 && red_end_s3 && !red_early_s3;
-  wire red_done_early = red_valid_s1 && red_end_s1 && (red_key_s1[CHUNK_W-1:0] != {CHUNK_W{1'b0}})
+  wire red_done_early = red_valid_s2 && red_end_s2 && (red_key_s2[CHUNK_W-1:0] != {CHUNK_W{1'b0}})
       && !red_done_late;
   wire red_done_valid = red_done_late || red_done_early;
   wire [BAG_SLOT_W-1:0] red_done_slot = red_done_late ? red_key_s3[CHUNK_W+:BAG_SLOT_W]
-      : red_key_s1[CHUNK_W+:BAG_SLOT_W];
-  wire [ACC_ADDR_W-1:0] red_fin_word = acc_addr(red_fin_addr);
-  wire [ACC_ADDR_W-1:0] red_s3_word = acc_addr(red_key_s3);
-  wire red_fin_fwd = red_fin_grant && red_acc_wr_en && (red_s3_word == red_fin_word);
-  wire [CHUNK_BITS-1:0] red_fin_data = red_fin_fwd_q ? red_res_s4 : red_acc_rd_data;
+      : red_key_s2[CHUNK_W+:BAG_SLOT_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      red_early_s2  <= 1'b0;
-      red_early_s3  <= 1'b0;
-      red_fin_fwd_q <= 1'b0;
+      red_early_s3 <= 1'b0;
     end else begin
-      red_early_s2  <= red_done_early;
-      red_early_s3  <= red_early_s2;
-      red_fin_fwd_q <= red_fin_fwd;
+      red_early_s3 <= red_done_early;
     end
   end
 
@@ -580,7 +569,7 @@ module emb_red (
       .fin_req         (red_fin_req),
       .fin_grant       (red_fin_grant),
       .fin_addr        (red_fin_addr),
-      .acc_data        (red_fin_data),
+      .acc_data        (red_acc_rd_data),
       .ow_valid        (ow_valid),
       .ow_ready        (ow_ready),
       .ow_addr         (ow_addr),
