@@ -669,9 +669,10 @@ slot reserved), sum pooling, FP16 output (two words), ``TREADY`` high and no
 other traffic. Each row is one line piece of two beats and two chunks.
 
 The rows below are counted from the design, the row cache's hit path as
-built included. ``make latency`` measures the same bag: 46 cycles on the
-large build, which agrees with the count, and 57 cycles on the small
-build.
+built included. ``make latency`` measured 46 cycles on the large build and
+57 on the small build with a finish that started one cycle earlier, which
+was taken out again because it lowered the small build's short throughput
+run from 0.91 to 0.83. The count below is for the design as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -736,27 +737,27 @@ build.
      - chunk 1 of row 7 at the loop entry. The rows of one bag enter three
        cycles apart, so the last entry comes 7 x 3 + 1 = 22 cycles after the
        first
-   * - 41
+   * - 42
      - ``emb_red``
-     - row 7 in ``s1``, the bag enters the finish queue
-   * - 42, 43
+     - row 7 in ``s2``, the bag enters the finish queue
+   * - 43, 44
      - ``emb_red``
-     - finish reads of chunks 0 and 1, each in the cycle of its last write
-       in ``s3`` and forwarded
-   * - 45
+     - finish reads of chunks 0 and 1, each in the cycle after its last
+       write in ``s3``
+   * - 46
      - ``emb_red``
      - handshake of the bag's last output word
-   * - 46
+   * - 47
      - ``emb_out``
      - last stream beat on ``TVALID`` with ``TLAST``, and its handshake (the
        word entered the stream FIFO in the cycle it was accepted)
 
 The tokens of the eight rows leave ``emb_idx`` in cycles 6 to 13, and their
 data reaches ``emb_red`` well before the loop can take it, so the add loop
-sets the total. The count is 46 cycles against the 48 that the requirement
-allows. Of the 46 cycles, 17 come before the first loop entry, 22 are spent
-in the loop and 7 come after the last entry. With FP32 output the bag has
-four words and the count is 48.
+sets the total. The count is 47 cycles against the 48 that the requirement
+allows. Of the 47 cycles, 17 come before the first loop entry, 22 are spent
+in the loop and 8 come after the last entry. With FP32 output the bag has
+four words and the count is 49.
 
 The index bypass of an empty stream buffer is not built. It would take one
 more cycle off the count before the loop.

@@ -132,8 +132,7 @@ exist yet is marked as not yet written.
        cycles against 48.
      - high
      - Weight-stage bypass in unweighted modes, a narrow address multiply,
-       one register on the dequantizer's short path, a finish that starts
-       from the loop with the last writes forwarded, and a head-bag
+       one register on the dequantizer's short path, and a head-bag
        cut-through straight into the stream FIFO. The index bypass of an
        empty stream buffer is not built. The design document keeps the
        cycle table.
