@@ -129,6 +129,10 @@ module emb_top (
 
   localparam NUM_EXT_EV = NUM_PORTS + 5;  // emb_idx, emb_out, the slices, then the backward units
   localparam FREE_W = ROB_ADDR_W + 1;
+  localparam OPT_ENTRY_W = 6;  // hazard table entry
+  localparam EV_BXP = NUM_PORTS + 2;
+  localparam EV_BWD = NUM_PORTS + 3;
+  localparam EV_OPT = NUM_PORTS + 4;
 
   // RESET
   wire                              rst_sync_n;
@@ -181,13 +185,18 @@ module emb_top (
   wire [AXI_LEN_W-1:0]              idx_crd_req_len;
   wire [CTRL_ID_W-1:0]              idx_crd_req_id;
   wire                              idx_crd_ret_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The backward units are not connected yet, so nothing waits for their grants or returns.
+  wire                              bxp_crd_req_valid;
   wire                              bxp_crd_req_ready;
-  wire                              bwd_crd_req_ready;
+  wire [ADDR_W-1:0]                 bxp_crd_req_addr;
+  wire [AXI_LEN_W-1:0]              bxp_crd_req_len;
+  wire [CTRL_ID_W-1:0]              bxp_crd_req_id;
   wire                              bxp_crd_ret_valid;
+  wire                              bwd_crd_req_valid;
+  wire                              bwd_crd_req_ready;
+  wire [ADDR_W-1:0]                 bwd_crd_req_addr;
+  wire [AXI_LEN_W-1:0]              bwd_crd_req_len;
+  wire [CTRL_ID_W-1:0]              bwd_crd_req_id;
   wire                              bwd_crd_ret_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                              crd_req_valid;
   wire                              crd_req_ready;
   wire [ADDR_W-1:0]                 crd_req_addr;
@@ -290,9 +299,9 @@ module emb_top (
   wire [NUM_PORTS*32-1:0]           rc_merges;
   wire [NUM_PORTS*32-1:0]           rc_bypass;
 
-  // BACKWARD DISPATCH AND JOB STATUS, TIED UNTIL THE BACKWARD UNITS ARE WIRED
-  /* verilator lint_off UNUSEDSIGNAL */
+  // BACKWARD DISPATCH AND JOB STATUS
   wire                              bdsp_valid;
+  wire                              bdsp_ready;
   wire [TAG_W-1:0]                  bdsp_tag;
   wire [RING_W-1:0]                 bdsp_ring;
   wire [CMD_W-1:0]                  bdsp_cmd;
@@ -306,27 +315,101 @@ module emb_top (
   wire [CLASS_W-1:0]                bdsp_class;
   wire [VER_W-1:0]                  bdsp_version;
   wire [EPOCH_W-1:0]                bdsp_epoch;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                              bdsp_ready = 1'b0;
-  wire                              bxp_done_valid = 1'b0;
-  wire [TAG_W-1:0]                  bxp_done_tag = {TAG_W{1'b0}};
-  wire [BAG_W-1:0]                  bxp_done_bags = {BAG_W{1'b0}};
-  wire [NUM_TAGS-1:0]               bxp_tag_busy = {NUM_TAGS{1'b0}};
-  wire [NUM_TAGS-1:0]               bwd_tag_busy = {NUM_TAGS{1'b0}};
-  wire [NUM_TAGS-1:0]               opt_tag_busy = {NUM_TAGS{1'b0}};
+  wire                              bxp_done_valid;
+  wire [TAG_W-1:0]                  bxp_done_tag;
+  wire [BAG_W-1:0]                  bxp_done_bags;
+  wire [NUM_TAGS-1:0]               bxp_tag_busy;
+  wire [NUM_TAGS-1:0]               bwd_tag_busy;
+  wire [NUM_TAGS-1:0]               opt_tag_busy;
 
-  // BACKWARD ERROR EVENTS, TIED UNTIL THE BACKWARD UNITS ARE WIRED
+  // BACKWARD EXPANDER TO GRADIENT SCATTER
+  wire                              bbg_valid;
+  wire                              bbg_ready;
+  wire [TAG_W-1:0]                  bbg_tag;
+  wire [TID_W-1:0]                  bbg_ring;
+  wire [ADDR_W-1:0]                 bbg_addr;
+  wire [DIM_W-1:0]                  bbg_dim;
+  wire                              btk_valid;
+  wire                              btk_ready;
+  wire [TAG_W-1:0]                  btk_tag;
+  wire [BAG_W-1:0]                  btk_bag;
+  wire [POS_W-1:0]                  btk_pos;
+  wire [31:0]                       btk_row;
+  wire [31:0]                       btk_scale;
+  wire                              btk_skip;
+  wire                              btk_bag_last;
+  wire                              btk_end;
+  wire                              btk_cut;
+
+  // COMBINED ROWS
+  wire                              bop_valid;
+  wire                              bop_ready;
+  wire                              bop_head;
+  wire [TAG_W-1:0]                  bop_tag;
+  wire [31:0]                       bop_row;
+  wire [BAG_W-1:0]                  bop_bag;
+  wire [POS_W-1:0]                  bop_pos;
+  wire [31:0]                       bop_sumsq;
+  wire [DATA_W-1:0]                 bop_data;
+  wire                              bop_last;
+  wire                              bop_end;
+
+  // OPTIMIZER READS THROUGH THE SLICES
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0]                        bwd_ev_ready = ext_ev_ready[NUM_PORTS+2+:3];
+  // The slices do not take optimizer reads or fence updates yet.
+  wire [NUM_PORTS-1:0]              orq_valid;
+  wire [NUM_PORTS-1:0]              orq_ready;
+  wire [NUM_PORTS*ADDR_W-1:0]       orq_addr;
+  wire [NUM_PORTS*PIECE_BEATS_W-1:0] orq_beats;
+  wire [NUM_PORTS-1:0]              orq_row_first;
+  wire [NUM_PORTS-1:0]              orq_row_last;
+  wire [NUM_PORTS*TAG_W-1:0]        orq_tag;
+  wire [NUM_PORTS*OPT_ENTRY_W-1:0]  orq_entry;
+  wire [NUM_PORTS-1:0]              orq_state;
+  wire                              wfn_set_valid;
+  wire [OPT_ENTRY_W-1:0]            wfn_set_entry;
+  wire [ADDR_W-1:0]                 wfn_set_addr;
+  wire                              wfn_clr_valid;
+  wire [OPT_ENTRY_W-1:0]            wfn_clr_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign ext_ev_valid[NUM_PORTS+2+:3]                        = 3'd0;
-  assign ext_ev_code[(NUM_PORTS+2)*ERR_CODE_W+:3*ERR_CODE_W] = {3 * ERR_CODE_W{1'b0}};
-  assign ext_ev_tag[(NUM_PORTS+2)*TAG_W+:3*TAG_W]            = {3 * TAG_W{1'b0}};
-  assign ext_ev_ring[(NUM_PORTS+2)*TID_W+:3*TID_W]           = {3 * TID_W{1'b0}};
-  assign ext_ev_bag[(NUM_PORTS+2)*BAG_W+:3*BAG_W]            = {3 * BAG_W{1'b0}};
-  assign ext_ev_pos[(NUM_PORTS+2)*POS_W+:3*POS_W]            = {3 * POS_W{1'b0}};
-  assign ext_ev_fault[NUM_PORTS+2+:3]                        = 3'd0;
-  assign ext_ev_zero[NUM_PORTS+2+:3]                         = 3'd0;
+  wire [NUM_PORTS-1:0]              odl_valid;
+  wire [NUM_PORTS*DATA_W-1:0]       odl_data;
+  wire [NUM_PORTS*OPT_ENTRY_W-1:0]  odl_entry;
+  wire [NUM_PORTS-1:0]              odl_state;
+  wire [NUM_PORTS-1:0]              odl_first;
+  wire [NUM_PORTS-1:0]              odl_last;
+  wire [NUM_PORTS*6-1:0]            odl_offset;
+  wire [NUM_PORTS*2-1:0]            odl_resp;
+  wire [NUM_PORTS-1:0]              odl_cut;
+  wire [NUM_PORTS*TAG_W-1:0]        odl_tag;
+
+  // ROW CACHE INVALIDATION AND ROW FENCE
+  wire                              inv_valid;
+  wire [TABLE_W-1:0]                inv_table;
+  wire [VER_W-1:0]                  inv_version;
+  wire [ADDR_W-1:0]                 inv_addr;
+  wire [BAG_BYTES_W-1:0]            inv_bytes;
+  wire [NUM_PORTS-1:0]              inv_ready;
+  wire [NUM_PORTS*FNC_CNT_W-1:0]    fnc_passed;
+  wire [NUM_PORTS*FNC_CNT_W-1:0]    fnc_delivered;
+
+  // OPTIMIZER WRITES
+  wire [NUM_PORTS-1:0]              opt_aw_push;
+  wire [NUM_PORTS-1:0]              opt_aw_room;
+  wire [NUM_PORTS*ADDR_W-1:0]       opt_aw_addr;
+  wire [NUM_PORTS*AXI_LEN_W-1:0]    opt_aw_beats_a;
+  wire [NUM_PORTS*AXI_LEN_W-1:0]    opt_aw_beats_b;
+  wire [NUM_PORTS*OPT_ENTRY_W-1:0]  opt_aw_entry;
+  wire [NUM_PORTS-1:0]              opt_aw_final;
+  wire [NUM_PORTS-1:0]              opt_w_push;
+  wire [NUM_PORTS-1:0]              opt_w_room;
+  wire [NUM_PORTS*DATA_W-1:0]       opt_w_data;
+  wire [NUM_PORTS*STRB_W-1:0]       opt_w_strb;
+  wire [NUM_PORTS-1:0]              opt_w_last;
+  wire [NUM_PORTS-1:0]              opt_b_valid;
+  wire [NUM_PORTS*OPT_ENTRY_W-1:0]  opt_b_entry;
+  wire [NUM_PORTS-1:0]              opt_b_final;
+  wire [NUM_PORTS-1:0]              opt_b_err;
 
   // CONTROL PLANE
   emb_ctl u_ctl (
@@ -444,17 +527,17 @@ module emb_top (
       .idx_req_len      (idx_crd_req_len),
       .idx_req_id       (idx_crd_req_id),
       .idx_ret_valid    (idx_crd_ret_valid),
-      .bxp_req_valid    (1'b0),
+      .bxp_req_valid    (bxp_crd_req_valid),
       .bxp_req_ready    (bxp_crd_req_ready),
-      .bxp_req_addr     ({ADDR_W{1'b0}}),
-      .bxp_req_len      ({AXI_LEN_W{1'b0}}),
-      .bxp_req_id       ({CTRL_ID_W{1'b0}}),
+      .bxp_req_addr     (bxp_crd_req_addr),
+      .bxp_req_len      (bxp_crd_req_len),
+      .bxp_req_id       (bxp_crd_req_id),
       .bxp_ret_valid    (bxp_crd_ret_valid),
-      .bwd_req_valid    (1'b0),
+      .bwd_req_valid    (bwd_crd_req_valid),
       .bwd_req_ready    (bwd_crd_req_ready),
-      .bwd_req_addr     ({ADDR_W{1'b0}}),
-      .bwd_req_len      ({AXI_LEN_W{1'b0}}),
-      .bwd_req_id       ({CTRL_ID_W{1'b0}}),
+      .bwd_req_addr     (bwd_crd_req_addr),
+      .bwd_req_len      (bwd_crd_req_len),
+      .bwd_req_id       (bwd_crd_req_id),
       .bwd_ret_valid    (bwd_crd_ret_valid),
       .req_valid        (crd_req_valid),
       .req_ready        (crd_req_ready),
@@ -552,15 +635,223 @@ module emb_top (
       .ev_zero          (ext_ev_zero[0])
   );
 
-  // ROW CACHE INVALIDATION AND ROW FENCE
-  // Tied off until emb_opt drives them.
-  wire inv_valid = 1'b0;
+  // BACKWARD EXPANDER
+  emb_bxp u_bxp (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .init_done        (init_done),
+      .bdsp_valid       (bdsp_valid),
+      .bdsp_ready       (bdsp_ready),
+      .bdsp_tag         (bdsp_tag),
+      .bdsp_ring        (bdsp_ring),
+      .bdsp_cmd         (bdsp_cmd),
+      .bdsp_base        (bdsp_base),
+      .bdsp_rows        (bdsp_rows),
+      .bdsp_dim         (bdsp_dim),
+      .bdsp_stride      (bdsp_stride),
+      .bdsp_fmt         (bdsp_fmt),
+      .bdsp_scale       (bdsp_scale),
+      .bdsp_policy      (bdsp_policy),
+      .bdsp_class       (bdsp_class),
+      .bdsp_version     (bdsp_version),
+      .bdsp_epoch       (bdsp_epoch),
+      .bxp_done_valid   (bxp_done_valid),
+      .bxp_done_tag     (bxp_done_tag),
+      .bxp_done_bags    (bxp_done_bags),
+      .bxp_tag_busy     (bxp_tag_busy),
+      .cq_cancel        (cq_cancel),
+      .crd_req_valid    (bxp_crd_req_valid),
+      .crd_req_ready    (bxp_crd_req_ready),
+      .crd_req_addr     (bxp_crd_req_addr),
+      .crd_req_len      (bxp_crd_req_len),
+      .crd_req_id       (bxp_crd_req_id),
+      .crd_ret_valid    (bxp_crd_ret_valid),
+      .crd_ret_id       (crd_ret_id),
+      .crd_ret_data     (crd_ret_data),
+      .crd_ret_resp     (crd_ret_resp),
+      .crd_ret_last     (crd_ret_last),
+      .bbg_valid        (bbg_valid),
+      .bbg_ready        (bbg_ready),
+      .bbg_tag          (bbg_tag),
+      .bbg_ring         (bbg_ring),
+      .bbg_addr         (bbg_addr),
+      .bbg_dim          (bbg_dim),
+      .btk_valid        (btk_valid),
+      .btk_ready        (btk_ready),
+      .btk_tag          (btk_tag),
+      .btk_bag          (btk_bag),
+      .btk_pos          (btk_pos),
+      .btk_row          (btk_row),
+      .btk_scale        (btk_scale),
+      .btk_skip         (btk_skip),
+      .btk_bag_last     (btk_bag_last),
+      .btk_end          (btk_end),
+      .btk_cut          (btk_cut),
+      .ev_valid         (ext_ev_valid[EV_BXP]),
+      .ev_ready         (ext_ev_ready[EV_BXP]),
+      .ev_code          (ext_ev_code[EV_BXP*ERR_CODE_W+:ERR_CODE_W]),
+      .ev_tag           (ext_ev_tag[EV_BXP*TAG_W+:TAG_W]),
+      .ev_ring          (ext_ev_ring[EV_BXP*TID_W+:TID_W]),
+      .ev_bag           (ext_ev_bag[EV_BXP*BAG_W+:BAG_W]),
+      .ev_pos           (ext_ev_pos[EV_BXP*POS_W+:POS_W]),
+      .ev_fault         (ext_ev_fault[EV_BXP]),
+      .ev_zero          (ext_ev_zero[EV_BXP])
+  );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_PORTS-1:0] inv_ready;
-  wire [NUM_PORTS*FNC_CNT_W-1:0] fnc_passed;
-  wire [NUM_PORTS*FNC_CNT_W-1:0] fnc_delivered;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // GRADIENT SCATTER
+  emb_bwd u_bwd (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .bbg_valid        (bbg_valid),
+      .bbg_ready        (bbg_ready),
+      .bbg_tag          (bbg_tag),
+      .bbg_ring         (bbg_ring),
+      .bbg_addr         (bbg_addr),
+      .bbg_dim          (bbg_dim),
+      .btk_valid        (btk_valid),
+      .btk_ready        (btk_ready),
+      .btk_tag          (btk_tag),
+      .btk_bag          (btk_bag),
+      .btk_pos          (btk_pos),
+      .btk_row          (btk_row),
+      .btk_scale        (btk_scale),
+      .btk_skip         (btk_skip),
+      .btk_bag_last     (btk_bag_last),
+      .btk_end          (btk_end),
+      .btk_cut          (btk_cut),
+      .cq_cancel        (cq_cancel),
+      .bwd_tag_busy     (bwd_tag_busy),
+      .crd_req_valid    (bwd_crd_req_valid),
+      .crd_req_ready    (bwd_crd_req_ready),
+      .crd_req_addr     (bwd_crd_req_addr),
+      .crd_req_len      (bwd_crd_req_len),
+      .crd_req_id       (bwd_crd_req_id),
+      .crd_ret_valid    (bwd_crd_ret_valid),
+      .crd_ret_id       (crd_ret_id),
+      .crd_ret_data     (crd_ret_data),
+      .crd_ret_resp     (crd_ret_resp),
+      .crd_ret_last     (crd_ret_last),
+      .bop_valid        (bop_valid),
+      .bop_ready        (bop_ready),
+      .bop_head         (bop_head),
+      .bop_tag          (bop_tag),
+      .bop_row          (bop_row),
+      .bop_bag          (bop_bag),
+      .bop_pos          (bop_pos),
+      .bop_sumsq        (bop_sumsq),
+      .bop_data         (bop_data),
+      .bop_last         (bop_last),
+      .bop_end          (bop_end),
+      .ev_valid         (ext_ev_valid[EV_BWD]),
+      .ev_ready         (ext_ev_ready[EV_BWD]),
+      .ev_code          (ext_ev_code[EV_BWD*ERR_CODE_W+:ERR_CODE_W]),
+      .ev_tag           (ext_ev_tag[EV_BWD*TAG_W+:TAG_W]),
+      .ev_ring          (ext_ev_ring[EV_BWD*TID_W+:TID_W]),
+      .ev_bag           (ext_ev_bag[EV_BWD*BAG_W+:BAG_W]),
+      .ev_pos           (ext_ev_pos[EV_BWD*POS_W+:POS_W]),
+      .ev_fault         (ext_ev_fault[EV_BWD]),
+      .ev_zero          (ext_ev_zero[EV_BWD])
+  );
+
+  // OPTIMIZER
+  emb_opt u_opt (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .bdsp_valid       (bdsp_valid),
+      .bdsp_ready       (bdsp_ready),
+      .bdsp_tag         (bdsp_tag),
+      .bdsp_ring        (bdsp_ring),
+      .bdsp_cmd         (bdsp_cmd),
+      .bdsp_base        (bdsp_base),
+      .bdsp_dim         (bdsp_dim),
+      .bdsp_stride      (bdsp_stride),
+      .bdsp_fmt         (bdsp_fmt),
+      .bdsp_policy      (bdsp_policy),
+      .bdsp_version     (bdsp_version),
+      .cq_cancel        (cq_cancel),
+      .bop_valid        (bop_valid),
+      .bop_ready        (bop_ready),
+      .bop_head         (bop_head),
+      .bop_tag          (bop_tag),
+      .bop_row          (bop_row),
+      .bop_bag          (bop_bag),
+      .bop_pos          (bop_pos),
+      .bop_sumsq        (bop_sumsq),
+      .bop_data         (bop_data),
+      .bop_last         (bop_last),
+      .bop_end          (bop_end),
+      .orq_valid        (orq_valid),
+      .orq_ready        (orq_ready),
+      .orq_addr         (orq_addr),
+      .orq_beats        (orq_beats),
+      .orq_row_first    (orq_row_first),
+      .orq_row_last     (orq_row_last),
+      .orq_tag          (orq_tag),
+      .orq_entry        (orq_entry),
+      .orq_state        (orq_state),
+      .odl_valid        (odl_valid),
+      .odl_data         (odl_data),
+      .odl_entry        (odl_entry),
+      .odl_state        (odl_state),
+      .odl_first        (odl_first),
+      .odl_last         (odl_last),
+      .odl_offset       (odl_offset),
+      .odl_resp         (odl_resp),
+      .odl_cut          (odl_cut),
+      .odl_tag          (odl_tag),
+      .inv_valid        (inv_valid),
+      .inv_table        (inv_table),
+      .inv_version      (inv_version),
+      .inv_addr         (inv_addr),
+      .inv_bytes        (inv_bytes),
+      .inv_ready        (inv_ready),
+      .wfn_set_valid    (wfn_set_valid),
+      .wfn_set_entry    (wfn_set_entry),
+      .wfn_set_addr     (wfn_set_addr),
+      .wfn_clr_valid    (wfn_clr_valid),
+      .wfn_clr_entry    (wfn_clr_entry),
+      .fnc_passed       (fnc_passed),
+      .fnc_delivered    (fnc_delivered),
+      .opt_aw_push      (opt_aw_push),
+      .opt_aw_room      (opt_aw_room),
+      .opt_aw_addr      (opt_aw_addr),
+      .opt_aw_beats_a   (opt_aw_beats_a),
+      .opt_aw_beats_b   (opt_aw_beats_b),
+      .opt_aw_entry     (opt_aw_entry),
+      .opt_aw_final     (opt_aw_final),
+      .opt_w_push       (opt_w_push),
+      .opt_w_room       (opt_w_room),
+      .opt_w_data       (opt_w_data),
+      .opt_w_strb       (opt_w_strb),
+      .opt_w_last       (opt_w_last),
+      .opt_b_valid      (opt_b_valid),
+      .opt_b_entry      (opt_b_entry),
+      .opt_b_final      (opt_b_final),
+      .opt_b_err        (opt_b_err),
+      .opt_tag_busy     (opt_tag_busy),
+      .ev_valid         (ext_ev_valid[EV_OPT]),
+      .ev_ready         (ext_ev_ready[EV_OPT]),
+      .ev_code          (ext_ev_code[EV_OPT*ERR_CODE_W+:ERR_CODE_W]),
+      .ev_tag           (ext_ev_tag[EV_OPT*TAG_W+:TAG_W]),
+      .ev_ring          (ext_ev_ring[EV_OPT*TID_W+:TID_W]),
+      .ev_bag           (ext_ev_bag[EV_OPT*BAG_W+:BAG_W]),
+      .ev_pos           (ext_ev_pos[EV_OPT*POS_W+:POS_W]),
+      .ev_fault         (ext_ev_fault[EV_OPT]),
+      .ev_zero          (ext_ev_zero[EV_OPT])
+  );
+
+  // OPTIMIZER READ TIE-OFF
+  assign orq_ready  = {NUM_PORTS{1'b0}};
+  assign odl_valid  = {NUM_PORTS{1'b0}};
+  assign odl_data   = {NUM_PORTS * DATA_W{1'b0}};
+  assign odl_entry  = {NUM_PORTS * OPT_ENTRY_W{1'b0}};
+  assign odl_state  = {NUM_PORTS{1'b0}};
+  assign odl_first  = {NUM_PORTS{1'b0}};
+  assign odl_last   = {NUM_PORTS{1'b0}};
+  assign odl_offset = {NUM_PORTS * 6{1'b0}};
+  assign odl_resp   = {NUM_PORTS * 2{1'b0}};
+  assign odl_cut    = {NUM_PORTS{1'b0}};
+  assign odl_tag    = {NUM_PORTS * TAG_W{1'b0}};
 
   // PORT SLICES
   genvar port;
@@ -654,10 +945,10 @@ module emb_top (
           .ver_dead         (ver_dead),
           .sweep_wrap       (sweep_wrap[port]),
           .inv_valid        (inv_valid),
-          .inv_table        ({TABLE_W{1'b0}}),
-          .inv_version      ({VER_W{1'b0}}),
-          .inv_addr         ({ADDR_W{1'b0}}),
-          .inv_bytes        ({BAG_BYTES_W{1'b0}}),
+          .inv_table        (inv_table),
+          .inv_version      (inv_version),
+          .inv_addr         (inv_addr),
+          .inv_bytes        (inv_bytes),
           .inv_ready        (inv_ready[port]),
           .rc_hits          (rc_hits[port*32+:32]),
           .rc_misses        (rc_misses[port*32+:32]),
@@ -676,17 +967,6 @@ module emb_top (
   assign crd_ret_data  = slice_crd_ret_data[0+:DATA_W];
   assign crd_ret_resp  = slice_crd_ret_resp[0+:2];
   assign crd_ret_last  = slice_crd_ret_last[0];
-
-  // OPTIMIZER WRITES
-  // Held idle until the optimizer is wired in.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_PORTS-1:0] opt_aw_room;
-  wire [NUM_PORTS-1:0] opt_w_room;
-  wire [NUM_PORTS-1:0] opt_b_valid;
-  wire [NUM_PORTS*6-1:0] opt_b_entry;
-  wire [NUM_PORTS-1:0] opt_b_final;
-  wire [NUM_PORTS-1:0] opt_b_err;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // OUTPUT UNIT
   emb_out u_out (
@@ -717,18 +997,18 @@ module emb_top (
       .m_axis_tuser     (m_axis_tuser),
       .m_axis_tvalid    (m_axis_tvalid),
       .m_axis_tready    (m_axis_tready),
-      .opt_aw_push      ({NUM_PORTS{1'b0}}),
+      .opt_aw_push      (opt_aw_push),
       .opt_aw_room      (opt_aw_room),
-      .opt_aw_addr      ({(NUM_PORTS * ADDR_W) {1'b0}}),
-      .opt_aw_beats_a   ({(NUM_PORTS * AXI_LEN_W) {1'b0}}),
-      .opt_aw_beats_b   ({(NUM_PORTS * AXI_LEN_W) {1'b0}}),
-      .opt_aw_entry     ({(NUM_PORTS * 6) {1'b0}}),
-      .opt_aw_final     ({NUM_PORTS{1'b0}}),
-      .opt_w_push       ({NUM_PORTS{1'b0}}),
+      .opt_aw_addr      (opt_aw_addr),
+      .opt_aw_beats_a   (opt_aw_beats_a),
+      .opt_aw_beats_b   (opt_aw_beats_b),
+      .opt_aw_entry     (opt_aw_entry),
+      .opt_aw_final     (opt_aw_final),
+      .opt_w_push       (opt_w_push),
       .opt_w_room       (opt_w_room),
-      .opt_w_data       ({(NUM_PORTS * DATA_W) {1'b0}}),
-      .opt_w_strb       ({(NUM_PORTS * STRB_W) {1'b0}}),
-      .opt_w_last       ({NUM_PORTS{1'b0}}),
+      .opt_w_data       (opt_w_data),
+      .opt_w_strb       (opt_w_strb),
+      .opt_w_last       (opt_w_last),
       .opt_b_valid      (opt_b_valid),
       .opt_b_entry      (opt_b_entry),
       .opt_b_final      (opt_b_final),

@@ -279,7 +279,7 @@ localparam REG_CACHE_CNT   = 16'h00C0;    // + 0x10 x slice: hits, misses, merge
 
 // BACKWARD DISPATCH
 // 0 completes every backward command as UNSUPPORTED at dispatch, 1 dispatches it.
-localparam BWD_DISPATCH    = 0;
+localparam BWD_DISPATCH    = 1;
 
 // BACKWARD PATH
 localparam BXP_CTRL_ID_BASE = 48;     // control IDs 48..55, backward expander
