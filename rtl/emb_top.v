@@ -557,6 +557,17 @@ module emb_top (
   wire inv_valid = 1'b0;
 
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_PORTS-1:0] orq_ready;
+  wire [NUM_PORTS-1:0] odl_valid;
+  wire [NUM_PORTS*DATA_W-1:0] odl_data;
+  wire [NUM_PORTS*ORQ_ENTRY_W-1:0] odl_entry;
+  wire [NUM_PORTS-1:0] odl_state;
+  wire [NUM_PORTS-1:0] odl_first;
+  wire [NUM_PORTS-1:0] odl_last;
+  wire [NUM_PORTS*6-1:0] odl_offset;
+  wire [NUM_PORTS*2-1:0] odl_resp;
+  wire [NUM_PORTS-1:0] odl_cut;
+  wire [NUM_PORTS*TAG_W-1:0] odl_tag;
   wire [NUM_PORTS-1:0] inv_ready;
   wire [NUM_PORTS*FNC_CNT_W-1:0] fnc_passed;
   wire [NUM_PORTS*FNC_CNT_W-1:0] fnc_delivered;
@@ -663,6 +674,30 @@ module emb_top (
           .rc_misses        (rc_misses[port*32+:32]),
           .rc_merges        (rc_merges[port*32+:32]),
           .rc_bypass        (rc_bypass[port*32+:32]),
+          .orq_valid        (1'b0),
+          .orq_ready        (orq_ready[port]),
+          .orq_addr         ({ADDR_W{1'b0}}),
+          .orq_beats        ({PIECE_BEATS_W{1'b0}}),
+          .orq_row_first    (1'b0),
+          .orq_row_last     (1'b0),
+          .orq_tag          ({TAG_W{1'b0}}),
+          .orq_entry        ({ORQ_ENTRY_W{1'b0}}),
+          .orq_state        (1'b0),
+          .odl_valid        (odl_valid[port]),
+          .odl_data         (odl_data[port*DATA_W+:DATA_W]),
+          .odl_entry        (odl_entry[port*ORQ_ENTRY_W+:ORQ_ENTRY_W]),
+          .odl_state        (odl_state[port]),
+          .odl_first        (odl_first[port]),
+          .odl_last         (odl_last[port]),
+          .odl_offset       (odl_offset[port*6+:6]),
+          .odl_resp         (odl_resp[port*2+:2]),
+          .odl_cut          (odl_cut[port]),
+          .odl_tag          (odl_tag[port*TAG_W+:TAG_W]),
+          .wfn_set_valid    (1'b0),
+          .wfn_set_entry    ({ORQ_ENTRY_W{1'b0}}),
+          .wfn_set_addr     ({ADDR_W{1'b0}}),
+          .wfn_clr_valid    (1'b0),
+          .wfn_clr_entry    ({ORQ_ENTRY_W{1'b0}}),
           .fnc_passed       (fnc_passed[port*FNC_CNT_W+:FNC_CNT_W]),
           .fnc_delivered    (fnc_delivered[port*FNC_CNT_W+:FNC_CNT_W])
       );

@@ -88,6 +88,10 @@ localparam RC_VT           = NUM_TABLES * VERSIONS;
 localparam RC_VT_W         = TABLE_W + VER_W;
 localparam FNC_CNT_W       = 16;
 
+// OPTIMIZER READS THROUGH THE SLICES
+localparam ORQ_ENTRY_W     = 6;       // hazard table entry
+localparam ORQ_DEPTH       = 2;       // slice intake of optimizer pieces
+
 // OUTPUT BUFFER
 localparam OUT_WORDS       = 512;     // 512-bit words
 localparam OUT_ADDR_W      = 9;

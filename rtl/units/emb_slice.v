@@ -94,6 +94,30 @@ module emb_slice (
     rc_misses,
     rc_merges,
     rc_bypass,
+    orq_valid,
+    orq_ready,
+    orq_addr,
+    orq_beats,
+    orq_row_first,
+    orq_row_last,
+    orq_tag,
+    orq_entry,
+    orq_state,
+    odl_valid,
+    odl_data,
+    odl_entry,
+    odl_state,
+    odl_first,
+    odl_last,
+    odl_offset,
+    odl_resp,
+    odl_cut,
+    odl_tag,
+    wfn_set_valid,
+    wfn_set_entry,
+    wfn_set_addr,
+    wfn_clr_valid,
+    wfn_clr_entry,
     fnc_passed,
     fnc_delivered
 );
@@ -217,7 +241,33 @@ module emb_slice (
   output wire [31:0] rc_merges;
   output wire [31:0] rc_bypass;
 
-  // ROW FENCE COUNTERS
+  // OPTIMIZER READS
+  input wire orq_valid;
+  output wire orq_ready;
+  input wire [ADDR_W-1:0] orq_addr;
+  input wire [PIECE_BEATS_W-1:0] orq_beats;
+  input wire orq_row_first;
+  input wire orq_row_last;
+  input wire [TAG_W-1:0] orq_tag;
+  input wire [ORQ_ENTRY_W-1:0] orq_entry;
+  input wire orq_state;
+  output wire odl_valid;
+  output wire [DATA_W-1:0] odl_data;
+  output wire [ORQ_ENTRY_W-1:0] odl_entry;
+  output wire odl_state;
+  output wire odl_first;
+  output wire odl_last;
+  output wire [5:0] odl_offset;
+  output wire [1:0] odl_resp;
+  output wire odl_cut;
+  output wire [TAG_W-1:0] odl_tag;
+
+  // ROW FENCE
+  input wire wfn_set_valid;
+  input wire [ORQ_ENTRY_W-1:0] wfn_set_entry;
+  input wire [ADDR_W-1:0] wfn_set_addr;
+  input wire wfn_clr_valid;
+  input wire [ORQ_ENTRY_W-1:0] wfn_clr_entry;
   output wire [FNC_CNT_W-1:0] fnc_passed;
   output wire [FNC_CNT_W-1:0] fnc_delivered;
 
@@ -288,13 +338,28 @@ module emb_slice (
   wire [DATA_W-1:0] cwr_data;
   wire [1:0] cwr_resp;
 
-  // ROW FENCE
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The fence that reads the check is not built yet.
+  // ROW FENCE CHECK
   wire fnc_check_valid;
   wire [ADDR_W-1:0] fnc_check_addr;
+  wire fnc_stall;
+
+  // OPTIMIZER READS, TIED OFF
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ADDR_W+PIECE_BEATS_W+TAG_W+ORQ_ENTRY_W+4-1:0] orq_unused = {
+    orq_valid, orq_addr, orq_beats, orq_row_first, orq_row_last, orq_tag, orq_entry, orq_state
+  };
   /* verilator lint_on UNUSEDSIGNAL */
-  wire fnc_stall = 1'b0;
+  assign orq_ready  = 1'b0;
+  assign odl_valid  = 1'b0;
+  assign odl_data   = {DATA_W{1'b0}};
+  assign odl_entry  = {ORQ_ENTRY_W{1'b0}};
+  assign odl_state  = 1'b0;
+  assign odl_first  = 1'b0;
+  assign odl_last   = 1'b0;
+  assign odl_offset = 6'd0;
+  assign odl_resp   = 2'b00;
+  assign odl_cut    = 1'b0;
+  assign odl_tag    = {TAG_W{1'b0}};
 
   // DELIVERY
   wire dlv_valid;
@@ -465,6 +530,20 @@ module emb_slice (
       .fnc_stall      (fnc_stall),
       .fnc_passed     (fnc_passed),
       .fnc_delivered  (fnc_delivered)
+  );
+
+  // ROW FENCE
+  emb_fence u_fence (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wfn_set_valid  (wfn_set_valid),
+      .wfn_set_entry  (wfn_set_entry),
+      .wfn_set_addr   (wfn_set_addr),
+      .wfn_clr_valid  (wfn_clr_valid),
+      .wfn_clr_entry  (wfn_clr_entry),
+      .fnc_check_valid(fnc_check_valid),
+      .fnc_check_addr (fnc_check_addr),
+      .fnc_stall      (fnc_stall)
   );
 
   // ROW CACHE
