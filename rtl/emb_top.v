@@ -129,7 +129,6 @@ module emb_top (
 
   localparam NUM_EXT_EV = NUM_PORTS + 5;  // emb_idx, emb_out, the slices, then the backward units
   localparam FREE_W = ROB_ADDR_W + 1;
-  localparam OPT_ENTRY_W = 6;  // hazard table entry
   localparam EV_BXP = NUM_PORTS + 2;
   localparam EV_BWD = NUM_PORTS + 3;
   localparam EV_OPT = NUM_PORTS + 4;
@@ -355,8 +354,6 @@ module emb_top (
   wire                              bop_end;
 
   // OPTIMIZER READS THROUGH THE SLICES
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The slices do not take optimizer reads or fence updates yet.
   wire [NUM_PORTS-1:0]              orq_valid;
   wire [NUM_PORTS-1:0]              orq_ready;
   wire [NUM_PORTS*ADDR_W-1:0]       orq_addr;
@@ -364,17 +361,16 @@ module emb_top (
   wire [NUM_PORTS-1:0]              orq_row_first;
   wire [NUM_PORTS-1:0]              orq_row_last;
   wire [NUM_PORTS*TAG_W-1:0]        orq_tag;
-  wire [NUM_PORTS*OPT_ENTRY_W-1:0]  orq_entry;
+  wire [NUM_PORTS*ORQ_ENTRY_W-1:0]  orq_entry;
   wire [NUM_PORTS-1:0]              orq_state;
   wire                              wfn_set_valid;
-  wire [OPT_ENTRY_W-1:0]            wfn_set_entry;
+  wire [ORQ_ENTRY_W-1:0]            wfn_set_entry;
   wire [ADDR_W-1:0]                 wfn_set_addr;
   wire                              wfn_clr_valid;
-  wire [OPT_ENTRY_W-1:0]            wfn_clr_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ORQ_ENTRY_W-1:0]            wfn_clr_entry;
   wire [NUM_PORTS-1:0]              odl_valid;
   wire [NUM_PORTS*DATA_W-1:0]       odl_data;
-  wire [NUM_PORTS*OPT_ENTRY_W-1:0]  odl_entry;
+  wire [NUM_PORTS*ORQ_ENTRY_W-1:0]  odl_entry;
   wire [NUM_PORTS-1:0]              odl_state;
   wire [NUM_PORTS-1:0]              odl_first;
   wire [NUM_PORTS-1:0]              odl_last;
@@ -399,7 +395,7 @@ module emb_top (
   wire [NUM_PORTS*ADDR_W-1:0]       opt_aw_addr;
   wire [NUM_PORTS*AXI_LEN_W-1:0]    opt_aw_beats_a;
   wire [NUM_PORTS*AXI_LEN_W-1:0]    opt_aw_beats_b;
-  wire [NUM_PORTS*OPT_ENTRY_W-1:0]  opt_aw_entry;
+  wire [NUM_PORTS*ORQ_ENTRY_W-1:0]  opt_aw_entry;
   wire [NUM_PORTS-1:0]              opt_aw_final;
   wire [NUM_PORTS-1:0]              opt_w_push;
   wire [NUM_PORTS-1:0]              opt_w_room;
@@ -407,7 +403,7 @@ module emb_top (
   wire [NUM_PORTS*STRB_W-1:0]       opt_w_strb;
   wire [NUM_PORTS-1:0]              opt_w_last;
   wire [NUM_PORTS-1:0]              opt_b_valid;
-  wire [NUM_PORTS*OPT_ENTRY_W-1:0]  opt_b_entry;
+  wire [NUM_PORTS*ORQ_ENTRY_W-1:0]  opt_b_entry;
   wire [NUM_PORTS-1:0]              opt_b_final;
   wire [NUM_PORTS-1:0]              opt_b_err;
 
@@ -840,19 +836,6 @@ module emb_top (
       .ev_zero          (ext_ev_zero[EV_OPT])
   );
 
-  // OPTIMIZER READ TIE-OFF
-  assign orq_ready  = {NUM_PORTS{1'b0}};
-  assign odl_valid  = {NUM_PORTS{1'b0}};
-  assign odl_data   = {NUM_PORTS * DATA_W{1'b0}};
-  assign odl_entry  = {NUM_PORTS * OPT_ENTRY_W{1'b0}};
-  assign odl_state  = {NUM_PORTS{1'b0}};
-  assign odl_first  = {NUM_PORTS{1'b0}};
-  assign odl_last   = {NUM_PORTS{1'b0}};
-  assign odl_offset = {NUM_PORTS * 6{1'b0}};
-  assign odl_resp   = {NUM_PORTS * 2{1'b0}};
-  assign odl_cut    = {NUM_PORTS{1'b0}};
-  assign odl_tag    = {NUM_PORTS * TAG_W{1'b0}};
-
   // PORT SLICES
   genvar port;
   generate
@@ -954,6 +937,30 @@ module emb_top (
           .rc_misses        (rc_misses[port*32+:32]),
           .rc_merges        (rc_merges[port*32+:32]),
           .rc_bypass        (rc_bypass[port*32+:32]),
+          .orq_valid        (orq_valid[port]),
+          .orq_ready        (orq_ready[port]),
+          .orq_addr         (orq_addr[port*ADDR_W+:ADDR_W]),
+          .orq_beats        (orq_beats[port*PIECE_BEATS_W+:PIECE_BEATS_W]),
+          .orq_row_first    (orq_row_first[port]),
+          .orq_row_last     (orq_row_last[port]),
+          .orq_tag          (orq_tag[port*TAG_W+:TAG_W]),
+          .orq_entry        (orq_entry[port*ORQ_ENTRY_W+:ORQ_ENTRY_W]),
+          .orq_state        (orq_state[port]),
+          .odl_valid        (odl_valid[port]),
+          .odl_data         (odl_data[port*DATA_W+:DATA_W]),
+          .odl_entry        (odl_entry[port*ORQ_ENTRY_W+:ORQ_ENTRY_W]),
+          .odl_state        (odl_state[port]),
+          .odl_first        (odl_first[port]),
+          .odl_last         (odl_last[port]),
+          .odl_offset       (odl_offset[port*6+:6]),
+          .odl_resp         (odl_resp[port*2+:2]),
+          .odl_cut          (odl_cut[port]),
+          .odl_tag          (odl_tag[port*TAG_W+:TAG_W]),
+          .wfn_set_valid    (wfn_set_valid),
+          .wfn_set_entry    (wfn_set_entry),
+          .wfn_set_addr     (wfn_set_addr),
+          .wfn_clr_valid    (wfn_clr_valid),
+          .wfn_clr_entry    (wfn_clr_entry),
           .fnc_passed       (fnc_passed[port*FNC_CNT_W+:FNC_CNT_W]),
           .fnc_delivered    (fnc_delivered[port*FNC_CNT_W+:FNC_CNT_W])
       );
