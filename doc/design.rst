@@ -9,22 +9,35 @@ and expands bags. A bag is fetched and reduced entirely inside one slice
 independent in-order pipeline of ``LANES`` FP32 lanes, and only ``emb_out``
 merges the slices.
 
+Backward jobs leave ``emb_cq`` on their own dispatch port to the backward
+expander ``emb_bxp``. It feeds ``emb_bwd``, which reads the pooled gradients
+and combines duplicate rows, and ``emb_opt`` applies each combined row by
+read-modify-write. The row and state reads go through the ROB of a slice, and
+the writes through the write engine of ``emb_out`` on the same port.
+
 .. code-block:: text
 
    APB --> emb_csr <--> emb_tdt (descriptors, versions, epochs)
               |             |
    rings --> emb_cq ---> emb_idx --(tokens, steered by bag)--> slice p = 0..P-1
-   (control reads via      |                                   emb_rd, emb_rc --> AXI AR/R
-    port 0)                |                                     |
-                           |                                   emb_rob (512 beats, in order)
-                           |                                     |
-                           |                                   emb_deq --> emb_red
-                           |                                                  |
-                           +--(bag reservations)--> emb_out <--(output words)-+
-                                                    stream, AXI AW/W/B, completions
+   (control reads via   |   |                                  emb_rd, emb_rc --> AXI AR/R
+    port 0)             |   |                                    |
+                        |   |                                  emb_rob (512 beats, in order)
+                        |   |                                    |            \
+                        |   |                                  emb_deq --> emb_red   \ rows, state
+                        |   |                                                 |       |
+                        |   +--(bag reservations)--> emb_out <--(words)-------+       |
+                        |                            stream, AXI AW/W/B, completions  |
+                        |                               ^ row and state writes        |
+                        |                               |                             |
+                        +--> emb_bxp --> emb_bwd --> emb_opt <------------------------+
+                             (tokens)    (gradients,  (hazard table, SGD, Adagrad,
+                                          combining)   invalidation, row fence)
 
 The row cache ``emb_rc`` of each slice sits between the ROB allocation and
-the AR issue of ``emb_rd``.
+the AR issue of ``emb_rd``. ``emb_opt`` invalidates a row's lines in every
+slice before it writes the row, and the row fence ``emb_fence`` in each slice
+holds a forward row whose update is being written.
 
 Conventions
 -----------
@@ -245,11 +258,11 @@ bit is high for a tag that has no job.
 Control reads
 -------------
 
-Commands, offsets, indices and weights are read through port 0 with AXI IDs
-0xC0 to 0xFF. ``emb_cq`` uses control IDs 0 to 7 and ``emb_idx`` 8 to 47.
-IDs 48 to 63 are left to the backward units.
-``emb_crd_arb`` merges the two requesters into ``emb_rd`` of port 0 and
-returns each beat to the owner of its ID. The requester reserves room for
+Commands, offsets, indices, weights and gradients are read through port 0
+with AXI IDs 0xC0 to 0xFF. ``emb_cq`` uses control IDs 0 to 7, ``emb_idx`` 8
+to 47, ``emb_bxp`` 48 to 55 and ``emb_bwd`` 56 to 63. ``emb_crd_arb`` merges
+the four requesters into ``emb_rd`` of port 0 and returns each beat to the
+owner of its ID. The requester reserves room for
 the whole burst before it asks, so returns have no ready.
 
 .. list-table::
@@ -558,7 +571,9 @@ Every source of an error record drives one event port into ``emb_csr``,
 which adds the ring, table and cookie from the job table and keeps the log.
 ``emb_cq`` watches the same accepted events to count zero rows and to fault
 jobs. Sources, in the order of the flat vectors: 0 ``emb_cq``, 1
-``emb_idx``, 2 ``emb_out``, then one per slice.
+``emb_idx``, 2 ``emb_out``, one per slice, then ``emb_bxp``, ``emb_bwd`` and
+``emb_opt``. ``emb_top`` numbers the sources outside the control plane from
+0, so ``emb_bxp`` is its source ``NUM_PORTS + 2``.
 
 .. list-table::
    :header-rows: 1
@@ -611,22 +626,32 @@ gives the pipeline that keeps them.
 Backward path interfaces
 ------------------------
 
-The backward units are built and tested on their own, and ``emb_top`` does
-not connect them yet. Their boundaries are fixed so that the forward units
-leave room for them.
+``emb_top`` connects the backward units as follows. The signal lists are in
+the unit sections.
 
-* The backward expander ``emb_bxp`` is separate from ``emb_idx``. It sends
-  tokens (tag, bag, row index, weight or ``1 / n``) in batch order to
-  ``emb_bwd``.
+* ``emb_cq`` offers a backward job on ``bdsp_*`` to ``emb_bxp``, and
+  ``emb_opt`` snoops the same handshake for the job's optimizer fields.
+  ``emb_bxp`` reports the job's end on ``bxp_done_*``, and ``bxp_tag_busy``,
+  ``bwd_tag_busy`` and ``opt_tag_busy`` join the other busy vectors of the
+  retire rule.
+* ``emb_bxp`` sends tokens (tag, bag, row index, weight or ``1 / n``) in
+  batch order to ``emb_bwd`` on ``btk_*``, and each bag's gradient address on
+  ``bbg_*``.
 * ``emb_bwd`` reads each bag's pooled gradient through the control read port,
   combines duplicate rows in a CAM-indexed store, and sends each segment's
-  distinct rows in first-occurrence order to ``emb_opt`` with the combined
-  gradient and, for Adagrad, its sum of squares.
-* ``emb_opt`` admits a row through its 64-entry hazard table, reads the row
-  and the Adagrad state word through a slice chosen by a hash of the row
-  (the ROB of that slice, tokens of kind ROW), and writes the result through
-  ``emb_out``'s write engine of the same port with byte strobes. A row whose
-  read had an error is not written.
+  distinct rows in first-occurrence order to ``emb_opt`` on ``bop_*`` with
+  the combined gradient and its sum of squares.
+* ``emb_opt`` admits a row through its 64-entry hazard table and reads the
+  row, and the Adagrad state word, through the slice chosen by a hash of the
+  row (``orq_*`` and ``odl_*``, one set per slice). It invalidates the row in
+  every slice (``inv_*`` broadcast, ``inv_ready`` per slice), sets and clears
+  the row fence (``wfn_*`` broadcast, ``fnc_passed`` and ``fnc_delivered``
+  per slice), and writes through ``emb_out`` on the port that read the row
+  (``opt_aw_*``, ``opt_w_*``, ``opt_b_*``). A row whose read had an error is
+  not written.
+* ``emb_tdt`` gives the slices ``bwd_busy`` and ``bwd_start_*`` from the
+  backward dispatch, so that no fill of an older backward generation is
+  installed.
 
 Units
 -----
