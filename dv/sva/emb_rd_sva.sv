@@ -19,6 +19,19 @@ module emb_rd_sva #(
     input logic sreq_bag_first,
     input logic sreq_bag_last,
     input logic [9:0] slc_free_beats,
+    input logic orq_valid,
+    input logic orq_ready,
+    input logic [47:0] orq_addr,
+    input logic [3:0] orq_beats,
+    input logic orq_row_first,
+    input logic orq_row_last,
+    input logic [3:0] orq_tag,
+    input logic orq_state,
+    input logic alc_opt,
+    input logic alc_first,
+    input logic lkp_nocache,
+    input logic fnc_check_valid,
+    input logic fnc_stall,
     input logic [15:0] cq_cancel,
     input logic [15:0] rd_tag_busy,
     input logic [7:0] m_axi_arid,
@@ -67,6 +80,8 @@ module emb_rd_sva #(
   assert property (!init_done |-> !m_axi_rready);
   a_no_sreq_before_init :
   assert property (!init_done |-> !sreq_ready);
+  a_no_orq_before_init :
+  assert property (!init_done |-> !orq_ready);
 
   // AR CHANNEL
   a_ar_stable :
@@ -87,6 +102,22 @@ module emb_rd_sva #(
   assert property (sreq_valid && sreq_kind == 2'd0 |-> sreq_beats != 0 && sreq_beats <= 4'(PIECE_BEATS));
   a_sreq_token_one_piece :
   assert property (sreq_valid && sreq_kind != 2'd0 |-> sreq_row_last && !sreq_row_open_q);
+
+  // OPTIMIZER READ INPUT
+  a_orq_stable :
+  assert property (orq_valid && !orq_ready |=> orq_valid && $stable(
+      {orq_addr, orq_beats, orq_row_first, orq_row_last, orq_tag, orq_state}
+  ));
+  a_orq_beats :
+  assert property (orq_valid |-> orq_beats != 0 && orq_beats <= 4'(PIECE_BEATS));
+  a_orq_state_one_beat :
+  assert property (orq_valid && orq_state |-> orq_beats == 1 && orq_row_first && orq_row_last);
+
+  // OPTIMIZER ROWS AND THE FENCE
+  a_opt_skips_cache :
+  assert property (alc_valid |-> lkp_nocache == alc_opt);
+  a_fenced_row_held :
+  assert property (alc_valid && !alc_opt && alc_first && fnc_check_valid |-> !fnc_stall);
 
   // QUEUES
   a_lookup_ready :
@@ -138,7 +169,8 @@ module emb_rd_sva #(
   logic [15:0] busy_model;
   always_comb begin
     for (int t = 0; t < 16; t++) begin
-      busy_model[t] = (busy_rows[t] != 0) || (sreq_valid && sreq_ready && !sreq_row_open_q && sreq_tag == 4'(t));
+      busy_model[t] = (busy_rows[t] != 0) || (sreq_valid && sreq_ready && !sreq_row_open_q && sreq_tag == 4'(t))
+                    || (orq_valid && orq_ready && orq_row_first && orq_tag == 4'(t));
     end
   end
   always_ff @(posedge clk or negedge rst_n) begin
@@ -148,6 +180,7 @@ module emb_rd_sva #(
       for (int t = 0; t < 16; t++) begin
         busy_rows[t] <= busy_rows[t]
                       + ((sreq_valid && sreq_ready && !sreq_row_open_q && sreq_tag == 4'(t)) ? 1 : 0)
+                      + ((orq_valid && orq_ready && orq_row_first && orq_tag == 4'(t)) ? 1 : 0)
                       - ((rel_valid && rel_tag == 4'(t)) ? 1 : 0);
       end
     end
@@ -180,6 +213,19 @@ bind emb_rd emb_rd_sva #(
     .sreq_bag_first(sreq_bag_first),
     .sreq_bag_last(sreq_bag_last),
     .slc_free_beats(slc_free_beats),
+    .orq_valid(orq_valid),
+    .orq_ready(orq_ready),
+    .orq_addr(orq_addr),
+    .orq_beats(orq_beats),
+    .orq_row_first(orq_row_first),
+    .orq_row_last(orq_row_last),
+    .orq_tag(orq_tag),
+    .orq_state(orq_state),
+    .alc_opt(alc_opt),
+    .alc_first(alc_first),
+    .lkp_nocache(lkp_nocache),
+    .fnc_check_valid(fnc_check_valid),
+    .fnc_stall(fnc_stall),
     .cq_cancel(cq_cancel),
     .rd_tag_busy(rd_tag_busy),
     .m_axi_arid(m_axi_arid),

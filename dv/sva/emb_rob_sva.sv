@@ -26,6 +26,7 @@ module emb_rob_sva #(
     input logic rq_inflight_q,
     input logic out_in_ready,
     input logic s1_valid_q,
+    input logic s1_opt_q,
     input logic emit_read,
     input logic emit_token,
     input logic dlv_valid,
@@ -41,6 +42,12 @@ module emb_rob_sva #(
     input logic dlv_bag_last,
     input logic [31:0] dlv_weight,
     input logic [63:0] dlv_data_low,
+    input logic odl_valid,
+    input logic odl_first,
+    input logic odl_last,
+    input logic [1:0] odl_resp,
+    input logic odl_cut,
+    input logic [63:0] odl_data_low,
     input logic ev_valid,
     input logic ev_ready,
     input logic [7:0] ev_code
@@ -68,7 +75,7 @@ module emb_rob_sva #(
   a_head_room :
   assert property (rq_inflight_q |-> head_in_ready);
   a_out_room :
-  assert property (s1_valid_q |-> out_in_ready);
+  assert property (s1_valid_q && !s1_opt_q |-> out_in_ready);
 
   // DELIVERY HANDSHAKE
   a_dlv_stable :
@@ -79,6 +86,19 @@ module emb_rob_sva #(
   assert property (dlv_valid && dlv_cut |-> dlv_kind == 2'd1);
   a_dlv_meta_row :
   assert property (dlv_valid && dlv_meta |-> dlv_kind == 2'd0 && !dlv_row_first && !dlv_row_last);
+  // OPTIMIZER DELIVERY
+  a_odl_cut_slverr :
+  assert property (odl_valid && odl_cut |-> odl_resp == 2'd2 && odl_first && odl_last);
+  a_odl_failed_one_item :
+  assert property (odl_valid && odl_resp != 2'd0 |-> odl_first && odl_last && odl_data_low == '0);
+  logic odl_open_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) odl_open_q <= 1'b0;
+    else if (odl_valid) odl_open_q <= !odl_last;
+  end
+
+  a_odl_first_opens :
+  assert property (odl_valid |-> odl_first == !odl_open_q);
   a_ev_stable :
   assert property (ev_valid && !ev_ready |=> ev_valid && $stable(ev_code));
   a_ev_code :
@@ -204,6 +224,7 @@ bind emb_rob emb_rob_sva #(
     .rq_inflight_q(rq_inflight_q),
     .out_in_ready(out_in_ready),
     .s1_valid_q(s1_valid_q),
+    .s1_opt_q(s1_opt_q),
     .emit_read(emit_read),
     .emit_token(emit_token),
     .dlv_valid(dlv_valid),
@@ -219,6 +240,12 @@ bind emb_rob emb_rob_sva #(
     .dlv_bag_last(dlv_bag_last),
     .dlv_weight(dlv_weight),
     .dlv_data_low(dlv_data[63:0]),
+    .odl_valid(odl_valid),
+    .odl_first(odl_first),
+    .odl_last(odl_last),
+    .odl_resp(odl_resp),
+    .odl_cut(odl_cut),
+    .odl_data_low(odl_data[63:0]),
     .ev_valid(ev_valid),
     .ev_ready(ev_ready),
     .ev_code(ev_code)

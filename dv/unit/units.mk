@@ -20,7 +20,7 @@ UNIT_LEAVES = rtl/common/*.v rtl/fp/*.v
 RED_SOURCES = $(UNIT_LEAVES) rtl/units/emb_red*.v $(wildcard dv/sva/emb_red_sva.sv) \
 	dv/unit/red/red_tb.sv dv/unit/red/red_ref.c dv/model/emb_num.c
 
-ROB_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rd.v rtl/units/emb_rob*.v rtl/units/emb_rc*.v \
+ROB_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rd.v rtl/units/emb_rob*.v rtl/units/emb_rc*.v rtl/units/emb_fence.v \
 	$(wildcard dv/sva/emb_rd_sva.sv dv/sva/emb_rob_sva.sv) dv/unit/rob/rob_tb.sv
 
 RC_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rc*.v $(wildcard dv/sva/emb_rc_sva.sv) dv/unit/rc/rc_tb.sv

@@ -12,6 +12,7 @@ module emb_rc (
     lkp_table,
     lkp_version,
     lkp_class,
+    lkp_nocache,
     iss_valid,
     iss_pop,
     iss_addr,
@@ -78,6 +79,7 @@ module emb_rc (
   input wire [TABLE_W-1:0] lkp_table;
   input wire [VER_W-1:0] lkp_version;
   input wire [CLASS_W-1:0] lkp_class;
+  input wire lkp_nocache;  // optimizer read: no hit, merge, allocation or count
 
   // ISSUE QUEUE HEAD
   output wire iss_valid;
@@ -169,7 +171,7 @@ module emb_rc (
   wire [TABLE_W-1:0] inst_table;
   wire [VER_W-1:0] inst_version;
   wire [RC_SECTORS-1:0] inst_sectors;
-  wire inst_take = inst_valid && !inv_busy_q && (inst_urgent || !lkp_valid);
+  wire inst_take = inst_valid && !inv_busy_q && (inst_urgent || !lkp_valid || lkp_nocache);
 
   // RESERVATIONS
   reg c_look_q;
@@ -185,7 +187,7 @@ module emb_rc (
   wire [RC_LBEAT_W-1:0] lkp_lb0;
   wire [RC_LBEAT_W-1:0] lkp_lb1;
   wire [RC_SET_W-1:0] t_set = inst_take ? inst_set : (inv_busy_q ? inv_line_q[RC_SET_W-1:0] : lkp_line[RC_SET_W-1:0]);
-  wire t_read = lkp_valid || inv_busy_q;
+  wire t_read = (lkp_valid && !lkp_nocache) || inv_busy_q;
   wire q_hit;
   wire [RC_MSHR_W-1:0] q_idx;
 
@@ -224,6 +226,7 @@ module emb_rc (
   // C STAGE REGISTERS
   reg c_inv_q;
   reg c_inv_last_q;
+  reg c_nocache_q;
   reg [RC_LINE_ADDR_W-1:0] c_line_q;
   reg [TABLE_W-1:0] c_table_q;
   reg [VER_W-1:0] c_version_q;
@@ -243,6 +246,7 @@ module emb_rc (
       c_look_q     <= 1'b0;
       c_inv_q      <= 1'b0;
       c_inv_last_q <= 1'b0;
+      c_nocache_q  <= 1'b0;
       c_line_q     <= {RC_LINE_ADDR_W{1'b0}};
       c_table_q    <= {TABLE_W{1'b0}};
       c_version_q  <= {VER_W{1'b0}};
@@ -258,6 +262,7 @@ module emb_rc (
       c_qidx_q     <= {RC_MSHR_W{1'b0}};
     end else begin
       c_look_q     <= lkp_valid;
+      c_nocache_q  <= lkp_valid && lkp_nocache;
       c_inv_q      <= inv_busy_q;
       c_inv_last_q <= inv_last;
       if (inv_busy_q) begin
@@ -382,10 +387,11 @@ module emb_rc (
   wire [RC_WAY_W-1:0] victim = c_pres_any ? c_pres_way : (c_ptr + ((|c_empty) ? c_empty_off : c_elig_off));
 
   // C STAGE: DECISION
-  wire o_hit = c_look_q && c_hit;
-  wire o_merge = c_look_q && !c_hit && live_match && cand_covers && merge_free && !bwd_blocked
+  wire c_cached = c_look_q && !c_nocache_q;
+  wire o_hit = c_cached && c_hit;
+  wire o_merge = c_cached && !c_hit && live_match && cand_covers && merge_free && !bwd_blocked
                  && !cand_cancelled;
-  wire o_alloc = c_look_q && !c_hit && !live_match && !bwd_blocked && (|c_whole) && free_any && victim_ok;
+  wire o_alloc = c_cached && !c_hit && !live_match && !bwd_blocked && (|c_whole) && free_any && victim_ok;
   wire o_bypass = c_look_q && !o_hit && !o_merge && !o_alloc;
   wire o_issue = o_alloc || o_bypass;
   wire [CACHE_WAYS-1:0] c_inv_ways = c_inv_q ? c_tmatch : {CACHE_WAYS{1'b0}};
@@ -693,7 +699,7 @@ module emb_rc (
       rc_hits   <= rc_hits + {31'd0, o_hit};
       rc_misses <= rc_misses + {31'd0, o_alloc};
       rc_merges <= rc_merges + {31'd0, o_merge};
-      rc_bypass <= rc_bypass + {31'd0, o_bypass};
+      rc_bypass <= rc_bypass + {31'd0, o_bypass && !c_nocache_q};
     end
   end
 

@@ -20,6 +20,15 @@ module emb_rd (
     sreq_version,
     sreq_class,
     slc_free_beats,
+    orq_valid,
+    orq_ready,
+    orq_addr,
+    orq_beats,
+    orq_row_first,
+    orq_row_last,
+    orq_tag,
+    orq_entry,
+    orq_state,
     cq_cancel,
     cq_cancel_abort,
     rd_tag_busy,
@@ -64,6 +73,9 @@ module emb_rd (
     alc_weight,
     alc_pos,
     alc_flags,
+    alc_opt,
+    alc_entry,
+    alc_state,
     alc_start,
     alc_row,
     rob_free_beats,
@@ -90,6 +102,7 @@ module emb_rd (
     lkp_table,
     lkp_version,
     lkp_class,
+    lkp_nocache,
     iss_valid,
     iss_pop,
     iss_addr,
@@ -134,6 +147,8 @@ module emb_rd (
   localparam TOK_DEPTH = 32;  // a whole bag of one-piece rows
   localparam TOK_ADDR_W = 5;
   localparam CTRL_PORT = (PORT_INDEX == 0);
+  localparam ORQ_W = ADDR_W + PIECE_BEATS_W + 1 + TAG_W + ORQ_ENTRY_W + 1;
+  localparam ORQ_ADDR_W = 1;
 
   input wire clk;
   input wire rst_n;
@@ -157,6 +172,19 @@ module emb_rd (
   input wire [VER_W-1:0] sreq_version;
   input wire [CLASS_W-1:0] sreq_class;
   output reg [FREE_W-1:0] slc_free_beats;
+
+  // OPTIMIZER READS
+  input wire orq_valid;
+  output wire orq_ready;
+  input wire [ADDR_W-1:0] orq_addr;
+  input wire [PIECE_BEATS_W-1:0] orq_beats;
+  input wire orq_row_first;
+  input wire orq_row_last;
+  input wire [TAG_W-1:0] orq_tag;
+  input wire [ORQ_ENTRY_W-1:0] orq_entry;
+  input wire orq_state;
+
+  // JOB STATUS
   input wire [NUM_TAGS-1:0] cq_cancel;
   input wire [NUM_TAGS-1:0] cq_cancel_abort;
   output wire [NUM_TAGS-1:0] rd_tag_busy;
@@ -207,6 +235,9 @@ module emb_rd (
   output wire [31:0] alc_weight;
   output wire [POS_W-1:0] alc_pos;
   output wire [BFLAG_W-1:0] alc_flags;
+  output wire alc_opt;
+  output wire [ORQ_ENTRY_W-1:0] alc_entry;
+  output wire alc_state;
   input wire [ROB_ADDR_W-1:0] alc_start;
   input wire [ROW_W-1:0] alc_row;
   input wire [FREE_W-1:0] rob_free_beats;
@@ -241,6 +272,7 @@ module emb_rd (
   output wire [TABLE_W-1:0] lkp_table;
   output wire [VER_W-1:0] lkp_version;
   output wire [CLASS_W-1:0] lkp_class;
+  output wire lkp_nocache;
 
   // CACHE ISSUE QUEUE
   input wire iss_valid;
@@ -282,6 +314,7 @@ module emb_rd (
   // The free ID list holds every ID, so it never fills.
   wire fid_in_ready;
   wire [AXI_ID_W:0] fid_level;
+  wire [ORQ_ADDR_W:0] oq_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // TOKEN INTAKE
@@ -359,48 +392,110 @@ module emb_rd (
     end
   end
 
-  // ROB ALLOCATION
-  reg  rd_alc_open_q;  // a row has pieces allocated and its last piece is still to come
+  // OPTIMIZER INTAKE
+  wire orq_take = orq_valid && orq_ready;
+  wire oq_in_ready;
+  wire oq_valid;
+  wire oq_pop;
+  wire [ORQ_W-1:0] oq_data;
+  wire [ADDR_W-1:0] oq_addr;
+  wire [PIECE_BEATS_W-1:0] oq_beats;
+  wire oq_row_last;
+  wire [TAG_W-1:0] oq_tag;
+  wire [ORQ_ENTRY_W-1:0] oq_entry;
+  wire oq_state;
+
+  assign orq_ready = oq_in_ready && init_done;
+
+  emb_fifo #(
+      .WIDTH (ORQ_W),
+      .DEPTH (ORQ_DEPTH),
+      .ADDR_W(ORQ_ADDR_W)
+  ) u_orq_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (orq_take),
+      .in_ready (oq_in_ready),
+      .in_data  ({orq_addr, orq_beats, orq_row_last, orq_tag, orq_entry, orq_state}),
+      .out_valid(oq_valid),
+      .out_ready(oq_pop),
+      .out_data (oq_data),
+      .level    (oq_level)
+  );
+
+  assign {oq_addr, oq_beats, oq_row_last, oq_tag, oq_entry, oq_state} = oq_data;
+
+  // SOURCE SELECT
+  // Forward rows and optimizer reads take turns row by row. A forward row held
+  // by the fence never blocks optimizer reads, because the write that clears it
+  // may wait for one of them.
+  reg rd_alc_open_q;  // a row has pieces allocated and its last piece is still to come
+  reg rd_alc_opt_q;  // the open row is an optimizer read
+  reg rd_opt_turn_q;  // the last row started was forward, so an optimizer read goes next
   wire tok_is_row = (tok_kind == KIND_ROW);
-  wire alc_beats_ok = ({{(FREE_W - PIECE_BEATS_W) {1'b0}}, tok_beats} <= rob_free_beats);
+  wire fwd_fenced = fnc_check_valid && fnc_stall;
+  wire fwd_want = tok_valid && !fwd_fenced;
+  wire sel_opt = rd_alc_open_q ? rd_alc_opt_q : (oq_valid && (!fwd_want || rd_opt_turn_q));
+  wire sel_valid = sel_opt ? oq_valid : tok_valid;
+  wire sel_is_row = sel_opt || tok_is_row;
+  wire [ADDR_W-1:0] sel_addr = sel_opt ? oq_addr : tok_addr;
+  wire [PIECE_BEATS_W-1:0] sel_beats = sel_opt ? oq_beats : tok_beats;
+  wire sel_row_last = sel_opt ? oq_row_last : tok_row_last;
+  wire [TAG_W-1:0] sel_tag = sel_opt ? oq_tag : tok_tag;
+
+  // ROB ALLOCATION
+  wire alc_beats_ok = ({{(FREE_W - PIECE_BEATS_W) {1'b0}}, sel_beats} <= rob_free_beats);
   wire alc_rows_ok = rd_alc_open_q || (rob_free_rows != {(ROW_W + 1) {1'b0}});
 
-  // The fence is asked once per row, at its first piece.
+  // The fence is asked once per forward row, at its first piece.
   assign fnc_check_valid = tok_valid && tok_is_row && !rd_alc_open_q;
   assign fnc_check_addr = tok_addr;
 
-  assign alc_valid = tok_valid && alc_rows_ok
-                     && (!tok_is_row || (alc_beats_ok && lkp_ready && !(fnc_check_valid && fnc_stall)));
-  assign tok_pop = alc_valid;
-  assign alc_kind = tok_kind;
+  assign alc_valid = sel_valid && alc_rows_ok && (sel_opt || !fwd_fenced)
+                     && (!sel_is_row || (alc_beats_ok && lkp_ready));
+  assign tok_pop = alc_valid && !sel_opt;
+  assign oq_pop = alc_valid && sel_opt;
+  assign alc_kind = sel_opt ? KIND_ROW : tok_kind;
   assign alc_first = !rd_alc_open_q;
-  assign alc_last = tok_row_last || !tok_is_row;
-  assign alc_beats = tok_is_row ? tok_beats : {PIECE_BEATS_W{1'b0}};
-  assign alc_offset = {{(6 - BEAT_SHIFT) {1'b0}}, tok_addr[BEAT_SHIFT-1:0]};
-  assign alc_tag = tok_tag;
+  assign alc_last = sel_row_last || !sel_is_row;
+  assign alc_beats = sel_is_row ? sel_beats : {PIECE_BEATS_W{1'b0}};
+  assign alc_offset = {{(6 - BEAT_SHIFT) {1'b0}}, sel_addr[BEAT_SHIFT-1:0]};
+  assign alc_tag = sel_tag;
   assign alc_slot = tok_slot;
   assign alc_bag_first = tok_bag_first;
   assign alc_bag_last = tok_bag_last;
   assign alc_weight = tok_weight;
   assign alc_pos = tok_pos;
   assign alc_flags = tok_flags;
-  assign rd_queued_sub = alc_valid ? {{(FREE_W - PIECE_BEATS_W) {1'b0}}, alc_beats} : {FREE_W{1'b0}};
+  assign alc_opt = sel_opt;
+  assign alc_entry = oq_entry;
+  assign alc_state = oq_state;
+  assign rd_queued_sub = tok_pop ? {{(FREE_W - PIECE_BEATS_W) {1'b0}}, alc_beats} : {FREE_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_alc_open_q <= 1'b0;
+      rd_alc_opt_q  <= 1'b0;
+      rd_opt_turn_q <= 1'b0;
     end else if (alc_valid) begin
       rd_alc_open_q <= !alc_last;
+      rd_alc_opt_q  <= sel_opt;
+      if (alc_first) begin
+        rd_opt_turn_q <= !sel_opt;
+      end
     end
   end
 
   // CACHE LOOKUP
-  assign lkp_valid   = alc_valid && tok_is_row;
-  assign lkp_addr    = tok_addr;
-  assign lkp_beats   = tok_beats;
+  // Optimizer reads go through the lookup pipeline only to keep their place in
+  // the issue order. They never hit, merge or allocate.
+  assign lkp_valid   = alc_valid && sel_is_row;
+  assign lkp_nocache = sel_opt;
+  assign lkp_addr    = sel_addr;
+  assign lkp_beats   = sel_beats;
   assign lkp_start   = alc_start;
   assign lkp_row     = alc_row;
-  assign lkp_tag     = tok_tag;
+  assign lkp_tag     = sel_tag;
   assign lkp_table   = tok_table;
   assign lkp_version = tok_version;
   assign lkp_class   = tok_class;
@@ -411,7 +506,7 @@ module emb_rd (
       fnc_passed    <= {FNC_CNT_W{1'b0}};
       fnc_delivered <= {FNC_CNT_W{1'b0}};
     end else begin
-      if (lkp_valid && alc_first) begin
+      if (lkp_valid && alc_first && !sel_opt) begin
         fnc_passed <= fnc_passed + 1'b1;
       end
       if (rel_valid && rel_row) begin
@@ -634,7 +729,8 @@ module emb_rd (
   endgenerate
 
   // TAG BUSY
-  // A row counts from its first token until emb_rob has delivered it.
+  // A row counts from its first token, or the first piece of an optimizer read,
+  // until emb_rob has delivered it.
   reg sreq_row_open_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -648,18 +744,20 @@ module emb_rd (
   generate
     for (tag = 0; tag < NUM_TAGS; tag = tag + 1) begin : g_tag_busy
       reg  [BUSY_W-1:0] busy_rows_q;
-      wire              busy_inc = sreq_take && !sreq_row_open_q && (sreq_tag == tag);
+      wire              busy_fwd = sreq_take && !sreq_row_open_q && (sreq_tag == tag);
+      wire              busy_opt = orq_take && orq_row_first && (orq_tag == tag);
       wire              busy_dec = rel_valid && (rel_tag == tag);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           busy_rows_q <= {BUSY_W{1'b0}};
-        end else if (busy_inc != busy_dec) begin
-          busy_rows_q <= busy_inc ? busy_rows_q + 1'b1 : busy_rows_q - 1'b1;
+        end else begin
+          busy_rows_q <= busy_rows_q + {{(BUSY_W - 1) {1'b0}}, busy_fwd} + {{(BUSY_W - 1) {1'b0}}, busy_opt}
+                       - {{(BUSY_W - 1) {1'b0}}, busy_dec};
         end
       end
 
-      assign rd_tag_busy[tag] = (busy_rows_q != {BUSY_W{1'b0}}) || busy_inc;
+      assign rd_tag_busy[tag] = (busy_rows_q != {BUSY_W{1'b0}}) || busy_fwd || busy_opt;
     end
   endgenerate
 

@@ -26,6 +26,9 @@ module emb_rob (
     alc_weight,
     alc_pos,
     alc_flags,
+    alc_opt,
+    alc_entry,
+    alc_state,
     alc_start,
     alc_row,
     rob_free_beats,
@@ -64,6 +67,16 @@ module emb_rob (
     dlv_dim,
     dlv_pool,
     dlv_ofmt,
+    odl_valid,
+    odl_data,
+    odl_entry,
+    odl_state,
+    odl_first,
+    odl_last,
+    odl_offset,
+    odl_resp,
+    odl_cut,
+    odl_tag,
     ev_valid,
     ev_ready,
     ev_code,
@@ -84,10 +97,12 @@ module emb_rob (
   localparam META_W = BEAT_SHIFT + ROW_BEATS_W;
   localparam META_FP16_BYTES = 4;
   localparam META_FP32_BYTES = 8;
-  localparam RQ_W = KIND_W + BFLAG_W + TAG_W + BAG_SLOT_W + 2 + 32 + POS_W + ROB_ADDR_W + ROW_BEATS_W + 6 + 1 + ROW_BEATS_W + 1;
+  localparam RQ_W = KIND_W + BFLAG_W + TAG_W + BAG_SLOT_W + 2 + 32 + POS_W + ROB_ADDR_W + ROW_BEATS_W + 6 + 1 + ROW_BEATS_W + 1
+                    + 1 + ORQ_ENTRY_W + 1;
   localparam RI_W = ROW_W + RQ_W;
   localparam SB_W = KIND_W + 3 + 6 + 1 + BFLAG_W + TAG_W + BAG_SLOT_W + 2 + 32 + BAG_W + OUT_ADDR_W + FMT_W + 1 + DIM_W + POOL_W + OFMT_W;
   localparam OUT_W = DATA_W + SB_W;
+  localparam OPT_SB_W = ORQ_ENTRY_W + 12 + TAG_W;
   localparam OUT_DEPTH = 4;
   localparam EV_W = ERR_CODE_W + TAG_W + BAG_W + POS_W + 2;
 
@@ -121,6 +136,9 @@ module emb_rob (
   input wire [31:0] alc_weight;
   input wire [POS_W-1:0] alc_pos;
   input wire [BFLAG_W-1:0] alc_flags;
+  input wire alc_opt;
+  input wire [ORQ_ENTRY_W-1:0] alc_entry;
+  input wire alc_state;
   output wire [ROB_ADDR_W-1:0] alc_start;
   output wire [ROW_W-1:0] alc_row;
   output reg [FREE_W-1:0] rob_free_beats;
@@ -167,6 +185,18 @@ module emb_rob (
   output wire [DIM_W-1:0] dlv_dim;
   output wire [POOL_W-1:0] dlv_pool;
   output wire [OFMT_W-1:0] dlv_ofmt;
+
+  // OPTIMIZER DELIVERY, NO READY
+  output wire odl_valid;
+  output wire [DATA_W-1:0] odl_data;
+  output wire [ORQ_ENTRY_W-1:0] odl_entry;
+  output wire odl_state;
+  output wire odl_first;
+  output wire odl_last;
+  output wire [5:0] odl_offset;
+  output wire [1:0] odl_resp;
+  output wire odl_cut;
+  output wire [TAG_W-1:0] odl_tag;
 
   // ERROR EVENTS
   output wire ev_valid;
@@ -279,7 +309,7 @@ module emb_rob (
   // SCALE AND BIAS POSITION
   wire [FMT_W-1:0] alc_fmt = slot_fmt_q[alc_slot];
   wire [DIM_W-1:0] alc_dim = slot_dim_q[alc_slot];
-  wire alc_quant = (alc_fmt == FMT_INT8) || (alc_fmt == FMT_INT4);
+  wire alc_quant = !alc_opt && ((alc_fmt == FMT_INT8) || (alc_fmt == FMT_INT4));
   wire [META_W-1:0] meta_dim = {{(META_W - DIM_W) {1'b0}}, alc_dim};
   wire [META_W-1:0] meta_codes = (alc_fmt == FMT_INT8) ? meta_dim : ((meta_dim + 1'b1) >> 1);
   wire [META_W-1:0] meta_byte = meta_codes + {{(META_W - 6) {1'b0}}, row_offset};
@@ -306,7 +336,10 @@ module emb_rob (
     row_offset,
     alc_quant,
     meta_beat,
-    meta_two
+    meta_two,
+    alc_opt,
+    alc_entry,
+    alc_state
   };
   wire [RQ_W-1:0] rq_rdata;
   wire [2:0] ri_level;
@@ -357,6 +390,9 @@ module emb_rob (
   wire head_quant;
   wire [ROW_BEATS_W-1:0] head_meta_beat;
   wire head_meta_two;
+  wire head_opt;
+  wire [ORQ_ENTRY_W-1:0] head_entry;
+  wire head_state;
 
   emb_fifo #(
       .WIDTH (RI_W),
@@ -376,7 +412,7 @@ module emb_rob (
 
   assign {head_row, head_kind, head_flags, head_tag, head_slot, head_bag_first, head_bag_last,
           head_weight, head_pos, head_start, head_beats, head_offset, head_quant, head_meta_beat,
-          head_meta_two} = head_data;
+          head_meta_two, head_opt, head_entry, head_state} = head_data;
 
   // HEAD ROW STATE
   wire head_done;
@@ -414,25 +450,28 @@ module emb_rob (
   reg seq_meta_q;  // second meta beat
   reg [ROW_BEATS_W-1:0] seq_beat_q;
   reg s1_valid_q;
+  reg s1_opt_q;
   wire [2:0] out_level;
   wire ev_in_ready;
   wire rd_block;
   wire head_is_row = (head_kind == KIND_ROW);
   wire head_bad = head_error || head_cut;
-  wire head_event = head_error && !head_cut;
+  wire head_event = head_error && !head_cut && !head_opt;
   wire head_policy = slot_policy_q[head_slot];
   wire seq_in_data = seq_data_q || !head_quant;
   wire seq_last = seq_in_data && (seq_beat_q == head_beats - 1'b1);
   wire [ROW_BEATS_W-1:0] seq_offset = seq_in_data ? seq_beat_q : head_meta_beat + {{(ROW_BEATS_W - 1) {1'b0}}, seq_meta_q};
   wire [ROB_ADDR_W-1:0] seq_addr = head_start + {{(ROB_ADDR_W - ROW_BEATS_W) {1'b0}}, seq_offset};
-  wire seq_space = ({1'b0, out_level} + {3'b000, s1_valid_q}) < OUT_DEPTH[3:0];
+  // Optimizer reads leave on their own output, which has no ready, so they
+  // need no room in the delivery queue.
+  wire seq_space = head_opt || (({1'b0, out_level} + {3'b000, s1_valid_q && !s1_opt_q}) < OUT_DEPTH[3:0]);
   wire emit_token = head_valid && seq_space && (!head_is_row || (head_done && head_bad && (!head_event || ev_in_ready)));
   wire emit_read = head_valid && seq_space && head_is_row && head_done && !head_bad && !rd_block;
 
   assign rob_pop   = emit_token || (emit_read && seq_last);
   assign rel_valid = rob_pop;
   assign rel_tag   = head_tag;
-  assign rel_row   = head_is_row;
+  assign rel_row   = head_is_row && !head_opt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,6 +518,20 @@ module emb_rob (
     slot_ofmt_q[head_slot]
   };
 
+  // A failed optimizer read is one item with the response of its first failed
+  // beat. A cut one reports SLVERR.
+  wire [1:0] opt_bad_resp = (head_decerr && !head_cut) ? RESP_DECERR : RESP_SLVERR;
+  wire [OPT_SB_W-1:0] opt_sideband = {
+    head_entry,
+    head_state,
+    !emit_read || (seq_beat_q == {ROW_BEATS_W{1'b0}}),
+    !emit_read || seq_last,
+    head_offset,
+    emit_read ? RESP_OKAY : opt_bad_resp,
+    head_cut,
+    head_tag
+  };
+
   // BEAT STORAGE
   wire [DATA_W-1:0] store_rdata;
 
@@ -497,20 +550,32 @@ module emb_rob (
   // READ STAGE
   reg s1_read_q;
   reg [SB_W-1:0] s1_sideband_q;
+  reg [OPT_SB_W-1:0] s1_opt_sideband_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q    <= 1'b0;
-      s1_read_q     <= 1'b0;
-      s1_sideband_q <= {SB_W{1'b0}};
+      s1_valid_q        <= 1'b0;
+      s1_opt_q          <= 1'b0;
+      s1_read_q         <= 1'b0;
+      s1_sideband_q     <= {SB_W{1'b0}};
+      s1_opt_sideband_q <= {OPT_SB_W{1'b0}};
     end else begin
       s1_valid_q <= emit_token || emit_read;
+      s1_opt_q   <= head_opt;
       s1_read_q  <= emit_read;
-      if (emit_token || emit_read) begin
+      if ((emit_token || emit_read) && !head_opt) begin
         s1_sideband_q <= item_sideband;
+      end
+      if ((emit_token || emit_read) && head_opt) begin
+        s1_opt_sideband_q <= opt_sideband;
       end
     end
   end
+
+  // OPTIMIZER OUTPUT
+  assign odl_valid = s1_valid_q && s1_opt_q;
+  assign odl_data = s1_read_q ? store_rdata : {DATA_W{1'b0}};
+  assign {odl_entry, odl_state, odl_first, odl_last, odl_offset, odl_resp, odl_cut, odl_tag} = s1_opt_sideband_q;
 
   // DELIVERY QUEUE
   wire [OUT_W-1:0] out_data;
@@ -522,7 +587,7 @@ module emb_rob (
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s1_valid_q),
+      .in_valid (s1_valid_q && !s1_opt_q),
       .in_ready (out_in_ready),
       .in_data  ({s1_read_q ? store_rdata : {DATA_W{1'b0}}, s1_sideband_q}),
       .out_valid(dlv_valid),

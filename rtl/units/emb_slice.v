@@ -286,6 +286,9 @@ module emb_slice (
   wire [31:0] alc_weight;
   wire [POS_W-1:0] alc_pos;
   wire [BFLAG_W-1:0] alc_flags;
+  wire alc_opt;
+  wire [ORQ_ENTRY_W-1:0] alc_entry;
+  wire alc_state;
   wire [ROB_ADDR_W-1:0] alc_start;
   wire [ROW_W-1:0] alc_row;
   wire [FREE_W-1:0] rob_free_beats;
@@ -314,6 +317,7 @@ module emb_slice (
   wire [TABLE_W-1:0] lkp_table;
   wire [VER_W-1:0] lkp_version;
   wire [CLASS_W-1:0] lkp_class;
+  wire lkp_nocache;
   wire iss_valid;
   wire iss_pop;
   wire [ADDR_W-1:0] iss_addr;
@@ -343,23 +347,6 @@ module emb_slice (
   wire [ADDR_W-1:0] fnc_check_addr;
   wire fnc_stall;
 
-  // OPTIMIZER READS, TIED OFF
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ADDR_W+PIECE_BEATS_W+TAG_W+ORQ_ENTRY_W+4-1:0] orq_unused = {
-    orq_valid, orq_addr, orq_beats, orq_row_first, orq_row_last, orq_tag, orq_entry, orq_state
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign orq_ready  = 1'b0;
-  assign odl_valid  = 1'b0;
-  assign odl_data   = {DATA_W{1'b0}};
-  assign odl_entry  = {ORQ_ENTRY_W{1'b0}};
-  assign odl_state  = 1'b0;
-  assign odl_first  = 1'b0;
-  assign odl_last   = 1'b0;
-  assign odl_offset = 6'd0;
-  assign odl_resp   = 2'b00;
-  assign odl_cut    = 1'b0;
-  assign odl_tag    = {TAG_W{1'b0}};
 
   // DELIVERY
   wire dlv_valid;
@@ -432,6 +419,15 @@ module emb_slice (
       .sreq_version   (sreq_version),
       .sreq_class     (sreq_class),
       .slc_free_beats (slc_free_beats),
+      .orq_valid      (orq_valid),
+      .orq_ready      (orq_ready),
+      .orq_addr       (orq_addr),
+      .orq_beats      (orq_beats),
+      .orq_row_first  (orq_row_first),
+      .orq_row_last   (orq_row_last),
+      .orq_tag        (orq_tag),
+      .orq_entry      (orq_entry),
+      .orq_state      (orq_state),
       .cq_cancel      (cq_cancel),
       .cq_cancel_abort(cq_cancel_abort),
       .rd_tag_busy    (rd_tag_busy),
@@ -476,6 +472,9 @@ module emb_slice (
       .alc_weight     (alc_weight),
       .alc_pos        (alc_pos),
       .alc_flags      (alc_flags),
+      .alc_opt        (alc_opt),
+      .alc_entry      (alc_entry),
+      .alc_state      (alc_state),
       .alc_start      (alc_start),
       .alc_row        (alc_row),
       .rob_free_beats (rob_free_beats),
@@ -502,6 +501,7 @@ module emb_slice (
       .lkp_table      (lkp_table),
       .lkp_version    (lkp_version),
       .lkp_class      (lkp_class),
+      .lkp_nocache    (lkp_nocache),
       .iss_valid      (iss_valid),
       .iss_pop        (iss_pop),
       .iss_addr       (iss_addr),
@@ -562,6 +562,7 @@ module emb_slice (
       .lkp_table        (lkp_table),
       .lkp_version      (lkp_version),
       .lkp_class        (lkp_class),
+      .lkp_nocache      (lkp_nocache),
       .iss_valid        (iss_valid),
       .iss_pop          (iss_pop),
       .iss_addr         (iss_addr),
@@ -637,6 +638,9 @@ module emb_slice (
       .alc_weight    (alc_weight),
       .alc_pos       (alc_pos),
       .alc_flags     (alc_flags),
+      .alc_opt       (alc_opt),
+      .alc_entry     (alc_entry),
+      .alc_state     (alc_state),
       .alc_start     (alc_start),
       .alc_row       (alc_row),
       .rob_free_beats(rob_free_beats),
@@ -675,6 +679,16 @@ module emb_slice (
       .dlv_dim       (dlv_dim),
       .dlv_pool      (dlv_pool),
       .dlv_ofmt      (dlv_ofmt),
+      .odl_valid     (odl_valid),
+      .odl_data      (odl_data),
+      .odl_entry     (odl_entry),
+      .odl_state     (odl_state),
+      .odl_first     (odl_first),
+      .odl_last      (odl_last),
+      .odl_offset    (odl_offset),
+      .odl_resp      (odl_resp),
+      .odl_cut       (odl_cut),
+      .odl_tag       (odl_tag),
       .ev_valid      (ev_valid),
       .ev_ready      (ev_ready),
       .ev_code       (ev_code),

@@ -3,6 +3,8 @@
 /* verilator lint_off DECLFILENAME */
 package rob_tb_pkg;
 
+  typedef class rob_row;
+
   // TEST SETTINGS
   class rob_cfg;
     string name;
@@ -25,6 +27,13 @@ package rob_tb_pkg;
     int dlv_stall_pct;
     int ev_stall_pct;
     int measure;  // report and check the sustained rate
+    int opt_rows;  // optimizer row reads to send
+    int opt_state_pct;  // percent of optimizer rows with a state read first
+    int opt_dims[$];
+    int opt_gap_pct;
+    int fence_pct;  // percent of forward rows fenced while they wait
+    int fence_hold_max;  // cycles a fence is held when no optimizer read clears it
+    int need_opt_cut;  // the test must see a cut optimizer read
 
     function new(string test_name);
       name = test_name;
@@ -47,6 +56,13 @@ package rob_tb_pkg;
       dlv_stall_pct = 20;
       ev_stall_pct = 30;
       measure = 0;
+      opt_rows = 0;
+      opt_state_pct = 50;
+      opt_dims = '{4, 17, 100, 128, 1024};
+      opt_gap_pct = 20;
+      fence_pct = 0;
+      fence_hold_max = 300;
+      need_opt_cut = 0;
     endfunction
   endclass
 
@@ -61,6 +77,7 @@ package rob_tb_pkg;
     int row;  // row number in token order
     int issued;
     int burst_id;
+    rob_row group;  // optimizer reads only
   endclass
 
   class rob_row;
@@ -90,6 +107,11 @@ package rob_tb_pkg;
     int error_resp;  // first errored beat's response, 0 when none
     int beats_seen;
     bit event_seen;
+    bit opt;
+    int entry;
+    bit state;
+    bit delivered;
+    longint delivered_at;
   endclass
 
   class rob_burst;
@@ -101,6 +123,18 @@ package rob_tb_pkg;
     int error_beat;
     int error_resp;
     rob_row row;
+  endclass
+
+  // A ROW FENCE ENTRY HELD BY THE TESTBENCH
+  class rob_fence;
+    int entry;
+    longint addr;
+    longint set_at;  // loop cycle in which the set was driven
+    longint clr_at;  // loop cycle in which the clear was driven, -1 before
+    int hold;  // cycles held when no optimizer read clears it
+    int delay;  // cycles from the optimizer read's delivery to the clear
+    rob_row group;  // optimizer row read whose delivery lets it clear
+    bit stalled;  // the fenced row was seen held
   endclass
 
 endpackage
@@ -157,6 +191,33 @@ module rob_tb;
   logic [NUM_TAGS-1:0] cq_cancel_abort;
   wire [NUM_TAGS-1:0] rd_tag_busy;
 
+  // OPTIMIZER READS AND ROW FENCE
+  logic orq_valid;
+  wire orq_ready;
+  logic [ADDR_W-1:0] orq_addr;
+  logic [PIECE_BEATS_W-1:0] orq_beats;
+  logic orq_row_first;
+  logic orq_row_last;
+  logic [TAG_W-1:0] orq_tag;
+  logic [ORQ_ENTRY_W-1:0] orq_entry;
+  logic orq_state;
+  wire odl_valid;
+  wire [DATA_W-1:0] odl_data;
+  wire [ORQ_ENTRY_W-1:0] odl_entry;
+  wire odl_state;
+  wire odl_first;
+  wire odl_last;
+  wire [5:0] odl_offset;
+  wire [1:0] odl_resp;
+  wire odl_cut;
+  wire [TAG_W-1:0] odl_tag;
+  logic wfn_set_valid;
+  logic [ORQ_ENTRY_W-1:0] wfn_set_entry;
+  logic [ADDR_W-1:0] wfn_set_addr;
+  logic wfn_clr_valid;
+  logic [ORQ_ENTRY_W-1:0] wfn_clr_entry;
+  wire fnc_stall;
+
   // AXI READ
   wire [AXI_ID_W-1:0] m_axi_arid;
   wire [ADDR_W-1:0] m_axi_araddr;
@@ -201,6 +262,9 @@ module rob_tb;
   wire [31:0] alc_weight;
   wire [POS_W-1:0] alc_pos;
   wire [BFLAG_W-1:0] alc_flags;
+  wire alc_opt;
+  wire [ORQ_ENTRY_W-1:0] alc_entry;
+  wire alc_state;
   wire [ROB_ADDR_W-1:0] alc_start;
   wire [ROW_ENTRIES_W-1:0] alc_row;
   wire [FREE_BITS-1:0] rob_free_beats;
@@ -264,6 +328,7 @@ module rob_tb;
   wire [TABLE_W-1:0] lkp_table;
   wire [VER_W-1:0] lkp_version;
   wire [CLASS_W-1:0] lkp_class;
+  wire lkp_nocache;
   wire iss_valid;
   wire iss_pop;
   wire [ADDR_W-1:0] iss_addr;
@@ -322,6 +387,15 @@ module rob_tb;
       .sreq_version('0),
       .sreq_class('0),
       .slc_free_beats(slc_free_beats),
+      .orq_valid(orq_valid),
+      .orq_ready(orq_ready),
+      .orq_addr(orq_addr),
+      .orq_beats(orq_beats),
+      .orq_row_first(orq_row_first),
+      .orq_row_last(orq_row_last),
+      .orq_tag(orq_tag),
+      .orq_entry(orq_entry),
+      .orq_state(orq_state),
       .cq_cancel(cq_cancel),
       .cq_cancel_abort(cq_cancel_abort),
       .rd_tag_busy(rd_tag_busy),
@@ -366,6 +440,9 @@ module rob_tb;
       .alc_weight(alc_weight),
       .alc_pos(alc_pos),
       .alc_flags(alc_flags),
+      .alc_opt(alc_opt),
+      .alc_entry(alc_entry),
+      .alc_state(alc_state),
       .alc_start(alc_start),
       .alc_row(alc_row),
       .rob_free_beats(rob_free_beats),
@@ -392,6 +469,7 @@ module rob_tb;
       .lkp_table(lkp_table),
       .lkp_version(lkp_version),
       .lkp_class(lkp_class),
+      .lkp_nocache(lkp_nocache),
       .iss_valid(iss_valid),
       .iss_pop(iss_pop),
       .iss_addr(iss_addr),
@@ -417,9 +495,23 @@ module rob_tb;
       .cwr_resp(cwr_resp),
       .fnc_check_valid(fnc_check_valid),
       .fnc_check_addr(fnc_check_addr),
-      .fnc_stall(1'b0),
+      .fnc_stall(fnc_stall),
       .fnc_passed(fnc_passed),
       .fnc_delivered(fnc_delivered)
+  );
+
+  // The fence is wired as in emb_slice.
+  emb_fence u_fence (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wfn_set_valid(wfn_set_valid),
+      .wfn_set_entry(wfn_set_entry),
+      .wfn_set_addr(wfn_set_addr),
+      .wfn_clr_valid(wfn_clr_valid),
+      .wfn_clr_entry(wfn_clr_entry),
+      .fnc_check_valid(fnc_check_valid),
+      .fnc_check_addr(fnc_check_addr),
+      .fnc_stall(fnc_stall)
   );
 
   // The row cache never allocates here (empty way masks), so every piece is read
@@ -439,6 +531,7 @@ module rob_tb;
       .lkp_table(lkp_table),
       .lkp_version(lkp_version),
       .lkp_class(lkp_class),
+      .lkp_nocache(lkp_nocache),
       .iss_valid(iss_valid),
       .iss_pop(iss_pop),
       .iss_addr(iss_addr),
@@ -513,6 +606,9 @@ module rob_tb;
       .alc_weight(alc_weight),
       .alc_pos(alc_pos),
       .alc_flags(alc_flags),
+      .alc_opt(alc_opt),
+      .alc_entry(alc_entry),
+      .alc_state(alc_state),
       .alc_start(alc_start),
       .alc_row(alc_row),
       .rob_free_beats(rob_free_beats),
@@ -551,6 +647,16 @@ module rob_tb;
       .dlv_dim(dlv_dim),
       .dlv_pool(dlv_pool),
       .dlv_ofmt(dlv_ofmt),
+      .odl_valid(odl_valid),
+      .odl_data(odl_data),
+      .odl_entry(odl_entry),
+      .odl_state(odl_state),
+      .odl_first(odl_first),
+      .odl_last(odl_last),
+      .odl_offset(odl_offset),
+      .odl_resp(odl_resp),
+      .odl_cut(odl_cut),
+      .odl_tag(odl_tag),
       .ev_valid(ev_valid),
       .ev_ready(ev_ready),
       .ev_code(ev_code),
@@ -581,6 +687,32 @@ module rob_tb;
   rob_burst id_owner[NUM_IDS];
   longint cancel_cycle[NUM_TAGS];
   int tag_rows[NUM_TAGS];  // rows accepted and not yet delivered
+
+  // OPTIMIZER READS
+  localparam longint OPT_BASE = 64'h4_0000_0000;
+  localparam longint STATE_BASE = 64'h6_0000_0000;
+  rob_token opt_tokens[$];  // pieces waiting to be sent
+  rob_token opt_pieces[$];  // accepted pieces not yet issued
+  rob_row opt_expected[$];  // accepted reads not yet delivered, in order
+  int opt_made;
+  int opt_item;
+  int opt_groups_seen;
+  int opt_cut_seen;
+  int opt_errored_seen;
+  int opt_beats_window;
+
+  // ROW FENCE
+  rob_fence fences[$];  // set or waiting to be set, until shortly after the clear
+  rob_fence fence_sets[$];  // waiting for their set
+  bit entry_busy[64];
+  rob_row fwd_alloc_order[$];  // forward rows in token order, until their first piece is allocated
+  int fwd_allocs;  // forward rows allocated, seen on the allocation port
+  int fwd_pops;  // forward rows released by the reorder buffer
+  int fwd_delivered;  // forward rows whose last item was delivered
+  int fwd_rows;  // forward rows accepted
+  int fences_made;
+  int fences_unstalled;  // fences cleared before their row reached the check
+  int fence_stall_cycles;
 
   // HELPERS
   function automatic bit is_known(string name);
@@ -836,6 +968,11 @@ module rob_tb;
             m_axi_arqos
             ));
 
+    if (longint'(m_axi_araddr) >= OPT_BASE) begin
+      check_opt_ar(cfg, ar_rise, id);
+      return;
+    end
+
     // pieces of cancelled tags ahead of this one were dropped
     while (pieces.size() > 0 && (pieces[0].addr != longint'(m_axi_araddr) ||
            pieces[0].beats != int'(m_axi_arlen) + 1) && cancelled[find_row(
@@ -882,6 +1019,293 @@ module rob_tb;
     foreach (expected[k]) if (expected[k].number == number) return expected[k];
     return null;
   endfunction
+
+  // OPTIMIZER READ GENERATION
+  // Pieces split at line boundaries as emb_opt sends them, the state word first.
+  function automatic rob_row opt_group(int entry, int tag, bit state, longint addr, int bytes);
+    rob_row group = new();
+    longint start = addr;
+    longint group_end = addr + longint'(bytes);
+    group.number = -1;
+    group.kind = ROW;
+    group.tag = tag;
+    group.addr = addr;
+    group.bytes = bytes;
+    group.opt = 1;
+    group.entry = entry;
+    group.state = state;
+    while (start < group_end) begin
+      rob_token piece = new();
+      longint   line_end = (start / LINE_BYTES + 1) * LINE_BYTES;
+      longint   piece_end = group_end < line_end ? group_end : line_end;
+      longint   aligned = start & ~longint'(BEAT_BYTES - 1);
+      piece.kind = ROW;
+      piece.addr = start;
+      piece.beats = int'((piece_end - aligned + BEAT_BYTES - 1) / BEAT_BYTES);
+      piece.row_first = start == addr;
+      piece.row_last = piece_end == group_end;
+      piece.group = group;
+      opt_tokens.push_back(piece);
+      group.pieces++;
+      start = piece_end;
+    end
+    return group;
+  endfunction
+
+  function automatic rob_row make_opt(rob_cfg cfg, int entry, int tag);
+    int bytes = 4 * pick(cfg.opt_dims);
+    int stride = 64 * ((bytes + 63) / 64);
+    if (chance(cfg.opt_state_pct))
+      void'(opt_group(entry, tag, 1, STATE_BASE + 4 * longint'($urandom_range(1 << 20)), 4));
+    return opt_group(entry, tag, 0, OPT_BASE + longint'($urandom_range(200000)) * stride, bytes);
+  endfunction
+
+  task automatic drive_opt(rob_token token);
+    orq_valid <= 1'b1;
+    orq_addr <= ADDR_W'(token.addr);
+    orq_beats <= PIECE_BEATS_W'(token.beats);
+    orq_row_first <= token.row_first;
+    orq_row_last <= token.row_last;
+    orq_tag <= TAG_W'(token.group.tag);
+    orq_entry <= ORQ_ENTRY_W'(token.group.entry);
+    orq_state <= token.group.state;
+  endtask
+
+  // A forward row may be fenced right after it is made. With optimizer traffic
+  // the fence waits for an optimizer read queued behind it, which only passes if
+  // the held row does not block optimizer reads.
+  function automatic void maybe_fence(rob_cfg cfg, rob_row row);
+    rob_fence fence;
+    int free[$];
+    if (!chance(cfg.fence_pct)) return;
+    for (int e = 0; e < 64; e++) if (!entry_busy[e]) free.push_back(e);
+    if (free.size() == 0) return;
+    fence = new();
+    fence.entry = pick(free);
+    fence.addr = row.addr;
+    fence.set_at = -1;
+    fence.clr_at = -1;
+    fence.hold = $urandom_range(cfg.fence_hold_max, 20);
+    fence.delay = $urandom_range(30);
+    fence.group = cfg.opt_rows > 0 ? make_opt(cfg, fence.entry, free_tag()) : null;
+    fence.stalled = 0;
+    entry_busy[fence.entry] = 1;
+    fences.push_back(fence);
+    fence_sets.push_back(fence);
+    fences_made++;
+  endfunction
+
+  task automatic check_opt_ar(rob_cfg cfg, longint ar_rise, int id);
+    rob_token piece;
+    rob_row group;
+    rob_burst burst;
+    while (opt_pieces.size() > 0 && (opt_pieces[0].addr != longint'(m_axi_araddr) ||
+           opt_pieces[0].beats != int'(m_axi_arlen) + 1) && cancelled[opt_pieces[0].group.tag])
+      void'(opt_pieces.pop_front());
+    if (opt_pieces.size() == 0 || opt_pieces[0].addr != longint'(m_axi_araddr) ||
+        opt_pieces[0].beats != int'(m_axi_arlen) + 1) begin
+      error($sformatf(
+            "optimizer AR addr=%h len=%0d does not match the next optimizer piece%s",
+            m_axi_araddr,
+            m_axi_arlen,
+            opt_pieces.size() > 0 ? $sformatf(
+                " (addr=%h beats=%0d)", opt_pieces[0].addr, opt_pieces[0].beats
+            ) : ""
+            ));
+      return;
+    end
+    piece = opt_pieces.pop_front();
+    group = piece.group;
+    group.pieces_issued++;
+    group.beats_issued += piece.beats;
+    if (cancelled[group.tag] && ar_rise > cancel_cycle[group.tag] + 4)
+      error($sformatf(
+            "optimizer AR of cancelled tag %0d raised %0d cycles after the cancel",
+            group.tag,
+            ar_rise - cancel_cycle[group.tag]
+            ));
+    burst = new();
+    burst.id = id;
+    burst.addr = longint'(m_axi_araddr) & ~longint'(BEAT_BYTES - 1);
+    burst.beats = piece.beats;
+    burst.next = 0;
+    burst.due = cycle + longint'($urandom_range(cfg.lat_max, cfg.lat_min));
+    burst.row = group;
+    burst.error_beat = chance(cfg.error_pct) ? $urandom_range(piece.beats - 1) : -1;
+    burst.error_resp = chance(50) ? int'(RESP_SLVERR) : int'(RESP_DECERR);
+    bursts.push_back(burst);
+    id_owner[id] = burst;
+  endtask
+
+  // OPTIMIZER DELIVERY CHECK
+  // A read is delivered whole, in the order of its pieces, or as one failed item.
+  task automatic check_opt_item();
+    rob_row group;
+    int beats;
+    int form;  // 0 data, 1 error, 2 cut
+    bit expect_first;
+    bit expect_last;
+    int expect_resp;
+    bit done;
+
+    if (opt_expected.size() == 0) begin
+      error("optimizer delivery with no read outstanding");
+      return;
+    end
+    group = opt_expected[0];
+    if (group.pieces_issued < group.pieces) form = 2;
+    else if (group.error_resp != 0) form = 1;
+    else form = 0;
+    beats = row_beat_count(group);
+
+    if (opt_item == 0 && group.beats_seen != group.beats_issued)
+      error($sformatf(
+            "optimizer delivery began with %0d of %0d beats returned for %s",
+            group.beats_seen,
+            group.beats_issued,
+            row_text(
+                group
+            )
+            ));
+    if (int'(odl_entry) != group.entry || odl_state != group.state || odl_tag != TAG_W'(group.tag))
+      error($sformatf(
+            "optimizer item entry=%0d state=%0d tag=%0d, expected entry=%0d state=%0d for %s",
+            odl_entry,
+            odl_state,
+            odl_tag,
+            group.entry,
+            group.state,
+            row_text(
+                group
+            )
+            ));
+
+    if (form == 0) begin
+      expect_first = opt_item == 0;
+      expect_last = opt_item == beats - 1;
+      expect_resp = int'(RESP_OKAY);
+      done = expect_last;
+      if (odl_data != memory_beat(group.addr + longint'(opt_item * BEAT_BYTES)))
+        error($sformatf(
+              "seed=%0d build=%s optimizer data of beat %0d wrong for %s",
+              seed,
+              build_name,
+              opt_item,
+              row_text(
+                  group
+              )
+              ));
+      if (expect_first && int'(odl_offset) != first_beat_offset(group))
+        error($sformatf(
+              "odl_offset=%0d expected %0d for %s", odl_offset, first_beat_offset(group), row_text(group)
+              ));
+    end else begin
+      expect_first = 1;
+      expect_last = 1;
+      expect_resp = form == 2 ? int'(RESP_SLVERR) : group.error_resp;
+      done = 1;
+      if (odl_data != '0) error("failed optimizer item carries data");
+      if (form == 1) opt_errored_seen++;
+      else opt_cut_seen++;
+    end
+    if (odl_first != expect_first || odl_last != expect_last || int'(odl_resp) != expect_resp ||
+        odl_cut != (form == 2))
+      error($sformatf(
+            "seed=%0d build=%s optimizer item %0d: first=%0d last=%0d resp=%0d cut=%0d, expected first=%0d last=%0d resp=%0d cut=%0d for %s (form %0d)",
+            seed,
+            build_name,
+            opt_item,
+            odl_first,
+            odl_last,
+            odl_resp,
+            odl_cut,
+            expect_first,
+            expect_last,
+            expect_resp,
+            form == 2,
+            row_text(
+                group
+            ),
+            form
+            ));
+
+    if (done) begin
+      void'(opt_expected.pop_front());
+      tag_rows[group.tag]--;
+      group.delivered = 1;
+      group.delivered_at = cycle;
+      opt_groups_seen++;
+      opt_item = 0;
+      if (form == 2)
+        for (int k = opt_pieces.size() - 1; k >= 0; k--)
+        if (opt_pieces[k].group == group) opt_pieces.delete(k);
+    end else opt_item++;
+  endtask
+
+  // FENCE AND COUNTERS
+  // Forward rows are allocated in token order, so the allocation port names the
+  // row. A fenced row must not be allocated from two cycles after its set to
+  // one cycle after its clear, as the loop samples them.
+  task automatic check_fence();
+    if (int'(fnc_passed) != (fwd_allocs & 16'hFFFF))
+      error($sformatf("fnc_passed=%0d after %0d forward rows allocated", fnc_passed, fwd_allocs));
+    if (int'(fnc_delivered) != (fwd_pops & 16'hFFFF))
+      error($sformatf("fnc_delivered=%0d after %0d forward rows released", fnc_delivered, fwd_pops));
+    if (fwd_pops < fwd_delivered || fwd_pops > fwd_delivered + 5)
+      error($sformatf("%0d forward rows released and %0d delivered", fwd_pops, fwd_delivered));
+
+    if (fnc_stall) begin
+      fence_stall_cycles++;
+      foreach (fences[k]) if (fences[k].addr == longint'(fnc_check_addr)) fences[k].stalled = 1;
+    end
+
+    if (u_rd.alc_valid && u_rd.alc_first && !u_rd.alc_opt && u_rd.alc_kind == KIND_ROW) begin
+      rob_row row = fwd_alloc_order.size() > 0 ? fwd_alloc_order.pop_front() : null;
+      if (row == null || longint'(u_rd.lkp_addr) != row.addr)
+        error($sformatf("forward row allocated at %h out of token order", u_rd.lkp_addr));
+      else
+        foreach (fences[k])
+          if (fences[k].addr == row.addr && fences[k].set_at >= 0 && cycle >= fences[k].set_at + 2 &&
+              (fences[k].clr_at < 0 || cycle <= fences[k].clr_at + 1))
+            error($sformatf(
+                  "row %0d at %h allocated while fence entry %0d held it (set %0d, clear %0d)",
+                  row.number,
+                  row.addr,
+                  fences[k].entry,
+                  fences[k].set_at,
+                  fences[k].clr_at
+                  ));
+      fwd_allocs++;
+    end
+    if (u_rob.rel_valid && u_rob.rel_row) fwd_pops++;
+
+    // sets, then one clear a cycle
+    wfn_set_valid <= 1'b0;
+    wfn_clr_valid <= 1'b0;
+    if (fence_sets.size() > 0) begin
+      rob_fence fence = fence_sets.pop_front();
+      fence.set_at = cycle;
+      wfn_set_valid <= 1'b1;
+      wfn_set_entry <= ORQ_ENTRY_W'(fence.entry);
+      wfn_set_addr <= ADDR_W'(fence.addr);
+    end
+    foreach (fences[k]) begin
+      rob_fence fence = fences[k];
+      if (fence.set_at >= 0 && fence.set_at < cycle && fence.clr_at < 0 &&
+          (fence.group != null ? (fence.group.delivered && cycle >= fence.group.delivered_at + fence.delay) :
+           cycle >= fence.set_at + fence.hold)) begin
+        fence.clr_at = cycle;
+        entry_busy[fence.entry] = 0;
+        wfn_clr_valid <= 1'b1;
+        wfn_clr_entry <= ORQ_ENTRY_W'(fence.entry);
+        break;
+      end
+    end
+    while (fences.size() > 0 && fences[0].clr_at >= 0 && cycle > fences[0].clr_at + 2) begin
+      if (!fences[0].stalled) fences_unstalled++;
+      void'(fences.pop_front());
+    end
+  endtask
 
   // DELIVERY CHECK
   int item;  // item number within the head row
@@ -1036,6 +1460,7 @@ module rob_tb;
     if (row_done) begin
       void'(expected.pop_front());
       tag_rows[row.tag]--;
+      if (row.kind == ROW) fwd_delivered++;
       if (row.bag_last) slots[row.slot].delivered_last = 1;
       item = 0;
       // a row's unissued pieces are gone for good
@@ -1102,6 +1527,7 @@ module rob_tb;
     int total_r_beats;
     bit dlv_hold;
     logic [DATA_W+12+BAG_SLOT_W:0] dlv_payload;
+    bit opt_out;
 
     errors  = 0;
     details = 0;
@@ -1143,11 +1569,35 @@ module rob_tb;
     dlv_payload = '0;
     window_start = 0;
     window_end = 0;
+    opt_tokens.delete();
+    opt_pieces.delete();
+    opt_expected.delete();
+    opt_made = 0;
+    opt_item = 0;
+    opt_groups_seen = 0;
+    opt_cut_seen = 0;
+    opt_errored_seen = 0;
+    opt_beats_window = 0;
+    opt_out = 0;
+    fences.delete();
+    fence_sets.delete();
+    foreach (entry_busy[e]) entry_busy[e] = 0;
+    fwd_alloc_order.delete();
+    fwd_allocs = 0;
+    fwd_pops = 0;
+    fwd_delivered = 0;
+    fwd_rows = 0;
+    fences_made = 0;
+    fences_unstalled = 0;
+    fence_stall_cycles = 0;
 
     // reset and initialization sweep
     rst_n <= 1'b0;
     init_done <= 1'b0;
     sreq_valid <= 1'b0;
+    orq_valid <= 1'b0;
+    wfn_set_valid <= 1'b0;
+    wfn_clr_valid <= 1'b0;
     cq_cancel <= '0;
     cq_cancel_abort <= '0;
     m_axi_arready <= 1'b0;
@@ -1160,8 +1610,8 @@ module rob_tb;
     repeat (INIT_CYCLES) begin
       @(posedge clk);
       cycle++;
-      if (sreq_ready || m_axi_arvalid || dlv_valid)
-        error("sreq_ready, arvalid or dlv_valid before init_done");
+      if (sreq_ready || orq_ready || m_axi_arvalid || dlv_valid || odl_valid)
+        error("sreq_ready, orq_ready, arvalid, dlv_valid or odl_valid before init_done");
     end
     init_done <= 1'b1;
     start = cycle;
@@ -1250,6 +1700,12 @@ module rob_tb;
         check_event();
         progress = 1;
       end
+      if (odl_valid) begin
+        if (cycle >= window_start && cycle < window_end && odl_resp == RESP_OKAY && !odl_cut)
+          opt_beats_window++;
+        check_opt_item();
+        progress = 1;
+      end
       dlv_ready <= !chance(cfg.dlv_stall_pct);
       ev_ready  <= !chance(cfg.ev_stall_pct);
 
@@ -1275,6 +1731,10 @@ module rob_tb;
         if (token.row_first) begin
           expected.push_back(row);
           tag_rows[row.tag]++;
+          if (row.kind == ROW) begin
+            fwd_alloc_order.push_back(row);
+            fwd_rows++;
+          end
         end
         if (token.row_last) void'(token_rows.pop_front());
         token_out = 0;
@@ -1287,7 +1747,11 @@ module rob_tb;
             if (!slots[s].open && slots[s].delivered_last) open_bag(cfg, s);
             if (slots[s].open) choices.push_back(s);
           end
-          if (choices.size() > 0) make_row(cfg, pick(choices));
+          if (choices.size() > 0) begin
+            make_row(cfg, pick(choices));
+            if (token_rows[token_rows.size()-1].kind == ROW)
+              maybe_fence(cfg, token_rows[token_rows.size()-1]);
+          end
         end
         if (tokens.size() > 0 && !chance(cfg.sreq_gap_pct)) begin
           drive_token(tokens[0], token_rows[0]);
@@ -1295,10 +1759,37 @@ module rob_tb;
         end else sreq_valid <= 1'b0;
       end
 
+      // OPTIMIZER READS
+      if (orq_valid && orq_ready) begin
+        rob_token token = opt_tokens.pop_front();
+        opt_pieces.push_back(token);
+        if (token.row_first) begin
+          opt_expected.push_back(token.group);
+          tag_rows[token.group.tag]++;
+        end
+        opt_out  = 0;
+        progress = 1;
+      end
+      if (!opt_out) begin
+        if (opt_tokens.size() == 0 && opt_made < cfg.opt_rows) begin
+          void'(make_opt(cfg, $urandom_range(63), free_tag()));
+          opt_made++;
+        end
+        if (opt_tokens.size() > 0 && !chance(cfg.opt_gap_pct)) begin
+          drive_opt(opt_tokens[0]);
+          opt_out = 1;
+        end else orq_valid <= 1'b0;
+      end
+
+      // ROW FENCE
+      check_fence();
+
       // CANCELS
       if (cancels_done < cfg.cancels && rows_made > (cancels_done + 1) * cfg.rows /
           (cfg.cancels + 1) && expected.size() > 0) begin
+        // half the cancels hit a tag with optimizer pieces still to issue
         int t = expected[expected.size()-1].tag;
+        if (opt_pieces.size() > 0 && chance(50)) t = opt_pieces[opt_pieces.size()-1].group.tag;
         if (!cancelled[t]) begin
           bit abort = chance(50);
           cancelled[t] = 1;
@@ -1318,44 +1809,62 @@ module rob_tb;
 
       // END AND WATCHDOG
       if (rows_made >= cfg.rows && tokens.size() == 0 && expected.size() == 0 &&
-          events.size() == 0 && bursts.size() == 0 && !token_out)
+          events.size() == 0 && bursts.size() == 0 && !token_out && opt_made >= cfg.opt_rows &&
+          opt_tokens.size() == 0 && opt_expected.size() == 0 && !opt_out && fences.size() == 0)
         break;
       quiet = progress ? 0 : quiet + 1;
       if (quiet > STALL_LIMIT) begin
         error($sformatf(
-              "watchdog: no progress for %0d cycles, %0d rows outstanding, %0d bursts, %0d pieces unissued, slc_free_beats=%0d",
+              "watchdog: no progress for %0d cycles, %0d rows and %0d optimizer reads outstanding, %0d bursts, %0d pieces unissued, %0d fences, slc_free_beats=%0d",
               quiet,
               expected.size(),
+              opt_expected.size(),
               bursts.size(),
               pieces.size(),
+              fences.size(),
               slc_free_beats
               ));
         if (expected.size() > 0) $display("    head %s", row_text(expected[0]));
+        if (opt_expected.size() > 0) $display("    optimizer head %s", row_text(opt_expected[0]));
         break;
       end
     end
 
     // TRAILING CYCLES
     sreq_valid <= 1'b0;
+    orq_valid  <= 1'b0;
     dlv_ready  <= 1'b1;
     ev_ready   <= 1'b1;
     repeat (20) begin
       @(posedge clk);
       cycle++;
-      if (errors == 0 && (dlv_valid || ev_valid || m_axi_arvalid))
+      if (errors == 0 && (dlv_valid || odl_valid || ev_valid || m_axi_arvalid))
         error("delivery, event or AR after the test ended");
     end
+    if (errors == 0 && (int'(fnc_passed) != (fwd_rows & 16'hFFFF) || fnc_delivered != fnc_passed))
+      error($sformatf(
+            "fence counters passed=%0d delivered=%0d after %0d forward rows",
+            fnc_passed,
+            fnc_delivered,
+            fwd_rows
+            ));
+    if (errors == 0 && cfg.need_opt_cut != 0 && opt_cut_seen == 0)
+      error("no optimizer read was cut by a cancel");
+    if (errors == 0 && cfg.fence_pct > 0 && (fences_made == 0 || fence_stall_cycles == 0))
+      error($sformatf(
+            "%0d fences made, held rows for %0d cycles", fences_made, fence_stall_cycles));
     if (errors == 0 && rd_tag_busy != '0)
       error($sformatf("rd_tag_busy=%h with nothing outstanding", rd_tag_busy));
     if (errors == 0 && int'(slc_free_beats) != ROB_BEATS)
       error($sformatf("slc_free_beats=%0d with the buffer empty", slc_free_beats));
     if (cfg.measure != 0) begin
       real r_rate = real'(r_beats_window) / 4000.0;
-      real d_rate = real'(dlv_beats_window) / 4000.0;
+      real o_rate = real'(opt_beats_window) / 4000.0;
+      real d_rate = real'(dlv_beats_window + opt_beats_window) / 4000.0;
       $display(
-          "METRIC %s build=%s r_beats_per_cycle=%.3f dlv_beats_per_cycle=%.3f sreq_stall_cycles=%0d sreq_idle_cycles=%0d rob_nearly_full_cycles=%0d of 4000",
-          cfg.name, build_name, r_rate, d_rate, sreq_stalls_window, sreq_starved_window,
-          rob_full_window);
+          "METRIC %s build=%s r_beats_per_cycle=%.3f dlv_beats_per_cycle=%.3f odl_beats_per_cycle=%.3f sreq_stall_cycles=%0d sreq_idle_cycles=%0d rob_nearly_full_cycles=%0d of 4000",
+          cfg.name, build_name, r_rate, d_rate - o_rate, o_rate, sreq_stalls_window,
+          sreq_starved_window, rob_full_window);
       if (window_end == 0 || cycle < window_end) error("rate window did not complete");
       else if (r_rate < 0.85 || d_rate < 0.85)
         error($sformatf(
@@ -1365,9 +1874,10 @@ module rob_tb;
     if (errors == 0) begin
       tests_passed++;
       $display(
-          "PASS %s build=%s seed=%0d rows=%0d r_beats=%0d meta=%0d errored=%0d events=%0d cut=%0d cycles=%0d",
+          "PASS %s build=%s seed=%0d rows=%0d r_beats=%0d meta=%0d errored=%0d events=%0d cut=%0d opt=%0d opt_errored=%0d opt_cut=%0d fences=%0d fence_stall_cycles=%0d cycles=%0d",
           cfg.name, build_name, seed, rows_made, total_r_beats, meta_items, rows_errored,
-          events_seen, rows_cut, cycle - start);
+          events_seen, rows_cut, opt_groups_seen, opt_errored_seen, opt_cut_seen, fences_made,
+          fence_stall_cycles, cycle - start);
     end else begin
       if (is_known(cfg.name)) begin
         tests_known++;
@@ -1399,6 +1909,9 @@ module rob_tb;
     rst_n = 1'b0;
     init_done = 1'b0;
     sreq_valid = 1'b0;
+    orq_valid = 1'b0;
+    wfn_set_valid = 1'b0;
+    wfn_clr_valid = 1'b0;
     cq_cancel = '0;
     cq_cancel_abort = '0;
     m_axi_arready = 1'b0;
@@ -1484,6 +1997,83 @@ module rob_tb;
     cfg.fault_pct = 30;
     cfg.cancels = 3;
     cfg.zero_pct = 8;
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    cfg = new("opt_reads");
+    cfg.opt_rows = 300;
+    cfg.rows = 600;
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    cfg = new("opt_read_errors");
+    cfg.opt_rows = 300;
+    cfg.error_pct = 15;
+    cfg.fault_pct = 40;
+    cfg.dims = '{4, 17, 64, 128};
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    cfg = new("opt_cancel");
+    cfg.opt_rows = 400;
+    cfg.cancels = 4;
+    cfg.rows = 600;
+    cfg.dims = '{4, 17, 64, 128};
+    cfg.error_pct = 5;
+    cfg.ar_stall_pct = 50;
+    cfg.need_opt_cut = 1;
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    // Fenced rows wait for an optimizer read queued behind them.
+    cfg = new("fence_opt");
+    cfg.opt_rows = 200;
+    cfg.rows = 600;
+    cfg.fence_pct = 8;
+    cfg.error_pct = 3;
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    cfg = new("fence_counters");
+    cfg.rows = 800;
+    cfg.fence_pct = 10;
+    cfg.fence_hold_max = 200;
+    cfg.error_pct = 5;
+    cfg.cancels = 2;
+    cfg.sreq_gap_pct = 0;
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    // Optimizer reads alone must stream, as the backward rate needs many in flight.
+    cfg = new("opt_stream_rate");
+    cfg.rows = 0;
+    cfg.opt_rows = 1500;
+    cfg.opt_state_pct = 0;
+    cfg.opt_dims = '{128};
+    cfg.opt_gap_pct = 0;
+    cfg.lat_min = 150;
+    cfg.lat_max = 400;
+    cfg.ar_stall_pct = 0;
+    cfg.r_gap_pct = 0;
+    cfg.measure = 1;
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    // The forward rate stream with Adagrad-like optimizer reads beside it.
+    cfg = new("mixed_rate");
+    cfg.fmts = '{1};
+    cfg.dims = '{128};
+    cfg.random_dim_pct = 0;
+    cfg.empty_pct = 0;
+    cfg.bag_min = 32;
+    cfg.bag_max = 32;
+    cfg.zero_pct = 0;
+    cfg.lat_min = 150;
+    cfg.lat_max = 400;
+    cfg.sreq_gap_pct = 0;
+    cfg.ar_stall_pct = 0;
+    cfg.r_gap_pct = 0;
+    cfg.dlv_stall_pct = 0;
+    cfg.ev_stall_pct = 0;
+    cfg.rows = 2000;
+    cfg.opt_rows = 600;
+    cfg.opt_state_pct = 100;
+    cfg.opt_dims = '{128};
+    cfg.opt_gap_pct = 50;
+    cfg.measure = 1;
     if (only == "" || only == cfg.name) run_test(cfg);
 
     if (tests_known > 0) $display("known issues failing:%s", known_text);
