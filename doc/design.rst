@@ -840,11 +840,11 @@ come from ``make throughput``.
   are 128 x 64, 64 x 64 and 32 x 46.
 * The latency of a cache-hit bag counts to 49 cycles against the required
   48 (previous section).
-* The backward units (``emb_bxp``, ``emb_bwd``, ``emb_opt``, ``emb_fence``)
-  are built and pass their own testbenches, but ``emb_top`` does not connect
-  them yet. The slices do not take ``emb_opt``'s row and state reads, the
-  invalidation and row fence inputs of the slices are tied off, and a
-  backward command completes with ``UNSUPPORTED``.
+* ``emb_bxp`` expands one backward job at a time, so the backward jobs of
+  all rings are expanded one after another, while ``emb_bwd`` and
+  ``emb_opt`` may still hold rows of the previous one. A backward job at the
+  head of its ring is not selected while ``bdsp_ready`` is low, and the
+  ring's later jobs wait behind it.
 * The row cache and R beats share the ROB write port, and R beats go first.
   Under a steady stream of R beats, hit and replay beats wait for the
   cycles that R leaves free.

@@ -12,16 +12,17 @@ dispatched with.
  APB --> emb_csr <--> emb_tdt (descriptors, versions, epochs, way masks)
             |             |
  rings --> emb_cq ---> emb_idx --(bags, per slice)--> port slice p = 0..P-1
- (control reads          |                              emb_rd --> AXI AR/R
-  on port 0)             |                              emb_rc (row cache)
-                         |                              emb_rob (512 beats)
-                         |                              emb_deq --> emb_red
-                         |                                             |
-                         +--(bag reservations)--> emb_out <--(words)---+
-                                                  AXI4-Stream, AXI AW/W/B,
-                                                  completion records
-
- built, not yet connected: emb_bxp --> emb_bwd --> emb_opt (emb_fence per slice)
+ (control reads   |      |                              emb_rd --> AXI AR/R
+  on port 0)      |      |                              emb_rc (row cache, row fence)
+                  |      |                              emb_rob (512 beats)
+                  |      |                              emb_deq --> emb_red
+                  |      |                                 |           |
+                  |      +--(bag reservations)--> emb_out <--(words)---+
+                  |                               AXI4-Stream, AXI AW/W/B,
+                  |                               completion records
+                  |                                  ^ row writes  | rows, state
+                  |                                  |             v
+                  +--> emb_bxp --> emb_bwd --> emb_opt (hazard table, SGD, Adagrad)
 ```
 
 ## Builds
@@ -66,6 +67,15 @@ header.
 - Shadow descriptors with atomic commit, four version slots per table, and
   unlimited live epochs. Jobs finish on the descriptors they were dispatched
   with.
+- Backward jobs on FP32, FP16 and BF16 tables with sum, weighted-sum and
+  mean pooling: each bag's pooled gradient is scattered to its rows,
+  duplicates are combined in batch order, and SGD or row-wise Adagrad is
+  applied by read-modify-write, at most one per row at a time. The row is
+  invalidated in every cache slice before it is written, and a forward row
+  read sees the row either before or after its update. Backward jobs on a
+  table with a commit pending wait, and the commit waits for the backward
+  jobs on its tables. Out-of-range indices, gradient read errors and write
+  errors are handled as the specification says.
 - Out-of-range indices and row read errors either contribute zeros with an
   error record or fault the job, per table. Errors on control reads, command
   fetches and writes are reported as the specification says.
@@ -133,12 +143,17 @@ stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
 - The cache-hit bag latency on the large build is 49 cycles against the
   required 48 (`make latency`). The add loop takes 22 of them, and the
   index bypass of an empty stream buffer is not built.
-- The backward expander (`emb_bxp`), `emb_bwd`, `emb_opt`, the row fence
-  (`emb_fence`) and the reciprocal square root are built and pass their own
-  testbenches (`make test-unit-bwd`, `make test-unit-opt`), but `emb_top`
-  does not connect them. The slices do not yet take `emb_opt`'s row and
-  state reads. A backward command completes with `UNSUPPORTED`, and the
-  top-level backward tests are listed as known issues.
+- Backward jobs whose rows are combined in more than one segment, Adagrad
+  on dimension 1,024 among them, end 1 to 2 ulp away from the reference
+  model (`bwd_segments`, `bwd_adagrad_formats`, `bwd_abort`), because
+  `emb_bwd` closes a segment one row earlier than the specification says.
+- A row or state read error under the zero policy is logged but not counted
+  as a zero row in the completion record (`bwd_read_error`).
+- Forward throughput beside a long backward job is 0.937 of its steady state
+  on the small build against 0.95, and the large build stops that test on a
+  row cache assertion (install during an invalidation)
+  (`bwd_beside_fwd_short`). The backward throughput runs of `make
+  throughput` have not been run at the top level.
 - `emb_opt` alone reaches 0.566 (SGD) and 0.592 (Adagrad) row write beats
   per cycle on the large build against the 0.6 target, in its unit
   testbench with 150 to 400 cycles of memory latency.
