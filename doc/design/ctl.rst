@@ -144,10 +144,12 @@ cycle. A commit, or a drain or abort of the ring, empties the stages, and
 the command is taken again. The stamps of a job offered in the cycle of a
 commit are those from before it.
 
-Backward dispatch is switched by ``BWD_DISPATCH`` in the shared definitions.
-At 0 an opcode 2 fails the first check and completes as ``UNSUPPORTED``
-without looking at the table, the fences or ``bdsp_ready``. At 1 it is
-checked as a backward job. Backward jobs are fenced against commits in two
+Backward dispatch is switched by ``BWD_DISPATCH`` in the shared definitions,
+which is 1 in both builds. At 0 an opcode 2 would fail the first check and
+complete as ``UNSUPPORTED`` without looking at the table, the fences or
+``bdsp_ready``. At 1 it is checked as a backward job. A backward command
+fails the index and weight rules before the check of its table format and
+pooling mode, and the gradient and state rules after it. Backward jobs are fenced against commits in two
 places:
 
 * A ring whose head command is a backward job on a table with a commit
@@ -167,8 +169,10 @@ Jobs, retirement and completions
 
 The job table holds for each tag the ring, command index, table, version,
 epoch, epoch counter, cookie, status, zero-row count, bag count and flags.
-A tag is eligible to retire two cycles after ``idx_done`` when the registered
-OR of ``idx_tag_busy``, ``out_tag_busy`` and every ``rd_tag_busy`` is clear.
+A tag is eligible to retire two cycles after ``idx_done`` (``bxp_done`` for a
+backward job) when the registered OR of ``idx_tag_busy``, ``out_tag_busy``,
+every ``rd_tag_busy``, ``bxp_tag_busy``, ``bwd_tag_busy`` and
+``opt_tag_busy`` is clear.
 The two cycles let a unit's registered busy bit catch up with its own done
 pulse. Between units no such slack exists, and every hand-off follows the
 rule of section "Job status between the control units" of the design notes.
