@@ -494,13 +494,24 @@ module emb_cq_job (
   assign cpl_data  = {{(CPL_W - REC_W) {1'b0}}, out_record_q};
 
   // RECORDS AWAITING THEIR WRITE RESPONSE
+  // The queue is a RAM whose output register holds the head. An entry is read
+  // into the head no earlier than the cycle after its write, to avoid the
+  // RAM's old-data collision, and a record's write response never comes that
+  // soon after the record was accepted.
   /* verilator lint_off UNUSEDSIGNAL */
-  // Flow flags of the FIFO are checked by the bound assertions only.
+  // Flow flags of the queue are checked by the bound assertions only.
   wire done_in_ready;
   wire done_out_valid;
-  wire [CQ_ADDR_W:0] done_level;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [DONE_W-1:0] done_head;
+  reg [CQ_ADDR_W-1:0] done_wr_ptr_q;
+  reg [CQ_ADDR_W-1:0] done_rd_ptr_q;
+  reg [CQ_ADDR_W:0] done_unread_q;  // written, not yet read into the head
+  reg done_head_q;
+
+  wire done_push = out_valid_q && cpl_ready;
+  wire done_fetch = (done_unread_q != {(CQ_ADDR_W + 1) {1'b0}}) && (!done_head_q || cpl_done);
+
   wire [RING_W-1:0] out_ring = out_record_q[8+:RING_W];
   wire [DONE_W-1:0] done_entry = {
     out_ring,
@@ -513,28 +524,57 @@ module emb_cq_job (
   wire [RING_W-1:0] done_ring = done_head[DONE_W-1-:RING_W];
   wire done_irq = done_head[DONE_W-1-RING_W];
 
-  emb_fifo #(
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_wr_ptr_q <= {CQ_ADDR_W{1'b0}};
+      done_rd_ptr_q <= {CQ_ADDR_W{1'b0}};
+      done_unread_q <= {(CQ_ADDR_W + 1) {1'b0}};
+      done_head_q   <= 1'b0;
+    end else begin
+      if (done_push) begin
+        done_wr_ptr_q <= done_wr_ptr_q + 1'b1;
+      end
+      if (done_fetch) begin
+        done_rd_ptr_q <= done_rd_ptr_q + 1'b1;
+      end
+      case ({
+        done_push, done_fetch
+      })
+        2'b10:   done_unread_q <= done_unread_q + 1'b1;
+        2'b01:   done_unread_q <= done_unread_q - 1'b1;
+        default: ;
+      endcase
+      if (done_fetch) begin
+        done_head_q <= 1'b1;
+      end else if (cpl_done) begin
+        done_head_q <= 1'b0;
+      end
+    end
+  end
+
+  emb_ram_1r1w #(
       .WIDTH (DONE_W),
       .DEPTH (CQ_DEPTH),
       .ADDR_W(CQ_ADDR_W)
-  ) u_done_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_valid_q && cpl_ready),
-      .in_ready (done_in_ready),
-      .in_data  (done_entry),
-      .out_valid(done_out_valid),
-      .out_ready(cpl_done),
-      .out_data (done_head),
-      .level    (done_level)
+  ) u_done_ram (
+      .clk    (clk),
+      .wr_en  (done_push),
+      .wr_addr(done_wr_ptr_q),
+      .wr_data(done_entry),
+      .rd_en  (done_fetch),
+      .rd_addr(done_rd_ptr_q),
+      .rd_data(done_head)
   );
 
-  assign cerr_valid  = cpl_done && cpl_done_err;
-  assign cerr_ring   = done_ring;
-  assign cerr_tag    = done_head[8+32+RING_IDX_W+:TAG_W];
-  assign cerr_table  = done_head[32+RING_IDX_W+:8];
+  assign done_in_ready  = ({1'b0, done_unread_q} + {{(CQ_ADDR_W + 1) {1'b0}}, done_head_q}) < CQ_DEPTH;
+  assign done_out_valid = done_head_q;
+
+  assign cerr_valid = cpl_done && cpl_done_err;
+  assign cerr_ring = done_ring;
+  assign cerr_tag = done_head[8+32+RING_IDX_W+:TAG_W];
+  assign cerr_table = done_head[32+RING_IDX_W+:8];
   assign cerr_cookie = done_head[RING_IDX_W+:32];
-  assign cerr_index  = done_head[0+:RING_IDX_W];
+  assign cerr_index = done_head[0+:RING_IDX_W];
 
   genvar irq_ring;
   generate
