@@ -140,9 +140,18 @@ never after it) while any of these holds:
 * the tag port is given to an invalidation or an install in this cycle;
 * the hit queue has fewer free entries than pieces in C plus one;
 * the issue queue has fewer free entries than pieces in C plus one;
-* ``fnc_stall`` is high for the first piece of a forward row.
+* ``fnc_stall`` is high for the first piece of a forward row (optimizer
+  groups may go ahead meanwhile).
 
 ZERO and END tokens take no lookup and allocate as before.
+
+Pieces of optimizer reads come through the same pipeline with
+``lkp_nocache`` set. They need the same queue room, but their tag read is
+skipped, so an install may take the tag port in their cycle. In C they are
+always a bypass and go to the issue queue without an MSHR, behind every read
+decided before them. They never hit, merge or allocate, and no counter
+counts them. A row being updated is therefore always read from memory, and a
+line is never filled by an optimizer read.
 
 Decision in C
 ^^^^^^^^^^^^^
@@ -198,7 +207,15 @@ an MSHR that already has merged pieces, which is read because they wait for
 its fill. A dropped MSHR goes to DONE as stale with nothing to install or
 replay. Each MSHR keeps the tag of the piece that allocated it, and nothing
 merges into an MSHR whose tag is cancelled, so from the cycle a tag is
-cancelled its MSHRs gain no merges. The AXI ID table records, per ID, the
+cancelled its MSHRs gain no merges.
+
+This is an exception to the rule of the specification that a cut job issues
+no further row reads. While the cache allocates, an MSHR of a cancelled tag
+with merges made before the cancel is still read, because the merged pieces,
+which may belong to other jobs, wait for its fill. Such a read goes out after
+the cancel, at most one per MSHR, and only for merges made before the cancel.
+The job still retires only after the read has returned, so nothing of it
+outlives its tag. The AXI ID table records, per ID, the
 MSHR and the next line beat as well as the next ROB beat.
 
 Each R beat of an MSHR read, two cycles after its handshake (the write stage
@@ -318,23 +335,30 @@ first line also marks every MSHR of that (table, version) stale. In the cycle
 after the last line's C, ``inv_ready`` of the slice is high for one cycle,
 and the slice then ignores ``inv_valid`` until it has been low for a cycle.
 
+``emb_opt`` holds ``inv_valid`` and the range until every slice has answered
+and then drops it for two cycles, which this rule accepts. The unit test
+``rc_opt_invalidate`` (``make test-unit-rc``) drives 24 row invalidations that
+way, rows of 4 to 1,024 FP32 elements, some starting inside a line, with
+lookups of other lines in between. It checks one answer per request, and
+the testbench then changes memory under every line of the ranges, so a line
+left behind is caught by its data. ``rc_nocache`` checks that optimizer
+pieces read memory in lookup order, never count and leave no line.
+
 Row fence hook
 ^^^^^^^^^^^^^^
 
 The first piece of every forward row drives ``fnc_check_valid`` and
 ``fnc_check_addr`` in the cycle it stands at the head of the intake queue
-and holds its allocation while ``fnc_stall`` is high. ``fnc_passed`` counts
-forward rows whose first piece was allocated, and ``fnc_delivered`` counts
-forward rows that the ROB has delivered (ROW items with the row's last beat,
-and rows turned into zero rows). Both are 16-bit free-running counters.
-``fnc_stall`` is tied low in ``emb_slice`` until the fence is built.
+and holds its allocation, and so its lookup, while ``fnc_stall`` is high.
+``emb_fence`` and the two counters are described with the port slice.
 
 Counters
 ^^^^^^^^
 
-Each row piece that looks up the cache counts once, in its C cycle, in
-exactly one of ``rc_hits``, ``rc_misses`` (allocated an MSHR),
-``rc_merges`` and ``rc_bypass``. The counters are 32 bits and wrap.
+Each forward row piece that looks up the cache counts once, in its C cycle,
+in exactly one of ``rc_hits``, ``rc_misses`` (allocated an MSHR),
+``rc_merges`` and ``rc_bypass``. Optimizer pieces count in none. The counters
+are 32 bits and wrap.
 
 RAM mapping
 ^^^^^^^^^^^
@@ -398,6 +422,10 @@ Interfaces of emb_rc
      - ``TABLE_W``, 2, 3
      - rd to rc
      - from the job's dispatch snapshot
+   * - ``lkp_nocache``
+     - 1
+     - rd to rc
+     - the piece is an optimizer read, a bypass that is not counted
    * - ``iss_valid``, ``iss_pop``
      - 1, 1
      - rc to rd, rd to rc

@@ -113,6 +113,92 @@ slot is not reused before ``emb_red`` has taken the bag's last token. The
 table has an entry for each of the eight slots, and a bag that holds a slot
 pair uses only the entry of its even slot.
 
+Optimizer reads
+^^^^^^^^^^^^^^^
+
+``emb_opt`` reads rows and Adagrad state words through the slice of the port
+that will write them back. Its pieces arrive on ``orq_*``, are given ROB space
+in the same allocation stage as forward tokens and are read from memory as
+ordinary row bursts, but they leave the ROB on ``odl_*`` and never reach
+``emb_deq``.
+
+* A two-entry flop queue takes one piece per cycle. ``orq_ready`` is the
+  queue's room and is low until ``init_done``.
+* A read group is the pieces from ``orq_row_first`` to ``orq_row_last``. A row
+  is one group of up to 17 pieces and a state word is a one-beat group of its
+  own, so every group takes one row entry and a contiguous run of beats, just
+  as a forward row does.
+* Allocation alternates between the intake queue and the optimizer queue, one
+  row or group at a time. Once a row or group has its first piece allocated,
+  the same source keeps the port until its last piece. A forward row held by
+  the fence never blocks a group, because the write that releases the fence
+  may be waiting for that group.
+* A group goes through the cache's lookup pipeline with ``lkp_nocache`` set,
+  only to keep its place in the issue order. It never hits, merges or
+  allocates, and it is not counted in the cache counters (see the row cache
+  section).
+* Its beats do not count in ``slc_free_beats`` while it waits, because
+  ``emb_idx`` steers bags by that figure and the optimizer has reserved its own
+  buffer.
+
+A group is delivered once every beat of it has landed, in ROB order with the
+forward rows of the slice. ``odl_*`` has no ready, so a group at the head
+never waits for room in the delivery queue. Its items pass the same read
+stage as forward items, one cycle after the read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group at the head
+     - Delivered on ``odl_*`` as
+   * - complete, no error, not cut
+     - every beat in order, one per cycle but for a one-cycle bank hold,
+       ``odl_first`` on beat 0 and ``odl_last`` on the last beat,
+       ``odl_offset`` the byte offset of the group start, ``odl_resp`` OKAY
+   * - complete, error
+     - one item with first and last set, no data, ``odl_resp`` the response
+       (SLVERR or DECERR) of the first errored beat to land
+   * - complete, cut by a cancel
+     - one item with first and last set, no data, ``odl_resp`` SLVERR and
+       ``odl_cut``
+
+``odl_entry``, ``odl_state`` and ``odl_tag`` repeat the group's ``orq_entry``,
+``orq_state`` and ``orq_tag`` on every item. A group raises no error event,
+because ``emb_opt`` logs its own errors. A cancelled tag's pieces are dropped
+or read exactly as forward pieces are, and the group then leaves as a cut item
+once its issued beats have returned, which is when ``emb_opt`` may release its
+hazard entry.
+
+Row fence
+^^^^^^^^^
+
+``emb_fence`` sits in the slice beside the intake queue. The first piece of
+every forward row asks it with ``fnc_check_addr`` (the row start) in every
+cycle that the piece waits at the head of the queue. While ``fnc_stall`` is
+high the row is neither looked up nor allocated, and allocation goes on with
+optimizer groups. ``wfn_*`` come straight from ``emb_opt``'s registers, so an
+entry holds rows from the cycle after its set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Steps by one
+   * - ``fnc_passed``
+     - in the cycle after the first piece of a forward row is allocated,
+       so a row counts once it has passed the check
+   * - ``fnc_delivered``
+     - in the cycle after a forward row leaves the ROB, whether as data, a
+       zero row after an error or a cut row
+
+Both counters are 16 bits and free running, and optimizer groups, ZERO and
+END tokens count in neither. Every row counted in ``fnc_passed`` is counted
+in ``fnc_delivered`` once it leaves, in ROB order, so ``emb_opt`` can wait for
+the rows that passed before a set.
+
+``rd_tag_busy[t]`` is also set in the cycle that the first piece of an
+optimizer group is taken, and falls when the group leaves the ROB.
+
 A row's beats and its row entry are freed in the cycle its last item is read.
 Items pass a one-cycle read stage into a four-entry delivery queue, and a new
 item is read only while the queue and the read stage together have room. The
@@ -121,7 +207,7 @@ until it has room.
 
 ``rd_tag_busy[t]`` is also set in the cycle that a row's first token is
 taken, so it covers pieces still queued, reads outstanding and rows waiting
-in the buffer.
+in the buffer. Optimizer groups are counted the same way.
 
 Interface between emb_rd and emb_rob
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -157,6 +243,11 @@ Interface between emb_rd and emb_rob
      - 32, 32, 3
      - rd to rob
      - as on the slice request
+   * - ``alc_opt``, ``alc_entry``, ``alc_state``
+     - 1, 6, 1
+     - rd to rob
+     - the piece belongs to an optimizer group, its hazard entry and state
+       flag
    * - ``alc_start``, ``alc_row``
      - 9, 8
      - rob to rd
@@ -173,10 +264,10 @@ Interface between emb_rd and emb_rob
      - 1, 9, 8, ``DATA_W``, 2
      - rd to rob
      - an R beat for a beat of a row, registered, no ready
-   * - ``rel_valid``, ``rel_tag``
-     - 1, 4
+   * - ``rel_valid``, ``rel_tag``, ``rel_row``
+     - 1, 4, 1
      - rob to rd
-     - a row of the tag has been delivered
+     - a row or group of the tag has left the ROB, and it was a forward row
 
 ``emb_rd`` checks ``alc_beats`` against ``rob_free_beats`` and a new row
 against ``rob_free_rows`` itself. Both counts already include every earlier
@@ -190,8 +281,47 @@ can be seen as complete one cycle later, and the read stage and delivery
 queue add two more, so the last beat of a row at the head can be on
 ``dlv_valid`` five cycles after its R handshake.
 
+A group on ``odl_*`` leaves at the same pace as a forward row on
+``dlv_*``.
+
 At one R beat per cycle the 512 beats of the buffer are the limit, because a
 beat is held from allocation until every older row has been delivered, which
 is about the longest read latency plus the queueing in the memory. Quantized
 rows add one or two meta beats per row to the delivery, so short INT8 and
 INT4 rows are limited by delivery at one item per cycle.
+
+Unit test
+^^^^^^^^^
+
+``make test-unit-rob`` runs ``emb_rd``, ``emb_rc`` (no way enabled),
+``emb_rob`` and ``emb_fence`` against a memory model with random latency,
+return order, R gaps and error beats, on both builds. Forward rows and
+optimizer groups are checked against the testbench's own expectation of every
+item, and the AR stream against the pieces in order. The fence tests hold
+forward rows at addresses that the testbench fences, and check
+that no such row is allocated from two cycles after the set to one cycle
+after the clear, and that the counters follow allocation and release exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it adds
+   * - ``opt_reads``
+     - 300 optimizer rows, half with a state word, mixed into forward traffic
+   * - ``opt_read_errors``
+     - SLVERR and DECERR beats on 15% of bursts of both kinds
+   * - ``opt_cancel``
+     - four cancels, half of them on a tag with optimizer pieces still to
+       issue, so cut groups are seen
+   * - ``fence_opt``
+     - fenced forward rows released only after an optimizer group queued
+       behind them is delivered
+   * - ``fence_counters``
+     - fences without optimizer traffic, with errors and cancels
+   * - ``opt_stream_rate``
+     - optimizer rows alone at 150 to 400 cycles of latency, delivery of at
+       least 0.85 beats per cycle
+   * - ``mixed_rate``
+     - the forward rate stream with Adagrad-like groups beside it, at least
+       0.85 beats per cycle in all

@@ -6,8 +6,10 @@ module emb_rc_sva #(
     input logic clk,
     input logic rst_n,
     input logic lkp_valid,
+    input logic lkp_nocache,
     input logic lkp_ready,
     input logic c_look_q,
+    input logic c_nocache_q,
     input logic c_inv_q,
     input logic o_hit,
     input logic o_merge,
@@ -43,6 +45,8 @@ module emb_rc_sva #(
   assert property (c_look_q |-> $onehot({o_hit, o_merge, o_alloc, o_bypass}));
   a_no_outcome_idle :
   assert property (!c_look_q |-> !(o_hit || o_merge || o_alloc || o_bypass));
+  a_optimizer_read_bypass :
+  assert property (c_nocache_q |-> c_look_q && o_bypass);
   a_lookup_or_invalidate :
   assert property (!(c_look_q && c_inv_q));
 
@@ -64,7 +68,7 @@ module emb_rc_sva #(
 
   // TAG PORT
   a_no_install_in_invalidation :
-  assert property (inst_take |-> !inv_busy_q && !lkp_valid);
+  assert property (inst_take |-> !inv_busy_q && !(lkp_valid && !lkp_nocache));
 
   // PULSES
   a_inv_ready_pulse :
@@ -93,8 +97,10 @@ bind emb_rc emb_rc_sva #(
     .clk(clk),
     .rst_n(rst_n),
     .lkp_valid(lkp_valid),
+    .lkp_nocache(lkp_nocache),
     .lkp_ready(lkp_ready),
     .c_look_q(c_look_q),
+    .c_nocache_q(c_nocache_q),
     .c_inv_q(c_inv_q),
     .o_hit(o_hit),
     .o_merge(o_merge),

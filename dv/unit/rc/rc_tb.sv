@@ -27,6 +27,7 @@ module rc_tb;
   logic [TABLE_W-1:0] lkp_table;
   logic [VER_W-1:0] lkp_version;
   logic [CLASS_W-1:0] lkp_class;
+  logic lkp_nocache;
   wire iss_valid;
   logic iss_pop;
   wire [ADDR_W-1:0] iss_addr;
@@ -86,6 +87,7 @@ module rc_tb;
       .lkp_table(lkp_table),
       .lkp_version(lkp_version),
       .lkp_class(lkp_class),
+      .lkp_nocache(lkp_nocache),
       .iss_valid(iss_valid),
       .iss_pop(iss_pop),
       .iss_addr(iss_addr),
@@ -175,6 +177,7 @@ module rc_tb;
     int beats;
     int start;
     int row;
+    bit nocache;
     longint t_lookup;
     longint t_first;
     longint t_last;
@@ -228,9 +231,12 @@ module rc_tb;
 
   // LOOKUP DRIVER
   int lkp_piece;
+  longint last_issue_lookup;
+  int nocache_count;
 
   task automatic drive_lookup();
     lkp_valid = 1'b0;
+    lkp_nocache = 1'b0;
     lkp_piece = -1;
     if (send_queue.size() == 0 || !lkp_ready || ($urandom_range(99) < lkp_gap_pct)) return;
     begin
@@ -259,6 +265,7 @@ module rc_tb;
       lkp_table = pieces[p].tbl[TABLE_W-1:0];
       lkp_version = pieces[p].ver[VER_W-1:0];
       lkp_class = pieces[p].cls[CLASS_W-1:0];
+      lkp_nocache = pieces[p].nocache;
       lkp_piece = p;
     end
   endtask
@@ -282,6 +289,16 @@ module rc_tb;
       $display("ERROR fill read of piece %0d not beat aligned or wrong line beat", p);
       errors++;
     end
+    if (pieces[p].nocache && iss_mshr_valid) begin
+      $display("ERROR optimizer piece %0d issued as a fill", p);
+      errors++;
+    end
+    // every read leaves in lookup order, whatever it was decided to be
+    if (pieces[p].t_lookup < last_issue_lookup) begin
+      $display("ERROR piece %0d issued after a piece looked up later", p);
+      errors++;
+    end
+    last_issue_lookup = pieces[p].t_lookup;
     if (cq_cancel[iss_tag] && !(iss_mshr_valid && iss_mshr_merged)) begin
       // dropped as emb_rd drops it: the ROB row is cut and no read is made
       pieces[p].cut = 1;
@@ -406,6 +423,10 @@ module rc_tb;
       if (!all) break;
       void'(live_queue.pop_front());
       for (int b = 0; b < pieces[p].beats; b++) row_err |= (pieces[p].got_resp[b] != RESP_OKAY);
+      if (pieces[p].nocache && !pieces[p].cut && !pieces[p].issued) begin
+        $display("ERROR optimizer piece %0d served without a read", p);
+        errors++;
+      end
       if (pieces[p].cut) begin
         // a cut row carries no data
       end else if (pieces[p].issued) begin
@@ -498,6 +519,7 @@ module rc_tb;
     pieces[p].addr = addr;
     pieces[p].beats = beats;
     pieces[p].issued = 0;
+    pieces[p].nocache = 0;
     pieces[p].cut = 0;
     pieces[p].read_err = 0;
     pieces[p].done = 0;
@@ -546,6 +568,9 @@ module rc_tb;
     inv_addr = '0;
     inv_bytes = '0;
     piece_count = 0;
+    nocache_count = 0;
+    last_issue_lookup = 0;
+    lkp_nocache = 1'b0;
     rob_tail = 0;
     rob_used = 0;
     live_queue.delete();
@@ -592,14 +617,21 @@ module rc_tb;
     end
   endtask
 
-  // The four counters add up to the pieces looked up.
+  // The four counters add up to the pieces looked up, optimizer reads not counted.
   task automatic check_counter_sum();
-    if (rc_hits + rc_misses + rc_merges + rc_bypass != piece_count) begin
-      $display("ERROR counters add up to %0d for %0d pieces", rc_hits + rc_misses + rc_merges + rc_bypass,
-               piece_count);
+    if (rc_hits + rc_misses + rc_merges + rc_bypass != piece_count - nocache_count) begin
+      $display("ERROR counters add up to %0d for %0d pieces and %0d optimizer reads",
+               rc_hits + rc_misses + rc_merges + rc_bypass, piece_count, nocache_count);
       errors++;
     end
   endtask
+
+  function automatic int opt_piece(int tbl, int ver, longint addr, int beats);
+    int p = add_piece(tbl, ver, 0, addr, beats);
+    pieces[p].nocache = 1;
+    nocache_count++;
+    return p;
+  endfunction
 
   // One whole line of the given set and tag.
   function automatic int line_piece(int tbl, int ver, int cls, int set, int tag);
@@ -874,6 +906,117 @@ module rc_tb;
     wait_idle();
   endtask
 
+  // Optimizer reads of cached and filling lines are read from memory, in
+  // lookup order, and leave no line behind.
+  task automatic test_nocache();
+    mark_counters();
+    for (int i = 0; i < 16; i++) void'(line_piece(10, 0, 0, i % RC_SETS, 5000 + i));
+    wait_idle();
+    expect_counters("lines cached", 0, 16, 0, 0);
+    mark_counters();
+    for (int i = 0; i < 16; i++) begin
+      void'(opt_piece(10, 0, make_addr(i % RC_SETS, 5000 + i, 0), LINE_BEATS));
+      void'(line_piece(10, 0, 0, i % RC_SETS, 5000 + i));
+      void'(opt_piece(10, 0, make_addr(i % RC_SETS, 5000 + i, 1) + 4, 1));
+    end
+    wait_idle();
+    expect_counters("optimizer reads of cached lines", 16, 0, 0, 0);
+    // a slow fill: optimizer reads of its line neither merge nor wait for it
+    lat_min = 400;
+    lat_max = 400;
+    lkp_gap_pct = 0;
+    mark_counters();
+    void'(line_piece(10, 1, 0, 7, 5100));
+    for (int i = 0; i < 6; i++) void'(opt_piece(10, 1, make_addr(7, 5100, 0), LINE_BEATS));
+    void'(line_piece(10, 1, 0, 7, 5100));
+    wait_idle();
+    expect_counters("optimizer reads beside a fill", 0, 1, 1, 0);
+    // lines read only by optimizer reads are not cached
+    lat_min = 20;
+    lat_max = 40;
+    for (int i = 0; i < 8; i++) void'(opt_piece(10, 2, make_addr(i, 5200, 0), LINE_BEATS));
+    wait_idle();
+    mark_counters();
+    for (int i = 0; i < 8; i++) void'(line_piece(10, 2, 0, i, 5200));
+    wait_idle();
+    expect_counters("after optimizer reads only", 0, 8, 0, 0);
+    // mixed with random forward traffic and errors, optimizer reads still all go to memory
+    err_pct = 5;
+    lkp_gap_pct = 20;
+    for (int i = 0; i < 1500; i++) begin
+      int set = $urandom_range(RC_SETS - 1);
+      int lb0 = $urandom_range(LINE_BEATS - 1);
+      int beats = $urandom_range(LINE_BEATS - lb0, 1);
+      if ($urandom_range(3) == 0) void'(opt_piece(11, 0, make_addr(set, 60 + $urandom_range(3), lb0), beats));
+      else void'(add_piece(11, 0, 0, make_addr(set, 60 + $urandom_range(3), lb0), beats));
+    end
+    wait_idle();
+  endtask
+
+  // Invalidations driven as emb_opt drives them: the request is held until
+  // the answer, then dropped for two cycles, and the next follows. Lookups run
+  // between them. Every line holding a byte of a range is gone afterwards, and
+  // the lines beside it stay.
+  task automatic test_opt_invalidate();
+    int rows = 24;
+    longint row_addr[24];
+    int row_bytes[24];
+    int readies;
+    lkp_gap_pct = 0;
+    for (int r = 0; r < rows; r++) begin
+      // rows of 4 to 1,024 FP32 elements, some starting inside a line
+      row_bytes[r] = 4 * ((r % 4 == 0) ? 1024 : $urandom_range(256, 1));
+      row_addr[r] = make_addr((3 * r) % RC_SETS, 6000 + r, 0) + 64 * $urandom_range(3) * (r % 2);
+    end
+    for (int r = 0; r < rows; r++) begin
+      longint first = row_addr[r] >> 8;
+      longint last = (row_addr[r] + row_bytes[r] - 1) >> 8;
+      for (longint l = first - 1; l <= last + 1; l++) void'(add_piece(12, 1, 0, l << 8, LINE_BEATS));
+    end
+    wait_idle();
+    mark_counters();
+    for (int r = 0; r < rows; r++) begin
+      longint first = row_addr[r] >> 8;
+      longint last = (row_addr[r] + row_bytes[r] - 1) >> 8;
+      int c = 0;
+      @(negedge clk);
+      inv_table = 12;
+      inv_version = 1;
+      inv_addr = row_addr[r];
+      inv_bytes = BAG_BYTES_W'(row_bytes[r]);
+      inv_valid = 1'b1;
+      // forward lookups of other lines keep coming meanwhile
+      void'(line_piece(12, 0, 0, r % RC_SETS, 7000 + r));
+      readies = 0;
+      while (readies == 0 && c < 200) begin
+        @(posedge clk);
+        c++;
+        if (inv_ready) readies++;
+      end
+      @(negedge clk);
+      inv_valid = 1'b0;
+      if (readies != 1) begin
+        $display("ERROR invalidation %0d not answered", r);
+        errors++;
+      end
+      for (int k = 0; k < 2; k++) begin
+        @(posedge clk);
+        if (inv_ready) begin
+          $display("ERROR invalidation %0d answered twice", r);
+          errors++;
+        end
+      end
+      for (longint l = first; l <= last; l++) mem_gen[line_key(12, 1, l)] = 9;
+    end
+    wait_idle();
+    for (int r = 0; r < rows; r++) begin
+      longint first = row_addr[r] >> 8;
+      longint last = (row_addr[r] + row_bytes[r] - 1) >> 8;
+      for (longint l = first - 1; l <= last + 1; l++) void'(add_piece(12, 1, 0, l << 8, LINE_BEATS));
+    end
+    wait_idle();
+  endtask
+
   // Mixed random traffic with errors, masks, deaths and invalidations; data only.
   task automatic test_random();
     lat_min = 5;
@@ -928,6 +1071,8 @@ module rc_tb;
       "rc_generations": test_generations();
       "rc_cancel": test_cancel();
       "rc_random": test_random();
+      "rc_nocache": test_nocache();
+      "rc_opt_invalidate": test_opt_invalidate();
       default: begin
         $display("ERROR unknown test %s", name);
         errors++;
@@ -972,6 +1117,8 @@ module rc_tb;
       run("rc_generations");
       run("rc_cancel");
       run("rc_random");
+      run("rc_nocache");
+      run("rc_opt_invalidate");
     end
     $display("%0d passed, %0d failed, %0d known", passed, failed, known_count);
     if (failed > 0 || passed + known_count == 0) $fatal(1, "emb_rc unit test failed");
