@@ -86,6 +86,21 @@ output in cycle *t* + latency.
        one-hot. The priority moves past the granted requester when ``take``
        is high
      - 0
+   * - ``emb_crd_ret``
+     - ``ID_W``, ``DATA_W``
+     - ``clk``, ``rst_n``, ``crd_ret_valid``, ``crd_ret_id``,
+       ``crd_ret_data``, ``crd_ret_resp``, ``crd_ret_last``, ``ret_valid``,
+       ``ret_id``, ``ret_data``, ``ret_resp``, ``ret_last``. The fields load
+       only with a valid beat
+     - 1
+   * - ``emb_crd_issue``
+     - ``ADDR_W``, ``LEN_W``, ``REQ_ID_W``, ``ID_BASE``, ``IDS``, ``ID_W``,
+       ``CTX_W``, ``POS_W``, ``DATA_W``
+     - ``issue_*``, ``crd_req_*``, ``crd_ret_*``, ``ret_valid``, ``ret_ctx``,
+       ``ret_pos``, ``ret_data``, ``ret_resp``, ``ret_last``, ``id_busy``,
+       ``id_ctx_all``. Takes the lowest free ID, keeps a context and a beat
+       position per ID, and frees the ID after its last beat
+     - 1 (return)
    * - ``emb_fp32_add``
      - none
      - ``clk``, ``en``, ``a``, ``b``, ``sum``

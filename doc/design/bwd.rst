@@ -232,24 +232,25 @@ FP32 dimension 128, bags of 32 indices and 30% duplicates (seed 1).
      - Large build
      - Small build
    * - one job of 3,200 indices, whole run
-     - 0.807
-     - 0.871
+     - 0.805
+     - 0.873
    * - same, first to last data beat
      - 0.860
      - 0.919
    * - four jobs of 2,048 indices back to back, whole run
-     - 0.804
-     - 0.873
-   * - same, first to last data beat
-     - 0.822
+     - 0.820
      - 0.891
+   * - same, first to last data beat
+     - 0.842
+     - 0.908
 
-The back-to-back case loses about 4% (large) and 3% (small) against one
-long job, which is the cost of holding one job at a time. Every figure is
-above the 0.6 that the backward target needs of the whole path, so neither
-the job handling, the gradient fetch nor the scatter limits it. The
-gradient fetch needs a quarter of a beat per index at these sizes and has
-16 bags of lead in its queue and buffer.
+From first to last data beat, the back-to-back case loses about 2% (large)
+and 1% (small) against one long job, which is the cost of holding one job at
+a time. Every figure is above the 0.6 that the backward target needs of the
+whole path, so neither the job handling, the gradient fetch nor the scatter
+limits it. The gradient fetch needs a quarter of a beat per index on the
+large build and half a beat on the small one at these sizes, and it has 16
+bags of lead in its queue and buffer.
 
 Control read share
 ^^^^^^^^^^^^^^^^^^
@@ -263,8 +264,8 @@ that was served. A forward index read therefore waits for at most three
 other bursts, and for at most two from the backward units, whatever they
 request. The share is fixed by the arbitration and has no register.
 
-The backward units cannot flood port 0 either. They have 16 control IDs
-between them, bursts of at most 8 beats (``emb_bxp``) and 16 beats
+The arbiter does not set the share of port 0's read beats. The backward
+units have 16 control IDs between them, bursts of at most 8 beats (``emb_bxp``) and 16 beats
 (``emb_bwd``), and they issue a burst only into buffer space reserved for
 it, so their read rate follows the rate at which ``emb_bwd`` consumes
 tokens. At dimension 128 with bags of 32 indices that is about 0.06 beats
@@ -276,7 +277,7 @@ Limits
 ^^^^^^
 
 * One backward job is expanded at a time, and the next job's offsets are
-  not fetched ahead. This costs about 4% of the scatter rate between jobs
+  not fetched ahead. This costs about 2% of the scatter rate between jobs
   of 64 bags, and more for short jobs.
 * Bags of one index at dimension 128 need eight gradient beats per token,
   so such a job can take a large part of port 0's read beats while it
