@@ -566,18 +566,17 @@ with no bags.
 #. A no operation completes with ``OK`` and no bags, without a table check.
 #. ``BAD_TABLE`` when the table number is outside the build or the table's
    active descriptor is invalid.
+#. ``UNSUPPORTED`` for a backward command on an INT8 or INT4 table or with
+   max pooling.
 #. ``BAD_COMMAND`` when the offsets or indices address is not aligned to the
    index size, or the pooling mode is weighted sum without flag 2 or with a
    weights address that is not 4-byte aligned. A forward command also fails
    when the output format is 3 or, for memory output, when the output
    address or stride is not a multiple of 64 or the stride is below the
-   bag's output size.
-#. ``UNSUPPORTED`` for a backward command on an INT8 or INT4 table or with
-   max pooling.
-#. ``BAD_COMMAND`` for a backward command whose gradient address or stride
-   is not a multiple of 64, whose stride is below ``4 x dim`` bytes, or
-   whose optimizer is Adagrad with a state base address that is not 4-byte
-   aligned.
+   bag's output size. A backward command also fails when the gradient
+   address or stride is not a multiple of 64, when the stride is below
+   ``4 x dim`` bytes, or when the optimizer is Adagrad and the state base
+   address is not 4-byte aligned.
 
 The output format and flag 3 mean nothing for a backward command and are
 not checked.
@@ -663,10 +662,10 @@ rows that were updated stay updated.
 The completion record of a backward job gives 0 in the stream sequence field.
 Its bag count is the number of bags whose gradients were taken, which is
 ``B`` for a job that was not cut. Its count of rows replaced by zeros counts,
-under the zero policy, every occurrence of an out-of-range index (a row
-index that is out of range twice counts twice), and every combined row update
-that was not written because of a row or state read error (once per segment
-in which the row appears).
+under the zero policy, every occurrence of an out-of-range index (the same
+out-of-range index at two positions counts twice), and every combined row
+update that was not written because of a row or state read error (once per
+segment in which the row appears).
 
 Completion records
 ------------------

@@ -148,7 +148,8 @@ words in address order.
 The accept stage takes a token when its bag's gradient is complete. It
 compares the row with the 512-entry tag CAM of the open segment in the same
 cycle and, on a miss, writes the CAM entry and the row information at the
-next free slot, so the next token already sees it. Two stages follow: the
+next free slot, so the next token already sees it. The CAM's 512 tags of 32
+bits are flops, since every tag is compared in every cycle. Two stages follow: the
 match vector is encoded to a slot, and the slot is multiplied by ``K``. The
 issue stage sends one chunk operation per cycle. A token that is skipped,
 belongs to a cut job or whose gradient had an error only releases its bag.
@@ -238,14 +239,14 @@ FP32 dimension 128, bags of 32 indices and 30% duplicates (seed 1).
      - 0.860
      - 0.919
    * - four jobs of 2,048 indices back to back, whole run
-     - 0.820
-     - 0.891
+     - 0.819
+     - 0.879
    * - same, first to last data beat
-     - 0.842
-     - 0.908
+     - 0.835
+     - 0.898
 
-From first to last data beat, the back-to-back case loses about 2% (large)
-and 1% (small) against one long job, which is the cost of holding one job at
+From first to last data beat, the back-to-back case loses about 3% (large)
+and 2% (small) against one long job, which is the cost of holding one job at
 a time. Every figure is above the 0.6 that the backward target needs of the
 whole path, so neither the job handling, the gradient fetch nor the scatter
 limits it. The gradient fetch needs a quarter of a beat per index on the
@@ -265,19 +266,27 @@ other bursts, and for at most two from the backward units, whatever they
 request. The share is fixed by the arbitration and has no register.
 
 The arbiter does not set the share of port 0's read beats. The backward
-units have 16 control IDs between them, bursts of at most 8 beats (``emb_bxp``) and 16 beats
-(``emb_bwd``), and they issue a burst only into buffer space reserved for
-it, so their read rate follows the rate at which ``emb_bwd`` consumes
-tokens. At dimension 128 with bags of 32 indices that is about 0.06 beats
-per cycle on the large build. ``make test-unit-bwd`` raises forward index
-reads beside the back-to-back case and checks that none waits for more than
-two backward bursts.
+units have 16 control IDs between them, bursts of at most 8 beats
+(``emb_bxp``) and 16 beats (``emb_bwd``), and they issue a burst only into
+buffer space reserved for it, so their read rate follows the rate at which
+``emb_bwd`` consumes tokens. At dimension 128 with bags of 32 indices that
+is about 0.06 beats per cycle on the large build.
+
+``make test-unit-bwd`` runs a testbench of the arbiter alone
+(``crd_arb_tb``) with four random requesters that hold their requests until
+served, ``req_ready`` at 40% and random returns, for 200,000 cycles. It checks
+that every new decision serves the next waiting requester in round-robin
+order, that no requester waits for more than three other bursts, and that
+returns go to the owner of their ID range. ``bwd_tb`` makes the same
+round-robin check in every case, and it raises forward index reads beside
+the back-to-back case and checks that none waits for more than two backward
+bursts.
 
 Limits
 ^^^^^^
 
 * One backward job is expanded at a time, and the next job's offsets are
-  not fetched ahead. This costs about 2% of the scatter rate between jobs
+  not fetched ahead. This costs about 3% of the scatter rate between jobs
   of 64 bags, and more for short jobs.
 * Bags of one index at dimension 128 need eight gradient beats per token,
   so such a job can take a large part of port 0's read beats while it

@@ -29,6 +29,8 @@ BWD_SOURCES = $(UNIT_LEAVES) rtl/units/emb_crd_arb.v rtl/units/emb_bxp*.v rtl/un
 	$(wildcard dv/sva/emb_bxp_sva.sv dv/sva/emb_bwd_sva.sv) dv/unit/bwd/bwd_tb.sv \
 	dv/unit/bwd/bwd_ref.c dv/model/emb_num.c
 
+CRD_ARB_SOURCES = rtl/common/emb_rr_arb.v rtl/units/emb_crd_arb.v dv/unit/bwd/crd_arb_tb.sv
+
 OPT_SOURCES = $(UNIT_LEAVES) rtl/units/emb_opt*.v rtl/units/emb_out_wr.v rtl/units/emb_fence.v \
 	$(wildcard dv/sva/emb_opt_sva.sv dv/sva/emb_fence_sva.sv) dv/unit/opt/opt_tb.sv dv/model/emb_num.c
 
@@ -68,6 +70,7 @@ test-unit-rob:
 test-unit-rc:
 	$(call unit_test,rc,rc_tb,$(RC_SOURCES))
 test-unit-bwd:
+	$(call unit_test,bwd,crd_arb_tb,$(CRD_ARB_SOURCES))
 	$(call unit_test,bwd,bwd_tb,$(BWD_SOURCES))
 test-unit-opt:
 	$(call unit_test,opt,rsqrt_tb,$(RSQRT_SOURCES))

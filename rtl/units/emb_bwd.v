@@ -218,14 +218,14 @@ module emb_bwd (
   wire drain_busy;
 
   // TAG CAM OF THE OPEN SEGMENT
-  reg [31:0] cam_row[0:SEGCAP_MAX-1];
+  reg [32*SEGCAP_MAX-1:0] cam_row;  // flops, every entry compared each cycle
   reg [SEGCAP_MAX-1:0] cam_valid;
   reg [SEGCAP_MAX-1:0] cam_match;
   integer i;
 
   always @(*) begin
     for (i = 0; i < SEGCAP_MAX; i = i + 1) begin
-      cam_match[i] = cam_valid[i] && (cam_row[i] == btk_row);
+      cam_match[i] = cam_valid[i] && (cam_row[32*i+:32] == btk_row);
     end
   end
 
@@ -585,7 +585,7 @@ module emb_bwd (
 
   always @(posedge clk) begin
     if (tok_alloc) begin
-      cam_row[fill_count[SEG_SLOT_W-1:0]] <= btk_row;
+      cam_row[32*fill_count[SEG_SLOT_W-1:0]+:32] <= btk_row;
     end
   end
 

@@ -192,7 +192,8 @@ module emb_bwd_drain (
   wire [INFO_W-1:0] in_f_data;
   wire ch_f_valid;
   wire ch_f_pop;
-  wire [CHUNK_BITS:0] ch_f_data;
+  wire [CHUNK_BITS-1:0] ch_f_data;
+  wire ch_f_last;
   /* verilator lint_off UNUSEDSIGNAL */
   // Credits bound the levels, so the FIFOs never refuse a push.
   wire sq_f_in_ready;
@@ -201,6 +202,9 @@ module emb_bwd_drain (
   wire [SQ_W:0] sq_f_level;
   wire [FIFO_W:0] in_f_level;
   wire [FIFO_W:0] ch_f_level;
+  wire cl_f_valid;
+  wire cl_f_in_ready;
+  wire [FIFO_W:0] cl_f_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   emb_fifo #(
@@ -235,8 +239,10 @@ module emb_bwd_drain (
       .level    (in_f_level)
   );
 
+  // The last-chunk flag has a queue of its own, so the chunk queue stays at 4,096 bits, the
+  // largest array that synthesis keeps in flops.
   emb_fifo #(
-      .WIDTH (CHUNK_BITS + 1),
+      .WIDTH (CHUNK_BITS),
       .DEPTH (FIFO_DEPTH),
       .ADDR_W(FIFO_W)
   ) u_chunk_fifo (
@@ -244,11 +250,27 @@ module emb_bwd_drain (
       .rst_n    (rst_n),
       .in_valid (or_rd_q),
       .in_ready (ch_f_in_ready),
-      .in_data  ({or_rd_last_q, rd_data}),
+      .in_data  (rd_data),
       .out_valid(ch_f_valid),
       .out_ready(ch_f_pop),
       .out_data (ch_f_data),
       .level    (ch_f_level)
+  );
+
+  emb_fifo #(
+      .WIDTH (1),
+      .DEPTH (FIFO_DEPTH),
+      .ADDR_W(FIFO_W)
+  ) u_chunk_last_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (or_rd_q),
+      .in_ready (cl_f_in_ready),
+      .in_data  (or_rd_last_q),
+      .out_valid(cl_f_valid),
+      .out_ready(ch_f_pop),
+      .out_data (ch_f_last),
+      .level    (cl_f_level)
   );
 
   // EMITTER
@@ -262,7 +284,7 @@ module emb_bwd_drain (
   wire em_head_go = busy && !em_in_row && (em_row != dr_count) && sq_f_valid && in_f_valid &&
                     (out_free || em_cut);
   wire em_beat_last = (em_beat == dr_beats - 1'b1);
-  wire em_chunk_done = em_half || (ch_f_data[CHUNK_BITS] && em_beat_last);
+  wire em_chunk_done = em_half || (ch_f_last && em_beat_last);
   wire em_beat_go = busy && em_in_row && ch_f_valid && (out_free || em_discard);
   wire em_end_go = busy && !em_in_row && (em_row == dr_count) && dr_last && out_free && !end_hold;
   wire em_done = busy && !em_in_row && (em_row == dr_count) && (!dr_last || em_end_go);

@@ -26,6 +26,7 @@ package bwd_tb_pkg;
     int reset_mid;  // reset in the middle of every other job, which is then dropped
     int back_to_back;  // dispatch every job as soon as the expander takes it
     int fwd_reads;  // per mille of cycles that raise a forward index read beside the job
+    int req_ready_pct;  // control read acceptance per cycle
 
     function new(string test_name);
       name = test_name;
@@ -49,6 +50,7 @@ package bwd_tb_pkg;
       reset_mid = 0;
       back_to_back = 0;
       fwd_reads = 0;
+      req_ready_pct = 85;
     endfunction
   endclass
 
@@ -801,6 +803,31 @@ module bwd_tb;
     end
   end
 
+  // Round-robin order of the arbiter: a fresh decision serves the first requester after the
+  // one served last. A burst that waited for ready was decided in an earlier cycle.
+  int arb_last;
+  bit arb_waited;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arb_last = 3;
+      arb_waited = 0;
+    end else if (req_valid) begin
+      automatic bit [3:0] waiting = {bwd_req_valid, bxp_req_valid, idx_req_valid, 1'b0};
+      automatic bit [3:0] served = {bwd_req_ready, bxp_req_ready, idx_req_ready, cq_req_ready};
+      if (req_ready) begin
+        automatic int want = -1;
+        for (int k = 1; k <= 4 && want < 0; k++)
+          if (waiting[(arb_last+k)%4]) want = (arb_last + k) % 4;
+        if (!arb_waited && !served[want])
+          fail($sformatf("arbiter served %b, round robin after %0d gives %0d", served, arb_last,
+                         want));
+        for (int k = 0; k < 4; k++) if (served[k]) arb_last = k;
+      end
+      arb_waited = !req_ready;
+    end
+  end
+
   // Draws only in the tests that use these reads, so the other tests keep their stimulus.
   always @(posedge clk) begin
     if (!rst_n) idx_req_valid <= 0;
@@ -826,7 +853,7 @@ module bwd_tb;
       $fflush();
     end
     bop_ready = ($urandom_range(0, 99) < cfg.ready_pct);
-    req_ready = ($urandom_range(0, 99) < 85);
+    req_ready = ($urandom_range(0, 99) < cfg.req_ready_pct);
     ev_ready[0] = ($urandom_range(0, 99) < cfg.ev_ready_pct);
     ev_ready[1] = ($urandom_range(0, 99) < cfg.ev_ready_pct);
     if (rst_n) drive_returns();
@@ -1070,6 +1097,14 @@ module bwd_tb;
     cfg.ready_pct = 100;
     cfg.special = 0;
     cfg.check_rate = 1;
+    run_test();
+
+    cfg = new("bwd_arb_share");
+    cfg.jobs = 4;
+    cfg.max_bags = 30;
+    cfg.req_ready_pct = 30;
+    cfg.fwd_reads = 300;
+    cfg.back_to_back = 1;
     run_test();
 
     cfg = new("bwd_throughput_jobs");

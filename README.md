@@ -126,7 +126,7 @@ stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
 | `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
 | `make model` | both Murphi models pass and all seven planted bugs are found | all |
 | `make mutants` (units whose own tests pass) | 10 killed, 1 survived and waived (M039) | all killed or waived |
-| `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.820 for four jobs back to back (large), 0.873 and 0.891 (small) | 0.6 for the whole backward path |
+| `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.819 for four jobs back to back (large), 0.873 and 0.879 (small) | 0.6 for the whole backward path |
 
 ## Known issues
 
