@@ -24,6 +24,9 @@ package bwd_tb_pkg;
     int long_tokens;  // one long job with this many indices, 30% duplicates
     int check_rate;
     int reset_mid;  // reset in the middle of every other job, which is then dropped
+    int back_to_back;  // dispatch every job as soon as the expander takes it
+    int fwd_reads;  // per mille of cycles that raise a forward index read beside the job
+    int req_ready_pct;  // control read acceptance per cycle
 
     function new(string test_name);
       name = test_name;
@@ -45,6 +48,9 @@ package bwd_tb_pkg;
       long_tokens = 0;
       check_rate = 0;
       reset_mid = 0;
+      back_to_back = 0;
+      fwd_reads = 0;
+      req_ready_pct = 85;
     endfunction
   endclass
 
@@ -144,6 +150,7 @@ module bwd_tb;
   logic [1:0] ret_resp;
   logic ret_last;
   wire cq_req_ready, idx_req_ready, cq_ret_valid, idx_ret_valid;
+  logic idx_req_valid = 1'b0;
   wire bbg_valid, bbg_ready;
   wire [TAG_W-1:0] bbg_tag;
   wire [TID_W-1:0] bbg_ring;
@@ -183,11 +190,11 @@ module bwd_tb;
       .cq_req_len   ({AXI_LEN_W{1'b0}}),
       .cq_req_id    ({CTRL_ID_W{1'b0}}),
       .cq_ret_valid (cq_ret_valid),
-      .idx_req_valid(1'b0),
+      .idx_req_valid(idx_req_valid),
       .idx_req_ready(idx_req_ready),
-      .idx_req_addr ({ADDR_W{1'b0}}),
+      .idx_req_addr (48'h0_8000_0000),
       .idx_req_len  ({AXI_LEN_W{1'b0}}),
-      .idx_req_id   ({CTRL_ID_W{1'b0}}),
+      .idx_req_id   (6'd8),
       .idx_ret_valid(idx_ret_valid),
       .bxp_req_valid(bxp_req_valid),
       .bxp_req_ready(bxp_req_ready),
@@ -541,6 +548,11 @@ module bwd_tb;
             for (int e = 0; e < j.dim; e++)
               row.data[e] = bwd_add(row.data[e], bwd_mul(grad_elem(j, b, e), s));
           end else begin
+            if (seg.size() == cap) begin
+              foreach (seg[q]) j.want.push_back(seg[q]);
+              seg.delete();
+              slot_of.delete();
+            end
             row = new();
             row.row = r;
             row.bag = b;
@@ -548,11 +560,6 @@ module bwd_tb;
             for (int e = 0; e < j.dim; e++) row.data.push_back(bwd_mul(grad_elem(j, b, e), s));
             slot_of[r] = seg.size();
             seg.push_back(row);
-            if (seg.size() == cap) begin
-              foreach (seg[q]) j.want.push_back(seg[q]);
-              seg.delete();
-              slot_of.delete();
-            end
           end
         end
       end
@@ -669,6 +676,8 @@ module bwd_tb;
   bwd_row cur_row;
   int cur_beat;
   longint data_beats;
+  longint first_beat_cycle;
+  longint last_beat_cycle;
   longint ev_seen[2][$];
 
   function automatic bwd_job job_of(int tag);
@@ -701,6 +710,8 @@ module bwd_tb;
         end
         cur_beat = 0;
       end else begin
+        if (data_beats == 0) first_beat_cycle = cycle;
+        last_beat_cycle = cycle;
         data_beats++;
         if (cur_row != null) begin
           for (int e = 0; e < ELEMS_BEAT; e++) begin
@@ -773,6 +784,59 @@ module bwd_tb;
     end
   end
 
+  // FORWARD INDEX READS BESIDE THE BACKWARD UNITS
+  // Every requester gets one burst per turn, so a waiting forward read lets at most the two
+  // backward requesters go first.
+  int idx_wait_grants;
+  int idx_wait_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idx_wait_grants <= 0;
+    end else if (idx_req_valid) begin
+      if (idx_req_ready) begin
+        if (idx_wait_grants > idx_wait_max) idx_wait_max = idx_wait_grants;
+        idx_wait_grants <= 0;
+      end else if ((bxp_req_valid && bxp_req_ready) || (bwd_req_valid && bwd_req_ready)) begin
+        idx_wait_grants <= idx_wait_grants + 1;
+      end
+    end
+  end
+
+  // Round-robin order of the arbiter: a fresh decision serves the first requester after the
+  // one served last. A burst that waited for ready was decided in an earlier cycle.
+  int arb_last;
+  bit arb_waited;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arb_last = 3;
+      arb_waited = 0;
+    end else if (req_valid) begin
+      automatic bit [3:0] waiting = {bwd_req_valid, bxp_req_valid, idx_req_valid, 1'b0};
+      automatic bit [3:0] served = {bwd_req_ready, bxp_req_ready, idx_req_ready, cq_req_ready};
+      if (req_ready) begin
+        automatic int want = -1;
+        for (int k = 1; k <= 4 && want < 0; k++)
+          if (waiting[(arb_last+k)%4]) want = (arb_last + k) % 4;
+        if (!arb_waited && !served[want])
+          fail($sformatf("arbiter served %b, round robin after %0d gives %0d", served, arb_last,
+                         want));
+        for (int k = 0; k < 4; k++) if (served[k]) arb_last = k;
+      end
+      arb_waited = !req_ready;
+    end
+  end
+
+  // Draws only in the tests that use these reads, so the other tests keep their stimulus.
+  always @(posedge clk) begin
+    if (!rst_n) idx_req_valid <= 0;
+    else if (idx_req_valid && idx_req_ready) idx_req_valid <= 0;
+    else if (!idx_req_valid && cfg.fwd_reads != 0) begin
+      if ($urandom_range(0, 999) < cfg.fwd_reads) idx_req_valid <= 1;
+    end
+  end
+
   // DRIVERS
   always @(negedge clk) begin
     cycle++;
@@ -789,7 +853,7 @@ module bwd_tb;
       $fflush();
     end
     bop_ready = ($urandom_range(0, 99) < cfg.ready_pct);
-    req_ready = ($urandom_range(0, 99) < 85);
+    req_ready = ($urandom_range(0, 99) < cfg.req_ready_pct);
     ev_ready[0] = ($urandom_range(0, 99) < cfg.ev_ready_pct);
     ev_ready[1] = ($urandom_range(0, 99) < cfg.ev_ready_pct);
     if (rst_n) drive_returns();
@@ -840,12 +904,41 @@ module bwd_tb;
                      source_events.size() / 4));
   endtask
 
+  task automatic run_back_to_back(int first_tag);
+    bwd_job batch[$];
+    for (int n = 0; n < cfg.jobs; n++) begin
+      bwd_job j = make_job((first_tag + n) % NUM_TAGS, cfg.long_tokens);
+      jobs_by_tag[j.tag] = j;
+      place_job(j);
+      reference(j);
+      j.exact = 1;
+      batch.push_back(j);
+    end
+    fork
+      foreach (batch[q]) dispatch(batch[q]);
+    join_none
+    foreach (batch[q]) begin
+      wait_job(batch[q]);
+      if (batch[q].got_done && batch[q].done_bags != batch[q].exp_bags)
+        fail($sformatf("tag %0d: done bags %0d expected %0d", batch[q].tag, batch[q].done_bags,
+                       batch[q].exp_bags));
+      check_events(batch[q], batch[q].exp_events);
+    end
+    repeat (3) @(posedge clk);
+    if (bxp_tag_busy != 0 || bwd_tag_busy != 0) fail("busy after the jobs ended");
+    foreach (batch[q]) begin
+      jobs_by_tag[batch[q].tag] = null;
+      all_jobs.push_back(batch[q]);
+    end
+  endtask
+
   task automatic run_test();
     longint start_cycle;
     int next_tag = 0;
     if (only_test != "" && only_test != cfg.name) return;
     errors = 0;
     data_beats = 0;
+    idx_wait_max = 0;
     ev_seen[0].delete();
     ev_seen[1].delete();
     mem.delete();
@@ -853,6 +946,8 @@ module bwd_tb;
     err_beat_pending = 0;
     reset_dut();
     start_cycle = cycle;
+    if (cfg.back_to_back != 0) run_back_to_back(next_tag);
+    else
     for (int n = 0; n < cfg.jobs; n++) begin
       bwd_job j = make_job(next_tag, cfg.long_tokens);
       jobs_by_tag[next_tag] = j;
@@ -909,9 +1004,18 @@ module bwd_tb;
     end
     if (cfg.check_rate != 0) begin
       real rate = real'(data_beats) / real'(cycle - start_cycle);
+      real steady = real'(data_beats) / real'(last_beat_cycle - first_beat_cycle + 1);
       if (verbose) $display("drain %0d emit %0d wait_sq %0d wait_ch %0d btk_stall %0d close_wait %0d", prof_drain, prof_emit, prof_wait_sq, prof_wait_ch, prof_fill_wait, prof_close_wait);
-      $display("METRIC bwd_beats_per_cycle build=%s value=%0.3f target=0.6", build_name, rate);
+      $display("METRIC bwd_beats_per_cycle test=%s build=%s value=%0.3f target=0.6", cfg.name,
+               build_name, rate);
+      $display("METRIC bwd_beats_per_cycle_first_to_last test=%s build=%s value=%0.3f", cfg.name,
+               build_name, steady);
       if (rate < 0.6) fail($sformatf("row beats per cycle %0.3f below 0.6", rate));
+    end
+    if (cfg.fwd_reads != 0) begin
+      $display("METRIC crd_idx_wait_grants test=%s build=%s max=%0d limit=2", cfg.name, build_name,
+               idx_wait_max);
+      if (idx_wait_max > 2) fail($sformatf("forward read waited for %0d other bursts", idx_wait_max));
     end
     if (errors == 0) begin
       tests_passed++;
@@ -993,6 +1097,27 @@ module bwd_tb;
     cfg.ready_pct = 100;
     cfg.special = 0;
     cfg.check_rate = 1;
+    run_test();
+
+    cfg = new("bwd_arb_share");
+    cfg.jobs = 4;
+    cfg.max_bags = 30;
+    cfg.req_ready_pct = 30;
+    cfg.fwd_reads = 300;
+    cfg.back_to_back = 1;
+    run_test();
+
+    cfg = new("bwd_throughput_jobs");
+    cfg.jobs = 4;
+    cfg.dims = '{128};
+    cfg.long_tokens = 2048;
+    cfg.lat_min = 150;
+    cfg.lat_max = 400;
+    cfg.ready_pct = 100;
+    cfg.special = 0;
+    cfg.check_rate = 1;
+    cfg.back_to_back = 1;
+    cfg.fwd_reads = 60;
     run_test();
 
     $display("%0d passed, %0d failed, %0d known", tests_passed, tests_failed, tests_known);
