@@ -511,20 +511,16 @@ module emb_cq (
       (ck_out_mem && ((ck_out_low != 6'd0) || (ck_ostride[5:0] != 6'd0) ||
       (ck_ostride < {19'd0, ck_bag_bytes})));
   wire ck_bwd_unsupported = (ck_fmt == FMT_INT8) || (ck_fmt == FMT_INT4) || (ck_pool == POOL_MAX);
-  wire ck_bad_gradient = (ck_out_low != 6'd0) || (ck_ostride[5:0] != 6'd0) ||
-      (ck_ostride < {19'd0, ck_dim, 2'b00}) || (ck_adagrad && (ck_state_low != 2'd0));
-  wire ck_bad_backward = ck_bad_index || ck_bad_weights || ck_bwd_unsupported || ck_bad_gradient;
+  wire ck_bad_backward = ck_bad_index || ck_bad_weights || (ck_out_low != 6'd0) ||
+      (ck_ostride[5:0] != 6'd0) || (ck_ostride < {19'd0, ck_dim, 2'b00}) ||
+      (ck_adagrad && (ck_state_low != 2'd0));
   wire ck_bad_command = ck_bwd ? ck_bad_backward : ck_bad_forward;
-
-  // A backward command fails the index and weight rules ahead of the
-  // format and pooling check, and the gradient rules after it.
-  wire ck_bwd_status_unsup = !ck_bad_index && !ck_bad_weights && ck_bwd_unsupported;
   wire [STATUS_W-1:0] ck_status = ck_unsupported ? ST_UNSUPPORTED : ck_nop ? ST_OK :
-      ck_bad_table ? ST_BAD_TABLE : (ck_bwd && ck_bwd_status_unsup) ? ST_UNSUPPORTED :
+      ck_bad_table ? ST_BAD_TABLE : (ck_bwd && ck_bwd_unsupported) ? ST_UNSUPPORTED :
       ck_bad_command ? ST_BAD_COMMAND : ST_OK;
   wire ck_pass = !ck_unsupported && !ck_nop && !ck_bad_table && !ck_bad_command;
   wire ck_fwd = ck_pass && !ck_bwd;
-  wire ck_bwd_go = ck_pass && ck_bwd;
+  wire ck_bwd_go = ck_pass && ck_bwd && !ck_bwd_unsupported;
 
   reg [TAG_W-1:0] free_tag;
 
