@@ -147,9 +147,7 @@ commit are those from before it.
 Backward dispatch is switched by ``BWD_DISPATCH`` in the shared definitions,
 which is 1 in both builds. At 0 an opcode 2 would fail the first check and
 complete as ``UNSUPPORTED`` without looking at the table, the fences or
-``bdsp_ready``. At 1 it is checked as a backward job. A backward command
-fails the index and weight rules before the check of its table format and
-pooling mode, and the gradient and state rules after it. Backward jobs are fenced against commits in two
+``bdsp_ready``. At 1 it is checked as a backward job. Backward jobs are fenced against commits in two
 places:
 
 * A ring whose head command is a backward job on a table with a commit
