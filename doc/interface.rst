@@ -560,9 +560,7 @@ A command is checked when it is dispatched, in this order, and the first
 check that fails gives the status. A command that fails completes at once
 with no bags.
 
-#. ``UNSUPPORTED`` for an opcode other than 0, 1 and 2. Backward commands
-   complete with ``UNSUPPORTED`` at this check until the backward path is
-   built, and the later backward checks then do not apply.
+#. ``UNSUPPORTED`` for an opcode other than 0, 1 and 2.
 #. A no operation completes with ``OK`` and no bags, without a table check.
 #. ``BAD_TABLE`` when the table number is outside the build or the table's
    active descriptor is invalid.
