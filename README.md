@@ -143,15 +143,17 @@ stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
 - The cache-hit bag latency on the large build is 49 cycles against the
   required 48 (`make latency`). The add loop takes 22 of them, and the
   index bypass of an empty stream buffer is not built.
-- Backward jobs whose rows are combined in more than one segment, Adagrad
-  on dimension 1,024 among them, end 1 to 2 ulp away from the reference
-  model (`bwd_segments`, `bwd_adagrad_formats`, `bwd_abort`), because
-  `emb_bwd` closes a segment one row earlier than the specification says.
-- A row or state read error under the zero policy is logged but not counted
-  as a zero row in the completion record (`bwd_read_error`).
+- A row or state read error of a backward update under the zero policy is
+  logged, but the completion record does not count it as a zero row
+  (`bwd_read_error`, both builds).
+- On the large build, backward jobs can stop without completing. A backward
+  Adagrad job on one table beside a backward job with slow row reads on
+  another table never completes, and some of its rows are not written
+  (`bwd_fences`), and the long backward job beside forward traffic leaves
+  three jobs pending until the watchdog ends the run
+  (`bwd_beside_fwd_short`). The small build passes `bwd_fences`.
 - Forward throughput beside a long backward job is 0.937 of its steady state
-  on the small build against 0.95, and the large build stops that test on a
-  row cache assertion (install during an invalidation)
+  on the small build and 0.935 on the large one against 0.95
   (`bwd_beside_fwd_short`). The backward throughput runs of `make
   throughput` have not been run at the top level.
 - `emb_opt` alone reaches 0.566 (SGD) and 0.592 (Adagrad) row write beats
