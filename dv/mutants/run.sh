@@ -139,6 +139,8 @@ run_one() {
     echo "survived the test passed" >"$dir/result"
   elif [ $rc -eq 124 ]; then
     echo "timeout wall-clock limit of ${timeout_seconds} s, no kill" >"$dir/result"
+  elif [ $rc -gt 128 ]; then
+    echo "error the test run was stopped by signal $((rc - 128)), no kill" >"$dir/result"
   elif grep -Eq '\(exit 124,|wall-clock time-out' "$dir/test.log"; then
     echo "timeout the test hit its wall-clock limit, no kill" >"$dir/result"
   elif grep -Eq 'build error|^build [a-z]+: FAILED' "$dir/test.log"; then
