@@ -325,3 +325,21 @@ after the clear, and that the counters follow allocation and release exactly.
    * - ``mixed_rate``
      - the forward rate stream with Adagrad-like groups beside it, at least
        0.85 beats per cycle in all
+
+The two rate tests gave these figures with seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - Large
+     - Small
+   * - ``opt_stream_rate``
+     - ``odl`` beats per cycle
+     - 0.989
+     - 0.959
+   * - ``mixed_rate``
+     - R beats per cycle (forward delivery, optimizer delivery)
+     - 0.986 (0.467, 0.523)
+     - 0.972 (0.471, 0.501)
