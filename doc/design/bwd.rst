@@ -149,9 +149,9 @@ The accept stage takes a token when its bag's gradient is complete. It
 compares the row with the 512-entry tag CAM of the open segment in the same
 cycle and, on a miss, writes the CAM entry and the row information at the
 next free slot, so the next token already sees it. The CAM's 512 tags of 32
-bits are flops, since every tag is compared in every cycle. Two stages follow: the
-match vector is encoded to a slot, and the slot is multiplied by ``K``. The
-issue stage sends one chunk operation per cycle. A token that is skipped,
+bits are flops, since every tag is compared in every cycle. Two stages
+follow: the match vector is encoded to a slot, and the slot is multiplied by
+``K``. The issue stage sends one chunk operation per cycle. A token that is skipped,
 belongs to a cut job or whose gradient had an error only releases its bag.
 
 Each chunk operation reads the gradient chunk, multiplies it by the scale in
