@@ -42,5 +42,6 @@ include dv/unit.mk
 include dv/unit/units.mk
 include dv/dv.mk
 include model/model.mk
+include dv/macros/macros.mk
 
 test: crosscheck test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-top-large test-top-small

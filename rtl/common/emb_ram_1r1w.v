@@ -10,23 +10,53 @@ module emb_ram_1r1w #(
     input  wire [ WIDTH-1:0] wr_data,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
-    output reg  [ WIDTH-1:0] rd_data
+    output wire [ WIDTH-1:0] rd_data
 );
 
-  // BEHAVIOURAL ARRAY
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  // Arrays of 4,096 bits or less stay in flops, larger ones are built from register-file macros.
+`ifdef EMB_MACROS
+  localparam USE_MACROS = (WIDTH * DEPTH > 4096);
+`else
+  localparam USE_MACROS = 0;
+`endif
 
-  always @(posedge clk) begin
-    if (wr_en) begin
-      mem[wr_addr] <= wr_data;
-    end
-  end
+  generate
+    if (USE_MACROS) begin : g_macros
+`ifdef EMB_MACROS
+      emb_ram_1r1w_tiles #(
+          .WIDTH (WIDTH),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_tiles (
+          .clk    (clk),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(rd_data)
+      );
+`endif
+    end else begin : g_array
+      // BEHAVIOURAL ARRAY
+      reg [WIDTH-1:0] mem       [0:DEPTH-1];
+      reg [WIDTH-1:0] rd_data_q;
 
-  // A read of the address being written returns the old word, as the macros do.
-  always @(posedge clk) begin
-    if (rd_en) begin
-      rd_data <= mem[rd_addr];
+      always @(posedge clk) begin
+        if (wr_en) begin
+          mem[wr_addr] <= wr_data;
+        end
+      end
+
+      // A read of the address being written returns the old word, as the macros do.
+      always @(posedge clk) begin
+        if (rd_en) begin
+          rd_data_q <= mem[rd_addr];
+        end
+      end
+
+      assign rd_data = rd_data_q;
     end
-  end
+  endgenerate
 
 endmodule

@@ -1,0 +1,30 @@
+// Simulation model of the ASAP7 fakeregfile_128x64 macro.
+module fakeregfile_128x64 (
+    input  wire        wclk,
+    input  wire        wen_in,
+    input  wire [ 6:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in,
+    input  wire        rclk,
+    input  wire        ren_in,
+    input  wire [ 6:0] raddr_in,
+    output wire [63:0] rdata_out
+);
+
+  emb_regfile_model #(
+      .WIDTH (64),
+      .DEPTH (128),
+      .ADDR_W(7)
+  ) u_model (
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out)
+  );
+
+endmodule

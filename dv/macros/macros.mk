@@ -1,0 +1,58 @@
+# Keep the including Makefile's default goal, which the first rule below would take.
+MACROS_GOAL := $(.DEFAULT_GOAL)
+
+MACRO_MODELS := $(shell cat dv/macros/models.f)
+MACRO_UNIT_DIR := build/macros/unit
+MACRO_UNITS := rob rc red bwd opt
+
+.PHONY: test-unit-ram lint-macros test-macros $(addprefix test-macros-unit-,$(MACRO_UNITS)) \
+	test-macros-top
+
+# Wrapper shapes against a reference array, macro mapping on
+test-unit-ram:
+	@mkdir -p build/unit/ram
+	@if ! $(UNIT_VERILATE) +incdir+rtl/build/large +define+EMB_MACROS --top-module ram_tb \
+	    -Mdir build/unit/ram -o Vram_tb rtl/common/emb_ram_*.v $(MACRO_MODELS) \
+	    dv/unit/ram/ram_check_1p.sv dv/unit/ram/ram_check_1r1w.sv dv/unit/ram/ram_tb.sv \
+	    > build/unit/ram/build.log 2>&1; then \
+	  tail -n 20 build/unit/ram/build.log; echo "FAIL ram (build error, build/unit/ram/build.log)"; \
+	  exit 1; \
+	fi
+	timeout $(UNIT_TIMEOUT) build/unit/ram/Vram_tb +seed=$(UNIT_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(UNIT_SEED) > build/unit/ram/run.log 2>&1; rc=$$?; \
+	grep -E '^(PASS|FAIL|ERROR|[0-9]+ passed)' build/unit/ram/run.log; exit $$rc
+
+# LINT WITH THE MACROS
+lint-macros: $(addprefix lint-macros-,$(BUILDS))
+
+lint-macros-%:
+	$(VERILATOR) --lint-only -Wall --top-module emb_top -f dv/macros/emb_$*.f
+	$(SLANG) --quiet --top emb_top -f dv/macros/emb_$*.f
+
+# UNIT AND TOP-LEVEL TESTS WITH THE MACROS
+test-macros-unit-%: UNIT_VERILATE += +define+EMB_MACROS $(MACRO_MODELS)
+test-macros-unit-%: UNIT_DIR := $(MACRO_UNIT_DIR)
+
+test-macros-unit-rob:
+	$(call unit_test,rob,rob_tb,$(ROB_SOURCES))
+
+test-macros-unit-rc:
+	$(call unit_test,rc,rc_tb,$(RC_SOURCES))
+
+test-macros-unit-red:
+	$(call unit_test,red,red_tb,$(RED_SOURCES))
+
+test-macros-unit-bwd:
+	$(call unit_test,bwd,bwd_tb,$(BWD_SOURCES))
+
+test-macros-unit-opt:
+	$(call unit_test,opt,opt_tb,$(OPT_SOURCES))
+
+# Rebuilds build/<build>/obj, the same folder as test-top-large and test-top-small.
+test-macros-top:
+	$(PYTHON) dv/run_tests.py --build both --list dv/tests/macros.list \
+	  --flist 'dv/macros/emb_{build}.f' $(DV_ARGS)
+
+test-macros: test-unit-ram lint-macros $(addprefix test-macros-unit-,$(MACRO_UNITS)) test-macros-top
+
+.DEFAULT_GOAL := $(MACROS_GOAL)

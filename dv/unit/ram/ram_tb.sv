@@ -1,0 +1,186 @@
+// Testbench of the RAM wrappers on every shape the two builds use, with the macro mapping on.
+module ram_tb;
+
+  // SHAPES
+  // The first rows are the shapes of the two builds, the last ones reach the macros and
+  // tilings that no build uses.
+  localparam int NUM_1P = 9;
+  localparam int WIDTH_1P[NUM_1P] = '{512, 512, 256, 256, 35, 300, 100, 39, 64};
+  localparam int DEPTH_1P[NUM_1P] = '{256, 64, 256, 64, 32, 200, 1000, 2000, 1024};
+  localparam int ADDR_W_1P[NUM_1P] = '{8, 6, 8, 6, 5, 8, 10, 11, 10};
+
+  localparam int NUM_1R1W = 26;
+  localparam int WIDTH_1R1W[NUM_1R1W] = '{
+      1024,
+      515,
+      98,
+      111,
+      225,
+      512,
+      119,
+      128,
+      142,
+      1024,
+      96,
+      512,
+      512,
+      512,
+      138,
+      97,
+      225,
+      256,
+      33,
+      140,
+      256,
+      512,
+      32,
+      46,
+      64,
+      70
+  };
+  localparam int DEPTH_1R1W[NUM_1R1W] = '{
+      128,
+      512,
+      512,
+      256,
+      128,
+      32,
+      128,
+      64,
+      32,
+      512,
+      512,
+      128,
+      16,
+      256,
+      32,
+      512,
+      64,
+      32,
+      128,
+      32,
+      128,
+      1024,
+      64,
+      100,
+      200,
+      96
+  };
+  localparam int ADDR_W_1R1W[NUM_1R1W] = '{
+      7,
+      9,
+      9,
+      8,
+      7,
+      5,
+      7,
+      6,
+      5,
+      9,
+      9,
+      7,
+      4,
+      8,
+      5,
+      9,
+      6,
+      5,
+      7,
+      5,
+      7,
+      10,
+      6,
+      7,
+      8,
+      7
+  };
+
+  logic clk = 1'b0;
+  logic start = 1'b0;
+  int   seed;
+
+  always #5 clk = !clk;
+
+  logic [NUM_1P-1:0] done_1p;
+  int errors_1p[NUM_1P];
+  int reads_1p[NUM_1P];
+  logic [NUM_1R1W-1:0] done_1r1w;
+  int errors_1r1w[NUM_1R1W];
+  int reads_1r1w[NUM_1R1W];
+  int collisions_1r1w[NUM_1R1W];
+
+  for (genvar shape = 0; shape < NUM_1P; shape++) begin : g_1p
+    ram_check_1p #(
+        .WIDTH (WIDTH_1P[shape]),
+        .DEPTH (DEPTH_1P[shape]),
+        .ADDR_W(ADDR_W_1P[shape])
+    ) u_check (
+        .clk   (clk),
+        .start (start),
+        .done  (done_1p[shape]),
+        .errors(errors_1p[shape]),
+        .reads (reads_1p[shape])
+    );
+  end
+
+  for (genvar shape = 0; shape < NUM_1R1W; shape++) begin : g_1r1w
+    ram_check_1r1w #(
+        .WIDTH (WIDTH_1R1W[shape]),
+        .DEPTH (DEPTH_1R1W[shape]),
+        .ADDR_W(ADDR_W_1R1W[shape])
+    ) u_check (
+        .clk       (clk),
+        .start     (start),
+        .done      (done_1r1w[shape]),
+        .errors    (errors_1r1w[shape]),
+        .reads     (reads_1r1w[shape]),
+        .collisions(collisions_1r1w[shape])
+    );
+  end
+
+  // RUN
+  initial begin
+    int failed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    repeat (2) @(posedge clk);
+    start = 1'b1;
+
+    fork
+      wait (&done_1p && &done_1r1w);
+      begin
+        repeat (2_000_000) @(posedge clk);
+        $display("FAIL ram watchdog: traffic did not finish");
+        $finish;
+      end
+    join_any
+
+    failed = 0;
+    for (int shape = 0; shape < NUM_1P; shape++) begin
+      if (errors_1p[shape] != 0 || reads_1p[shape] == 0) begin
+        failed++;
+      end
+      $display("%s ram_1p %0dx%0d reads=%0d errors=%0d",
+               (errors_1p[shape] == 0 && reads_1p[shape] > 0) ? "PASS" : "FAIL", WIDTH_1P[shape],
+               DEPTH_1P[shape], reads_1p[shape], errors_1p[shape]);
+    end
+    for (int shape = 0; shape < NUM_1R1W; shape++) begin
+      if (errors_1r1w[shape] != 0 || reads_1r1w[shape] == 0 || collisions_1r1w[shape] == 0) begin
+        failed++;
+      end
+      $display(
+          "%s ram_1r1w %0dx%0d reads=%0d collisions=%0d errors=%0d",
+          (errors_1r1w[shape] == 0 && reads_1r1w[shape] > 0 && collisions_1r1w[shape] > 0) ? "PASS" : "FAIL",
+          WIDTH_1R1W[shape], DEPTH_1R1W[shape], reads_1r1w[shape], collisions_1r1w[shape],
+          errors_1r1w[shape]);
+    end
+    $display("%0d passed, %0d failed", NUM_1P + NUM_1R1W - failed, failed);
+    if (failed != 0) begin
+      $fatal(1, "ram: %0d shapes failed", failed);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,215 @@
+// Array of ASAP7 one-port SRAM macros behind emb_ram_1p.
+`ifdef EMB_MACROS
+module emb_ram_1p_tiles #(
+    parameter WIDTH  = 32,
+    parameter DEPTH  = 256,
+    parameter ADDR_W = 8
+) (
+    input  wire              clk,
+    input  wire              en,
+    input  wire              we,
+    input  wire [ADDR_W-1:0] addr,
+    input  wire [ WIDTH-1:0] wdata,
+    output wire [ WIDTH-1:0] rdata
+);
+
+  // MACRO SHAPES
+  // 0 fakeram7_256x256, 1 fakeram7_64x256, 2 fakeram7_2048x39, 3 fakeram_256x128,
+  // 4 fakeram_256x64
+  localparam KINDS = 5;
+
+  function integer macro_depth;
+    input integer kind;
+    case (kind)
+      0:       macro_depth = 256;
+      1:       macro_depth = 64;
+      2:       macro_depth = 2048;
+      3:       macro_depth = 256;
+      default: macro_depth = 256;
+    endcase
+  endfunction
+
+  function integer macro_addr_w;
+    input integer kind;
+    case (kind)
+      0:       macro_addr_w = 8;
+      1:       macro_addr_w = 6;
+      2:       macro_addr_w = 11;
+      3:       macro_addr_w = 8;
+      default: macro_addr_w = 8;
+    endcase
+  endfunction
+
+  function integer macro_width;
+    input integer kind;
+    case (kind)
+      0:       macro_width = 256;
+      1:       macro_width = 256;
+      2:       macro_width = 39;
+      3:       macro_width = 128;
+      default: macro_width = 64;
+    endcase
+  endfunction
+
+  // Cell area in square microns from the platform Liberty files, rounded.
+  function integer macro_area;
+    input integer kind;
+    case (kind)
+      0:       macro_area = 2752;
+      1:       macro_area = 1517;
+      2:       macro_area = 3354;
+      3:       macro_area = 1376;
+      default: macro_area = 688;
+    endcase
+  endfunction
+
+  function integer macro_count;
+    input integer kind;
+    input integer width;
+    input integer depth;
+    integer cols;
+    integer rows;
+    begin
+      cols = (width + macro_width(kind) - 1) / macro_width(kind);
+      rows = (depth + macro_depth(kind) - 1) / macro_depth(kind);
+      macro_count = cols * rows;
+    end
+  endfunction
+
+  // The least total area wins, and the fewer macros on a tie.
+  function integer best_kind;
+    input integer width;
+    input integer depth;
+    integer kind;
+    integer count;
+    integer area;
+    integer best_count;
+    integer best_area;
+    begin
+      best_kind  = 0;
+      best_count = macro_count(0, width, depth);
+      best_area  = best_count * macro_area(0);
+      for (kind = 1; kind < KINDS; kind = kind + 1) begin
+        count = macro_count(kind, width, depth);
+        area  = count * macro_area(kind);
+        if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
+          best_kind  = kind;
+          best_count = count;
+          best_area  = area;
+        end
+      end
+    end
+  endfunction
+
+  localparam KIND = best_kind(WIDTH, DEPTH);
+  localparam MACRO_DEPTH = macro_depth(KIND);
+  localparam MACRO_AW = macro_addr_w(KIND);
+  localparam MACRO_W = macro_width(KIND);
+  localparam COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam PAD_W = COLS * MACRO_W;
+  localparam ROW_W = (ADDR_W > MACRO_AW) ? ADDR_W - MACRO_AW : 1;
+
+  // ADDRESS SPLIT
+  // Zero above the address, so a shallow array gets row 0 and a zero-extended word address.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ADDR_W+MACRO_AW-1:0] addr_ext = {{MACRO_AW{1'b0}}, addr};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [       MACRO_AW-1:0] word = addr_ext[MACRO_AW-1:0];
+  wire [          ROW_W-1:0] row_sel = addr_ext[MACRO_AW+:ROW_W];
+
+  reg  [          PAD_W-1:0] wdata_pad;
+
+  always @(*) begin
+    wdata_pad = {PAD_W{1'b0}};
+    wdata_pad[WIDTH-1:0] = wdata;
+  end
+
+  // MACROS
+  wire [ROWS*PAD_W-1:0] row_rdata;
+
+  genvar row;
+  genvar col;
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      wire row_en = en && (row_sel == row[ROW_W-1:0]);
+
+      for (col = 0; col < COLS; col = col + 1) begin : g_col
+        if (KIND == 0) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(word),
+              .wd_in  (wdata_pad[col*MACRO_W+:MACRO_W]),
+              .rd_out (row_rdata[row*PAD_W+col*MACRO_W+:MACRO_W])
+          );
+        end else if (KIND == 1) begin : g_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(word),
+              .wd_in  (wdata_pad[col*MACRO_W+:MACRO_W]),
+              .rd_out (row_rdata[row*PAD_W+col*MACRO_W+:MACRO_W])
+          );
+        end else if (KIND == 2) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(word),
+              .wd_in  (wdata_pad[col*MACRO_W+:MACRO_W]),
+              .rd_out (row_rdata[row*PAD_W+col*MACRO_W+:MACRO_W])
+          );
+        end else if (KIND == 3) begin : g_256x128
+          fakeram_256x128 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(word),
+              .wd_in  (wdata_pad[col*MACRO_W+:MACRO_W]),
+              .rd_out (row_rdata[row*PAD_W+col*MACRO_W+:MACRO_W])
+          );
+        end else begin : g_256x64
+          fakeram_256x64 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(word),
+              .wd_in  (wdata_pad[col*MACRO_W+:MACRO_W]),
+              .rd_out (row_rdata[row*PAD_W+col*MACRO_W+:MACRO_W])
+          );
+        end
+      end
+    end
+  endgenerate
+
+  // READ ROW SELECT AND HOLD
+  // The macro output is undefined after a write or an idle cycle, so the last word read is
+  // kept in flops to give the behavioural array's hold.
+  wire             rd_take = en && !we;
+
+  reg              rd_fresh_q;
+  reg  [ROW_W-1:0] rd_row_q;
+  reg  [WIDTH-1:0] rd_hold_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAD_W-1:0] rd_row_data = row_rdata[rd_row_q*PAD_W+:PAD_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    rd_fresh_q <= rd_take;
+    if (rd_take) begin
+      rd_row_q <= row_sel;
+    end
+    if (rd_fresh_q) begin
+      rd_hold_q <= rd_row_data[WIDTH-1:0];
+    end
+  end
+
+  assign rdata = rd_fresh_q ? rd_row_data[WIDTH-1:0] : rd_hold_q;
+
+endmodule
+`endif

@@ -1,0 +1,200 @@
+// Array of ASAP7 register-file macros behind emb_ram_1r1w.
+`ifdef EMB_MACROS
+module emb_ram_1r1w_tiles #(
+    parameter WIDTH  = 32,
+    parameter DEPTH  = 256,
+    parameter ADDR_W = 8
+) (
+    input  wire              clk,
+    input  wire              wr_en,
+    input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_data,
+    input  wire              rd_en,
+    input  wire [ADDR_W-1:0] rd_addr,
+    output wire [ WIDTH-1:0] rd_data
+);
+
+  // MACRO SHAPES
+  // 0 fakeregfile_128x64, 1 fakeregfile_64x64, 2 fakeregfile_32x46
+  localparam KINDS = 3;
+
+  function integer macro_depth;
+    input integer kind;
+    case (kind)
+      0:       macro_depth = 128;
+      1:       macro_depth = 64;
+      default: macro_depth = 32;
+    endcase
+  endfunction
+
+  function integer macro_addr_w;
+    input integer kind;
+    case (kind)
+      0:       macro_addr_w = 7;
+      1:       macro_addr_w = 6;
+      default: macro_addr_w = 5;
+    endcase
+  endfunction
+
+  function integer macro_width;
+    input integer kind;
+    case (kind)
+      0:       macro_width = 64;
+      1:       macro_width = 64;
+      default: macro_width = 46;
+    endcase
+  endfunction
+
+  // Cell area in square microns from the platform Liberty files, rounded.
+  function integer macro_area;
+    input integer kind;
+    case (kind)
+      0:       macro_area = 275;
+      1:       macro_area = 229;
+      default: macro_area = 82;
+    endcase
+  endfunction
+
+  function integer macro_count;
+    input integer kind;
+    input integer width;
+    input integer depth;
+    integer cols;
+    integer rows;
+    begin
+      cols = (width + macro_width(kind) - 1) / macro_width(kind);
+      rows = (depth + macro_depth(kind) - 1) / macro_depth(kind);
+      macro_count = cols * rows;
+    end
+  endfunction
+
+  // The least total area wins, and the fewer macros on a tie.
+  function integer best_kind;
+    input integer width;
+    input integer depth;
+    integer kind;
+    integer count;
+    integer area;
+    integer best_count;
+    integer best_area;
+    begin
+      best_kind  = 0;
+      best_count = macro_count(0, width, depth);
+      best_area  = best_count * macro_area(0);
+      for (kind = 1; kind < KINDS; kind = kind + 1) begin
+        count = macro_count(kind, width, depth);
+        area  = count * macro_area(kind);
+        if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
+          best_kind  = kind;
+          best_count = count;
+          best_area  = area;
+        end
+      end
+    end
+  endfunction
+
+  localparam KIND = best_kind(WIDTH, DEPTH);
+  localparam MACRO_DEPTH = macro_depth(KIND);
+  localparam MACRO_AW = macro_addr_w(KIND);
+  localparam MACRO_W = macro_width(KIND);
+  localparam COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam PAD_W = COLS * MACRO_W;
+  localparam ROW_W = (ADDR_W > MACRO_AW) ? ADDR_W - MACRO_AW : 1;
+
+  // ADDRESS SPLIT
+  // Zero above the address, so a shallow array gets row 0 and a zero-extended word address.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ADDR_W+MACRO_AW-1:0] wr_addr_ext = {{MACRO_AW{1'b0}}, wr_addr};
+  wire [ADDR_W+MACRO_AW-1:0] rd_addr_ext = {{MACRO_AW{1'b0}}, rd_addr};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [       MACRO_AW-1:0] wr_word = wr_addr_ext[MACRO_AW-1:0];
+  wire [          ROW_W-1:0] wr_row = wr_addr_ext[MACRO_AW+:ROW_W];
+  wire [       MACRO_AW-1:0] rd_word = rd_addr_ext[MACRO_AW-1:0];
+  wire [          ROW_W-1:0] rd_row = rd_addr_ext[MACRO_AW+:ROW_W];
+
+  reg  [          PAD_W-1:0] wr_pad;
+
+  always @(*) begin
+    wr_pad = {PAD_W{1'b0}};
+    wr_pad[WIDTH-1:0] = wr_data;
+  end
+
+  // MACROS
+  wire [ROWS*PAD_W-1:0] row_rd_data;
+
+  genvar row;
+  genvar col;
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      wire row_wr = wr_en && (wr_row == row[ROW_W-1:0]);
+      wire row_rd = rd_en && (rd_row == row[ROW_W-1:0]);
+
+      for (col = 0; col < COLS; col = col + 1) begin : g_col
+        if (KIND == 0) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_wr),
+              .waddr_in (wr_word),
+              .wdata_in (wr_pad[col*MACRO_W+:MACRO_W]),
+              .wmask_in ({MACRO_W{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_rd),
+              .raddr_in (rd_word),
+              .rdata_out(row_rd_data[row*PAD_W+col*MACRO_W+:MACRO_W])
+          );
+        end else if (KIND == 1) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_wr),
+              .waddr_in (wr_word),
+              .wdata_in (wr_pad[col*MACRO_W+:MACRO_W]),
+              .wmask_in ({MACRO_W{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_rd),
+              .raddr_in (rd_word),
+              .rdata_out(row_rd_data[row*PAD_W+col*MACRO_W+:MACRO_W])
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_wr),
+              .waddr_in (wr_word),
+              .wdata_in (wr_pad[col*MACRO_W+:MACRO_W]),
+              .wmask_in ({MACRO_W{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_rd),
+              .raddr_in (rd_word),
+              .rdata_out(row_rd_data[row*PAD_W+col*MACRO_W+:MACRO_W])
+          );
+        end
+      end
+    end
+  endgenerate
+
+  // READ ROW SELECT AND HOLD
+  // The macro output is undefined after a cycle without a read, so the last word read is
+  // kept in flops to give the behavioural array's hold.
+  reg              rd_fresh_q;
+  reg  [ROW_W-1:0] rd_row_q;
+  reg  [WIDTH-1:0] rd_hold_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAD_W-1:0] rd_row_data = row_rd_data[rd_row_q*PAD_W+:PAD_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    rd_fresh_q <= rd_en;
+    if (rd_en) begin
+      rd_row_q <= rd_row;
+    end
+    if (rd_fresh_q) begin
+      rd_hold_q <= rd_row_data[WIDTH-1:0];
+    end
+  end
+
+  assign rd_data = rd_fresh_q ? rd_row_data[WIDTH-1:0] : rd_hold_q;
+
+endmodule
+`endif
