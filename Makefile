@@ -18,6 +18,7 @@ help:
 	@echo "latency     cache-hit bag latency, large build limit 48 cycles, small build reported"
 	@echo "mutants     planted one-line faults against their tests"
 	@echo "model       Murphi models of the row cache, checked with rumur"
+	@echo "test-macros unit and top-level tests with the RAM macro mapping (EMB_MACROS)"
 
 # LINT
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
@@ -44,4 +45,4 @@ include dv/dv.mk
 include model/model.mk
 include dv/macros/macros.mk
 
-test: crosscheck test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-top-large test-top-small
+test: crosscheck test-unit-ram test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-top-large test-top-small

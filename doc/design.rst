@@ -41,8 +41,9 @@ Conventions
   includes the build's ``emb_build.vh`` (selected by the ``+incdir+`` of the
   file list).
 * RAMs are instances of ``emb_ram_1p`` or ``emb_ram_1r1w``. Both read with
-  one cycle of latency and have no reset. Arrays over 4,096 bits map to
-  ASAP7 fakeram or fakeregfile macros in synthesis.
+  one cycle of latency, hold the last word read until the next read, and
+  have no reset. Arrays over 4,096 bits map to ASAP7 fakeram or fakeregfile
+  macros in synthesis (RAM mapping, below).
 * Per-slice signals of the control plane are flat vectors, slice ``p`` in
   bits ``[p*w +: w]``.
 
@@ -111,6 +112,357 @@ output in cycle *t* + latency.
      - ``clk``, ``en``, ``n``, ``recip``. ``1 / n`` rounded to FP32, and
        ``n`` = 0 gives +0
      - 27 (``RECIP_LATENCY``)
+
+RAM mapping
+-----------
+
+With the define ``EMB_MACROS`` set, ``emb_ram_1p`` and ``emb_ram_1r1w``
+build every array of more than 4,096 bits from the SRAM macros of the ASAP7
+platform (``emb_ram_1p_tiles``, ``emb_ram_1r1w_tiles``). Arrays of 4,096 bits
+or less stay behavioural arrays, which synthesis turns into flops. Without
+the define every array is behavioural, which is how ``make test`` and
+``make elab`` run. The macros are black boxes in synthesis, read from their
+LEF and Liberty files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Ports
+     - Words x bits
+     - Area (um\ :sup:`2`)
+   * - ``fakeram7_256x256``
+     - one port
+     - 256 x 256
+     - 2,752
+   * - ``fakeram7_64x256``
+     - one port
+     - 64 x 256
+     - 1,517
+   * - ``fakeram7_2048x39``
+     - one port
+     - 2,048 x 39
+     - 3,354
+   * - ``fakeram_256x128``
+     - one port
+     - 256 x 128
+     - 1,376
+   * - ``fakeram_256x64``
+     - one port
+     - 256 x 64
+     - 688
+   * - ``fakeregfile_128x64``
+     - 1R1W
+     - 128 x 64
+     - 275
+   * - ``fakeregfile_64x64``
+     - 1R1W
+     - 64 x 64
+     - 229
+   * - ``fakeregfile_32x46``
+     - 1R1W
+     - 32 x 46
+     - 82
+
+Tiling
+~~~~~~
+
+* A one-port array is built from fakeram macros (``clk``, ``ce_in``,
+  ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``), which have no write mask.
+  A 1R1W array is built from fakeregfile macros, whose ``wclk`` and
+  ``rclk`` both take ``clk`` and whose ``wmask_in`` is tied high.
+* For each shape the wrapper takes the macro with the least total area
+  (areas above, from the Liberty files) and, on a tie, the one that needs
+  fewer macros. It places ``ceil(WIDTH / bits)`` macros side by side and
+  ``ceil(DEPTH / words)`` rows of them. The unused bits of the last column
+  are written as zero and never read.
+* The address bits above the macro's word address select the row, and only
+  the macros of that row are enabled. The read row is registered with the
+  read and selects the row's data after the macro output, so the read
+  latency stays one cycle.
+* Macro read data is defined only in the cycle after a read. The wrapper
+  keeps the last word read in flops and returns it until the next read,
+  which is the hold of the behavioural array. This costs ``WIDTH`` flops and
+  a 2:1 multiplexer per mapped instance.
+* A 1R1W read of the word written in the same cycle returns the old word.
+  The Liberty files give no rule for this collision. Our models return the
+  old word, and a real register file in place of the fake macro must do the
+  same.
+
+The simulation models in ``dv/macros`` have the platform's module and pin
+names. They are compiled only with the define, and their read data is
+undefined (``x``, random in Verilator) after any cycle without a read, so a
+design that relied on the macro output holding would fail in simulation.
+
+Arrays
+~~~~~~
+
+Shapes are ``WIDTH x DEPTH`` (bits x words) per instance, and tiles are
+columns x rows. A dash means that the array stays in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instance
+     - Port
+     - Shape, large (small)
+     - Macro
+     - Tiles, large (small)
+     - Macros, large
+     - Macros, small
+   * - ``emb_rc``
+     - ``u_data`` sector banks, 4 per slice
+     - 1P
+     - 512 x 256 (256 x 256)
+     - ``fakeram7_256x256``
+     - 2 x 1 (1 x 1)
+     - 32
+     - 4
+   * - ``emb_rc``
+     - ``g_tag`` ways, 8 per slice
+     - 1P
+     - 35 x 32 (36 x 16)
+     - \-
+     - \-
+     - 0
+     - 0
+   * - ``emb_rob``
+     - ``u_store`` banks, 8 per slice
+     - 1P
+     - 512 x 64 (256 x 64)
+     - ``fakeram7_64x256``
+     - 2 x 1 (1 x 1)
+     - 64
+     - 8
+   * - ``emb_rob``
+     - ``u_row_ram``, 1 per slice
+     - 1R1W
+     - 111 x 256
+     - ``fakeregfile_128x64``
+     - 2 x 2
+     - 16
+     - 4
+   * - ``emb_rd``
+     - ``u_tok_fifo``, 1 per slice
+     - 1R1W
+     - 142 x 32 (140 x 32)
+     - ``fakeregfile_32x46``
+     - 4 x 1
+     - 16
+     - 4
+   * - ``emb_red``
+     - ``u_acc_ram``, 1 per slice
+     - 1R1W
+     - 1024 x 128 (512 x 256)
+     - ``fakeregfile_128x64``
+     - 16 x 1 (8 x 2)
+     - 64
+     - 16
+   * - ``emb_out``
+     - ``u_buffer``
+     - 1R1W
+     - 515 x 512
+     - ``fakeregfile_128x64``
+     - 9 x 4
+     - 36
+     - 36
+   * - ``emb_out``
+     - ``u_bag_ram``
+     - 1R1W
+     - 98 x 512 (97 x 512)
+     - ``fakeregfile_128x64``
+     - 2 x 4
+     - 8
+     - 8
+   * - ``emb_cq``
+     - ``u_fetch`` command banks, 1 (2)
+     - 1R1W
+     - 512 x 32 (256 x 16)
+     - ``fakeregfile_32x46`` (\-)
+     - 12 x 1 (\-)
+     - 12
+     - 0
+   * - ``emb_cq``
+     - ``u_cq_ram``
+     - 1R1W
+     - 225 x 128 (225 x 64)
+     - ``fakeregfile_128x64`` (``fakeregfile_32x46``)
+     - 4 x 1 (5 x 2)
+     - 4
+     - 10
+   * - ``emb_tdt``
+     - ``u_desc_ram``
+     - 1R1W
+     - 119 x 128 (119 x 32)
+     - ``fakeregfile_128x64`` (\-)
+     - 2 x 1 (\-)
+     - 2
+     - 0
+   * - ``emb_csr``
+     - ``u_log_ram``
+     - 1R1W
+     - 128 x 64
+     - ``fakeregfile_64x64``
+     - 2 x 1
+     - 2
+     - 2
+   * - ``emb_idx``
+     - ``u_off_ram``
+     - 1R1W
+     - 512 x 32 (256 x 32)
+     - ``fakeregfile_32x46``
+     - 12 x 1 (6 x 1)
+     - 12
+     - 6
+   * - ``emb_idx``
+     - ``u_idx_ram`` banks, 16 (8)
+     - 1R1W
+     - 33 x 64 (33 x 128)
+     - \- (``fakeregfile_128x64``)
+     - \- (1 x 1)
+     - 0
+     - 8
+   * - ``emb_idx``
+     - ``u_wgt_ram`` banks, 16 (8)
+     - 1R1W
+     - 32 x 64 (32 x 128)
+     - \-
+     - \-
+     - 0
+     - 0
+   * - ``emb_bxp``
+     - ``u_ix_ram``
+     - 1R1W
+     - 512 x 32 (256 x 32)
+     - ``fakeregfile_32x46``
+     - 12 x 1 (6 x 1)
+     - 12
+     - 6
+   * - ``emb_bxp``
+     - ``u_of_ram``, ``u_wt_ram``
+     - 1R1W
+     - 512 x 16 (256 x 16)
+     - ``fakeregfile_32x46`` (\-)
+     - 12 x 1 (\-)
+     - 24
+     - 0
+   * - ``emb_bwd``
+     - ``u_store``, 2 halves
+     - 1R1W
+     - 1024 x 512 (512 x 1024)
+     - ``fakeregfile_128x64``
+     - 16 x 4 (8 x 8)
+     - 128
+     - 128
+   * - ``emb_bwd``
+     - ``u_info``, 2 halves
+     - 1R1W
+     - 96 x 512
+     - ``fakeregfile_128x64``
+     - 2 x 4
+     - 16
+     - 16
+   * - ``emb_bwd_grad``
+     - ``u_gb_even``, ``u_gb_odd``
+     - 1R1W
+     - 512 x 128 (256 x 128)
+     - ``fakeregfile_128x64``
+     - 8 x 1 (4 x 1)
+     - 16
+     - 8
+   * - ``emb_opt``
+     - ``u_records``
+     - 1R1W
+     - 128 x 64
+     - ``fakeregfile_64x64``
+     - 2 x 1
+     - 2
+     - 2
+   * - ``emb_opt``
+     - ``u_log_fields``
+     - 1R1W
+     - 64 x 64
+     - \-
+     - \-
+     - 0
+     - 0
+   * - ``emb_opt_upd``
+     - ``u_grad``, ``u_row``, 1 each per port
+     - 1R1W
+     - 512 x 256 (256 x 512)
+     - ``fakeregfile_128x64``
+     - 8 x 2 (4 x 4)
+     - 128
+     - 32
+   * - ``emb_opt_upd``
+     - ``u_slots``
+     - 1R1W
+     - 138 x 32
+     - ``fakeregfile_32x46``
+     - 3 x 1
+     - 3
+     - 3
+
+The counts were read from Yosys after elaboration with the define, of
+``emb_top`` and of ``emb_bxp``, ``emb_bwd`` and ``emb_opt`` alone, because
+``emb_top`` does not yet instantiate the backward units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Large, forward units
+     - Large, backward units
+     - Small, forward units
+     - Small, backward units
+   * - ``fakeram7_256x256``
+     - 32
+     - 0
+     - 4
+     - 0
+   * - ``fakeram7_64x256``
+     - 64
+     - 0
+     - 8
+     - 0
+   * - ``fakeregfile_128x64``
+     - 130
+     - 288
+     - 72
+     - 184
+   * - ``fakeregfile_64x64``
+     - 2
+     - 2
+     - 2
+     - 2
+   * - ``fakeregfile_32x46``
+     - 40
+     - 39
+     - 20
+     - 9
+   * - Total
+     - 268
+     - 329
+     - 106
+     - 195
+
+The hold registers add about 32,000 flops to the large build's forward
+units and 9,000 to its backward units, most of them in the ROB store and
+cache data banks (512 per bank).
+
+Checks
+~~~~~~
+
+* ``make test-unit-ram`` runs random reads, writes and idle cycles on every
+  shape above and on shapes that reach the other macros and uneven tilings,
+  against a reference array, with a quarter of the 1R1W reads on the word
+  being written. It is part of ``make test``.
+* ``make test-macros`` lints both builds with the define and the models, and
+  runs ``test-unit-ram``, the unit testbenches of ``emb_rob``, ``emb_rc``,
+  ``emb_red``, ``emb_bwd`` and ``emb_opt``, and the top-level tests of
+  ``dv/tests/macros.list`` on both builds, all with the define. It is not
+  part of CI, because it builds both top-level testbenches again.
 
 Dispatch: emb_cq to emb_idx
 ---------------------------
@@ -810,9 +1162,14 @@ come from ``make throughput``.
   An eight-command prefetch gave 3.33 but lowered the small build's short
   throughput run to 0.829, so the weights set the shares only while every
   ring has fetched commands waiting.
-* The output buffer and bag field RAMs of ``emb_out`` (512 x 515 and 512 x
-  97 bits, 1R1W) match no macro of the reference flow, whose 1R1W macros
-  are 128 x 64, 64 x 64 and 32 x 46.
+* The 1R1W arrays are all built from register-file macros, because the
+  wrapper cannot know whether an access pattern would allow banked one-port
+  SRAM. The largest (``emb_out``'s buffer, ``emb_bwd``'s store,
+  ``emb_opt_upd``'s buffers) take 36 to 128 small macros each, where banked
+  ``fakeram7_256x256`` would take far fewer.
+* The hold registers of the mapped RAMs cost about 41,000 flops in the large
+  build. Units that capture the read data in the cycle after the read could
+  do without them.
 * The latency of a cache-hit bag counts to 49 cycles against the required
   48 (previous section).
 * The backward units (``emb_bxp``, ``emb_bwd``, ``emb_opt``, ``emb_fence``)
