@@ -111,7 +111,8 @@ module emb_ram_1p_tiles #(
   localparam ROW_W = (ADDR_W > MACRO_AW) ? ADDR_W - MACRO_AW : 1;
 
   // ADDRESS SPLIT
-  // Zero above the address, so a shallow array gets row 0 and a zero-extended word address.
+  // Zeros above the address give a shallow array row 0 and a zero-extended word address. The
+  // top zeros are never used, hence the waiver.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ADDR_W+MACRO_AW-1:0] addr_ext = {{MACRO_AW{1'b0}}, addr};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -188,13 +189,15 @@ module emb_ram_1p_tiles #(
 
   // READ ROW SELECT AND HOLD
   // The macro output is undefined after a write or an idle cycle, so the last word read is
-  // kept in flops to give the behavioural array's hold.
+  // kept in flops to give the behavioural array's hold. These flops need no reset, because
+  // rd_fresh_q is loaded from the read enable in every cycle.
   wire             rd_take = en && !we;
 
   reg              rd_fresh_q;
   reg  [ROW_W-1:0] rd_row_q;
   reg  [WIDTH-1:0] rd_hold_q;
 
+  // The zero padding of the last column is never read.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PAD_W-1:0] rd_row_data = row_rdata[rd_row_q*PAD_W+:PAD_W];
   /* verilator lint_on UNUSEDSIGNAL */
