@@ -2,6 +2,8 @@
 +incdir+rtl/build/large
 rtl/common/emb_ram_1p.v
 rtl/common/emb_ram_1r1w.v
+rtl/common/emb_ram_1p_tiles.v
+rtl/common/emb_ram_1r1w_tiles.v
 rtl/common/emb_fifo.v
 rtl/common/emb_rst_sync.v
 rtl/common/emb_rr_arb.v
@@ -41,6 +43,9 @@ rtl/units/emb_idx_offs.v
 rtl/units/emb_idx_ret.v
 rtl/units/emb_idx_row.v
 rtl/units/emb_idx_sbuf.v
+rtl/units/emb_opt.v
+rtl/units/emb_opt_rd.v
+rtl/units/emb_opt_upd.v
 rtl/units/emb_out.v
 rtl/units/emb_fence.v
 rtl/units/emb_out_wr.v

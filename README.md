@@ -12,16 +12,17 @@ dispatched with.
  APB --> emb_csr <--> emb_tdt (descriptors, versions, epochs, way masks)
             |             |
  rings --> emb_cq ---> emb_idx --(bags, per slice)--> port slice p = 0..P-1
- (control reads          |                              emb_rd --> AXI AR/R
-  on port 0)             |                              emb_rc (row cache)
-                         |                              emb_rob (512 beats)
-                         |                              emb_deq --> emb_red
-                         |                                             |
-                         +--(bag reservations)--> emb_out <--(words)---+
-                                                  AXI4-Stream, AXI AW/W/B,
-                                                  completion records
-
- built, not yet connected: emb_bxp --> emb_bwd --> emb_opt (emb_fence per slice)
+ (control reads   |      |                              emb_rd --> AXI AR/R
+  on port 0)      |      |                              emb_rc (row cache, row fence)
+                  |      |                              emb_rob (512 beats)
+                  |      |                              emb_deq --> emb_red
+                  |      |                                 |           |
+                  |      +--(bag reservations)--> emb_out <--(words)---+
+                  |                               AXI4-Stream, AXI AW/W/B,
+                  |                               completion records
+                  |                                  ^ row writes  | rows, state
+                  |                                  |             v
+                  +--> emb_bxp --> emb_bwd --> emb_opt (hazard table, SGD, Adagrad)
 ```
 
 ## Builds
@@ -66,6 +67,15 @@ header.
 - Shadow descriptors with atomic commit, four version slots per table, and
   unlimited live epochs. Jobs finish on the descriptors they were dispatched
   with.
+- Backward jobs on FP32, FP16 and BF16 tables with sum, weighted-sum and
+  mean pooling: each bag's pooled gradient is scattered to its rows,
+  duplicates are combined in batch order, and SGD or row-wise Adagrad is
+  applied by read-modify-write, at most one per row at a time. The row is
+  invalidated in every cache slice before it is written, and a forward row
+  read sees the row either before or after its update. Backward jobs on a
+  table with a commit pending wait, and the commit waits for the backward
+  jobs on its tables. Out-of-range indices, gradient read errors and write
+  errors are handled as the specification says.
 - Out-of-range indices and row read errors either contribute zeros with an
   error record or fault the job, per table. Errors on control reads, command
   fetches and writes are reported as the specification says.
@@ -83,6 +93,7 @@ header.
 | `make model` | the Murphi models of the version and line life cycle and of the row cache pipeline in `model/`, checked with rumur, and their planted bugs |
 | `make throughput` | the forward throughput runs against the targets (not part of CI) |
 | `make latency` | the cache-hit bag latency on both builds, against 48 cycles on the large build (also one run of `make test`) |
+| `make test-macros` | lint, unit testbenches and short top-level tests on both builds with the RAM wrappers mapped to the ASAP7 macros (`EMB_MACROS`, simulation models in `dv/macros`), not part of CI |
 
 The test command, which CI runs through `.ci/run`, is:
 
@@ -127,7 +138,7 @@ stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
 | `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
 | `make model` | both Murphi models pass and all seven planted bugs are found | all |
 | `make mutants` (units whose own tests pass) | 10 killed, 1 survived and waived (M039) | all killed or waived |
-| `make test-unit-bwd`, backward scatter alone | 0.81 row beats per cycle (large), 0.875 (small) | 0.6 for the whole backward path |
+| `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.819 for four jobs back to back (large), 0.873 and 0.879 (small) | 0.6 for the whole backward path |
 
 ## Known issues
 
@@ -136,12 +147,19 @@ stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
   lowered the small build's short throughput run from 0.91 to 0.83, so it
   was taken out, and the figures in the table are counted from the design,
   one cycle more than measured.
-- The backward expander (`emb_bxp`), `emb_bwd`, `emb_opt`, the row fence
-  (`emb_fence`) and the reciprocal square root are built and pass their own
-  testbenches (`make test-unit-bwd`, `make test-unit-opt`), but `emb_top`
-  does not connect them. The slices do not yet take `emb_opt`'s row and
-  state reads. A backward command completes with `UNSUPPORTED`, and the
-  top-level backward tests are listed as known issues.
+- A row or state read error of a backward update under the zero policy is
+  logged, but the completion record does not count it as a zero row
+  (`bwd_read_error`, both builds).
+- On the large build, backward jobs can stop without completing. A backward
+  Adagrad job on one table beside a backward job with slow row reads on
+  another table never completes, and some of its rows are not written
+  (`bwd_fences`), and the long backward job beside forward traffic leaves
+  three jobs pending until the watchdog ends the run
+  (`bwd_beside_fwd_short`). The small build passes `bwd_fences`.
+- Forward throughput beside a long backward job is 0.937 of its steady state
+  on the small build and 0.935 on the large one against 0.95
+  (`bwd_beside_fwd_short`). The backward throughput runs of `make
+  throughput` have not been run at the top level.
 - `emb_opt` alone reaches 0.566 (SGD) and 0.592 (Adagrad) row write beats
   per cycle on the large build against the 0.6 target, in its unit
   testbench with 150 to 400 cycles of memory latency.
