@@ -1061,10 +1061,10 @@ slot reserved), sum pooling, FP16 output (two words), ``TREADY`` high and no
 other traffic. Each row is one line piece of two beats and two chunks.
 
 The rows below are counted from the design, the row cache's hit path as
-built included. ``make latency`` measured 46 cycles on the large build and
-57 on the small build with a finish that started one cycle earlier, which
-was taken out again because it lowered the small build's short throughput
-run from 0.91 to 0.83. The count below is for the design as it stands.
+built included. ``make latency`` measures the same bag: 47 cycles on the
+large build, which agrees with the count. A finish that started one cycle
+earlier gave 46 cycles (large) and 57 (small) but lowered the small build's
+short throughput run from 0.91 to 0.83, so it was taken out.
 
 .. list-table::
    :header-rows: 1

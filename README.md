@@ -114,9 +114,8 @@ four million rows, bursts returned out of order after 150 to 400 cycles.
 The first table comes from `make throughput` (seed 1), run with the new
 expander before the row cache was connected. With the cache connected we
 have run only the short throughput run of `make test` (3,000-cycle window),
-which gave 0.885 on the large build, measured with the earlier reducer
-finish named under Known issues, and 0.910 on the small one for dimension
-128 with 20% R stalls.
+which gave 0.851 on the large build and 0.910 on the small one for
+dimension 128 with 20% R stalls.
 
 | run | target | large | small |
 |---|---|---|---|
@@ -133,7 +132,7 @@ stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
 
 | check | result | target |
 |---|---|---|
-| cache-hit bag latency, `make latency` (also in `make test`) | 47 cycles large, 58 small (counted, see Known issues) | 48 (large) |
+| cache-hit bag latency, `make latency` (also in `make test`) | 47 cycles large, 58 small (counted, not measured) | 48 (large) |
 | 48 hot rows reused over six passes, `rc_hot` in `make test` | last pass 6.56 hits and 0.25 row reads per bag (large), 6.94 and 0.00 (small), bags of 4 to 12 rows | reported |
 | `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
 | `make model` | both Murphi models pass and all seven planted bugs are found | all |
@@ -142,11 +141,10 @@ stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
 
 ## Known issues
 
-- The cache-hit bag latency was measured at 46 cycles (large) and 57
-  (small) with a reducer finish that started one cycle earlier. That finish
-  lowered the small build's short throughput run from 0.91 to 0.83, so it
-  was taken out, and the figures in the table are counted from the design,
-  one cycle more than measured.
+- A reducer finish that started one cycle earlier gave 46 cycles (large)
+  and 57 (small) of cache-hit bag latency, but lowered the small build's
+  short throughput run from 0.91 to 0.83, so it was taken out. The small
+  build's 58 cycles is counted, not measured.
 - A row or state read error of a backward update under the zero policy is
   logged, but the completion record does not count it as a zero row
   (`bwd_read_error`, both builds).
