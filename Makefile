@@ -18,6 +18,7 @@ help:
 	@echo "latency     cache-hit bag latency, large build limit 48 cycles, small build reported"
 	@echo "mutants     planted one-line faults against their tests"
 	@echo "model       Murphi models of the row cache, checked with rumur"
+	@echo "synth       ASAP7 synthesis and slow-corner timing, large build by unit, small build whole"
 
 # LINT
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
@@ -42,5 +43,6 @@ include dv/unit.mk
 include dv/unit/units.mk
 include dv/dv.mk
 include model/model.mk
+include syn/synth.mk
 
 test: crosscheck test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-top-large test-top-small
