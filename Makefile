@@ -19,6 +19,7 @@ help:
 	@echo "mutants     planted one-line faults against their tests"
 	@echo "model       Murphi models of the row cache, checked with rumur"
 	@echo "synth       ASAP7 synthesis and slow-corner timing, large build by unit, small build whole"
+	@echo "test-macros unit and top-level tests with the RAM macro mapping (EMB_MACROS)"
 
 # LINT
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
@@ -44,5 +45,6 @@ include dv/unit/units.mk
 include dv/dv.mk
 include model/model.mk
 include syn/synth.mk
+include dv/macros/macros.mk
 
-test: crosscheck test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-top-large test-top-small
+test: crosscheck test-unit-ram test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-top-large test-top-small
