@@ -16,6 +16,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export VERILOG_DEFINES    = -D EMB_MACROS
 
+# An array over 4,096 bits that is not behind a RAM wrapper is shrunk to one word so that the rest
+# of its unit is still timed. The flow lists it in synth_mocked_memories.txt and report.py fails.
+export SYNTH_MOCK_LARGE_MEMORIES = 1
+
 # Leave full adders to ABC. The platform's adder map fixes them to FAx1 and HAxp5 cells, which
 # synthesis can then neither restructure nor size.
 export ADDER_MAP_FILE :=

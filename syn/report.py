@@ -5,25 +5,27 @@ import sys
 from pathlib import Path
 
 REQUIRED = ("unit", "build", "period", "cells", "slack", "start", "end", "tns")
+NUMBER = r"-?\d+(\.\d+)?"
 
-LINE_FORMS = {
+SUMMARY_FORMS = {
     "unit": re.compile(r"emb_\w+"),
     "build": re.compile(r"large|small"),
-    "period": re.compile(r"\d+(\.\d+)?"),
+    "period": re.compile(NUMBER),
     "cells": re.compile(r"\d+"),
     "macro": re.compile(r"(fake\w+) (\d+)"),
-    "slack": re.compile(r"-?\d+(\.\d+)?"),
+    "slack": re.compile(NUMBER),
     "start": re.compile(r"\S+"),
     "end": re.compile(r"\S+"),
-    "tns": re.compile(r"-?\d+(\.\d+)?"),
+    "tns": re.compile(NUMBER),
 }
+GROUP_FORM = re.compile(rf"(\S+) (\d+) (?:none|({NUMBER}) (\S+) (\S+))")
 
 
 def read_summary(path):
     fields = {"macro": []}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         key, _, value = line.partition(" ")
-        form = LINE_FORMS.get(key)
+        form = SUMMARY_FORMS.get(key)
         match = form.fullmatch(value) if form else None
         if match is None:
             raise ValueError(f"{path}:{number}: unparsed line: {line!r}")
@@ -39,36 +41,78 @@ def read_summary(path):
     return fields
 
 
+def read_groups(path):
+    groups = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        match = GROUP_FORM.fullmatch(line)
+        if match is None:
+            raise ValueError(f"{path}:{number}: unparsed line: {line!r}")
+        prefix, cells, slack, _, start, end = match.groups()
+        path_text = f"{start} -> {end}" if slack else "no constrained path"
+        groups.append(("", f"  {prefix}", cells, "", slack or "", path_text))
+    return groups
+
+
+def read_mocked(path):
+    arrays = []
+    lines = path.read_text().splitlines()
+    for number in range(0, len(lines), 3):
+        block = lines[number:number + 3]
+        module = re.fullmatch(r"(\S+):", block[0])
+        width = re.fullmatch(r"  width: (\d+)", block[1]) if len(block) > 1 else None
+        size = re.fullmatch(r"  size: (\d+)", block[2]) if len(block) > 2 else None
+        if not (module and width and size):
+            raise ValueError(f"{path}:{number + 1}: unparsed lines: {block!r}")
+        arrays.append(f"{module.group(1)} {size.group(1)} x {width.group(1)}")
+    return arrays
+
+
+def check_run(run_dir, errors):
+    sta_dir = run_dir / "sta"
+    summary = sta_dir / "summary.txt"
+    if not summary.is_file():
+        errors.append(f"{run_dir}: no timing summary (synthesis or STA did not finish)")
+        return []
+    fields = read_summary(summary)
+    if float(fields["slack"]) < 0:
+        errors.append(f"{run_dir}: negative slack {fields['slack']} ps, "
+                      f"{fields['start']} -> {fields['end']}")
+
+    check = sta_dir / "check_setup.rpt"
+    if not check.is_file():
+        errors.append(f"{run_dir}: no check_setup report")
+    else:
+        errors += [f"{check}: {line}" for line in check.read_text().splitlines() if line.strip()]
+
+    mocked = run_dir / "reports" / "asap7" / fields["unit"] / "base" / "synth_mocked_memories.txt"
+    if not mocked.is_file():
+        errors.append(f"{run_dir}: no list of shrunk arrays")
+    else:
+        errors += [f"{run_dir}: array over 4,096 bits outside a RAM wrapper, shrunk: {array}"
+                   for array in read_mocked(mocked)]
+
+    groups = sta_dir / "groups.txt"
+    if not groups.is_file():
+        errors.append(f"{run_dir}: no submodule report")
+        return []
+    macros = ", ".join(f"{count} x {name}" for name, count in fields["macro"]) or "none"
+    row = (fields["build"], fields["unit"], fields["cells"], macros, fields["slack"],
+           f"{fields['start']} -> {fields['end']}")
+    return [row] + read_groups(groups)
+
+
 def main(run_dirs):
     rows = []
     errors = []
     for run_dir in map(Path, run_dirs):
-        summary = run_dir / "sta" / "summary.txt"
-        if not summary.is_file():
-            errors.append(f"{run_dir}: no timing summary (synthesis or STA did not finish)")
-            continue
         try:
-            fields = read_summary(summary)
+            rows += check_run(run_dir, errors)
         except ValueError as error:
             errors.append(str(error))
-            continue
-        check = run_dir / "sta" / "check_setup.rpt"
-        if not check.is_file():
-            errors.append(f"{run_dir}: no check_setup report")
-        else:
-            errors += [f"{check}: {line}" for line in check.read_text().splitlines() if line.strip()]
-        if float(fields["slack"]) < 0:
-            errors.append(f"{run_dir}: negative slack {fields['slack']} ps")
-        rows.append(fields)
 
     header = ("build", "unit", "cells", "macros", "slack (ps)", "worst path")
-    table = []
-    for fields in rows:
-        macros = ", ".join(f"{count} x {name}" for name, count in fields["macro"]) or "none"
-        path = f"{fields['start']} -> {fields['end']}"
-        table.append((fields["build"], fields["unit"], fields["cells"], macros, fields["slack"], path))
-    widths = [max(len(row[i]) for row in [header] + table) for i in range(len(header))]
-    for row in [header] + table:
+    widths = [max(len(row[i]) for row in [header] + rows) for i in range(len(header))]
+    for row in [header] + rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
 
     for error in errors:

@@ -49,3 +49,24 @@ if {[llength $paths] == 0} {
 }
 puts $fh "tns [format %.1f [sta::total_negative_slack_cmd max]]"
 close $fh
+
+# SUBMODULES
+# The netlist is flat, so the instance path survives only as the prefix of each cell name.
+set groups [dict create]
+foreach cell $cells {
+    if {[regexp {^([^.]+)\.} [get_full_name $cell] -> prefix]} {
+        dict lappend groups $prefix $cell
+    }
+}
+set fh [open $out_dir/groups.txt w]
+dict for {prefix members} $groups {
+    set paths [find_timing_paths -path_delay max -to $members -group_path_count 1]
+    if {[llength $paths] == 0} {
+        puts $fh "$prefix [llength $members] none"
+        continue
+    }
+    set path [lindex $paths 0]
+    puts $fh "$prefix [llength $members] [format %.1f [get_property $path slack]]\
+        [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]"
+}
+close $fh
