@@ -63,7 +63,7 @@ def read_mocked(path):
         size = re.fullmatch(r"  size: (\d+)", block[2]) if len(block) > 2 else None
         if not (module and width and size):
             raise ValueError(f"{path}:{number + 1}: unparsed lines: {block!r}")
-        arrays.append(f"{module.group(1)} {size.group(1)} x {width.group(1)}")
+        arrays.append(f"{size.group(1)} words x {width.group(1)} bits")
     return arrays
 
 
@@ -88,8 +88,14 @@ def check_run(run_dir, errors):
     if not mocked.is_file():
         errors.append(f"{run_dir}: no list of shrunk arrays")
     else:
-        errors += [f"{run_dir}: array over 4,096 bits outside a RAM wrapper, shrunk: {array}"
-                   for array in read_mocked(mocked)]
+        arrays = read_mocked(mocked)
+        log = run_dir / "logs" / "asap7" / fields["unit"] / "base" / "1_2_yosys.log"
+        text = log.read_text() if log.is_file() else ""
+        names = re.findall(r"^Shrunk memory (\S+) from \d+ rows to 1$", text, re.M)
+        if len(names) != len(arrays):
+            errors.append(f"{log}: {len(names)} shrunk arrays named against {len(arrays)} listed")
+        errors += [f"{run_dir}: array over 4,096 bits outside a RAM wrapper, shrunk: {name}, {array}"
+                   for name, array in zip(names, arrays)]
 
     groups = sta_dir / "groups.txt"
     if not groups.is_file():

@@ -2,7 +2,7 @@
 # Large build unit by unit, small build whole. Each run has its own work folder and generated
 # config under build/synth, and every run starts from a clean folder.
 SYNTH_DIR   := $(BUILD_DIR)/synth
-SYNTH_LARGE := emb_cq emb_idx emb_tdt emb_csr emb_rd emb_rob emb_deq emb_red emb_out \
+SYNTH_LARGE := emb_cq emb_idx emb_tdt emb_csr emb_rd emb_rc emb_rob emb_deq emb_red emb_out \
                emb_bxp emb_bwd emb_opt emb_slice
 SYNTH_SMALL := emb_top
 SYNTH_RUNS  := $(addprefix large/,$(SYNTH_LARGE)) $(addprefix small/,$(SYNTH_SMALL))
@@ -28,6 +28,11 @@ $(addprefix synth-,$(SYNTH_RUNS)): synth-%:
 	printf 'EMB_ROOT  = %s\nEMB_BUILD = %s\nEMB_UNIT  = %s\ninclude $$(EMB_ROOT)/syn/config.mk\n' \
 	    $(CURDIR) $(word 1,$(subst /, ,$*)) $(word 2,$(subst /, ,$*)) > $(SYNTH_DIR)/$*/config.mk
 	$(ORFS_MAKE) synth > $(SYNTH_DIR)/$*/flow.log 2>&1 || { tail -30 $(SYNTH_DIR)/$*/flow.log; exit 1; }
+	$(MAKE) --no-print-directory sta-$*
+
+.PHONY: $(addprefix sta-,$(SYNTH_RUNS))
+$(addprefix sta-,$(SYNTH_RUNS)): sta-%:
+	mkdir -p $(SYNTH_DIR)/$*/sta
 	EMB_UNIT=$(word 2,$(subst /, ,$*)) EMB_BUILD=$(word 1,$(subst /, ,$*)) \
 	EMB_STA_DIR=$(SYNTH_DIR)/$*/sta \
 	EMB_NETLIST=$(SYNTH_DIR)/$*/results/asap7/$(word 2,$(subst /, ,$*))/base/1_2_yosys.v \
