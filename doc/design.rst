@@ -1166,6 +1166,128 @@ latency target. Of the 49 cycles, 18 come before the first loop entry, 22
 are spent in the loop and 9 come after the last entry. With FP32 output the
 bag has four words and the count is 51.
 
+Synthesis and timing
+--------------------
+
+``make synth`` runs the synthesis step of the OpenROAD flow scripts on the
+ASAP7 platform and times each netlist with OpenSTA at the slow corner (WC
+libraries, 0.63 V, 100 C). The large build is synthesized unit by unit, each
+unit as the top of its own flat netlist with the build's parameters, from one
+flow config (``syn/config.mk``) and one SDC (``syn/emb.sdc``). The port slice
+is also synthesized whole, with its row cache, read engine, reorder buffer,
+dequantizer and reducer. The small build is synthesized whole. Each run works
+in ``build/synth/<build>/<unit>``, where the target writes the run's own
+config, which includes ``syn/config.mk``.
+
+Flow settings:
+
+* Yosys reads the RTL through the slang front end with ``EMB_MACROS``
+  defined, so the RAM wrappers build every array over 4,096 bits from the
+  fakeram and fakeregfile macros (RAM mapping, above). The macros are black
+  boxes from their Liberty and LEF files.
+* ``SYNTH_ARGS = -noabc`` and an empty ``ADDER_MAP_FILE``. The flow then maps
+  the logic with one ABC run against the 2,500 ps clock.
+* An array over 4,096 bits that is not behind a RAM wrapper is refused by
+  the flow. We let the flow shrink it to one word
+  (``SYNTH_MOCK_LARGE_MEMORIES``) so that the rest of the unit is still
+  timed, and the report fails the unit.
+
+Constraints:
+
+* ``clk`` has a period of 2,500 ps and is ideal (no clock tree yet).
+* Every input other than ``clk`` has an input delay of 500 ps (maximum) and
+  50 ps (minimum), driven by a ``BUFx2`` cell. Every output has an output
+  delay of 500 ps (maximum) and 50 ps (minimum) into 3.9 fF. A path from an
+  input to a register therefore has 2,000 ps less setup in the unit, and a
+  path from an input straight to an output has 1,500 ps.
+* Resets are not timed. The reset nets are not buffered before placement,
+  so the SDC sets a false path from ``rst_n`` and to the ``RESETN`` and
+  ``SETN`` pins of every flop, and only data pins are timed. Recovery and
+  removal are left to layout.
+* There are no wires at this step, so every slack below is optimistic by the
+  wire delay that placement and routing will add.
+
+``syn/report.py`` reads each run's STA summary, its per-submodule worst
+paths, OpenSTA's ``check_setup`` report and the flow's list of shrunk arrays.
+It fails on a missing report, an unparsed line, a ``check_setup`` warning,
+a shrunk array or negative slack, and prints the table. It is not part of CI,
+because one pass of ``make synth`` takes hours on a shared machine.
+
+Results
+~~~~~~~
+
+We ran ``make synth`` on the RTL of commit a2df840, which has the RAM
+mapping. The machine was shared with other jobs at a load of 15 to 35, and
+only part of the pass finished in the time we had. The table lists every
+unit whose synthesis and timing finished. Slack is the worst setup slack at
+the slow corner against 2,500 ps, and the path gives its start and end
+points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Worst slack (ps)
+     - Worst path
+     - Result
+   * - ``emb_cq``
+     - 46,717
+     - 12 x ``fakeregfile_32x46``, 4 x ``fakeregfile_128x64``
+     - 337.8
+     - ``rb_addr[4]`` to ``desc_rd_table[0]``
+     - fails: ``u_job.u_done_fifo.fifo_mem`` shrunk
+   * - ``emb_tdt``
+     - 40,353
+     - 2 x ``fakeregfile_128x64``
+     - 983.2
+     - ``rb_addr[1]`` to ``rb_err``
+     - met
+   * - ``emb_csr``
+     - 4,591
+     - 2 x ``fakeregfile_64x64``
+     - 1093.8
+     - ``ext_ev_valid[2]`` to ``ext_ev_ready[8]``
+     - met
+   * - ``emb_rd``
+     - 59,284
+     - 4 x ``fakeregfile_32x46``
+     - 932.3
+     - ``init_done`` to ``rd_tag_busy[11]``
+     - met
+   * - ``emb_rob``
+     - 99,093
+     - 4 x ``fakeregfile_128x64``, 16 x ``fakeram7_64x256``
+     - 978.3
+     - ``alc_slot[0]`` to ``u_row_ram.g_macros.u_tiles.g_row[0].g_col[0].g_128x64.u_macro/wdata_in[4]``
+     - met
+
+* ``emb_deq`` was synthesized with the same flow settings on the RTL of ed427d1,
+  before the RAM mapping was merged. It has no arrays, and its files are the
+  same in a2df840. It gave 150,744 cells, no macros and 705.1 ps of slack
+  (``dlv_fmt[0]`` to ``dlv_ready``), but its reports were not kept, so
+  ``syn/report.py`` does not show it.
+* The worst path of every finished unit starts at an input port, so these
+  slacks are set by the 500 ps port budget rather than by paths between
+  registers.
+* ``emb_cq`` meets timing but fails the report, because its job table's
+  completion queue (128 words x 64 bits) is an ``emb_fifo`` over 4,096 bits
+  that the flow refuses. The timing above is for the unit with that queue
+  shrunk to one word.
+
+What did not finish or was not run:
+
+* The port slice as a whole (``emb_slice``). Yosys was stopped after 53
+  minutes, still in its coarse optimization, to free the machine for the
+  units.
+* ``emb_red``, ``emb_rc``, ``emb_idx``, ``emb_out``, ``emb_bxp``,
+  ``emb_bwd`` and ``emb_opt`` alone, and ``emb_deq`` on a2df840. When the
+  runs were stopped, ``emb_red`` had been in ABC's mapping for over 70
+  minutes and ``emb_rc`` had just reached it, and the others had not
+  started.
+* The small build as a whole (``emb_top``). It was not started.
+
 Known limits
 ------------
 

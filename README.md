@@ -94,6 +94,7 @@ header.
 | `make throughput` | the forward throughput runs against the targets (not part of CI) |
 | `make latency` | the cache-hit bag latency on both builds, against 48 cycles on the large build (also one run of `make test`) |
 | `make test-macros` | lint, unit testbenches and short top-level tests on both builds with the RAM wrappers mapped to the ASAP7 macros (`EMB_MACROS`, simulation models in `dv/macros`), not part of CI |
+| `make synth` | ASAP7 synthesis in the OpenROAD flow and OpenSTA at 2,500 ps at the slow corner, large build unit by unit, small build whole, then `syn/report.py` (not part of CI, a run takes hours) |
 
 The test command, which CI runs through `.ci/run`, is:
 
@@ -139,6 +140,58 @@ stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
 | `make mutants` (units whose own tests pass) | 10 killed, 1 survived and waived (M039) | all killed or waived |
 | `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.819 for four jobs back to back (large), 0.873 and 0.879 (small) | 0.6 for the whole backward path |
 
+Synthesis and timing come from `make synth` (ASAP7 flow synthesis, OpenSTA at
+2,500 ps at the slow corner, no wires yet), run on the RTL of commit a2df840.
+The large build is synthesized unit by unit and the port slice whole, and the
+small build whole. Only part of the pass finished on the shared machine. These
+units finished:
+
+| unit | cells | macros | worst slack (ps) | worst path | result |
+|---|---|---|---|---|---|
+* - Unit
+     - Cells
+     - Macros
+     - Worst slack (ps)
+     - Worst path
+     - Result
+   * - ``emb_cq``
+     - 46,717
+     - 12 x ``fakeregfile_32x46``, 4 x ``fakeregfile_128x64``
+     - 337.8
+     - ``rb_addr[4]`` to ``desc_rd_table[0]``
+     - fails: ``u_job.u_done_fifo.fifo_mem`` shrunk
+   * - ``emb_tdt``
+     - 40,353
+     - 2 x ``fakeregfile_128x64``
+     - 983.2
+     - ``rb_addr[1]`` to ``rb_err``
+     - met
+   * - ``emb_csr``
+     - 4,591
+     - 2 x ``fakeregfile_64x64``
+     - 1093.8
+     - ``ext_ev_valid[2]`` to ``ext_ev_ready[8]``
+     - met
+   * - ``emb_rd``
+     - 59,284
+     - 4 x ``fakeregfile_32x46``
+     - 932.3
+     - ``init_done`` to ``rd_tag_busy[11]``
+     - met
+   * - ``emb_rob``
+     - 99,093
+     - 4 x ``fakeregfile_128x64``, 16 x ``fakeram7_64x256``
+     - 978.3
+     - ``alc_slot[0]`` to ``u_row_ram.g_macros.u_tiles.g_row[0].g_col[0].g_128x64.u_macro/wdata_in[4]``
+     - met
+
+The worst paths start at input ports and use the 500 ps port budget of
+`syn/emb.sdc`. `emb_deq`, synthesized the same way before the RAM mapping was
+merged (it has no arrays), gave 150,744 cells and 705.1 ps. The port slice
+whole, `emb_red`, `emb_rc`, `emb_idx`, `emb_out`, `emb_bxp`, `emb_bwd`,
+`emb_opt` and the small build did not finish or were not started.
+`doc/design.rst` (Synthesis and timing) gives the constraints and the details.
+
 ## Known issues
 
 - The cache-hit bag latency on the large build is 49 cycles against the
@@ -178,10 +231,11 @@ stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
 - Of the mutants of units whose own tests are the top-level tests, none
   runs in CI, because a mutant run per top-level suite does not fit the CI
   budget.
-- `coverage`, `formal`, `synth` and `pnr` targets do not exist yet. Timing
-  at 400 MHz has only been estimated unit by unit with Yosys and OpenSTA
-  outside these targets, without wires, and not at all for the row cache,
-  the new expander and the backward units.
+- `coverage`, `formal` and `pnr` targets do not exist yet. `make synth`
+  has not finished a whole pass (Measured results), and it fails on
+  `emb_cq`, whose completion queue is an array over 4,096 bits outside the
+  RAM wrappers. `emb_red` and `emb_opt` of a2df840 have such arrays too,
+  found by a Yosys elaboration with `EMB_MACROS`.
 - The Murphi models run at small sizes (one slice in the life-cycle model,
   one set of two ways in the pipeline model). `doc/design/model.rst` lists
   what each leaves out.
