@@ -1,6 +1,5 @@
-# The generated per-run config sets EMB_ROOT, EMB_BUILD and EMB_UNIT and includes this file.
-
 # DESIGN
+# EMB_ROOT, EMB_BUILD and EMB_UNIT come from the per-run config that make synth writes.
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(EMB_UNIT)
 export DESIGN_NICKNAME = $(EMB_UNIT)
