@@ -2,25 +2,32 @@ Optimizer
 ~~~~~~~~~
 
 ``emb_opt`` applies SGD or row-wise Adagrad to the combined rows that
-``emb_bwd`` sends, one read-modify-write per row. It admits a row only when
-no update of the same row is in flight, reads the row (and for Adagrad its
-FP32 state word) through one port slice, computes the new row at one FP32
-beat per cycle, and writes it back through ``emb_out_wr`` of the same port.
-``emb_fence``, one per slice, keeps forward reads away from a row while its
-write is pending.
+``emb_bwd`` sends, one read-modify-write per row. It holds each update in
+an entry of a 64-entry hazard table from admission to release, reads the
+row (and for Adagrad its FP32 state word) through one port slice, computes
+the new row at one FP32 beat per cycle, and writes it back through
+``emb_out_wr`` of the same port. ``emb_fence``, one per slice, keeps
+forward reads away from a row while its write is pending.
 
 Admission and the hazard table
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A header from ``emb_bwd`` waits in one register until it can be admitted.
-The hazard table holds 64 entries of flops, each with the table and row of
-an update in flight, and the header's key is compared with every valid
-entry in parallel. A row is admitted when no entry matches, an entry is
-free, its port has buffer room for the whole row, and the port's read queue
-and the invalidation queue have room. Otherwise it waits, and so do the rows
-behind it, because rows of one segment are distinct and a match can only
-come from the segment before. The lowest free entry is taken, and the
-gradient beats that follow are written into the port's gradient buffer.
+A header from ``emb_bwd`` waits in one register until it is admitted. A
+row is admitted when an entry is free, its port has buffer room for the
+whole gradient, and the port's read queue and the invalidation queue have
+room. The lowest free entry is taken. The first gradient beat is accepted
+in the admission cycle and the others follow one per cycle, so a row of
+``n`` beats occupies the input for ``n + 1`` cycles.
+
+The table and row of every entry are compared with the header in parallel.
+A row that matches a live entry is still admitted, but it waits behind the
+youngest update of that row (the entry with its ``tail`` bit set) and
+does not start its read. Each entry holds a pointer to the update that
+waits behind it. When an entry is released, its successor is marked for
+launch, and launches enter the address stages in cycles without an
+admission. So at most one read-modify-write of a row is in flight, the
+updates of a row are applied in admission order, and a repeated row never
+holds up the rows behind it.
 
 The port is a fold of the row index (XOR of its 2-bit groups on the large
 build, port 0 on the small one). A header whose tag has ``cq_cancel`` set
@@ -29,63 +36,78 @@ is not admitted, and its beats are dropped.
 An entry is released at the final write response of its row, or when its
 discarded row reaches the update path. Both mark the entry done, and one
 done entry is released per cycle, the lowest first. The release clears the
-fence entry, frees the tag count and queues the error record, if any.
+fence entry, frees the tag count, launches the successor and queues the
+error record, if any.
 
 Reads and buffers
 ^^^^^^^^^^^^^^^^^
 
-Two stages after admission the row address (``base + row x stride``, as two
-16-bit partial products) and the state address (``state base + 4 x row``)
-are known. The entry then goes to the read queue of its port, the
-invalidation queue and the fence. ``emb_opt_rd`` sends the Adagrad state
-read first, as one beat, then the row as line pieces, so the slice delivers
-the state before the row.
+Two stages after an admission or launch the row address (``base + row x
+stride``, as two 16-bit partial products) and the state address (``state
+base + 4 x row``) are known. The entry then goes to the read queue of its
+port, the invalidation queue, the fence and the update order queue of its
+port. ``emb_opt_rd`` sends the Adagrad state read first, as one beat, then
+the row as line pieces, so the slice delivers the state before the row.
+Rows of one port are delivered in read order, so the update order queue
+of a port (64 places) gives the order in which its rows are updated.
 
 Each port has a gradient buffer and a row buffer of the same shape, 256
 beats on the large build and 512 on the small one, reserved together at
-admission (one beat per 16 or 8 FP32 gradient elements) and freed in order
-when the update path has read the row. Rows of one port are read and
-delivered in admission order, so a 64-entry queue per port gives the order
-of updates. A delivered row shorter than a beat is shifted to byte 0 of the
-buffer, and a state word is kept in the entry's flops.
+admission (one beat per 16 or 8 FP32 gradient elements). A delivered row
+shorter than a beat is shifted to byte 0 of the buffer, and a state word is
+kept in the entry's flops.
+
+Space is freed in update order, which differs from admission order once a
+row waits behind its predecessor. Every admission therefore takes one of
+64 slots per port, which records the end of its space. The update path
+marks a slot free when it has read the row, and the head pointer of the
+buffer moves over freed slots in admission order. A waiting row keeps its
+space until it is updated, and admission also needs a free slot.
 
 A row or state read that fails, and a cut read of a cancelled tag, set the
 entry's error or cut flag. Neither the row nor the state of such an entry
 is written.
 
+Step size
+^^^^^^^^^
+
+``emb_opt_step`` computes the Adagrad step of one row per cycle as soon as
+the row's state word has arrived: ``state + sumsq x (1/dim)``, ``+ eps``,
+``emb_fp32_rsqrt`` and the product with ``-lr``, 27 cycles in all. The
+step and the new state are kept per entry in a 64-word RAM. ``1/dim`` is
+formed per tag by ``emb_recip_u32`` when the job is dispatched. SGD rows
+use ``-lr`` and do not pass through this pipeline.
+
 Update
 ^^^^^^
 
-The head row of a port goes to the update path when its reads, its
-gradient, its invalidation and its fence wait are complete. Ports are
-served round-robin, one row per cycle at most. A row with a read error, a
-cut read or a tag under ``cq_cancel`` is marked to be discarded at this
-point. A row that passes this point is written whole.
+The head row of a port goes to the update path when its row has been
+delivered, its gradient is complete, its Adagrad step is ready, and its
+invalidation and fence wait are complete. Ports are served round-robin,
+one row per cycle at most. A row with a read error, a cut read or a tag
+under ``cq_cancel`` is marked to be discarded at this point. A row that
+passes this point is written whole.
 
-``emb_opt_upd`` gives each row one of 32 slots. The step size of every row
-goes through one scalar pipeline of 27 cycles: ``state + sumsq x (1/dim)``,
-``+ eps``, ``emb_fp32_rsqrt`` and the product with ``-lr``. SGD rows take
-``-lr`` at the end. ``1/dim`` is formed per tag by ``emb_recip_u32`` when
-the job is dispatched.
-
-The beat path takes slots in order. For each gradient beat it reads both
-buffers, converts the row elements (FP32, or one half of an FP16 or BF16
-beat) and computes ``add(row, mul(step, G))`` in ``DATA_W / 32`` lanes, one
-beat per cycle. FP16 and BF16 results are rounded to nearest even and two
+``emb_opt_upd`` keeps the picked rows in an 8-slot queue. For each gradient
+beat it reads both buffers, converts the row elements (FP32, or one half
+of an FP16 or BF16 beat) and computes ``add(row, mul(step, G))`` in
+``DATA_W / 32`` lanes, one beat per cycle. A row's first beat goes in the
+cycle that queues its burst, and the slot RAM is read ahead at each pop, so
+rows follow each other without a gap. An Adagrad row adds one cycle for
+its state beat. FP16 and BF16 results are rounded to nearest even and two
 cycles fill one write beat. Rows shorter than a beat are shifted back to
 their byte offset with matching strobes, and the last beat of a row has
-strobes for its bytes only. The row burst is queued when the row starts,
-split at 4 KB, and an Adagrad row is followed by a one-beat state write with
-four strobes. A 16-entry output queue, held by a credit count, feeds the
-write engines.
+strobes for its bytes only. The row burst is split at 4 KB, and an Adagrad
+row is followed by a one-beat state write with four strobes. A 16-entry
+output queue, held by a credit count, feeds the write engines.
 
 Invalidation
 ^^^^^^^^^^^^
 
-One invalidation is broadcast at a time, in admission order, with the
-table and version of the job and the row's start and byte count. It stays
-valid until every slice has raised ``inv_ready`` once and is then dropped
-for two cycles. A row is written only after its invalidation.
+One invalidation is broadcast at a time, in read order, with the table and
+version of the job and the row's start and byte count. It stays valid until
+every slice has raised ``inv_ready`` once and is then dropped for two
+cycles. A row is written only after its invalidation.
 
 Row fence
 ^^^^^^^^^
@@ -180,7 +202,71 @@ Errors and tag status
 
 ``opt_tag_busy`` is high for a tag while one of its items is in the
 ``bop`` handshake, its header waits or its beats are dropped, an entry of
-it is live, or one of its records is queued.
+it is live (waiting entries included), or one of its records is queued.
+
+Throughput
+^^^^^^^^^^
+
+An entry lives from admission to the final write response, which is two
+memory round trips plus the time in the unit. With 64 entries and rows of
+eight beats, a lifetime of about 700 cycles allows about 0.73 write beats
+per cycle, so the unit must add little to the two round trips and must
+keep every entry busy.
+
+The first version reached 0.566 (SGD) and 0.592 (Adagrad) on the large
+build. We added a probe to the throughput runs of the unit testbench that
+prints the mean time from admission to each step of an entry and the
+cycles in which a header waits, by cause. Run on the throughput tests
+alone (seed 1), it showed three causes:
+
+* A header that matched a live entry waited in the header register, and
+  every row behind it waited too. With 30% of the rows repeated from the
+  previous segment, the input stood still for 818 cycles of 8,718 (SGD)
+  and 1,708 of 9,811 (Adagrad), often for a whole row lifetime.
+* The single update path took 10 cycles per SGD row and 11 per Adagrad row
+  of eight beats (a start cycle and a slot RAM bubble per row). At 0.7
+  write beats per cycle it would be busy 88% of the time, and rows queue
+  in front of it.
+* Every row, SGD rows included, passed the 27-cycle step pipeline after it
+  was picked for update, so the step added to every lifetime.
+
+The changes, each at its cause:
+
+* A repeated row is admitted behind its predecessor and launched at the
+  predecessor's release (described above). This needed the buffer slots,
+  since space is no longer freed in admission order.
+* The first gradient beat is taken in the admission cycle, the first write
+  beat goes in the row's start cycle, and the slot RAM is read ahead. A row
+  of eight beats now takes eight cycles of the update path (nine for
+  Adagrad).
+* The Adagrad step is computed when the state word arrives, in parallel
+  with the row read, and SGD rows skip it.
+
+The probe now shows headers waiting only for a free entry, so the table
+size and the two round trips set the rate. Figures are from ``make
+test-unit-opt`` (seed 1), FP32 rows of dimension 128, 30% repeated rows,
+150 to 400 cycles of read and write response latency.
+
+.. list-table:: Row write beats per cycle, one port's rate is 1
+   :header-rows: 1
+
+   * - Run
+     - Target
+     - Large
+     - Small
+   * - ``throughput_sgd``
+     - 0.6
+     - 0.698
+     - 0.773
+   * - ``throughput_adagrad``
+     - 0.6
+     - 0.655
+     - 0.791
+
+Seeds 1 to 8 of the throughput runs alone gave 0.679 to 0.709 (SGD) and
+0.640 to 0.661 (Adagrad) on the large build. The top-level backward
+throughput run depends on ``emb_bwd`` and the slices as well and is not
+covered by these figures.
 
 Verification
 ^^^^^^^^^^^^
@@ -193,3 +279,22 @@ every row and state word against serial application of the updates from
 the C numerics, untouched bytes between rows, the order of invalidation,
 fence and write, one read-modify-write per row, the error records and the
 tag status.
+
+The bound checker ``emb_opt_sva`` runs in ``opt_tb`` and in the top-level
+testbench. It follows every entry from admission to release with its own
+flags and checks:
+
+* an admission takes a free entry, and no read-modify-write starts (by
+  admission or launch) while another one of the same row is live;
+* a waiting row has a live predecessor, and only a waiting entry launches;
+* reads, deliveries, the update, the row write and the write responses of
+  an entry come in that order, and deliveries arrive only for entries with
+  a read issued;
+* a row write is issued only after its invalidation completed in every
+  slice and after every slice delivered the forward rows counted two
+  cycles after its fence set;
+* an entry is released once, after its final write response or its
+  discard, and lives at most 100,000 cycles;
+* ``bop``, ``orq``, ``inv`` and the error records hold their payload until
+  taken, pushes into ``emb_out_wr`` find room, and a fence entry is never
+  set and cleared in one cycle.

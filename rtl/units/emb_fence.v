@@ -32,13 +32,13 @@ module emb_fence (
   input wire [ADDR_W-1:0] fnc_check_addr;
   output wire fnc_stall;
 
-  reg  [       ENTRIES-1:0] fence_valid_q;
-  reg  [ENTRIES*ADDR_W-1:0] fence_addr_q;
-  wire [       ENTRIES-1:0] fence_match;
+  reg     [       ENTRIES-1:0] fence_valid_q;
+  reg     [ENTRIES*ADDR_W-1:0] fence_addr_q;
+  wire    [       ENTRIES-1:0] fence_match;
 
   // ENTRIES
   // The address flops of an entry load only on its set, so they need no reset.
-  integer i;
+  integer                      i;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fence_valid_q <= {ENTRIES{1'b0}};

@@ -104,8 +104,9 @@ module emb_opt (
   localparam EV_DEPTH = 4;
   localparam EV_ADDR_W = 2;
   localparam EV_W = ERR_CODE_W + TAG_W + TID_W + BAG_W + POS_W + 1;
-  localparam REC_W = ADDR_W + ADDR_W + 32;
+  localparam REC_W = ADDR_W + ADDR_W;
   localparam COUNT_W = 7;
+  localparam SLOT_W = 6;
 
   input wire clk;
   input wire rst_n;
@@ -220,33 +221,33 @@ module emb_opt (
   integer k;
 
   // JOB FIELDS
-  reg  [   NUM_TAGS*32-1:0] job_lr_q;
-  reg  [   NUM_TAGS*32-1:0] job_eps_q;
-  reg  [   NUM_TAGS*32-1:0] job_inv_dim_q;
-  reg  [NUM_TAGS*ADDR_W-1:0] job_state_base_q;
-  reg  [NUM_TAGS*ADDR_W-1:0] job_base_q;
-  reg  [NUM_TAGS*STRIDE_W-1:0] job_stride_q;
-  reg  [ NUM_TAGS*FMT_W-1:0] job_fmt_q;
-  reg  [NUM_TAGS*TABLE_W-1:0] job_table_q;
-  reg  [ NUM_TAGS*VER_W-1:0] job_version_q;
-  reg  [ NUM_TAGS*TID_W-1:0] job_ring_q;
-  reg  [NUM_TAGS*GBEATS_W-1:0] job_gbeats_q;
-  reg  [NUM_TAGS*BYTES_W-1:0] job_bytes_q;
-  reg  [        NUM_TAGS-1:0] job_adagrad_q;
-  reg  [        NUM_TAGS-1:0] job_policy_q;
-  reg  [        NUM_TAGS-1:0] job_ready_q;  // 1 / dim has arrived
-  wire                        snoop = bdsp_valid && bdsp_ready;
-  wire [                31:0] recip_out;
-  reg  [RECIP_LATENCY*(TAG_W+1)-1:0] recip_line;
-  wire                        recip_valid;
-  wire [           TAG_W-1:0] recip_tag;
-  wire [             DIM_W:0] snoop_gbeats_sum = {1'b0, bdsp_dim} + ((1 << LANE_SHIFT) - 1);
+  reg [NUM_TAGS*32-1:0] job_lr_q;
+  reg [NUM_TAGS*32-1:0] job_eps_q;
+  reg [NUM_TAGS*32-1:0] job_inv_dim_q;
+  reg [NUM_TAGS*ADDR_W-1:0] job_state_base_q;
+  reg [NUM_TAGS*ADDR_W-1:0] job_base_q;
+  reg [NUM_TAGS*STRIDE_W-1:0] job_stride_q;
+  reg [NUM_TAGS*FMT_W-1:0] job_fmt_q;
+  reg [NUM_TAGS*TABLE_W-1:0] job_table_q;
+  reg [NUM_TAGS*VER_W-1:0] job_version_q;
+  reg [NUM_TAGS*TID_W-1:0] job_ring_q;
+  reg [NUM_TAGS*GBEATS_W-1:0] job_gbeats_q;
+  reg [NUM_TAGS*BYTES_W-1:0] job_bytes_q;
+  reg [NUM_TAGS-1:0] job_adagrad_q;
+  reg [NUM_TAGS-1:0] job_policy_q;
+  reg [NUM_TAGS-1:0] job_ready_q;  // 1 / dim has arrived
+  wire snoop = bdsp_valid && bdsp_ready;
+  wire [31:0] recip_out;
+  reg [RECIP_LATENCY*(TAG_W+1)-1:0] recip_line;
+  wire recip_valid;
+  wire [TAG_W-1:0] recip_tag;
+  wire [DIM_W:0] snoop_gbeats_sum = {1'b0, bdsp_dim} + ((1 << LANE_SHIFT) - 1);
   /* verilator lint_off UNUSEDSIGNAL */
   // A row holds at most 128 gradient beats.
-  wire [             DIM_W:0] snoop_gbeats_wide = snoop_gbeats_sum >> LANE_SHIFT;
+  wire [DIM_W:0] snoop_gbeats_wide = snoop_gbeats_sum >> LANE_SHIFT;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [        GBEATS_W-1:0] snoop_gbeats = snoop_gbeats_wide[GBEATS_W-1:0];
-  wire                        snoop_fp32 = (bdsp_fmt == FMT_FP32);
+  wire [GBEATS_W-1:0] snoop_gbeats = snoop_gbeats_wide[GBEATS_W-1:0];
+  wire snoop_fp32 = (bdsp_fmt == FMT_FP32);
 
   emb_recip_u32 u_recip_dim (
       .clk  (clk),
@@ -276,19 +277,19 @@ module emb_opt (
   always @(posedge clk) begin
     for (i = 0; i < NUM_TAGS; i = i + 1) begin
       if (snoop && (bdsp_tag == i[TAG_W-1:0])) begin
-        job_lr_q[i*32+:32]                 <= bdsp_cmd[CMD_LR_LSB+:32];
-        job_eps_q[i*32+:32]                <= bdsp_cmd[CMD_EPS_LSB+:32];
+        job_lr_q[i*32+:32] <= bdsp_cmd[CMD_LR_LSB+:32];
+        job_eps_q[i*32+:32] <= bdsp_cmd[CMD_EPS_LSB+:32];
         job_state_base_q[i*ADDR_W+:ADDR_W] <= bdsp_cmd[CMD_STATE_LSB+:ADDR_W];
-        job_base_q[i*ADDR_W+:ADDR_W]       <= bdsp_base;
+        job_base_q[i*ADDR_W+:ADDR_W] <= bdsp_base;
         job_stride_q[i*STRIDE_W+:STRIDE_W] <= bdsp_stride;
-        job_fmt_q[i*FMT_W+:FMT_W]          <= bdsp_fmt;
-        job_table_q[i*TABLE_W+:TABLE_W]    <= bdsp_cmd[CMD_TABLE_LSB+:TABLE_W];
-        job_version_q[i*VER_W+:VER_W]      <= bdsp_version;
-        job_ring_q[i*TID_W+:TID_W]         <= {{(TID_W - RING_W) {1'b0}}, bdsp_ring};
+        job_fmt_q[i*FMT_W+:FMT_W] <= bdsp_fmt;
+        job_table_q[i*TABLE_W+:TABLE_W] <= bdsp_cmd[CMD_TABLE_LSB+:TABLE_W];
+        job_version_q[i*VER_W+:VER_W] <= bdsp_version;
+        job_ring_q[i*TID_W+:TID_W] <= {{(TID_W - RING_W) {1'b0}}, bdsp_ring};
         job_gbeats_q[i*GBEATS_W+:GBEATS_W] <= snoop_gbeats;
-        job_bytes_q[i*BYTES_W+:BYTES_W]    <= snoop_fp32 ? {bdsp_dim, 2'b00} : {1'b0, bdsp_dim, 1'b0};
-        job_adagrad_q[i]                   <= bdsp_cmd[CMD_MODE_LSB+MODE_OPT_BIT] == OPT_ADAGRAD;
-        job_policy_q[i]                    <= bdsp_policy;
+        job_bytes_q[i*BYTES_W+:BYTES_W] <= snoop_fp32 ? {bdsp_dim, 2'b00} : {1'b0, bdsp_dim, 1'b0};
+        job_adagrad_q[i] <= bdsp_cmd[CMD_MODE_LSB+MODE_OPT_BIT] == OPT_ADAGRAD;
+        job_policy_q[i] <= bdsp_policy;
       end
       if (recip_valid && (recip_tag == i[TAG_W-1:0])) begin
         job_inv_dim_q[i*32+:32] <= recip_out;
@@ -297,97 +298,147 @@ module emb_opt (
   end
 
   // HAZARD TABLE
-  reg [ENTRIES-1:0] ent_valid_q;
-  reg [ENTRIES*KEY_W-1:0] ent_key_q;
-  reg [ENTRIES*TAG_W-1:0] ent_tag_q;
-  reg [ENTRIES*BUF_ADDR_W-1:0] ent_base_q;
-  reg [ENTRIES-1:0] ent_grad_q;  // gradient beats written
-  reg [ENTRIES-1:0] ent_row_q;  // row read delivered
-  reg [ENTRIES-1:0] ent_state_q;  // state read delivered
-  reg [ENTRIES-1:0] ent_rerr_q;  // a read failed
-  reg [ENTRIES*2-1:0] ent_resp_q;  // response of the first failed read
-  reg [ENTRIES-1:0] ent_cut_q;
-  reg [ENTRIES-1:0] ent_inv_q;  // invalidated in every slice
-  reg [ENTRIES-1:0] ent_drained_q;  // forward rows ahead of the fence delivered
-  reg [ENTRIES-1:0] ent_done_q;  // written or discarded, ready to release
-  reg [ENTRIES-1:0] ent_log_q;  // release logs a read error
-  reg [ENTRIES-1:0] ent_werr_q;  // a write failed
-  reg [ENTRIES*32-1:0] ent_state_value_q;
+  reg  [           ENTRIES-1:0] ent_valid_q;
+  reg  [     ENTRIES*KEY_W-1:0] ent_key_q;
+  reg  [     ENTRIES*TAG_W-1:0] ent_tag_q;
+  reg  [ENTRIES*BUF_ADDR_W-1:0] ent_base_q;
+  reg  [           ENTRIES-1:0] ent_grad_q;  // gradient beats written
+  reg  [           ENTRIES-1:0] ent_row_q;  // row read delivered
+  reg  [           ENTRIES-1:0] ent_step_pend_q;  // state read delivered, step not started
+  reg  [           ENTRIES-1:0] ent_step_q;  // step size computed
+  reg  [           ENTRIES-1:0] ent_rerr_q;  // a read failed
+  reg  [         ENTRIES*2-1:0] ent_resp_q;  // response of the first failed read
+  reg  [           ENTRIES-1:0] ent_cut_q;
+  reg  [           ENTRIES-1:0] ent_inv_q;  // invalidated in every slice
+  reg  [           ENTRIES-1:0] ent_drained_q;  // forward rows ahead of the fence delivered
+  reg  [           ENTRIES-1:0] ent_done_q;  // written or discarded, ready to release
+  reg  [           ENTRIES-1:0] ent_log_q;  // release logs a read error
+  reg  [           ENTRIES-1:0] ent_werr_q;  // a write failed
+  reg  [        ENTRIES*32-1:0] ent_state_value_q;
+  reg  [           ENTRIES-1:0] ent_tail_q;  // youngest update of its row
+  reg  [           ENTRIES-1:0] ent_chain_q;  // an update of the same row waits behind it
+  reg  [   ENTRIES*ENTRY_W-1:0] ent_next_q;  // the entry that waits
+  reg  [           ENTRIES-1:0] ent_launch_q;  // ready to read, its predecessor is released
+  reg  [    ENTRIES*SLOT_W-1:0] ent_slot_q;  // buffer slot of its port
+
+  // Release of the entry leaving this cycle, declared here for the chain check
+  wire                          rel_take;
+  reg  [           ENTRY_W-1:0] rel_entry;
 
   // ADMISSION
-  reg                 hdr_valid_q;
-  reg [TAG_W-1:0]     hdr_tag_q;
-  reg [31:0]          hdr_row_q;
-  reg [BAG_W-1:0]     hdr_bag_q;
-  reg [POS_W-1:0]     hdr_pos_q;
-  reg [31:0]          hdr_sumsq_q;
-  reg                 open_q;  // gradient beats of the admitted row follow
-  reg                 drop_q;  // gradient beats of a cancelled row follow
-  reg [TAG_W-1:0]     drop_tag_q;
-  reg [PORT_W-1:0]    open_port_q;
-  reg [BUF_ADDR_W-1:0] open_ptr_q;
-  reg [ENTRY_W-1:0]   open_entry_q;
+  reg                           hdr_valid_q;
+  reg  [             TAG_W-1:0] hdr_tag_q;
+  reg  [                  31:0] hdr_row_q;
+  reg  [             BAG_W-1:0] hdr_bag_q;
+  reg  [             POS_W-1:0] hdr_pos_q;
+  reg  [                  31:0] hdr_sumsq_q;
+  reg                           open_q;  // gradient beats of the admitted row follow
+  reg                           drop_q;  // gradient beats of a cancelled row follow
+  reg  [             TAG_W-1:0] drop_tag_q;
+  reg  [            PORT_W-1:0] open_port_q;
+  reg  [        BUF_ADDR_W-1:0] open_ptr_q;
+  reg  [           ENTRY_W-1:0] open_entry_q;
 
-  wire [KEY_W-1:0] hdr_key = {job_table_q[hdr_tag_q*TABLE_W+:TABLE_W], hdr_row_q};
-  wire [GBEATS_W-1:0] hdr_gbeats = job_gbeats_q[hdr_tag_q*GBEATS_W+:GBEATS_W];
-  wire [PORT_W-1:0] hdr_port;
-  wire [ENTRIES-1:0] hdr_match;
-  reg [ENTRY_W-1:0] free_entry;
-  wire free_any = !(&ent_valid_q);
+  wire [             KEY_W-1:0] hdr_key = {job_table_q[hdr_tag_q*TABLE_W+:TABLE_W], hdr_row_q};
+  wire [          GBEATS_W-1:0] hdr_gbeats = job_gbeats_q[hdr_tag_q*GBEATS_W+:GBEATS_W];
+  wire [            PORT_W-1:0] hdr_port;
+  wire [           ENTRIES-1:0] hdr_match;
+  reg  [           ENTRY_W-1:0] hdr_prev;
+  reg  [           ENTRY_W-1:0] free_entry;
+  wire                          free_any = !(&ent_valid_q);
 
-  generate
-    if (NUM_PORTS == 1) begin : g_one_port
-      assign hdr_port = {PORT_W{1'b0}};
-    end else begin : g_hash
-      reg [PORT_W-1:0] fold;
-      always @(*) begin
-        fold = {PORT_W{1'b0}};
-        for (k = 0; k < 32; k = k + PORT_W) begin
-          fold = fold ^ hdr_row_q[k+:PORT_W];
+  // Port of a row, a fold of its index
+  function [PORT_W-1:0] row_port;
+    input [31:0] row;
+    integer bit_index;
+    begin
+      row_port = {PORT_W{1'b0}};
+      if (NUM_PORTS > 1) begin
+        for (bit_index = 0; bit_index < 32; bit_index = bit_index + PORT_W) begin
+          row_port = row_port ^ row[bit_index+:PORT_W];
         end
       end
-      assign hdr_port = fold;
     end
-  endgenerate
+  endfunction
 
+  assign hdr_port = row_port(hdr_row_q);
+
+  // An update of a row that is still in flight is admitted behind the
+  // youngest one, so the rows that follow it are not held up.
   genvar e;
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_match
-      assign hdr_match[e] = ent_valid_q[e] && (ent_key_q[e*KEY_W+:KEY_W] == hdr_key);
+      assign hdr_match[e] = ent_valid_q[e] && ent_tail_q[e]
+          && (ent_key_q[e*KEY_W+:KEY_W] == hdr_key);
     end
   endgenerate
 
   always @(*) begin
     free_entry = {ENTRY_W{1'b0}};
+    hdr_prev   = {ENTRY_W{1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
       if (!ent_valid_q[i]) free_entry = i[ENTRY_W-1:0];
+      if (hdr_match[i]) hdr_prev = i[ENTRY_W-1:0];
     end
   end
 
-  // Per-port buffer ring, reserved at admission and freed in order.
-  reg  [NUM_PORTS*(BUF_ADDR_W+1)-1:0] buf_tail_q;
-  reg  [NUM_PORTS*(BUF_ADDR_W+1)-1:0] buf_head_q;
-  wire [BUF_ADDR_W:0] hdr_used = buf_tail_q[hdr_port*(BUF_ADDR_W+1)+:BUF_ADDR_W+1]
-      - buf_head_q[hdr_port*(BUF_ADDR_W+1)+:BUF_ADDR_W+1];
+  // A predecessor that leaves in the admission cycle no longer holds the row.
+  wire hdr_park = (|hdr_match) && !(rel_take && (rel_entry == hdr_prev));
+
+  // Per-port buffer ring, reserved at admission
+  localparam END_W = BUF_ADDR_W + 1;
+  localparam SLOTS = 1 << SLOT_W;
+  wire [NUM_PORTS*END_W-1:0] buf_tail;
+  wire [NUM_PORTS*END_W-1:0] buf_head;
+  wire [BUF_ADDR_W:0] hdr_used = buf_tail[hdr_port*END_W+:END_W] - buf_head[hdr_port*END_W+:END_W];
   wire hdr_buf_room = ({1'b0, hdr_used} + {{(BUF_ADDR_W + 2 - GBEATS_W) {1'b0}}, hdr_gbeats})
       <= BUF_BEATS[BUF_ADDR_W+1:0];
+  wire [NUM_PORTS*(SLOT_W+1)-1:0] slot_tail;
+  wire [NUM_PORTS*(SLOT_W+1)-1:0] slot_head;
+  wire [SLOT_W:0] hdr_slots = slot_tail[hdr_port*(SLOT_W+1)+:SLOT_W+1]
+      - slot_head[hdr_port*(SLOT_W+1)+:SLOT_W+1];
+  wire hdr_slot_room = !hdr_slots[SLOT_W];
 
+  // Every admission and launch goes through the address stages to the read
+  // and invalidation queues, which count the stages as taken.
   wire [NUM_PORTS*(REQ_ADDR_W+1)-1:0] rd_level;
-  wire [NUM_PORTS-1:0] ord_room;
   wire [INV_ADDR_W:0] inv_level;
-  reg  [1:0] ad_pending;  // admissions in the address stages, not yet queued
+  reg [1:0] ad_pending;
   wire hdr_req_room = (rd_level[hdr_port*(REQ_ADDR_W+1)+:REQ_ADDR_W+1] + {2'b00, ad_pending}) < 4'd8;
-  wire hdr_inv_room = ({1'b0, inv_level} + {2'b00, ad_pending}) < INV_DEPTH;
+  wire inv_room = ({1'b0, inv_level} + {2'b00, ad_pending}) < INV_DEPTH;
   wire hdr_cancel = cq_cancel[hdr_tag_q];
   wire hdr_drop = hdr_valid_q && hdr_cancel;
-  wire admit = hdr_valid_q && !hdr_cancel && job_ready_q[hdr_tag_q] && !(|hdr_match) && free_any
-      && hdr_buf_room && hdr_req_room && hdr_inv_room && ord_room[hdr_port];
+  wire admit = hdr_valid_q && !hdr_cancel && job_ready_q[hdr_tag_q] && free_any && hdr_buf_room
+      && hdr_slot_room && hdr_req_room && inv_room;
+  wire admit_go = admit && !hdr_park;
 
+  // LAUNCH
+  // A waiting update starts its read once its predecessor is released. New
+  // admissions go first, and they come at most every other cycle.
+  reg [ENTRY_W-1:0] launch_entry;
+  wire [TAG_W-1:0] launch_tag = ent_tag_q[launch_entry*TAG_W+:TAG_W];
+  wire [31:0] launch_row = ent_key_q[launch_entry*KEY_W+:32];
+  wire [PORT_W-1:0] launch_port = row_port(launch_row);
+  wire launch_req_room = (rd_level[launch_port*(REQ_ADDR_W+1)+:REQ_ADDR_W+1] + {2'b00, ad_pending})
+      < 4'd8;
+  wire launch = (|ent_launch_q) && !admit && launch_req_room && inv_room;
+
+  always @(*) begin
+    launch_entry = {ENTRY_W{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (ent_launch_q[i]) launch_entry = i[ENTRY_W-1:0];
+    end
+  end
+
+  // The first gradient beat is taken in the admission cycle.
   wire in_beats = open_q || drop_q;
-  assign bop_ready = in_beats || !hdr_valid_q;
+  assign bop_ready = in_beats || !hdr_valid_q || admit;
   wire bop_take = bop_valid && bop_ready;
-  wire bop_take_head = bop_take && !in_beats && bop_head;
-  wire grad_write = bop_take && open_q;
+  wire bop_take_head = bop_take && !in_beats && !hdr_valid_q && bop_head;
+  wire grad_write = bop_take && (open_q || admit);
+  wire [PORT_W-1:0] grad_port = open_q ? open_port_q : hdr_port;
+  wire [BUF_ADDR_W-1:0] grad_addr = open_q ? open_ptr_q : buf_tail[hdr_port*END_W+:BUF_ADDR_W];
+  wire [ENTRY_W-1:0] grad_entry = open_q ? open_entry_q : free_entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -416,9 +467,9 @@ module emb_opt (
       end
 
       if (admit) begin
-        open_q       <= 1'b1;
+        open_q       <= !(bop_take && bop_last);
         open_port_q  <= hdr_port;
-        open_ptr_q   <= buf_tail_q[hdr_port*(BUF_ADDR_W+1)+:BUF_ADDR_W];
+        open_ptr_q   <= grad_addr + {{(BUF_ADDR_W - 1) {1'b0}}, bop_take};
         open_entry_q <= free_entry;
       end else if (grad_write) begin
         open_ptr_q <= open_ptr_q + 1'b1;
@@ -437,31 +488,28 @@ module emb_opt (
   end
 
   // ADDRESS STAGES
-  reg                  ad0_valid_q;
-  reg [ENTRY_W-1:0]    ad0_entry_q;
-  reg [TAG_W-1:0]      ad0_tag_q;
-  reg [31:0]           ad0_row_q;
-  reg [PORT_W-1:0]     ad0_port_q;
-  reg [31:0]           ad0_sumsq_q;
-  reg                  ad1_valid_q;
-  reg [ENTRY_W-1:0]    ad1_entry_q;
-  reg [TAG_W-1:0]      ad1_tag_q;
-  reg [31:0]           ad1_row_q;
-  reg [PORT_W-1:0]     ad1_port_q;
-  reg [31:0]           ad1_sumsq_q;
-  reg [16+STRIDE_W-1:0] ad1_low_q;
+  reg                    ad0_valid_q;
+  reg  [    ENTRY_W-1:0] ad0_entry_q;
+  reg  [      TAG_W-1:0] ad0_tag_q;
+  reg  [           31:0] ad0_row_q;
+  reg  [     PORT_W-1:0] ad0_port_q;
+  reg                    ad1_valid_q;
+  reg  [    ENTRY_W-1:0] ad1_entry_q;
+  reg  [      TAG_W-1:0] ad1_tag_q;
+  reg  [           31:0] ad1_row_q;
+  reg  [     PORT_W-1:0] ad1_port_q;
+  reg  [16+STRIDE_W-1:0] ad1_low_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Row addresses wrap at 2^48.
-  reg [16+STRIDE_W-1:0] ad1_high_q;
+  reg  [16+STRIDE_W-1:0] ad1_high_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                  ad2_valid_q;
-  reg [ENTRY_W-1:0]    ad2_entry_q;
-  reg [TAG_W-1:0]      ad2_tag_q;
-  reg [PORT_W-1:0]     ad2_port_q;
-  reg [ADDR_W-1:0]     ad2_addr_q;
-  reg [ADDR_W-1:0]     ad2_state_addr_q;
-  reg [31:0]           ad2_sumsq_q;
-  wire [STRIDE_W-1:0]  ad0_stride = job_stride_q[ad0_tag_q*STRIDE_W+:STRIDE_W];
+  reg                    ad2_valid_q;
+  reg  [    ENTRY_W-1:0] ad2_entry_q;
+  reg  [      TAG_W-1:0] ad2_tag_q;
+  reg  [     PORT_W-1:0] ad2_port_q;
+  reg  [     ADDR_W-1:0] ad2_addr_q;
+  reg  [     ADDR_W-1:0] ad2_state_addr_q;
+  wire [   STRIDE_W-1:0] ad0_stride = job_stride_q[ad0_tag_q*STRIDE_W+:STRIDE_W];
 
   always @(*) begin
     ad_pending = {1'b0, ad0_valid_q} + {1'b0, ad1_valid_q} + {1'b0, ad2_valid_q};
@@ -473,29 +521,26 @@ module emb_opt (
       ad1_valid_q <= 1'b0;
       ad2_valid_q <= 1'b0;
     end else begin
-      ad0_valid_q <= admit;
+      ad0_valid_q <= admit_go || launch;
       ad1_valid_q <= ad0_valid_q;
       ad2_valid_q <= ad1_valid_q;
     end
   end
 
   always @(posedge clk) begin
-    ad0_entry_q      <= free_entry;
-    ad0_tag_q        <= hdr_tag_q;
-    ad0_row_q        <= hdr_row_q;
-    ad0_port_q       <= hdr_port;
-    ad0_sumsq_q      <= hdr_sumsq_q;
-    ad1_entry_q      <= ad0_entry_q;
-    ad1_tag_q        <= ad0_tag_q;
-    ad1_row_q        <= ad0_row_q;
-    ad1_port_q       <= ad0_port_q;
-    ad1_sumsq_q      <= ad0_sumsq_q;
-    ad1_low_q        <= ad0_row_q[15:0] * ad0_stride;
-    ad1_high_q       <= ad0_row_q[31:16] * ad0_stride;
-    ad2_entry_q      <= ad1_entry_q;
-    ad2_tag_q        <= ad1_tag_q;
-    ad2_port_q       <= ad1_port_q;
-    ad2_sumsq_q      <= ad1_sumsq_q;
+    ad0_entry_q <= admit ? free_entry : launch_entry;
+    ad0_tag_q <= admit ? hdr_tag_q : launch_tag;
+    ad0_row_q <= admit ? hdr_row_q : launch_row;
+    ad0_port_q <= admit ? hdr_port : launch_port;
+    ad1_entry_q <= ad0_entry_q;
+    ad1_tag_q <= ad0_tag_q;
+    ad1_row_q <= ad0_row_q;
+    ad1_port_q <= ad0_port_q;
+    ad1_low_q <= ad0_row_q[15:0] * ad0_stride;
+    ad1_high_q <= ad0_row_q[31:16] * ad0_stride;
+    ad2_entry_q <= ad1_entry_q;
+    ad2_tag_q <= ad1_tag_q;
+    ad2_port_q <= ad1_port_q;
     ad2_addr_q       <= job_base_q[ad1_tag_q*ADDR_W+:ADDR_W]
         + {{(ADDR_W - 16 - STRIDE_W) {1'b0}}, ad1_low_q}
         + {ad1_high_q[ADDR_W-17:0], 16'd0};
@@ -505,9 +550,10 @@ module emb_opt (
 
   // Row record for the write and the error log
   wire [REC_W-1:0] rec_rd_data;
+  wire [31:0] sumsq_rd_data;
   wire [BAG_W+POS_W-1:0] log_rd_data;
-  reg  [ENTRY_W-1:0] sel_entry;
-  reg  [ENTRY_W-1:0] rel_entry;
+  reg [ENTRY_W-1:0] sel_entry;
+  reg [ENTRY_W-1:0] st_pick;
 
   emb_ram_1r1w #(
       .WIDTH (REC_W),
@@ -517,10 +563,24 @@ module emb_opt (
       .clk    (clk),
       .wr_en  (ad2_valid_q),
       .wr_addr(ad2_entry_q),
-      .wr_data({ad2_addr_q, ad2_state_addr_q, ad2_sumsq_q}),
+      .wr_data({ad2_addr_q, ad2_state_addr_q}),
       .rd_en  (1'b1),
       .rd_addr(sel_entry),
       .rd_data(rec_rd_data)
+  );
+
+  emb_ram_1r1w #(
+      .WIDTH (32),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ENTRY_W)
+  ) u_sumsq (
+      .clk    (clk),
+      .wr_en  (admit),
+      .wr_addr(free_entry),
+      .wr_data(hdr_sumsq_q),
+      .rd_en  (1'b1),
+      .rd_addr(st_pick),
+      .rd_data(sumsq_rd_data)
   );
 
   emb_ram_1r1w #(
@@ -537,10 +597,78 @@ module emb_opt (
       .rd_data(log_rd_data)
   );
 
+  // ADAGRAD STEP
+  // The step size of a row is computed as soon as its state word arrives,
+  // one row per cycle, so it is ready when the row itself is delivered.
+  reg                st_valid_q;
+  reg  [ENTRY_W-1:0] st_entry_q;
+  reg  [  TAG_W-1:0] st_tag_q;
+  reg  [       31:0] st_state_q;
+  wire               st_out_valid;
+  wire [ENTRY_W-1:0] st_out_entry;
+  wire [       31:0] st_out_coef;
+  wire [       31:0] st_out_state;
+  wire [       63:0] step_rd_data;
+
+  always @(*) begin
+    st_pick = {ENTRY_W{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (ent_step_pend_q[i]) st_pick = i[ENTRY_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_valid_q <= 1'b0;
+    end else begin
+      st_valid_q <= |ent_step_pend_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    st_entry_q <= st_pick;
+    st_tag_q   <= ent_tag_q[st_pick*TAG_W+:TAG_W];
+    st_state_q <= ent_state_value_q[st_pick*32+:32];
+  end
+
+  emb_opt_step u_step (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (st_valid_q),
+      .in_entry  (st_entry_q),
+      .in_state  (st_state_q),
+      .in_sumsq  (sumsq_rd_data),
+      .in_inv_dim(job_inv_dim_q[st_tag_q*32+:32]),
+      .in_eps    (job_eps_q[st_tag_q*32+:32]),
+      .in_lr     (job_lr_q[st_tag_q*32+:32]),
+      .out_valid (st_out_valid),
+      .out_entry (st_out_entry),
+      .out_coef  (st_out_coef),
+      .out_state (st_out_state)
+  );
+
+  emb_ram_1r1w #(
+      .WIDTH (64),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ENTRY_W)
+  ) u_steps (
+      .clk    (clk),
+      .wr_en  (st_out_valid),
+      .wr_addr(st_out_entry),
+      .wr_data({st_out_coef, st_out_state}),
+      .rd_en  (1'b1),
+      .rd_addr(sel_entry),
+      .rd_data(step_rd_data)
+  );
+
   // READ ISSUE
   wire [NUM_PORTS*ENTRY_W-1:0] ord_head;
   wire [NUM_PORTS-1:0] ord_valid;
   wire [NUM_PORTS-1:0] ord_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Each order queue has a place for every entry.
+  wire [NUM_PORTS-1:0] ord_room_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
@@ -568,7 +696,7 @@ module emb_opt (
           .orq_state     (orq_state[p])
       );
 
-      // Rows of one port complete in admission order, so one queue per port
+      // Rows of one port are delivered in read order, so one queue per port
       // holds the order in which they are updated.
       emb_fifo #(
           .WIDTH (ENTRY_W),
@@ -577,9 +705,9 @@ module emb_opt (
       ) u_order (
           .clk      (clk),
           .rst_n    (rst_n),
-          .in_valid (admit && (hdr_port == p[PORT_W-1:0])),
-          .in_ready (ord_room[p]),
-          .in_data  (free_entry),
+          .in_valid (ad2_valid_q && (ad2_port_q == p[PORT_W-1:0])),
+          .in_ready (ord_room_unused[p]),
+          .in_data  (ad2_entry_q),
           .out_valid(ord_valid[p]),
           .out_ready(ord_pop[p]),
           .out_data (ord_head[p*ENTRY_W+:ENTRY_W]),
@@ -590,19 +718,19 @@ module emb_opt (
 
   // DELIVERIES
   // Deliveries are registered, then written to the row buffer of their port.
-  reg  [NUM_PORTS-1:0] dl_valid_q;
-  reg  [NUM_PORTS*DATA_W-1:0] dl_data_q;
-  reg  [NUM_PORTS*ENTRY_W-1:0] dl_entry_q;
-  reg  [NUM_PORTS-1:0] dl_state_q;
-  reg  [NUM_PORTS-1:0] dl_first_q;
-  reg  [NUM_PORTS-1:0] dl_last_q;
-  reg  [NUM_PORTS*6-1:0] dl_offset_q;
-  reg  [NUM_PORTS*2-1:0] dl_resp_q;
-  reg  [NUM_PORTS-1:0] dl_cut_q;
-  reg  [NUM_PORTS*BUF_ADDR_W-1:0] dl_count_q;
-  reg  [NUM_PORTS-1:0] row_wr_en;
-  reg  [NUM_PORTS*BUF_ADDR_W-1:0] row_wr_addr;
-  reg  [NUM_PORTS*DATA_W-1:0] row_wr_data;
+  reg [NUM_PORTS-1:0] dl_valid_q;
+  reg [NUM_PORTS*DATA_W-1:0] dl_data_q;
+  reg [NUM_PORTS*ENTRY_W-1:0] dl_entry_q;
+  reg [NUM_PORTS-1:0] dl_state_q;
+  reg [NUM_PORTS-1:0] dl_first_q;
+  reg [NUM_PORTS-1:0] dl_last_q;
+  reg [NUM_PORTS*6-1:0] dl_offset_q;
+  reg [NUM_PORTS*2-1:0] dl_resp_q;
+  reg [NUM_PORTS-1:0] dl_cut_q;
+  reg [NUM_PORTS*BUF_ADDR_W-1:0] dl_count_q;
+  reg [NUM_PORTS-1:0] row_wr_en;
+  reg [NUM_PORTS*BUF_ADDR_W-1:0] row_wr_addr;
+  reg [NUM_PORTS*DATA_W-1:0] row_wr_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -644,35 +772,39 @@ module emb_opt (
   end
 
   // INVALIDATION
-  wire              invq_valid;
-  wire              invq_pop;
-  wire [INV_W-1:0]  invq_data;
+  wire                 invq_valid;
+  wire                 invq_pop;
+  wire [    INV_W-1:0] invq_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // Admission counts the queue level, so a push always finds room.
-  wire              invq_in_ready;
+  wire                 invq_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [ENTRY_W-1:0] inv_entry_q;
-  reg [NUM_PORTS-1:0] inv_got_q;
-  reg               inv_gap_q;
+  reg  [  ENTRY_W-1:0] inv_entry_q;
+  reg  [NUM_PORTS-1:0] inv_got_q;
+  reg                  inv_gap_q;
   wire [NUM_PORTS-1:0] inv_got = inv_got_q | inv_ready;
-  wire              inv_complete = inv_valid && (&inv_got);
+  wire                 inv_complete = inv_valid && (&inv_got);
 
   emb_fifo #(
       .WIDTH (INV_W),
       .DEPTH (INV_DEPTH),
       .ADDR_W(INV_ADDR_W)
   ) u_inv_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ad2_valid_q),
-      .in_ready (invq_in_ready),
-      .in_data  ({ad2_entry_q, job_table_q[ad2_tag_q*TABLE_W+:TABLE_W],
-                  job_version_q[ad2_tag_q*VER_W+:VER_W], ad2_addr_q,
-                  job_bytes_q[ad2_tag_q*BYTES_W+:BYTES_W]}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ad2_valid_q),
+      .in_ready(invq_in_ready),
+      .in_data({
+        ad2_entry_q,
+        job_table_q[ad2_tag_q*TABLE_W+:TABLE_W],
+        job_version_q[ad2_tag_q*VER_W+:VER_W],
+        ad2_addr_q,
+        job_bytes_q[ad2_tag_q*BYTES_W+:BYTES_W]
+      }),
       .out_valid(invq_valid),
       .out_ready(invq_pop),
-      .out_data (invq_data),
-      .level    (inv_level)
+      .out_data(invq_data),
+      .level(inv_level)
   );
 
   assign invq_pop = invq_valid && !inv_valid && !inv_gap_q;
@@ -705,14 +837,14 @@ module emb_opt (
   // FENCE
   // The slices see a set from the next cycle. Two cycles after the set, the
   // entry joins the group whose fnc_passed snapshot is taken next.
-  reg  [1:0] fn_delay_valid_q;
-  reg  [2*ENTRY_W-1:0] fn_delay_entry_q;
-  reg  [ENTRIES-1:0] fn_pending_q;
-  reg  [ENTRIES-1:0] fn_waiting_q;
-  reg                fn_busy_q;
-  reg  [NUM_PORTS*16-1:0] fn_snap_q;
-  reg  [ENTRIES-1:0] fn_arrive;
-  reg                fn_reached;
+  reg [             1:0] fn_delay_valid_q;
+  reg [   2*ENTRY_W-1:0] fn_delay_entry_q;
+  reg [     ENTRIES-1:0] fn_pending_q;
+  reg [     ENTRIES-1:0] fn_waiting_q;
+  reg                    fn_busy_q;
+  reg [NUM_PORTS*16-1:0] fn_snap_q;
+  reg [     ENTRIES-1:0] fn_arrive;
+  reg                    fn_reached;
 
   always @(*) begin
     fn_arrive = {ENTRIES{1'b0}};
@@ -761,7 +893,7 @@ module emb_opt (
     end
   end
 
-  wire [ENTRIES-1:0] fn_drained = (fn_busy_q && fn_reached) ? fn_waiting_q : {ENTRIES{1'b0}};
+  wire [  ENTRIES-1:0] fn_drained = (fn_busy_q && fn_reached) ? fn_waiting_q : {ENTRIES{1'b0}};
 
   // UPDATE ORDER
   // The head row of each port goes to the update path once its reads, its
@@ -770,14 +902,14 @@ module emb_opt (
   wire [NUM_PORTS-1:0] sel_grant;
   wire                 upd_room;
   reg                  sel_take;
-  reg  [PORT_W-1:0]    sel_port;
+  reg  [   PORT_W-1:0] sel_port;
 
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_head
       wire [ENTRY_W-1:0] head = ord_head[p*ENTRY_W+:ENTRY_W];
-      wire [TAG_W-1:0] head_tag = ent_tag_q[head*TAG_W+:TAG_W];
+      wire [  TAG_W-1:0] head_tag = ent_tag_q[head*TAG_W+:TAG_W];
       assign sel_request[p] = ord_valid[p] && ent_row_q[head] && ent_grad_q[head]
-          && (ent_state_q[head] || !job_adagrad_q[head_tag]) && ent_inv_q[head]
+          && (ent_step_q[head] || !job_adagrad_q[head_tag]) && ent_inv_q[head]
           && ent_drained_q[head] && job_ready_q[head_tag];
     end
   endgenerate
@@ -816,12 +948,11 @@ module emb_opt (
   wire sel_discard = ent_rerr_q[sel_entry] || ent_cut_q[sel_entry] || cq_cancel[sel_tag];
   wire sel_log = ent_rerr_q[sel_entry] && !ent_cut_q[sel_entry] && !cq_cancel[sel_tag];
 
-  reg                  is_valid_q;
-  reg [ENTRY_W-1:0]    is_entry_q;
-  reg [PORT_W-1:0]     is_port_q;
-  reg [TAG_W-1:0]      is_tag_q;
-  reg                  is_discard_q;
-  reg [31:0]           is_state_q;
+  reg is_valid_q;
+  reg [ENTRY_W-1:0] is_entry_q;
+  reg [PORT_W-1:0] is_port_q;
+  reg [TAG_W-1:0] is_tag_q;
+  reg is_discard_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -836,19 +967,22 @@ module emb_opt (
     is_port_q    <= sel_port;
     is_tag_q     <= sel_tag;
     is_discard_q <= sel_discard;
-    is_state_q   <= ent_state_value_q[sel_entry*32+:32];
   end
 
   wire [ADDR_W-1:0] is_addr;
   wire [ADDR_W-1:0] is_state_addr;
-  wire [31:0] is_sumsq;
+  wire [31:0] is_step;
+  wire [31:0] is_state;
+  wire [31:0] is_lr = job_lr_q[is_tag_q*32+:32];
+  wire is_adagrad = job_adagrad_q[is_tag_q];
   wire [PORT_W-1:0] free_port;
-  wire [GBEATS_W-1:0] free_beats;
+  wire [ENTRY_W-1:0] free_row_entry;
   wire free_valid;
   wire upd_done_valid;
   wire [ENTRY_W-1:0] upd_done_entry;
 
-  assign {is_addr, is_state_addr, is_sumsq} = rec_rd_data;
+  assign {is_addr, is_state_addr} = rec_rd_data;
+  assign {is_step, is_state} = step_rd_data;
 
   emb_opt_upd #(
       .BUF_ADDR_W(BUF_ADDR_W)
@@ -856,8 +990,8 @@ module emb_opt (
       .clk           (clk),
       .rst_n         (rst_n),
       .grad_wr_en    (grad_write),
-      .grad_wr_port  (open_port_q),
-      .grad_wr_addr  (open_ptr_q),
+      .grad_wr_port  (grad_port),
+      .grad_wr_addr  (grad_addr),
       .grad_wr_data  (bop_data),
       .row_wr_en     (row_wr_en),
       .row_wr_addr   (row_wr_addr),
@@ -867,21 +1001,18 @@ module emb_opt (
       .iss_entry     (is_entry_q),
       .iss_port      (is_port_q),
       .iss_discard   (is_discard_q),
-      .iss_adagrad   (job_adagrad_q[is_tag_q]),
+      .iss_adagrad   (is_adagrad),
       .iss_fmt       (job_fmt_q[is_tag_q*FMT_W+:FMT_W]),
       .iss_gbeats    (job_gbeats_q[is_tag_q*GBEATS_W+:GBEATS_W]),
       .iss_base      (ent_base_q[is_entry_q*BUF_ADDR_W+:BUF_ADDR_W]),
       .iss_addr      (is_addr),
       .iss_bytes     (job_bytes_q[is_tag_q*BYTES_W+:BYTES_W]),
       .iss_state_addr(is_state_addr),
-      .iss_sumsq     (is_sumsq),
-      .iss_state     (is_state_q),
-      .iss_inv_dim   (job_inv_dim_q[is_tag_q*32+:32]),
-      .iss_eps       (job_eps_q[is_tag_q*32+:32]),
-      .iss_lr        (job_lr_q[is_tag_q*32+:32]),
+      .iss_coef      (is_adagrad ? is_step : {!is_lr[31], is_lr[30:0]}),
+      .iss_state     (is_state),
       .free_valid    (free_valid),
       .free_port     (free_port),
-      .free_beats    (free_beats),
+      .free_entry    (free_row_entry),
       .done_valid    (upd_done_valid),
       .done_entry    (upd_done_entry),
       .opt_aw_push   (opt_aw_push),
@@ -898,36 +1029,72 @@ module emb_opt (
       .opt_w_last    (opt_w_last)
   );
 
-  // Buffer pointers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_tail_q <= {(NUM_PORTS * (BUF_ADDR_W + 1)) {1'b0}};
-      buf_head_q <= {(NUM_PORTS * (BUF_ADDR_W + 1)) {1'b0}};
-    end else begin
-      for (i = 0; i < NUM_PORTS; i = i + 1) begin
-        if (admit && (hdr_port == i[PORT_W-1:0])) begin
-          buf_tail_q[i*(BUF_ADDR_W+1)+:BUF_ADDR_W+1] <= buf_tail_q[i*(BUF_ADDR_W+1)+:BUF_ADDR_W+1]
-              + {{(BUF_ADDR_W + 1 - GBEATS_W) {1'b0}}, hdr_gbeats};
-        end
-        if (free_valid && (free_port == i[PORT_W-1:0])) begin
-          buf_head_q[i*(BUF_ADDR_W+1)+:BUF_ADDR_W+1] <= buf_head_q[i*(BUF_ADDR_W+1)+:BUF_ADDR_W+1]
-              + {{(BUF_ADDR_W + 1 - GBEATS_W) {1'b0}}, free_beats};
+  // BUFFER SPACE
+  // Rows leave the buffers in update order, which differs from admission
+  // order once a row waits behind its predecessor. Each admission takes a
+  // slot holding the end of its space, and the head pointer follows the
+  // slots in admission order as they are freed.
+  wire [SLOT_W-1:0] free_slot = ent_slot_q[free_row_entry*SLOT_W+:SLOT_W];
+
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_space
+      reg [END_W-1:0] tail_q;
+      reg [END_W-1:0] head_q;
+      reg [SLOT_W:0] slot_tail_q;
+      reg [SLOT_W:0] slot_head_q;
+      reg [SLOTS-1:0] freed_q;
+      reg [END_W-1:0] end_q[0:SLOTS-1];
+      wire take = admit && (hdr_port == p[PORT_W-1:0]);
+      wire [END_W-1:0] tail_next = tail_q + {{(END_W - GBEATS_W) {1'b0}}, hdr_gbeats};
+      wire step = (slot_tail_q != slot_head_q) && freed_q[slot_head_q[SLOT_W-1:0]];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tail_q      <= {END_W{1'b0}};
+          head_q      <= {END_W{1'b0}};
+          slot_tail_q <= {(SLOT_W + 1) {1'b0}};
+          slot_head_q <= {(SLOT_W + 1) {1'b0}};
+          freed_q     <= {SLOTS{1'b0}};
+        end else begin
+          if (take) begin
+            tail_q                           <= tail_next;
+            slot_tail_q                      <= slot_tail_q + 1'b1;
+            freed_q[slot_tail_q[SLOT_W-1:0]] <= 1'b0;
+          end
+          if (free_valid && (free_port == p[PORT_W-1:0])) begin
+            freed_q[free_slot] <= 1'b1;
+          end
+          if (step) begin
+            head_q      <= end_q[slot_head_q[SLOT_W-1:0]];
+            slot_head_q <= slot_head_q + 1'b1;
+          end
         end
       end
+
+      always @(posedge clk) begin
+        if (take) begin
+          end_q[slot_tail_q[SLOT_W-1:0]] <= tail_next;
+        end
+      end
+
+      assign buf_tail[p*END_W+:END_W]          = tail_q;
+      assign buf_head[p*END_W+:END_W]          = head_q;
+      assign slot_tail[p*(SLOT_W+1)+:SLOT_W+1] = slot_tail_q;
+      assign slot_head[p*(SLOT_W+1)+:SLOT_W+1] = slot_head_q;
     end
-  end
+  endgenerate
 
   // RELEASE
   // One entry leaves per cycle, the lowest that is done. Its error record is
   // queued in the same step, so the event queue must have room.
   wire [EV_ADDR_W:0] ev_level;
   reg                rel_any;
-  wire               rel_take = rel_any && (ev_level < EV_DEPTH - 1);
-  reg                rel_valid_q;
-  reg                rel_log_q;  // read error
-  reg                rel_werr_q;  // write error
-  reg [1:0]          rel_resp_q;
-  reg [TAG_W-1:0]    rel_tag_q;
+  assign rel_take = rel_any && (ev_level < EV_DEPTH - 1);
+  reg             rel_valid_q;
+  reg             rel_log_q;  // read error
+  reg             rel_werr_q;  // write error
+  reg [      1:0] rel_resp_q;
+  reg [TAG_W-1:0] rel_tag_q;
 
   always @(*) begin
     rel_any   = |ent_done_q;
@@ -960,39 +1127,73 @@ module emb_opt (
   // ENTRY STATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ent_valid_q   <= {ENTRIES{1'b0}};
-      ent_grad_q    <= {ENTRIES{1'b0}};
-      ent_row_q     <= {ENTRIES{1'b0}};
-      ent_state_q   <= {ENTRIES{1'b0}};
-      ent_rerr_q    <= {ENTRIES{1'b0}};
-      ent_resp_q    <= {(ENTRIES * 2) {1'b0}};
-      ent_cut_q     <= {ENTRIES{1'b0}};
-      ent_inv_q     <= {ENTRIES{1'b0}};
-      ent_drained_q <= {ENTRIES{1'b0}};
-      ent_done_q    <= {ENTRIES{1'b0}};
-      ent_log_q     <= {ENTRIES{1'b0}};
-      ent_werr_q    <= {ENTRIES{1'b0}};
-      ent_key_q     <= {(ENTRIES * KEY_W) {1'b0}};
-      ent_tag_q     <= {(ENTRIES * TAG_W) {1'b0}};
-      ent_base_q    <= {(ENTRIES * BUF_ADDR_W) {1'b0}};
+      ent_valid_q     <= {ENTRIES{1'b0}};
+      ent_grad_q      <= {ENTRIES{1'b0}};
+      ent_row_q       <= {ENTRIES{1'b0}};
+      ent_step_pend_q <= {ENTRIES{1'b0}};
+      ent_step_q      <= {ENTRIES{1'b0}};
+      ent_rerr_q      <= {ENTRIES{1'b0}};
+      ent_resp_q      <= {(ENTRIES * 2) {1'b0}};
+      ent_cut_q       <= {ENTRIES{1'b0}};
+      ent_inv_q       <= {ENTRIES{1'b0}};
+      ent_drained_q   <= {ENTRIES{1'b0}};
+      ent_done_q      <= {ENTRIES{1'b0}};
+      ent_log_q       <= {ENTRIES{1'b0}};
+      ent_werr_q      <= {ENTRIES{1'b0}};
+      ent_key_q       <= {(ENTRIES * KEY_W) {1'b0}};
+      ent_tag_q       <= {(ENTRIES * TAG_W) {1'b0}};
+      ent_base_q      <= {(ENTRIES * BUF_ADDR_W) {1'b0}};
+      ent_tail_q      <= {ENTRIES{1'b0}};
+      ent_chain_q     <= {ENTRIES{1'b0}};
+      ent_next_q      <= {(ENTRIES * ENTRY_W) {1'b0}};
+      ent_launch_q    <= {ENTRIES{1'b0}};
+      ent_slot_q      <= {(ENTRIES * SLOT_W) {1'b0}};
     end else begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
         if (admit && (free_entry == i[ENTRY_W-1:0])) begin
-          ent_valid_q[i]                      <= 1'b1;
-          ent_key_q[i*KEY_W+:KEY_W]           <= hdr_key;
-          ent_tag_q[i*TAG_W+:TAG_W]           <= hdr_tag_q;
-          ent_base_q[i*BUF_ADDR_W+:BUF_ADDR_W] <= buf_tail_q[hdr_port*(BUF_ADDR_W+1)+:BUF_ADDR_W];
-          ent_grad_q[i]                       <= 1'b0;
-          ent_row_q[i]                        <= 1'b0;
-          ent_state_q[i]                      <= 1'b0;
-          ent_rerr_q[i]                       <= 1'b0;
-          ent_resp_q[i*2+:2]                  <= RESP_OKAY;
-          ent_cut_q[i]                        <= 1'b0;
-          ent_inv_q[i]                        <= 1'b0;
-          ent_drained_q[i]                    <= 1'b0;
-          ent_done_q[i]                       <= 1'b0;
-          ent_log_q[i]                        <= 1'b0;
-          ent_werr_q[i]                       <= 1'b0;
+          ent_valid_q[i]                       <= 1'b1;
+          ent_key_q[i*KEY_W+:KEY_W]            <= hdr_key;
+          ent_tag_q[i*TAG_W+:TAG_W]            <= hdr_tag_q;
+          ent_base_q[i*BUF_ADDR_W+:BUF_ADDR_W] <= buf_tail[hdr_port*END_W+:BUF_ADDR_W];
+          ent_grad_q[i]                        <= 1'b0;
+          ent_row_q[i]                         <= 1'b0;
+          ent_step_pend_q[i]                   <= 1'b0;
+          ent_step_q[i]                        <= 1'b0;
+          ent_rerr_q[i]                        <= 1'b0;
+          ent_resp_q[i*2+:2]                   <= RESP_OKAY;
+          ent_cut_q[i]                         <= 1'b0;
+          ent_inv_q[i]                         <= 1'b0;
+          ent_drained_q[i]                     <= 1'b0;
+          ent_done_q[i]                        <= 1'b0;
+          ent_log_q[i]                         <= 1'b0;
+          ent_werr_q[i]                        <= 1'b0;
+          ent_tail_q[i]                        <= 1'b1;
+          ent_chain_q[i]                       <= 1'b0;
+          ent_launch_q[i]                      <= 1'b0;
+          ent_slot_q[i*SLOT_W+:SLOT_W]         <= slot_tail[hdr_port*(SLOT_W+1)+:SLOT_W];
+        end
+
+        // Chain behind the youngest update of the row
+        if (admit && hdr_park && (hdr_prev == i[ENTRY_W-1:0])) begin
+          ent_tail_q[i]                  <= 1'b0;
+          ent_chain_q[i]                 <= 1'b1;
+          ent_next_q[i*ENTRY_W+:ENTRY_W] <= free_entry;
+        end
+
+        if (rel_take && ent_chain_q[rel_entry] && (ent_next_q[rel_entry*ENTRY_W+:ENTRY_W] == i[ENTRY_W-1:0])) begin
+          ent_launch_q[i] <= 1'b1;
+        end
+
+        if (launch && (launch_entry == i[ENTRY_W-1:0])) begin
+          ent_launch_q[i] <= 1'b0;
+        end
+
+        if ((|ent_step_pend_q) && (st_pick == i[ENTRY_W-1:0])) begin
+          ent_step_pend_q[i] <= 1'b0;
+        end
+
+        if (st_out_valid && (st_out_entry == i[ENTRY_W-1:0])) begin
+          ent_step_q[i] <= 1'b1;
         end
 
         if (rel_take && (rel_entry == i[ENTRY_W-1:0])) begin
@@ -1000,7 +1201,7 @@ module emb_opt (
           ent_done_q[i]  <= 1'b0;
         end
 
-        if (grad_write && bop_last && (open_entry_q == i[ENTRY_W-1:0])) begin
+        if (grad_write && bop_last && (grad_entry == i[ENTRY_W-1:0])) begin
           ent_grad_q[i] <= 1'b1;
         end
 
@@ -1023,7 +1224,7 @@ module emb_opt (
         for (k = 0; k < NUM_PORTS; k = k + 1) begin
           if (dl_valid_q[k] && (dl_entry_q[k*ENTRY_W+:ENTRY_W] == i[ENTRY_W-1:0])) begin
             if (dl_state_q[k]) begin
-              ent_state_q[i] <= 1'b1;
+              ent_step_pend_q[i] <= 1'b1;
             end else if (dl_last_q[k]) begin
               ent_row_q[i] <= 1'b1;
             end
@@ -1075,12 +1276,12 @@ module emb_opt (
   end
 
   // ERROR EVENTS
-  wire             evq_in_ready_unused;
-  wire [EV_W-1:0]  evq_data;
-  wire             rel_event = rel_valid_q && (rel_log_q || rel_werr_q);
+  wire evq_in_ready_unused;
+  wire [EV_W-1:0] evq_data;
+  wire rel_event = rel_valid_q && (rel_log_q || rel_werr_q);
   wire [ERR_CODE_W-1:0] rel_code = rel_werr_q ? ERR_WRITE
       : (rel_resp_q == RESP_DECERR) ? ERR_ROW_DECERR : ERR_ROW_SLVERR;
-  wire             rel_fault = rel_werr_q || (job_policy_q[rel_tag_q] == POLICY_FAULT);
+  wire rel_fault = rel_werr_q || (job_policy_q[rel_tag_q] == POLICY_FAULT);
 
   emb_fifo #(
       .WIDTH (EV_W),

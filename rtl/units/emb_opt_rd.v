@@ -57,7 +57,7 @@ module emb_opt_rd (
   // REQUEST QUEUE
   wire               rq_valid;
   wire               rq_pop;
-  wire [REQ_W-1:0]   rq_data;
+  wire [  REQ_W-1:0] rq_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // Admission counts the queue level itself, so a push always finds room.
   wire               rq_in_ready;
@@ -89,26 +89,26 @@ module emb_opt_rd (
 
   // PIECE SEQUENCER
   // The state word goes first, so the slice delivers it before the row.
-  reg                   seq_busy_q;
-  reg                   seq_state_q;  // the state read is next
-  reg                   seq_first_q;
-  reg  [    ADDR_W-1:0] seq_addr_q;
-  reg  [   BYTES_W-1:0] seq_rest_q;
-  reg  [   ENTRY_W-1:0] seq_entry_q;
-  reg  [     TAG_W-1:0] seq_tag_q;
-  reg  [    ADDR_W-1:0] seq_state_addr_q;
+  reg seq_busy_q;
+  reg seq_state_q;  // the state read is next
+  reg seq_first_q;
+  reg [ADDR_W-1:0] seq_addr_q;
+  reg [BYTES_W-1:0] seq_rest_q;
+  reg [ENTRY_W-1:0] seq_entry_q;
+  reg [TAG_W-1:0] seq_tag_q;
+  reg [ADDR_W-1:0] seq_state_addr_q;
 
-  wire [   BYTES_W-1:0] line_room = LINE_SIZE - {{(BYTES_W - 8) {1'b0}}, seq_addr_q[7:0]};
-  wire                  piece_last = (seq_rest_q <= line_room);
-  wire [   BYTES_W-1:0] piece_bytes = piece_last ? seq_rest_q : line_room;
+  wire [BYTES_W-1:0] line_room = LINE_SIZE - {{(BYTES_W - 8) {1'b0}}, seq_addr_q[7:0]};
+  wire piece_last = (seq_rest_q <= line_room);
+  wire [BYTES_W-1:0] piece_bytes = piece_last ? seq_rest_q : line_room;
   wire [   BYTES_W-1:0] piece_span = {{(BYTES_W - BEAT_SHIFT) {1'b0}}, seq_addr_q[BEAT_SHIFT-1:0]}
       + piece_bytes + (BEAT_BYTES[BYTES_W-1:0] - 1'b1);
   /* verilator lint_off UNUSEDSIGNAL */
   // A piece spans at most one line.
-  wire [   BYTES_W-1:0] piece_beats = piece_span >> BEAT_SHIFT;
+  wire [BYTES_W-1:0] piece_beats = piece_span >> BEAT_SHIFT;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                  seq_fire = seq_busy_q && orq_ready;
-  wire                  seq_done = seq_fire && !seq_state_q && piece_last;
+  wire seq_fire = seq_busy_q && orq_ready;
+  wire seq_done = seq_fire && !seq_state_q && piece_last;
 
   assign rq_pop = rq_valid && (!seq_busy_q || seq_done);
 
@@ -142,13 +142,13 @@ module emb_opt_rd (
     end
   end
 
-  assign orq_valid     = seq_busy_q;
-  assign orq_addr      = seq_state_q ? seq_state_addr_q : seq_addr_q;
+  assign orq_valid = seq_busy_q;
+  assign orq_addr = seq_state_q ? seq_state_addr_q : seq_addr_q;
   assign orq_beats     = seq_state_q ? {{(PIECE_BEATS_W - 1) {1'b0}}, 1'b1} : piece_beats[PIECE_BEATS_W-1:0];
   assign orq_row_first = seq_state_q || seq_first_q;
-  assign orq_row_last  = seq_state_q || piece_last;
-  assign orq_tag       = seq_tag_q;
-  assign orq_entry     = seq_entry_q;
-  assign orq_state     = seq_state_q;
+  assign orq_row_last = seq_state_q || piece_last;
+  assign orq_tag = seq_tag_q;
+  assign orq_entry = seq_entry_q;
+  assign orq_state = seq_state_q;
 
 endmodule

@@ -1,4 +1,4 @@
-// Optimizer update path with the row buffers, the step size and the beat datapath.
+// Optimizer update path with the row buffers and the beat datapath.
 module emb_opt_upd (
     clk,
     rst_n,
@@ -21,14 +21,11 @@ module emb_opt_upd (
     iss_addr,
     iss_bytes,
     iss_state_addr,
-    iss_sumsq,
+    iss_coef,
     iss_state,
-    iss_inv_dim,
-    iss_eps,
-    iss_lr,
     free_valid,
     free_port,
-    free_beats,
+    free_entry,
     done_valid,
     done_entry,
     opt_aw_push,
@@ -53,10 +50,10 @@ module emb_opt_upd (
   localparam BYTES_W = 13;
   localparam GBEATS_W = 8;
   localparam LANES32 = DATA_W / 32;
-  localparam SLOTS = 32;
-  localparam SLOT_W = 5;
-  localparam SCALAR_LATENCY = 27;
-  localparam SLOT_DATA_W = ENTRY_W + PORT_W + 2 + FMT_W + GBEATS_W + BUF_ADDR_W + ADDR_W + BYTES_W + ADDR_W;
+  localparam SLOTS = 8;
+  localparam SLOT_W = 3;
+  localparam SLOT_DATA_W = ENTRY_W + PORT_W + 2 + FMT_W + GBEATS_W + BUF_ADDR_W + ADDR_W + BYTES_W
+      + ADDR_W + 64;
   localparam BEAT_LATENCY = 8;  // issue to the output register
   localparam OUTQ_DEPTH = 16;
   localparam OUTQ_ADDR_W = 4;
@@ -88,16 +85,13 @@ module emb_opt_upd (
   input wire [ADDR_W-1:0] iss_addr;
   input wire [BYTES_W-1:0] iss_bytes;
   input wire [ADDR_W-1:0] iss_state_addr;
-  input wire [31:0] iss_sumsq;
-  input wire [31:0] iss_state;
-  input wire [31:0] iss_inv_dim;
-  input wire [31:0] iss_eps;
-  input wire [31:0] iss_lr;
+  input wire [31:0] iss_coef;  // -lr for SGD, the Adagrad step otherwise
+  input wire [31:0] iss_state;  // new Adagrad state
 
   // BUFFER RELEASE AND DISCARDS
   output reg free_valid;
   output reg [PORT_W-1:0] free_port;
-  output reg [GBEATS_W-1:0] free_beats;
+  output reg [ENTRY_W-1:0] free_entry;
   output reg done_valid;
   output reg [ENTRY_W-1:0] done_entry;
 
@@ -117,34 +111,35 @@ module emb_opt_upd (
 
   genvar p;
   genvar lane;
-  integer i;
+  integer              i;
 
   // SLOTS
-  // Rows take a slot in issue order. The step size joins the slot when the
-  // scalar pipeline delivers it, and the beat path takes slots in order.
-  reg  [SLOT_W:0] slot_tail_q;
-  reg  [SLOT_W:0] slot_head_q;
-  reg  [SLOTS-1:0] slot_ready_q;
-  reg  [SLOTS*32-1:0] slot_coef_q;
-  reg  [SLOTS*32-1:0] slot_state_q;
-  wire [SLOT_W:0] slot_count = slot_tail_q - slot_head_q;
-  wire [SLOT_W-1:0] slot_head = slot_head_q[SLOT_W-1:0];
-  wire            slot_issue = iss_valid && iss_room;
-  wire            slot_pop;
-  wire            scalar_valid;
-  wire [SLOT_W-1:0] scalar_slot;
-  wire [31:0]     scalar_coef;
-  wire [31:0]     scalar_state;
+  // Rows wait in issue order for the beat path. A slot is ready one cycle
+  // after its write, so that the slot RAM read sees the new fields.
+  reg     [  SLOT_W:0] slot_tail_q;
+  reg     [  SLOT_W:0] slot_head_q;
+  reg     [ SLOTS-1:0] slot_ready_q;
+  reg                  slot_written_q;
+  reg     [SLOT_W-1:0] slot_written_slot_q;
+  wire    [  SLOT_W:0] slot_count = slot_tail_q - slot_head_q;
+  wire    [SLOT_W-1:0] slot_head = slot_head_q[SLOT_W-1:0];
+  wire                 slot_issue = iss_valid;
+  wire                 slot_pop;
 
-  // Room for the row being picked and the one being issued.
+  // A row is picked only with room for itself and for the row being issued,
+  // so an issue always finds a free slot.
   assign iss_room = (slot_count < SLOTS - 2);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_tail_q  <= {(SLOT_W + 1) {1'b0}};
-      slot_head_q  <= {(SLOT_W + 1) {1'b0}};
-      slot_ready_q <= {SLOTS{1'b0}};
+      slot_tail_q         <= {(SLOT_W + 1) {1'b0}};
+      slot_head_q         <= {(SLOT_W + 1) {1'b0}};
+      slot_ready_q        <= {SLOTS{1'b0}};
+      slot_written_q      <= 1'b0;
+      slot_written_slot_q <= {SLOT_W{1'b0}};
     end else begin
+      slot_written_q      <= slot_issue;
+      slot_written_slot_q <= slot_tail_q[SLOT_W-1:0];
       if (slot_issue) begin
         slot_tail_q <= slot_tail_q + 1'b1;
       end
@@ -152,7 +147,7 @@ module emb_opt_upd (
         slot_head_q <= slot_head_q + 1'b1;
       end
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if (scalar_valid && (scalar_slot == i[SLOT_W-1:0])) begin
+        if (slot_written_q && (slot_written_slot_q == i[SLOT_W-1:0])) begin
           slot_ready_q[i] <= 1'b1;
         end else if (slot_pop && (slot_head == i[SLOT_W-1:0])) begin
           slot_ready_q[i] <= 1'b0;
@@ -161,106 +156,37 @@ module emb_opt_upd (
     end
   end
 
-  always @(posedge clk) begin
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      if (scalar_valid && (scalar_slot == i[SLOT_W-1:0])) begin
-        slot_coef_q[i*32+:32]  <= scalar_coef;
-        slot_state_q[i*32+:32] <= scalar_state;
-      end
-    end
-  end
-
+  // The read address moves to the next slot in the cycle of a pop, so the
+  // next row can start in the following cycle.
   wire [SLOT_DATA_W-1:0] slot_rd_data;
+  wire [SLOT_W-1:0] slot_rd_addr = slot_pop ? slot_head + 1'b1 : slot_head;
 
   emb_ram_1r1w #(
       .WIDTH (SLOT_DATA_W),
       .DEPTH (SLOTS),
       .ADDR_W(SLOT_W)
   ) u_slots (
-      .clk    (clk),
-      .wr_en  (slot_issue),
+      .clk(clk),
+      .wr_en(slot_issue),
       .wr_addr(slot_tail_q[SLOT_W-1:0]),
-      .wr_data({iss_entry, iss_port, iss_discard, iss_adagrad, iss_fmt, iss_gbeats, iss_base,
-                iss_addr, iss_bytes, iss_state_addr}),
-      .rd_en  (1'b1),
-      .rd_addr(slot_head),
+      .wr_data({
+        iss_entry,
+        iss_port,
+        iss_discard,
+        iss_adagrad,
+        iss_fmt,
+        iss_gbeats,
+        iss_base,
+        iss_addr,
+        iss_bytes,
+        iss_state_addr,
+        iss_coef,
+        iss_state
+      }),
+      .rd_en(1'b1),
+      .rd_addr(slot_rd_addr),
       .rd_data(slot_rd_data)
   );
-
-  // STEP SIZE
-  // Every row takes the same path. SGD rows use -lr at the end.
-  reg  [SCALAR_LATENCY*(1+SLOT_W+1)-1:0] sc_ctl_line;
-  reg  [  2*32-1:0] sc_state_line;
-  reg  [  5*32-1:0] sc_eps_line;
-  reg  [ 27*32-1:0] sc_lr_line;
-  reg  [ 22*32-1:0] sc_new_line;
-  wire [      31:0] sc_share_s2;
-  wire [      31:0] sc_state_s5;
-  wire [      31:0] sc_sum_s8;
-  wire [      31:0] sc_root_s25;
-  wire [      31:0] sc_step_s27;
-  wire [      31:0] sc_neg_lr = {!iss_lr[31], iss_lr[30:0]};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sc_ctl_line <= {(SCALAR_LATENCY * (SLOT_W + 2)) {1'b0}};
-    end else begin
-      sc_ctl_line <= {sc_ctl_line[(SCALAR_LATENCY-1)*(SLOT_W+2)-1:0],
-                      slot_issue, slot_tail_q[SLOT_W-1:0], iss_adagrad};
-    end
-  end
-
-  always @(posedge clk) begin
-    sc_state_line <= {sc_state_line[31:0], iss_state};
-    sc_eps_line   <= {sc_eps_line[4*32-1:0], iss_eps};
-    sc_lr_line    <= {sc_lr_line[26*32-1:0], sc_neg_lr};
-    sc_new_line   <= {sc_new_line[21*32-1:0], sc_state_s5};
-  end
-
-  emb_fp32_mul u_share (
-      .clk (clk),
-      .en  (1'b1),
-      .a   (iss_sumsq),
-      .b   (iss_inv_dim),
-      .prod(sc_share_s2)
-  );
-
-  emb_fp32_add u_state (
-      .clk(clk),
-      .en (1'b1),
-      .a  (sc_state_line[32+:32]),
-      .b  (sc_share_s2),
-      .sum(sc_state_s5)
-  );
-
-  emb_fp32_add u_eps (
-      .clk(clk),
-      .en (1'b1),
-      .a  (sc_state_s5),
-      .b  (sc_eps_line[4*32+:32]),
-      .sum(sc_sum_s8)
-  );
-
-  emb_fp32_rsqrt u_rsqrt (
-      .clk(clk),
-      .en (1'b1),
-      .x  (sc_sum_s8),
-      .y  (sc_root_s25)
-  );
-
-  emb_fp32_mul u_step (
-      .clk (clk),
-      .en  (1'b1),
-      .a   (sc_lr_line[24*32+:32]),
-      .b   (sc_root_s25),
-      .prod(sc_step_s27)
-  );
-
-  wire sc_adagrad_s27;
-  assign {scalar_valid, scalar_slot, sc_adagrad_s27} =
-      sc_ctl_line[(SCALAR_LATENCY-1)*(SLOT_W+2)+:SLOT_W+2];
-  assign scalar_coef = sc_adagrad_s27 ? sc_step_s27 : sc_lr_line[26*32+:32];
-  assign scalar_state = sc_new_line[21*32+:32];
 
   // ROW BUFFERS
   reg  [NUM_PORTS*BUF_ADDR_W-1:0] buf_rd_grad_addr;
@@ -301,34 +227,33 @@ module emb_opt_upd (
   endgenerate
 
   // ROW SEQUENCER
-  wire [     ENTRY_W-1:0] hd_entry;
-  wire [      PORT_W-1:0] hd_port;
-  wire                    hd_discard;
-  wire                    hd_adagrad;
-  wire [       FMT_W-1:0] hd_fmt;
-  wire [    GBEATS_W-1:0] hd_gbeats;
-  wire [  BUF_ADDR_W-1:0] hd_base;
-  wire [      ADDR_W-1:0] hd_addr;
-  wire [     BYTES_W-1:0] hd_bytes;
-  wire [      ADDR_W-1:0] hd_state_addr;
-  reg  [      SLOT_W-1:0] hd_read_slot_q;  // slot whose fields the RAM holds
-  reg                     hd_read_valid_q;
+  wire [   ENTRY_W-1:0] hd_entry;
+  wire [    PORT_W-1:0] hd_port;
+  wire                  hd_discard;
+  wire                  hd_adagrad;
+  wire [     FMT_W-1:0] hd_fmt;
+  wire [  GBEATS_W-1:0] hd_gbeats;
+  wire [BUF_ADDR_W-1:0] hd_base;
+  wire [    ADDR_W-1:0] hd_addr;
+  wire [   BYTES_W-1:0] hd_bytes;
+  wire [    ADDR_W-1:0] hd_state_addr;
+  wire [          31:0] hd_coef;
+  wire [          31:0] hd_state;
+  reg  [    SLOT_W-1:0] hd_read_slot_q;  // slot whose fields the RAM holds
 
   assign {hd_entry, hd_port, hd_discard, hd_adagrad, hd_fmt, hd_gbeats, hd_base, hd_addr, hd_bytes,
-          hd_state_addr} = slot_rd_data;
+          hd_state_addr, hd_coef, hd_state} = slot_rd_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hd_read_slot_q  <= {SLOT_W{1'b0}};
-      hd_read_valid_q <= 1'b0;
+      hd_read_slot_q <= {SLOT_W{1'b0}};
     end else begin
-      hd_read_slot_q  <= slot_head;
-      hd_read_valid_q <= !slot_pop;
+      hd_read_slot_q <= slot_rd_addr;
     end
   end
 
   wire hd_ready = (slot_count != {(SLOT_W + 1) {1'b0}}) && slot_ready_q[slot_head]
-      && hd_read_valid_q && (hd_read_slot_q == slot_head);
+      && (hd_read_slot_q == slot_head);
   wire hd_fp32 = (hd_fmt == FMT_FP32);
 
   // Write beats and the 4 KB split of the row burst.
@@ -343,23 +268,28 @@ module emb_opt_upd (
   wire [AXI_LEN_W-1:0] hd_beats_b = hd_split ? hd_beats[AXI_LEN_W-1:0] - hd_page_beats[AXI_LEN_W-1:0]
       : {AXI_LEN_W{1'b0}};
 
-  reg                 sq_active_q;
-  reg                 sq_state_step_q;
-  reg [GBEATS_W-1:0]  sq_cycle_q;
-  reg [BYTES_W-1:0]   sq_rest_q;  // row bytes from the current write beat on
+  // The first beat of a row goes in its start cycle, so the counters of an
+  // idle sequencer read as the start of the head row.
+  reg sq_active_q;
+  reg sq_state_step_q;
+  reg [GBEATS_W-1:0] sq_cycle_q;
+  reg [BYTES_W-1:0] sq_rest_q;  // row bytes from the current write beat on
   reg [AXI_LEN_W-1:0] sq_wbeat_q;  // write beat within the row
   wire [OUTQ_ADDR_W:0] out_level;
-  reg  [OUTQ_ADDR_W:0] out_inflight_q;
-  wire                out_credit = ({1'b0, out_level} + {1'b0, out_inflight_q}) < (OUTQ_DEPTH - 1);
-  wire                hd_room = opt_aw_room[hd_port];
-  wire                sq_last_cycle = (sq_cycle_q == hd_gbeats - 1'b1);
+  reg [OUTQ_ADDR_W:0] out_inflight_q;
+  wire out_credit = ({1'b0, out_level} + {1'b0, out_inflight_q}) < (OUTQ_DEPTH - 1);
+  wire hd_room = opt_aw_room[hd_port];
+  wire [GBEATS_W-1:0] sq_cycle = sq_active_q ? sq_cycle_q : {GBEATS_W{1'b0}};
+  wire [BYTES_W-1:0] sq_rest = sq_active_q ? sq_rest_q : hd_bytes;
+  wire [AXI_LEN_W-1:0] sq_wbeat = sq_active_q ? sq_wbeat_q : {AXI_LEN_W{1'b0}};
+  wire sq_last_cycle = (sq_cycle == hd_gbeats - 1'b1);
 
   wire sq_discard = !sq_active_q && hd_ready && hd_discard;
-  wire sq_start = !sq_active_q && hd_ready && !hd_discard && hd_room;
-  wire sq_beat = sq_active_q && !sq_state_step_q && out_credit;
+  wire sq_start = !sq_active_q && hd_ready && !hd_discard && hd_room && out_credit;
+  wire sq_beat = sq_start || (sq_active_q && !sq_state_step_q && out_credit);
   wire sq_state = sq_active_q && sq_state_step_q && out_credit && hd_room;
   wire sq_row_end = sq_beat && sq_last_cycle && !hd_adagrad;
-  wire sq_emit = sq_beat && (hd_fp32 || sq_cycle_q[0] || sq_last_cycle);
+  wire sq_emit = sq_beat && (hd_fp32 || sq_cycle[0] || sq_last_cycle);
 
   assign slot_pop = sq_discard || sq_row_end || sq_state;
 
@@ -370,25 +300,17 @@ module emb_opt_upd (
       sq_cycle_q      <= {GBEATS_W{1'b0}};
       sq_rest_q       <= {BYTES_W{1'b0}};
       sq_wbeat_q      <= {AXI_LEN_W{1'b0}};
-    end else begin
-      if (sq_start) begin
-        sq_active_q     <= 1'b1;
-        sq_state_step_q <= 1'b0;
-        sq_cycle_q      <= {GBEATS_W{1'b0}};
-        sq_rest_q       <= hd_bytes;
-        sq_wbeat_q      <= {AXI_LEN_W{1'b0}};
-      end else if (sq_row_end || sq_state) begin
-        sq_active_q <= 1'b0;
-      end else if (sq_beat) begin
-        sq_cycle_q <= sq_cycle_q + 1'b1;
-        if (sq_last_cycle) begin
-          sq_state_step_q <= 1'b1;
-        end
-        if (sq_emit) begin
-          sq_rest_q  <= sq_rest_q - BEAT_BYTES[BYTES_W-1:0];
-          sq_wbeat_q <= sq_wbeat_q + 1'b1;
-        end
+    end else if (sq_row_end || sq_state) begin
+      sq_active_q     <= 1'b0;
+      sq_state_step_q <= 1'b0;
+    end else if (sq_beat) begin
+      sq_active_q <= 1'b1;
+      sq_cycle_q  <= sq_cycle + 1'b1;
+      if (sq_last_cycle) begin
+        sq_state_step_q <= 1'b1;
       end
+      sq_rest_q  <= sq_emit ? sq_rest - BEAT_BYTES[BYTES_W-1:0] : sq_rest;
+      sq_wbeat_q <= sq_emit ? sq_wbeat + 1'b1 : sq_wbeat;
     end
   end
 
@@ -397,22 +319,22 @@ module emb_opt_upd (
     if (!rst_n) begin
       free_valid <= 1'b0;
       free_port  <= {PORT_W{1'b0}};
-      free_beats <= {GBEATS_W{1'b0}};
+      free_entry <= {ENTRY_W{1'b0}};
       done_valid <= 1'b0;
       done_entry <= {ENTRY_W{1'b0}};
     end else begin
       free_valid <= sq_discard || (sq_beat && sq_last_cycle);
       free_port  <= hd_port;
-      free_beats <= hd_gbeats;
+      free_entry <= hd_entry;
       done_valid <= sq_discard;
       done_entry <= hd_entry;
     end
   end
 
   // Buffer read addresses
-  wire [BUF_ADDR_W-1:0] rd_grad = hd_base + {{(BUF_ADDR_W - GBEATS_W) {1'b0}}, sq_cycle_q};
+  wire [BUF_ADDR_W-1:0] rd_grad = hd_base + {{(BUF_ADDR_W - GBEATS_W) {1'b0}}, sq_cycle};
   wire [BUF_ADDR_W-1:0] rd_row = hd_base + {{(BUF_ADDR_W - GBEATS_W) {1'b0}},
-      hd_fp32 ? sq_cycle_q : {1'b0, sq_cycle_q[GBEATS_W-1:1]}};
+      hd_fp32 ? sq_cycle : {1'b0, sq_cycle[GBEATS_W-1:1]}};
 
   always @(*) begin
     buf_rd_grad_addr = {NUM_PORTS{rd_grad}};
@@ -437,23 +359,32 @@ module emb_opt_upd (
   // Control of each cycle travels beside the datapath to the output register.
   localparam CTL_W = 1 + 1 + 1 + 1 + 1 + PORT_W + FMT_W + REM_W + BEAT_SHIFT + 32;
   reg [BEAT_LATENCY*CTL_W-1:0] bp_ctl_line;
-  wire [REM_W-1:0] sq_rem = (sq_rest_q >= BEAT_BYTES[BYTES_W-1:0]) ? BEAT_BYTES[REM_W-1:0]
-      : sq_rest_q[REM_W-1:0];
+  wire [REM_W-1:0] sq_rem = (sq_rest >= BEAT_BYTES[BYTES_W-1:0]) ? BEAT_BYTES[REM_W-1:0]
+      : sq_rest[REM_W-1:0];
   wire [BEAT_SHIFT-1:0] sq_shift = sq_state ? hd_state_addr[BEAT_SHIFT-1:0] : hd_offset;
   wire [REM_W-1:0] sq_bytes = sq_state ? 4 : sq_rem;
   wire sq_item = sq_beat || sq_state;
   // A row that crosses 4 KB ends its first burst early.
   wire sq_last = sq_state || (sq_beat && sq_last_cycle)
-      || (sq_beat && hd_split && (sq_wbeat_q == hd_beats_a - 1'b1));
-  wire [31:0] hd_coef = slot_coef_q[slot_head*32+:32];
-  wire [31:0] hd_state = slot_state_q[slot_head*32+:32];
+      || (sq_beat && hd_split && (sq_wbeat == hd_beats_a - 1'b1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bp_ctl_line <= {(BEAT_LATENCY * CTL_W) {1'b0}};
     end else begin
-      bp_ctl_line <= {bp_ctl_line[(BEAT_LATENCY-1)*CTL_W-1:0], sq_item, sq_emit || sq_state, sq_last,
-                      sq_state, sq_cycle_q[0], hd_port, hd_fmt, sq_bytes, sq_shift, hd_state};
+      bp_ctl_line <= {
+        bp_ctl_line[(BEAT_LATENCY-1)*CTL_W-1:0],
+        sq_item,
+        sq_emit || sq_state,
+        sq_last,
+        sq_state,
+        sq_cycle[0],
+        hd_port,
+        hd_fmt,
+        sq_bytes,
+        sq_shift,
+        hd_state
+      };
     end
   end
 
@@ -473,7 +404,7 @@ module emb_opt_upd (
   reg [31:0] bp_coef_s1;
   always @(posedge clk) begin
     bp_port_s1 <= hd_port;
-    bp_half_s1 <= sq_cycle_q[0];
+    bp_half_s1 <= sq_cycle[0];
     bp_fmt_s1  <= hd_fmt;
     bp_coef_s1 <= hd_coef;
   end
@@ -489,7 +420,7 @@ module emb_opt_upd (
 
   generate
     for (lane = 0; lane < LANES32; lane = lane + 1) begin : g_in
-      wire [15:0] half_word = bp_row_s1[(bp_half_s1 ? LANES32 + lane : lane)*16+:16];
+      wire [15:0] half_word = bp_row_s1[(bp_half_s1?LANES32+lane : lane)*16+:16];
       wire [31:0] from_fp16;
       wire [31:0] from_bf16;
       wire [31:0] from_fp32 = bp_row_s1[lane*32+:32];
@@ -598,15 +529,15 @@ module emb_opt_upd (
   wire [STRB_W-1:0] bp_strb = bp_ones << bp_shift_s7;
 
   // OUTPUT QUEUE
-  wire            out_valid;
+  wire out_valid;
   wire [OUTQ_W-1:0] out_entry;
-  wire            out_pop;
+  wire out_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   // The credit count keeps the queue from overflowing.
-  wire            out_in_ready;
+  wire out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PORT_W-1:0] out_port;
-  wire            out_last;
+  wire out_last;
   wire [STRB_W-1:0] out_strb;
   wire [DATA_W-1:0] out_data;
 

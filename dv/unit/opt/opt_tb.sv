@@ -1155,6 +1155,71 @@ module opt_tb;
     else $display("FAIL %s (%0d errors)", test_name, errors - start_errors);
   endtask
 
+
+  // LIFETIME PROBE
+  // Mean cycles from admission to each step of an entry, and why headers wait.
+  longint life_admit[64];
+  longint life_sum[8];
+  int life_rows;
+  int wait_cycles[8];
+  bit probe_on;
+
+  always @(posedge clk) begin
+    if (!rst_n || !probe_on) begin
+    end else begin
+      for (int e = 0; e < 64; e++) begin
+        if (dut.admit && dut.free_entry == e) life_admit[e] = cycle;
+      end
+      for (int p = 0; p < P; p++) begin
+        if (orq_valid[p] && orq_ready[p] && orq_row_first[p] && !orq_state[p])
+          life_sum[0] += cycle - life_admit[orq_entry[p*6+:6]];
+        if (opt_aw_push[p] && opt_aw_room[p] && opt_aw_addr[p*ADDR_W+:ADDR_W] == (entry_row_addr[opt_aw_entry[p*6+:6]] / BB) * BB)
+          life_sum[5] += cycle - life_admit[opt_aw_entry[p*6+:6]];
+      end
+      if (dut.sel_take) life_sum[4] += cycle - life_admit[dut.sel_entry];
+      if (dut.rel_take) begin
+        life_sum[6] += cycle - life_admit[dut.rel_entry];
+        life_rows++;
+      end
+      if (dut.hdr_valid_q && !dut.admit) begin
+        if (!dut.free_any) wait_cycles[0]++;
+        else if (!dut.hdr_buf_room) wait_cycles[2]++;
+        else if (!dut.hdr_req_room) wait_cycles[3]++;
+        else if (!dut.inv_room) wait_cycles[4]++;
+        else wait_cycles[5]++;
+      end
+      if (dut.admit && dut.hdr_park) wait_cycles[1]++;
+      if (!bop_valid) wait_cycles[6]++;
+      wait_cycles[7]++;
+    end
+  end
+
+  // Per-entry step times, from the entry flags
+  logic [63:0] row_seen_q, inv_seen_q, drained_seen_q;
+  always @(posedge clk) begin
+    if (rst_n && probe_on) begin
+      for (int e = 0; e < 64; e++) begin
+        if (dut.ent_row_q[e] && !row_seen_q[e] && dut.ent_valid_q[e]) life_sum[1] += cycle - life_admit[e];
+        if (dut.ent_inv_q[e] && !inv_seen_q[e] && dut.ent_valid_q[e]) life_sum[2] += cycle - life_admit[e];
+        if (dut.ent_drained_q[e] && !drained_seen_q[e] && dut.ent_valid_q[e]) life_sum[3] += cycle - life_admit[e];
+      end
+    end
+    row_seen_q <= dut.ent_row_q & dut.ent_valid_q;
+    inv_seen_q <= dut.ent_inv_q & dut.ent_valid_q;
+    drained_seen_q <= dut.ent_drained_q & dut.ent_valid_q;
+  end
+
+  function automatic void probe_report();
+    if (life_rows == 0) return;
+    $display("  lifetime mean cycles after admission: read %0.0f, row delivered %0.0f, invalidated %0.0f, fence passed %0.0f, update %0.0f, row AW %0.0f, released %0.0f (%0d rows)",
+             real'(life_sum[0]) / life_rows, real'(life_sum[1]) / life_rows, real'(life_sum[2]) / life_rows,
+             real'(life_sum[3]) / life_rows, real'(life_sum[4]) / life_rows, real'(life_sum[5]) / life_rows,
+             real'(life_sum[6]) / life_rows, life_rows);
+    $display("  header wait cycles: no entry %0d, buffer %0d, read queue %0d, invalidation queue %0d, other %0d; no input %0d of %0d; rows behind their predecessor %0d",
+             wait_cycles[0], wait_cycles[2], wait_cycles[3], wait_cycles[4], wait_cycles[5],
+             wait_cycles[6], wait_cycles[7], wait_cycles[1]);
+  endfunction
+
   // Row write beats per cycle against one port's rate.
   task automatic run_throughput(int adagrad);
     occ_t list[$];
@@ -1176,8 +1241,16 @@ module opt_tb;
     dispatch(1, adagrad, 0, jb.lr, jb.eps);
     repeat (30) @(posedge clk);
     #0.1;
+    for (int k = 0; k < 8; k++) begin
+      life_sum[k] = 0;
+      wait_cycles[k] = 0;
+    end
+    life_rows = 0;
+    probe_on = 1;
     send_rows(1, list, -1);
     wait_idle(400000);
+    probe_on = 0;
+    probe_report();
     check_rows(list);
     // State writes are not row beats.
     rate = real'(write_beats - (adagrad ? 600 : 0)) / real'(last_write_cycle - first_write_cycle + 1);
@@ -1296,8 +1369,9 @@ module opt_tb;
     errors++;
     $display("  hdr %0d admit %0d match %0d free %0d buf %0d req %0d inv %0d ready %0d valid %h done %h row %h inv %h drained %h",
              dut.hdr_valid_q, dut.admit, |dut.hdr_match, dut.free_any, dut.hdr_buf_room, dut.hdr_req_room,
-             dut.hdr_inv_room, dut.job_ready_q[dut.hdr_tag_q], dut.ent_valid_q, dut.ent_done_q, dut.ent_row_q, dut.ent_inv_q, dut.ent_drained_q);
-    $display("  sel %h slots %0d fence busy %0d", dut.sel_request, dut.u_upd.slot_count, dut.fn_busy_q);
+             dut.inv_room, dut.job_ready_q[dut.hdr_tag_q], dut.ent_valid_q, dut.ent_done_q, dut.ent_row_q, dut.ent_inv_q, dut.ent_drained_q);
+    $display("  sel %h slots %0d fence busy %0d grad %h order %h heads %h launch %h", dut.sel_request, dut.u_upd.slot_count,
+             dut.fn_busy_q, dut.ent_grad_q, dut.ord_valid, dut.ord_head, dut.ent_launch_q);
     $fatal(1, "watchdog");
   end
 
