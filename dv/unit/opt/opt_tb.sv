@@ -218,6 +218,8 @@ module opt_tb;
   int blat_min, blat_max;  // write response latency
   int orq_stall, aw_stall, w_stall, ev_stall;  // percent
   int fwd_rate;  // percent of cycles with a forward row per slice
+  int fwd_max;  // forward row delivery latency
+  int inv_max;  // invalidation response latency
 
   // MEMORY
   byte unsigned mem[longint];
@@ -333,7 +335,7 @@ module opt_tb;
       for (int p = 0; p < P; p++) begin
         if ($urandom_range(99) < fwd_rate) begin
           passed[p]++;
-          fwd_due[p].push_back(cycle + $urandom_range(200, 20));
+          fwd_due[p].push_back(cycle + $urandom_range(fwd_max, 20));
         end
         if (fwd_due[p].size() > 0 && fwd_due[p][0] <= cycle) begin
           void'(fwd_due[p].pop_front());
@@ -410,7 +412,7 @@ module opt_tb;
       if (inv_valid && !inv_valid_d) begin
         for (int p = 0; p < P; p++) begin
           inv_done_port[p] = 0;
-          inv_wait[p] = $urandom_range(6);
+          inv_wait[p] = $urandom_range(inv_max);
         end
       end
       if (inv_valid) begin
@@ -1292,6 +1294,8 @@ module opt_tb;
     w_stall = 20;
     ev_stall = 30;
     fwd_rate = 10;
+    fwd_max = 200;
+    inv_max = 6;
     err_resp = RESP_SLVERR;
 
     if (only == "" || only == "sgd") begin
@@ -1315,6 +1319,18 @@ module opt_tb;
     if (only == "" || only == "hazard") begin
       run_test("hazard", FMT_FP32, 64, 12, 1, 120, 6, 90, 1, 0, -1);
       run_test("hazard", FMT_FP16, 4, 8, 2, 100, 4, 90, 0, 1, -1);
+    end
+    // Invalidations and forward rows slower than the row reads, so the
+    // write waits for them.
+    if (only == "" || only == "order") begin
+      inv_max = 600;
+      run_test("slow_invalidation", FMT_FP32, 128, 300, 1, 60, 20, 30, 1, 0, -1);
+      inv_max = 6;
+      fwd_max = 1500;
+      fwd_rate = 3;
+      run_test("slow_forward_rows", FMT_FP32, 128, 300, 1, 60, 20, 30, 0, 0, -1);
+      fwd_max = 200;
+      fwd_rate = 10;
     end
     if (only == "" || only == "errors") begin
       run_test("read_error_row", FMT_FP32, 128, 300, 1, 60, 20, 0, 1, 0, -1);
