@@ -1300,7 +1300,8 @@ module emb_opt (
   );
 
   assign {ev_code, ev_tag, ev_ring, ev_bag, ev_pos, ev_fault} = evq_data;
-  assign ev_zero = 1'b0;
+  // Only a read error under the zero policy goes without the fault bit.
+  assign ev_zero = !ev_fault;
 
   // TAG BUSY
   // Rows count from admission to release, and records until they leave.

@@ -529,32 +529,56 @@ module emb_opt_upd (
   wire [STRB_W-1:0] bp_strb = bp_ones << bp_shift_s7;
 
   // OUTPUT QUEUE
-  wire out_valid;
-  wire [OUTQ_W-1:0] out_entry;
+  // The words sit in a RAM whose read runs one word ahead, the read address
+  // moving on in the cycle of a pop. A word written in the cycle of its read
+  // is not seen yet, so the head then waits one more cycle. The credit count
+  // keeps the queue from overflowing.
+  reg [OUTQ_ADDR_W-1:0] out_wr_ptr_q;
+  reg [OUTQ_ADDR_W-1:0] out_rd_ptr_q;
+  reg [OUTQ_ADDR_W:0] out_count_q;
+  reg out_fresh_q;
+  wire out_push = bp_item_s7 && bp_emit_s7;
   wire out_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The credit count keeps the queue from overflowing.
-  wire out_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [OUTQ_ADDR_W-1:0] out_rd_addr = out_pop ? out_rd_ptr_q + 1'b1 : out_rd_ptr_q;
+  wire out_valid = (out_count_q != {(OUTQ_ADDR_W + 1) {1'b0}}) && out_fresh_q;
+  wire [OUTQ_W-1:0] out_entry;
   wire [PORT_W-1:0] out_port;
   wire out_last;
   wire [STRB_W-1:0] out_strb;
   wire [DATA_W-1:0] out_data;
 
-  emb_fifo #(
+  assign out_level = out_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_wr_ptr_q <= {OUTQ_ADDR_W{1'b0}};
+      out_rd_ptr_q <= {OUTQ_ADDR_W{1'b0}};
+      out_count_q  <= {(OUTQ_ADDR_W + 1) {1'b0}};
+      out_fresh_q  <= 1'b0;
+    end else begin
+      if (out_push) begin
+        out_wr_ptr_q <= out_wr_ptr_q + 1'b1;
+      end
+      if (out_pop) begin
+        out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
+      end
+      out_count_q <= out_count_q + {{OUTQ_ADDR_W{1'b0}}, out_push} - {{OUTQ_ADDR_W{1'b0}}, out_pop};
+      out_fresh_q <= !(out_push && (out_wr_ptr_q == out_rd_addr));
+    end
+  end
+
+  emb_ram_1r1w #(
       .WIDTH (OUTQ_W),
       .DEPTH (OUTQ_DEPTH),
       .ADDR_W(OUTQ_ADDR_W)
   ) u_out_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (bp_item_s7 && bp_emit_s7),
-      .in_ready (out_in_ready),
-      .in_data  ({bp_port_s7, bp_last_s7, bp_strb, bp_data}),
-      .out_valid(out_valid),
-      .out_ready(out_pop),
-      .out_data (out_entry),
-      .level    (out_level)
+      .clk    (clk),
+      .wr_en  (out_push),
+      .wr_addr(out_wr_ptr_q),
+      .wr_data({bp_port_s7, bp_last_s7, bp_strb, bp_data}),
+      .rd_en  (1'b1),
+      .rd_addr(out_rd_addr),
+      .rd_data(out_entry)
   );
 
   assign {out_port, out_last, out_strb, out_data} = out_entry;

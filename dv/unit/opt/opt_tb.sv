@@ -319,6 +319,7 @@ module opt_tb;
     int bag;
     int pos;
     int fault;
+    int zero;
   } event_t;
   event_t events[$];
 
@@ -687,6 +688,7 @@ module opt_tb;
       ev.bag = int'(ev_bag);
       ev.pos = int'(ev_pos);
       ev.fault = int'(ev_fault);
+      ev.zero = int'(ev_zero);
       events.push_back(ev);
       // A fault other than a write error cuts the job.
       if (ev_fault && ev_code != ERR_WRITE) begin
@@ -1037,6 +1039,11 @@ module opt_tb;
           if (events[i].fault != (code == ERR_WRITE ? 1 : jobs[all[k].tag].policy)) begin
             errors++;
             $display("ERROR %s: record of row %0d has fault %0d", test_name, all[k].row, events[i].fault);
+          end
+          // A failed read under the zero policy counts the row as replaced by zeros.
+          if (events[i].zero != (code != ERR_WRITE && jobs[all[k].tag].policy == 0)) begin
+            errors++;
+            $display("ERROR %s: record of row %0d has zero %0d", test_name, all[k].row, events[i].zero);
           end
         end
       end
