@@ -2,9 +2,13 @@
 +incdir+rtl/build/large
 rtl/common/emb_ram_1p.v
 rtl/common/emb_ram_1r1w.v
+rtl/common/emb_ram_1p_tiles.v
+rtl/common/emb_ram_1r1w_tiles.v
 rtl/common/emb_fifo.v
 rtl/common/emb_rst_sync.v
 rtl/common/emb_rr_arb.v
+rtl/common/emb_crd_ret.v
+rtl/common/emb_crd_issue.v
 rtl/fp/emb_bf16_to_fp32.v
 rtl/fp/emb_fp16_to_fp32.v
 rtl/fp/emb_fp32_add.v
@@ -39,6 +43,9 @@ rtl/units/emb_idx_offs.v
 rtl/units/emb_idx_ret.v
 rtl/units/emb_idx_row.v
 rtl/units/emb_idx_sbuf.v
+rtl/units/emb_opt.v
+rtl/units/emb_opt_rd.v
+rtl/units/emb_opt_upd.v
 rtl/units/emb_out.v
 rtl/units/emb_fence.v
 rtl/units/emb_out_wr.v

@@ -88,6 +88,10 @@ localparam RC_VT           = NUM_TABLES * VERSIONS;
 localparam RC_VT_W         = TABLE_W + VER_W;
 localparam FNC_CNT_W       = 16;
 
+// OPTIMIZER READS THROUGH THE SLICES
+localparam ORQ_ENTRY_W     = 6;       // hazard table entry
+localparam ORQ_DEPTH       = 2;       // slice intake of optimizer pieces
+
 // OUTPUT BUFFER
 localparam OUT_WORDS       = 512;     // 512-bit words
 localparam OUT_ADDR_W      = 9;
@@ -279,7 +283,7 @@ localparam REG_CACHE_CNT   = 16'h00C0;    // + 0x10 x slice: hits, misses, merge
 
 // BACKWARD DISPATCH
 // 0 completes every backward command as UNSUPPORTED at dispatch, 1 dispatches it.
-localparam BWD_DISPATCH    = 0;
+localparam BWD_DISPATCH    = 1;
 
 // BACKWARD PATH
 localparam BXP_CTRL_ID_BASE = 48;     // control IDs 48..55, backward expander

@@ -94,6 +94,30 @@ module emb_slice (
     rc_misses,
     rc_merges,
     rc_bypass,
+    orq_valid,
+    orq_ready,
+    orq_addr,
+    orq_beats,
+    orq_row_first,
+    orq_row_last,
+    orq_tag,
+    orq_entry,
+    orq_state,
+    odl_valid,
+    odl_data,
+    odl_entry,
+    odl_state,
+    odl_first,
+    odl_last,
+    odl_offset,
+    odl_resp,
+    odl_cut,
+    odl_tag,
+    wfn_set_valid,
+    wfn_set_entry,
+    wfn_set_addr,
+    wfn_clr_valid,
+    wfn_clr_entry,
     fnc_passed,
     fnc_delivered
 );
@@ -217,7 +241,33 @@ module emb_slice (
   output wire [31:0] rc_merges;
   output wire [31:0] rc_bypass;
 
-  // ROW FENCE COUNTERS
+  // OPTIMIZER READS
+  input wire orq_valid;
+  output wire orq_ready;
+  input wire [ADDR_W-1:0] orq_addr;
+  input wire [PIECE_BEATS_W-1:0] orq_beats;
+  input wire orq_row_first;
+  input wire orq_row_last;
+  input wire [TAG_W-1:0] orq_tag;
+  input wire [ORQ_ENTRY_W-1:0] orq_entry;
+  input wire orq_state;
+  output wire odl_valid;
+  output wire [DATA_W-1:0] odl_data;
+  output wire [ORQ_ENTRY_W-1:0] odl_entry;
+  output wire odl_state;
+  output wire odl_first;
+  output wire odl_last;
+  output wire [5:0] odl_offset;
+  output wire [1:0] odl_resp;
+  output wire odl_cut;
+  output wire [TAG_W-1:0] odl_tag;
+
+  // ROW FENCE
+  input wire wfn_set_valid;
+  input wire [ORQ_ENTRY_W-1:0] wfn_set_entry;
+  input wire [ADDR_W-1:0] wfn_set_addr;
+  input wire wfn_clr_valid;
+  input wire [ORQ_ENTRY_W-1:0] wfn_clr_entry;
   output wire [FNC_CNT_W-1:0] fnc_passed;
   output wire [FNC_CNT_W-1:0] fnc_delivered;
 
@@ -236,6 +286,9 @@ module emb_slice (
   wire [31:0] alc_weight;
   wire [POS_W-1:0] alc_pos;
   wire [BFLAG_W-1:0] alc_flags;
+  wire alc_opt;
+  wire [ORQ_ENTRY_W-1:0] alc_entry;
+  wire alc_state;
   wire [ROB_ADDR_W-1:0] alc_start;
   wire [ROW_W-1:0] alc_row;
   wire [FREE_W-1:0] rob_free_beats;
@@ -264,6 +317,7 @@ module emb_slice (
   wire [TABLE_W-1:0] lkp_table;
   wire [VER_W-1:0] lkp_version;
   wire [CLASS_W-1:0] lkp_class;
+  wire lkp_nocache;
   wire iss_valid;
   wire iss_pop;
   wire [ADDR_W-1:0] iss_addr;
@@ -288,13 +342,11 @@ module emb_slice (
   wire [DATA_W-1:0] cwr_data;
   wire [1:0] cwr_resp;
 
-  // ROW FENCE
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The fence that reads the check is not built yet.
+  // ROW FENCE CHECK
   wire fnc_check_valid;
   wire [ADDR_W-1:0] fnc_check_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire fnc_stall = 1'b0;
+  wire fnc_stall;
+
 
   // DELIVERY
   wire dlv_valid;
@@ -367,6 +419,15 @@ module emb_slice (
       .sreq_version   (sreq_version),
       .sreq_class     (sreq_class),
       .slc_free_beats (slc_free_beats),
+      .orq_valid      (orq_valid),
+      .orq_ready      (orq_ready),
+      .orq_addr       (orq_addr),
+      .orq_beats      (orq_beats),
+      .orq_row_first  (orq_row_first),
+      .orq_row_last   (orq_row_last),
+      .orq_tag        (orq_tag),
+      .orq_entry      (orq_entry),
+      .orq_state      (orq_state),
       .cq_cancel      (cq_cancel),
       .cq_cancel_abort(cq_cancel_abort),
       .rd_tag_busy    (rd_tag_busy),
@@ -411,6 +472,9 @@ module emb_slice (
       .alc_weight     (alc_weight),
       .alc_pos        (alc_pos),
       .alc_flags      (alc_flags),
+      .alc_opt        (alc_opt),
+      .alc_entry      (alc_entry),
+      .alc_state      (alc_state),
       .alc_start      (alc_start),
       .alc_row        (alc_row),
       .rob_free_beats (rob_free_beats),
@@ -437,6 +501,7 @@ module emb_slice (
       .lkp_table      (lkp_table),
       .lkp_version    (lkp_version),
       .lkp_class      (lkp_class),
+      .lkp_nocache    (lkp_nocache),
       .iss_valid      (iss_valid),
       .iss_pop        (iss_pop),
       .iss_addr       (iss_addr),
@@ -467,6 +532,20 @@ module emb_slice (
       .fnc_delivered  (fnc_delivered)
   );
 
+  // ROW FENCE
+  emb_fence u_fence (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wfn_set_valid  (wfn_set_valid),
+      .wfn_set_entry  (wfn_set_entry),
+      .wfn_set_addr   (wfn_set_addr),
+      .wfn_clr_valid  (wfn_clr_valid),
+      .wfn_clr_entry  (wfn_clr_entry),
+      .fnc_check_valid(fnc_check_valid),
+      .fnc_check_addr (fnc_check_addr),
+      .fnc_stall      (fnc_stall)
+  );
+
   // ROW CACHE
   emb_rc #(
       .ROW_W(ROW_W)
@@ -483,6 +562,7 @@ module emb_slice (
       .lkp_table        (lkp_table),
       .lkp_version      (lkp_version),
       .lkp_class        (lkp_class),
+      .lkp_nocache      (lkp_nocache),
       .iss_valid        (iss_valid),
       .iss_pop          (iss_pop),
       .iss_addr         (iss_addr),
@@ -558,6 +638,9 @@ module emb_slice (
       .alc_weight    (alc_weight),
       .alc_pos       (alc_pos),
       .alc_flags     (alc_flags),
+      .alc_opt       (alc_opt),
+      .alc_entry     (alc_entry),
+      .alc_state     (alc_state),
       .alc_start     (alc_start),
       .alc_row       (alc_row),
       .rob_free_beats(rob_free_beats),
@@ -596,6 +679,16 @@ module emb_slice (
       .dlv_dim       (dlv_dim),
       .dlv_pool      (dlv_pool),
       .dlv_ofmt      (dlv_ofmt),
+      .odl_valid     (odl_valid),
+      .odl_data      (odl_data),
+      .odl_entry     (odl_entry),
+      .odl_state     (odl_state),
+      .odl_first     (odl_first),
+      .odl_last      (odl_last),
+      .odl_offset    (odl_offset),
+      .odl_resp      (odl_resp),
+      .odl_cut       (odl_cut),
+      .odl_tag       (odl_tag),
       .ev_valid      (ev_valid),
       .ev_ready      (ev_ready),
       .ev_code       (ev_code),
