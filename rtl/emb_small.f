@@ -46,6 +46,7 @@ rtl/units/emb_idx_sbuf.v
 rtl/units/emb_opt.v
 rtl/units/emb_opt_rd.v
 rtl/units/emb_opt_upd.v
+rtl/units/emb_opt_step.v
 rtl/units/emb_out.v
 rtl/units/emb_fence.v
 rtl/units/emb_out_wr.v
