@@ -218,6 +218,8 @@ module opt_tb;
   int blat_min, blat_max;  // write response latency
   int orq_stall, aw_stall, w_stall, ev_stall;  // percent
   int fwd_rate;  // percent of cycles with a forward row per slice
+  int fwd_max;  // forward row delivery latency
+  int inv_max;  // invalidation response latency
 
   // MEMORY
   byte unsigned mem[longint];
@@ -317,6 +319,7 @@ module opt_tb;
     int bag;
     int pos;
     int fault;
+    int zero;
   } event_t;
   event_t events[$];
 
@@ -333,7 +336,7 @@ module opt_tb;
       for (int p = 0; p < P; p++) begin
         if ($urandom_range(99) < fwd_rate) begin
           passed[p]++;
-          fwd_due[p].push_back(cycle + $urandom_range(200, 20));
+          fwd_due[p].push_back(cycle + $urandom_range(fwd_max, 20));
         end
         if (fwd_due[p].size() > 0 && fwd_due[p][0] <= cycle) begin
           void'(fwd_due[p].pop_front());
@@ -410,7 +413,7 @@ module opt_tb;
       if (inv_valid && !inv_valid_d) begin
         for (int p = 0; p < P; p++) begin
           inv_done_port[p] = 0;
-          inv_wait[p] = $urandom_range(6);
+          inv_wait[p] = $urandom_range(inv_max);
         end
       end
       if (inv_valid) begin
@@ -685,6 +688,7 @@ module opt_tb;
       ev.bag = int'(ev_bag);
       ev.pos = int'(ev_pos);
       ev.fault = int'(ev_fault);
+      ev.zero = int'(ev_zero);
       events.push_back(ev);
       // A fault other than a write error cuts the job.
       if (ev_fault && ev_code != ERR_WRITE) begin
@@ -1036,6 +1040,11 @@ module opt_tb;
             errors++;
             $display("ERROR %s: record of row %0d has fault %0d", test_name, all[k].row, events[i].fault);
           end
+          // A failed read under the zero policy counts the row as replaced by zeros.
+          if (events[i].zero != (code != ERR_WRITE && jobs[all[k].tag].policy == 0)) begin
+            errors++;
+            $display("ERROR %s: record of row %0d has zero %0d", test_name, all[k].row, events[i].zero);
+          end
         end
       end
       if (!found) begin
@@ -1155,6 +1164,71 @@ module opt_tb;
     else $display("FAIL %s (%0d errors)", test_name, errors - start_errors);
   endtask
 
+
+  // LIFETIME PROBE
+  // Mean cycles from admission to each step of an entry, and why headers wait.
+  longint life_admit[64];
+  longint life_sum[8];
+  int life_rows;
+  int wait_cycles[8];
+  bit probe_on;
+
+  always @(posedge clk) begin
+    if (!rst_n || !probe_on) begin
+    end else begin
+      for (int e = 0; e < 64; e++) begin
+        if (dut.admit && dut.free_entry == e) life_admit[e] = cycle;
+      end
+      for (int p = 0; p < P; p++) begin
+        if (orq_valid[p] && orq_ready[p] && orq_row_first[p] && !orq_state[p])
+          life_sum[0] += cycle - life_admit[orq_entry[p*6+:6]];
+        if (opt_aw_push[p] && opt_aw_room[p] && opt_aw_addr[p*ADDR_W+:ADDR_W] == (entry_row_addr[opt_aw_entry[p*6+:6]] / BB) * BB)
+          life_sum[5] += cycle - life_admit[opt_aw_entry[p*6+:6]];
+      end
+      if (dut.sel_take) life_sum[4] += cycle - life_admit[dut.sel_entry];
+      if (dut.rel_take) begin
+        life_sum[6] += cycle - life_admit[dut.rel_entry];
+        life_rows++;
+      end
+      if (dut.hdr_valid_q && !dut.admit) begin
+        if (!dut.free_any) wait_cycles[0]++;
+        else if (!dut.hdr_buf_room) wait_cycles[2]++;
+        else if (!dut.hdr_req_room) wait_cycles[3]++;
+        else if (!dut.inv_room) wait_cycles[4]++;
+        else wait_cycles[5]++;
+      end
+      if (dut.admit && dut.hdr_park) wait_cycles[1]++;
+      if (!bop_valid) wait_cycles[6]++;
+      wait_cycles[7]++;
+    end
+  end
+
+  // Per-entry step times, from the entry flags
+  logic [63:0] row_seen_q, inv_seen_q, drained_seen_q;
+  always @(posedge clk) begin
+    if (rst_n && probe_on) begin
+      for (int e = 0; e < 64; e++) begin
+        if (dut.ent_row_q[e] && !row_seen_q[e] && dut.ent_valid_q[e]) life_sum[1] += cycle - life_admit[e];
+        if (dut.ent_inv_q[e] && !inv_seen_q[e] && dut.ent_valid_q[e]) life_sum[2] += cycle - life_admit[e];
+        if (dut.ent_drained_q[e] && !drained_seen_q[e] && dut.ent_valid_q[e]) life_sum[3] += cycle - life_admit[e];
+      end
+    end
+    row_seen_q <= dut.ent_row_q & dut.ent_valid_q;
+    inv_seen_q <= dut.ent_inv_q & dut.ent_valid_q;
+    drained_seen_q <= dut.ent_drained_q & dut.ent_valid_q;
+  end
+
+  function automatic void probe_report();
+    if (life_rows == 0) return;
+    $display("  lifetime mean cycles after admission: read %0.0f, row delivered %0.0f, invalidated %0.0f, fence passed %0.0f, update %0.0f, row AW %0.0f, released %0.0f (%0d rows)",
+             real'(life_sum[0]) / life_rows, real'(life_sum[1]) / life_rows, real'(life_sum[2]) / life_rows,
+             real'(life_sum[3]) / life_rows, real'(life_sum[4]) / life_rows, real'(life_sum[5]) / life_rows,
+             real'(life_sum[6]) / life_rows, life_rows);
+    $display("  header wait cycles: no entry %0d, buffer %0d, read queue %0d, invalidation queue %0d, other %0d; no input %0d of %0d; rows behind their predecessor %0d",
+             wait_cycles[0], wait_cycles[2], wait_cycles[3], wait_cycles[4], wait_cycles[5],
+             wait_cycles[6], wait_cycles[7], wait_cycles[1]);
+  endfunction
+
   // Row write beats per cycle against one port's rate.
   task automatic run_throughput(int adagrad);
     occ_t list[$];
@@ -1176,8 +1250,16 @@ module opt_tb;
     dispatch(1, adagrad, 0, jb.lr, jb.eps);
     repeat (30) @(posedge clk);
     #0.1;
+    for (int k = 0; k < 8; k++) begin
+      life_sum[k] = 0;
+      wait_cycles[k] = 0;
+    end
+    life_rows = 0;
+    probe_on = 1;
     send_rows(1, list, -1);
     wait_idle(400000);
+    probe_on = 0;
+    probe_report();
     check_rows(list);
     // State writes are not row beats.
     rate = real'(write_beats - (adagrad ? 600 : 0)) / real'(last_write_cycle - first_write_cycle + 1);
@@ -1219,6 +1301,8 @@ module opt_tb;
     w_stall = 20;
     ev_stall = 30;
     fwd_rate = 10;
+    fwd_max = 200;
+    inv_max = 6;
     err_resp = RESP_SLVERR;
 
     if (only == "" || only == "sgd") begin
@@ -1242,6 +1326,18 @@ module opt_tb;
     if (only == "" || only == "hazard") begin
       run_test("hazard", FMT_FP32, 64, 12, 1, 120, 6, 90, 1, 0, -1);
       run_test("hazard", FMT_FP16, 4, 8, 2, 100, 4, 90, 0, 1, -1);
+    end
+    // Invalidations and forward rows slower than the row reads, so the
+    // write waits for them.
+    if (only == "" || only == "order") begin
+      inv_max = 600;
+      run_test("slow_invalidation", FMT_FP32, 128, 300, 1, 60, 20, 30, 1, 0, -1);
+      inv_max = 6;
+      fwd_max = 1500;
+      fwd_rate = 3;
+      run_test("slow_forward_rows", FMT_FP32, 128, 300, 1, 60, 20, 30, 0, 0, -1);
+      fwd_max = 200;
+      fwd_rate = 10;
     end
     if (only == "" || only == "errors") begin
       run_test("read_error_row", FMT_FP32, 128, 300, 1, 60, 20, 0, 1, 0, -1);
@@ -1296,8 +1392,9 @@ module opt_tb;
     errors++;
     $display("  hdr %0d admit %0d match %0d free %0d buf %0d req %0d inv %0d ready %0d valid %h done %h row %h inv %h drained %h",
              dut.hdr_valid_q, dut.admit, |dut.hdr_match, dut.free_any, dut.hdr_buf_room, dut.hdr_req_room,
-             dut.hdr_inv_room, dut.job_ready_q[dut.hdr_tag_q], dut.ent_valid_q, dut.ent_done_q, dut.ent_row_q, dut.ent_inv_q, dut.ent_drained_q);
-    $display("  sel %h slots %0d fence busy %0d", dut.sel_request, dut.u_upd.slot_count, dut.fn_busy_q);
+             dut.inv_room, dut.job_ready_q[dut.hdr_tag_q], dut.ent_valid_q, dut.ent_done_q, dut.ent_row_q, dut.ent_inv_q, dut.ent_drained_q);
+    $display("  sel %h slots %0d fence busy %0d grad %h order %h heads %h launch %h", dut.sel_request, dut.u_upd.slot_count,
+             dut.fn_busy_q, dut.ent_grad_q, dut.ord_valid, dut.ord_head, dut.ent_launch_q);
     $fatal(1, "watchdog");
   end
 
