@@ -140,7 +140,9 @@ def main():
     parser.add_argument("--build", default="both", choices=["large", "small", "both"])
     parser.add_argument("--list", default="dv/tests/tests.list")
     parser.add_argument("--known", default="dv/tests/known_issues.list")
-    parser.add_argument("--only", default=None, help="run only this test name")
+    parser.add_argument("--only", default=None, help="run only these test names, comma separated")
+    parser.add_argument("--strict", action="store_true",
+                        help="a listed known issue that fails counts as a failure")
     parser.add_argument("--seed", type=int, default=None)
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--no-sva", action="store_true", help="leave out the bound unit checkers")
@@ -149,11 +151,15 @@ def main():
     args = parser.parse_args()
 
     runs = read_list(os.path.join(ROOT, args.list))
-    known = read_known(os.path.join(ROOT, args.known))
+    known = {} if args.strict else read_known(os.path.join(ROOT, args.known))
     builds = ["large", "small"] if args.build == "both" else [args.build]
     runs = [r for r in runs if r[1] in builds]
     if args.only:
-        runs = [r for r in runs if r[0] == args.only]
+        names = set(args.only.split(","))
+        missing = names - {r[0] for r in runs}
+        if missing:
+            sys.exit(f"not in {args.list} for this build: {', '.join(sorted(missing))}")
+        runs = [r for r in runs if r[0] in names]
     if args.seed is not None:
         runs = [r for r in runs if r[2] == args.seed]
 

@@ -1806,6 +1806,7 @@ typedef struct {
 typedef struct {
   bent_t *row, *state;
   int v_before, s_before, v_count;
+  int in_open; /* its last update is in the segment open at an index fault */
 } btouch_t;
 
 typedef struct {
@@ -1822,6 +1823,7 @@ struct bwd_job {
   uint32_t lr, eps;
   int reject;
   int stop_code, ctrl_code, row_fault, write_err, oor, zero_upd, segments, updates;
+  int flushing_open;
   btouch_t *t;
   int nt, tcap;
 };
@@ -2019,6 +2021,7 @@ static btouch_t *bwd_touch(bjob_t *x, bent_t *row, bent_t *state)
   t->v_before = row->nver - 1;
   t->s_before = state ? state->nver - 1 : 0;
   t->v_count = 0;
+  t->in_open = 0;
   row->last_job = x;
   row->last_touch = x->nt++;
   return t;
@@ -2038,6 +2041,7 @@ static void bwd_apply(bjob_t *x, const bupd_t *u)
   if (x->opt) se = bent_find(sa, 1, 4, 0, x->table);
   t = bwd_touch(x, re, se);
   t->v_count++;
+  t->in_open = x->flushing_open;
   x->updates++;
   rr = rule_resp(ra, ra + (uint64_t)d->row_bytes, 0);
   sr = x->opt ? rule_resp(sa, sa + 4, 0) : 0;
@@ -2190,9 +2194,12 @@ static void bwd_plan(bjob_t *x)
   }
   if (x->ctrl_code) add_event(x->j, x->ctrl_code, 0, 0, 0, 1);
 
-  /* A cut job may or may not flush its open segment, so it is planned as flushed and the
-     record check accepts any prefix of each row's updates. */
+  /* The last segment is planned as flushed. Rows of a cut job may stop at any whole prefix of
+     their updates, except that a segment still open at an index fault is never written: nothing
+     after the faulting index can close it. */
+  x->flushing_open = x->stop_code == ST_INDEX_FAULT;
   bseg_flush(x, &seg);
+  x->flushing_open = 0;
   for (i = 0; i < cap; i++) free(seg.u[i].g);
   free(seg.u);
   free(seg.slot);
@@ -2317,10 +2324,10 @@ static void bwd_check_cut(bjob_t *x)
   }
   for (i = 0; i < x->nt && bad < 5; i++) {
     btouch_t *t = &x->t[i];
-    int found = -1, row_any = 0;
+    int found = -1, row_any = 0, last = t->v_count - t->in_open;
     mem_read(t->row->addr, t->row->nbytes, got);
     if (t->state) mem_read(t->state->addr, 4, sgot);
-    for (p = 0; p <= t->v_count; p++) {
+    for (p = 0; p <= last; p++) {
       int rm = !memcmp(got, t->row->ver[t->v_before + p], (size_t)t->row->nbytes);
       int sm = !t->state || !memcmp(sgot, t->state->ver[t->s_before + p], 4);
       row_any |= rm;
@@ -2334,7 +2341,9 @@ static void bwd_check_cut(bjob_t *x)
       failf("ring %d cmd %d (%s): table %d row at 0x%llx %s", j->ring, j->k, status_name[j->status],
             x->table, (long long)t->row->addr,
             row_any ? "and its state word were left by different numbers of updates"
-                    : "matches no whole prefix of its updates");
+            : t->in_open && !memcmp(got, t->row->ver[t->v_before + t->v_count], (size_t)t->row->nbytes)
+                ? "was updated from the segment open at the index fault"
+                : "matches no whole prefix of its updates");
       continue;
     }
     if (found != t->v_count) {

@@ -78,9 +78,26 @@
     bwd_table(0, FMT_FP32, 128, 4000, 0);
     bwd_table(1, FMT_FP32, 128, 4000, 0);
     bwd_table(2, FMT_BF16, 4, 20000, 0);
+    bwd_table(3, FMT_FP32, 1024, 64, 0);
     ring_cfg(0, 5, 1);
     ring_cfg(1, 5, 1);
     commit();
+
+    // A full segment still takes duplicates of its own rows, and only a new distinct row closes it.
+    // Rows 0 to 15 fill a dimension-1,024 segment, row 3 joins it, row 16 opens the next one.
+    begin
+      int order[20] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 3, 16, 3, 17};
+      for (int opt = 0; opt < 2; opt++) begin
+        js_bwd(3, 5, 4, 4, opt);
+        for (int i = 0; i < 20; i++) emb_js_force(i, order[i]);
+        submit_k(0, k);
+        wait_job(0, k, 100000);
+        segs = emb_bwd_segments(0, k);
+        if (segs != 2 || emb_bwd_updates(0, k) != 19)
+          fail($sformatf("full segment case planned as %0d segments and %0d updates", segs,
+                         emb_bwd_updates(0, k)));
+      end
+    end
 
     // unique rows within one segment, combined as the whole batch
     js_bwd(0, 16, 6, 10, 0);
@@ -240,6 +257,7 @@
     set_fast();
     bwd_table(0, FMT_FP16, 64, 300, 0);
     bwd_table(1, FMT_FP32, 64, 300, 1);
+    bwd_table(2, FMT_FP32, 1024, 300, 1);
     ring_cfg(0, 5, 1);
     commit();
 
@@ -255,13 +273,33 @@
       expect_status(0, k, ST_OK, "out-of-range index, zero policy");
     end
 
-    // fault policy: the job faults, rows written before stay whole
+    // mean pooling counts the out-of-range index in n
+    js_bwd(0, 8, 2, 8, 1);
+    emb_js_set("pool", POOL_MEAN);
+    emb_js_set("idx_hi", 50);
+    emb_js_set("oor_pct", 15);
+    submit_k(0, k);
+    wait_job(0, k, 100000);
+    expect_status(0, k, ST_OK, "out-of-range index under mean pooling");
+
+    // fault policy: the job faults inside its only segment, so no row is updated
     js_bwd(1, 16, 4, 4, 1);
     emb_js_set("idx_hi", 50);
     emb_js_force(37, 300);
     submit_k(0, k);
     wait_job(0, k, 100000);
     expect_status(0, k, ST_INDEX_FAULT, "out-of-range index, fault policy");
+
+    // fault in the third segment: rows of the first two are updated whole or not at all, the third
+    // is never written
+    js_bwd(2, 12, 4, 4, 0);
+    emb_js_set("idx_hi", 300);
+    emb_js_force(44, -1);
+    submit_k(0, k);
+    wait_job(0, k, 100000);
+    expect_status(0, k, ST_INDEX_FAULT, "out-of-range index in a later segment");
+    if (emb_bwd_segments(0, k) < 3)
+      fail($sformatf("late fault planned with %0d segments", emb_bwd_segments(0, k)));
 
     // the table takes further jobs
     js_bwd(1, 4, 2, 4, 1);
