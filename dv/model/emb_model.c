@@ -2269,12 +2269,10 @@ static void bwd_submit(job_t *j)
 
   /* dispatch checks in order, output format and flag 3 mean nothing here */
   if (x->table >= num_tables || !d->valid) bad = 1 << ST_BAD_TABLE;
-  else if (x->offs % x->isize || x->idx % x->isize ||
-           (x->pool == POOL_WSUM && (!x->wflag || x->wgt % 4)))
-    bad = 1 << ST_BAD_COMMAND;
   else if (d->fmt >= FMT_INT8 || x->pool == POOL_MAX) bad = 1 << ST_UNSUPPORTED;
-  else if (x->grad % 64 || x->gstride % 64 || x->gstride < 4 * (uint64_t)d->dim ||
-           (x->opt && x->state % 4))
+  else if (x->offs % x->isize || x->idx % x->isize ||
+           (x->pool == POOL_WSUM && (!x->wflag || x->wgt % 4)) || x->grad % 64 ||
+           x->gstride % 64 || x->gstride < 4 * (uint64_t)d->dim || (x->opt && x->state % 4))
     bad = 1 << ST_BAD_COMMAND;
   x->reject = bad;
   if (bad) return;

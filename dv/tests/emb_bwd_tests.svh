@@ -207,6 +207,20 @@
       wait_job(0, k, 20000);
       expect_status(0, k, ST_BAD_COMMAND, $sformatf("misplaced field %0d", m));
     end
+
+    // two rules broken at once, the format and pooling check comes first
+    js_bwd(1, 2, 1, 4, 0);
+    emb_js_set("misalign", 2);
+    submit_k(0, k);
+    wait_job(0, k, 20000);
+    expect_status(0, k, ST_UNSUPPORTED, "INT8 table with a misaligned index address");
+    js_bwd(0, 2, 1, 4, 0);
+    emb_js_set("pool", POOL_MAX);
+    emb_js_set("misalign", 4);
+    submit_k(0, k);
+    wait_job(0, k, 20000);
+    expect_status(0, k, ST_UNSUPPORTED, "max pooling with a short gradient stride");
+
     js_bwd(0, 4, 1, 4, 1);
     submit_k(0, k);
     wait_job(0, k, 50000);
