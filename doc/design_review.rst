@@ -26,10 +26,11 @@ exist yet is marked as not yet written.
        in flight at any time since its read was issued (a per-version
        backward generation stamped on the MSHR). Misses on a version with a
        backward job in flight neither allocate nor merge.
-     - The cache side only: ``make test-unit-rc`` (generation changes while
-       fills are outstanding) and the life-cycle model of ``make model``.
-       The top-level test with backward writes is not yet written, because
-       the backward units are not connected
+     - ``bwd_fwd_barrier`` (cached rows updated while forward misses on
+       them are issued and the write beats land one every eight cycles,
+       then a barrier job that must read the updated rows),
+       ``make test-unit-rc`` (generation changes while fills are
+       outstanding) and the life-cycle model of ``make model``
    * - R2
      - An aborted job retires while its miss fill is still in memory. Its
        version slot dies, is swept and reused, and the late fill installs
@@ -67,11 +68,12 @@ exist yet is marked as not yet written.
      - A hazard entry is released when the discarded read of an aborted row
        returns. An aborted backward job retires when every admitted row is
        written or discarded, and its open segment is dropped.
-     - ``bwd_cancel`` and ``bwd_reset`` in ``make test-unit-bwd`` (the
-       dropped segment), and ``abort_sgd``, ``abort_adagrad`` and
-       ``cancel_mid_job`` in ``make test-unit-opt`` (the hazard release).
-       The top-level test is not yet run, because the backward units are
-       not connected
+     - ``bwd_abort`` (abort in mid-segment with row reads of 600 to 1,000
+       cycles, then a backward job on the same rows and a commit of the
+       table, both of which must complete), ``bwd_cancel`` and ``bwd_reset``
+       in ``make test-unit-bwd`` (the dropped segment), and ``abort_sgd``,
+       ``abort_adagrad`` and ``cancel_mid_job`` in ``make test-unit-opt``
+       (the hazard release)
    * - R6
      - Row R appears in two combining segments of one backward job and gets
        two updates, which for Adagrad is not the same as one update with the
@@ -81,9 +83,10 @@ exist yet is marked as not yet written.
        stay. The segment rule is deterministic, ``SEGCAP`` gives the capacity
        per dimension, and a job that fits one segment is combined exactly as
        the whole batch. The reference model follows the same rule.
-     - ``bwd_segments`` in ``make test-unit-bwd`` (unit level). The
-       top-level test is not yet run, because the backward units are not
-       connected
+     - ``bwd_segments`` at the top level (a job that fits one segment, jobs
+       whose duplicates straddle segment boundaries, and a full segment that
+       still takes duplicates of its own rows, against the model) and
+       ``bwd_segments`` in ``make test-unit-bwd``
    * - R7
      - Two rings stream at once, and a consumer that counts bags gives one
        job's vectors to the other, because the dispatch order depends on
@@ -99,7 +102,11 @@ exist yet is marked as not yet written.
      - medium
      - Separate forward and backward expanders, and the arbiter skips rings
        whose head cannot dispatch.
-     - not yet written (backward path)
+     - ``bwd_beside_fwd_short`` in ``make test`` and ``tp_bwd_beside`` in
+       ``make throughput-bwd``: fail, listed. Beside back-to-back backward
+       jobs the forward throughput falls to 0.937 (small) and 0.935 (large)
+       of steady in the short run, and to 0.527 in the long run on the small
+       build
    * - R9
      - FP16 rows of dimension 64 on the large build are two chunks, too few
        for the three-stage add loop, and the slice runs at two thirds.
@@ -124,9 +131,12 @@ exist yet is marked as not yet written.
      - high
      - The sum of squares is formed in ``emb_bwd`` as each combined row
        leaves the store, so ``emb_opt`` makes one pass.
-     - ``bwd_throughput`` in ``make test-unit-bwd`` (the scatter alone, with
-       the sum of squares on every row). The whole-path run is not yet
-       written
+     - ``tp_bwd_adagrad`` in ``make throughput-bwd`` (the whole path, with
+       ``tp_bwd_sgd`` beside it for comparison), which reaches 0.636 of one
+       port's write beats on the small build and 0.683 on the large one but
+       fails, listed, on the large build because its jobs never drain after
+       the window. ``bwd_throughput`` in ``make test-unit-bwd`` (the scatter
+       alone)
    * - R12
      - The latency budget for eight cache-hit rows adds up to 50 or more
        cycles against 48.
@@ -153,8 +163,10 @@ exist yet is marked as not yet written.
        after both reads return, and the error is logged or faults the job as
        the table's policy says.
      - unit: ``test-unit-opt`` (``read_error_row``, ``read_error_state``,
-       ``read_error_fault``) for the optimizer side. Top level not yet
-       written (backward path)
+       ``read_error_fault``) for the optimizer side. At the top level
+       ``bwd_read_error`` (row and state read errors under both policies,
+       row and state unchanged in memory): fails, listed, because the
+       completion record does not count the failed updates as zero rows
    * - B2
      - A forward miss merges into an MSHR whose read was issued before a
        backward update completed, and so returns the old row to a job that
@@ -163,7 +175,8 @@ exist yet is marked as not yet written.
      - A miss merges only when the MSHR's stamped backward generation equals
        the version's current generation. Otherwise it is issued as a
        separate non-allocating read.
-     - not yet written (needs the cache and the backward path)
+     - ``bwd_fwd_barrier`` (a forward miss whose fill is delayed past the
+       update's write response, then a barrier job on the same rows)
    * - B3
      - Finished forward jobs queued behind a long backward job of the same
        ring keep their tags until its completion record is written, so all
@@ -184,3 +197,9 @@ exist yet is marked as not yet written.
        With 16 job tags they cannot run out.
      - ``commit_long_job`` (commits to one table every 2,000 cycles while a
        long job on another runs, each applied within 2,000 cycles)
+
+The specification also promises that a forward read without a barrier sees
+a row whole, before or after its update, never a mix. This is not a review
+finding. ``bwd_fwd_nobarrier`` covers it with a memory model that applies
+write beats one every three cycles, so an unfenced read would return a mix
+that matches no version of the row.

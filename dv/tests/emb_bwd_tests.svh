@@ -607,6 +607,7 @@
   task automatic test_bwd_beside_fwd();
     int window = plusarg_int("tp_window", 20000);
     int warm = plusarg_int("tp_warm", 4000);
+    int bags = plusarg_int("tp_bwd_bags", 64);
     real steady, beside, all0, all1;
     longint fbase, bbase;
     emb_bwd_enable(1);
@@ -627,7 +628,7 @@
     tp_measure(window, all0, steady);
     bwd_feed_run = 1'b1;
     fork
-      bwd_feed(1, 1, 0, plusarg_int("tp_bwd_bags", 64));
+      bwd_feed(1, 1, 0, bags);
     join_none
     repeat (warm) @(posedge clk);
     tp_measure(window, all1, beside);
@@ -636,7 +637,9 @@
       fail($sformatf("forward throughput beside a backward job %0.3f of steady", beside / steady));
     bwd_feed_run = 1'b0;
     tp_running = 1'b0;
-    wait_done(600000);
+
+    // drain limit, so that a hang fails here and not at the cycle watchdog
+    wait_done(longint'(bags) * 8000);
   endtask
 
   // BACKWARD THROUGHPUT
