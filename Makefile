@@ -14,10 +14,12 @@ help:
 	@echo "lint   Verilator -Wall and slang on both builds"
 	@echo "elab   Yosys elaboration checks on both builds"
 	@echo "test   numerics cross-check, unit and top-level tests"
-	@echo "throughput  forward throughput runs against the targets"
+	@echo "throughput  forward and backward throughput runs against the targets"
+	@echo "throughput-bwd  backward throughput (0.6 of one port's write beats) and forward beside backward"
 	@echo "latency     cache-hit bag latency, large build limit 48 cycles, small build reported"
 	@echo "mutants     planted one-line faults against their tests"
 	@echo "model       Murphi models of the row cache, checked with rumur"
+	@echo "synth       ASAP7 synthesis and slow-corner timing, large build by unit, small build whole"
 	@echo "test-macros unit and top-level tests with the RAM macro mapping (EMB_MACROS)"
 
 # LINT
@@ -43,6 +45,7 @@ include dv/unit.mk
 include dv/unit/units.mk
 include dv/dv.mk
 include model/model.mk
+include syn/synth.mk
 include dv/macros/macros.mk
 
 test: crosscheck test-unit-ram test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-top-large test-top-small
