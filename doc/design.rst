@@ -1220,12 +1220,18 @@ points.
      - Worst slack (ps)
      - Worst path
      - Result
-   * - ``emb_cq``
-     - 46,717
-     - 12 x ``fakeregfile_32x46``, 4 x ``fakeregfile_128x64``
-     - 337.8
-     - ``rb_addr[4]`` to ``desc_rd_table[0]``
-     - fails: ``u_job.u_done_fifo.fifo_mem`` shrunk
+   * - ``emb_cq`` (RTL of 44ca467)
+     - 48,454
+     - 12 x ``fakeregfile_32x46``, 5 x ``fakeregfile_128x64``
+     - 57.1
+     - ``rb_addr[0]`` to ``desc_rd_table[0]``
+     - met
+   * - ``emb_bxp`` (RTL of 44ca467)
+     - 46,599
+     - 36 x ``fakeregfile_32x46``
+     - 386.0
+     - ``or_addr[8]`` to ``u_fetch.fch_next[121]``
+     - met
    * - ``emb_tdt``
      - 40,353
      - 2 x ``fakeregfile_128x64``
@@ -1259,18 +1265,17 @@ points.
 * The worst path of every finished unit starts at an input port, so these
   slacks are set by the 500 ps port budget rather than by paths between
   registers.
-* ``emb_cq`` meets timing but fails the report, because its job table's
-  completion queue (128 words x 64 bits) is an ``emb_fifo`` over 4,096 bits
-  that the flow refuses. The timing above is for the unit with that queue
-  shrunk to one word.
+* ``emb_cq`` was first run on a2df840, where its completion queue was a
+  flop FIFO over 4,096 bits that the flow refused. The queue now sits in
+  ``emb_ram_1r1w``, and the row above is the run on 44ca467.
 
 What did not finish or was not run:
 
 * The port slice as a whole (``emb_slice``). Yosys was stopped after 53
   minutes, still in its coarse optimization, to free the machine for the
   units.
-* ``emb_red``, ``emb_rc``, ``emb_idx``, ``emb_out``, ``emb_bxp``,
-  ``emb_bwd`` and ``emb_opt`` alone, and ``emb_deq`` on a2df840. When the
+* ``emb_red``, ``emb_rc``, ``emb_idx``, ``emb_out``, ``emb_bwd`` and
+  ``emb_opt`` alone, and ``emb_deq`` on a2df840. When the
   runs were stopped, ``emb_red`` had been in ABC's mapping for over 70
   minutes and ``emb_rc`` had just reached it, and the others had not
   started.
@@ -1307,11 +1312,11 @@ come from ``make throughput``.
   slots all hold bags that are finishing takes no new bag.
 * ``emb_idx`` takes at most three jobs ahead of the bag walker, and each
   ring prefetches four commands. With jobs of one bag the command prefetch
-  of a ring of weight 3 runs dry, the ring is skipped, and its share in the
-  ``rings`` test on the small build is 2.22 of ring 0's, against 2.5 to 3.5.
-  An eight-command prefetch gave 3.33 but lowered the small build's short
-  throughput run to 0.829, so the weights set the shares only while every
-  ring has fetched commands waiting.
+  of a ring of weight 3 can run dry, and the ring is then skipped, so the
+  weights set the shares only while every ring has fetched commands
+  waiting. The ``rings`` test on the small build gave 2.22 of ring 0's
+  share against 2.5 to 3.5 before the backward path was connected, and
+  3.33 now, with the same four-command prefetch.
 * The 1R1W arrays are all built from register-file macros, because the
   wrapper cannot know whether an access pattern would allow banked one-port
   SRAM. The largest (``emb_out``'s buffer, ``emb_bwd``'s store,

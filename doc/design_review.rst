@@ -103,10 +103,11 @@ exist yet is marked as not yet written.
      - Separate forward and backward expanders, and the arbiter skips rings
        whose head cannot dispatch.
      - ``bwd_beside_fwd_short`` in ``make test`` and ``tp_bwd_beside`` in
-       ``make throughput-bwd``: fail, listed. Beside back-to-back backward
-       jobs the forward throughput falls to 0.937 (small) and 0.935 (large)
-       of steady in the short run, and to 0.527 in the long run on the small
-       build
+       ``make throughput-bwd``: fail, listed. Forward bags are expanded
+       beside backward jobs, but backward row reads and writes take port
+       bandwidth, so beside back-to-back backward jobs the forward
+       throughput falls to 0.925 (large) and 0.870 (small) of steady in the
+       short run, and to 0.883 and 0.505 in the long run
    * - R9
      - FP16 rows of dimension 64 on the large build are two chunks, too few
        for the three-stage add loop, and the slice runs at two thirds.
@@ -132,11 +133,9 @@ exist yet is marked as not yet written.
      - The sum of squares is formed in ``emb_bwd`` as each combined row
        leaves the store, so ``emb_opt`` makes one pass.
      - ``tp_bwd_adagrad`` in ``make throughput-bwd`` (the whole path, with
-       ``tp_bwd_sgd`` beside it for comparison), which reaches 0.636 of one
-       port's write beats on the small build and 0.683 on the large one but
-       fails, listed, on the large build because its jobs never drain after
-       the window. ``bwd_throughput`` in ``make test-unit-bwd`` (the scatter
-       alone)
+       ``tp_bwd_sgd`` beside it for comparison), which reaches 0.849 of one
+       port's write beats on the large build and 0.636 on the small one.
+       ``bwd_throughput`` in ``make test-unit-bwd`` (the scatter alone)
    * - R12
      - The latency budget for eight cache-hit rows adds up to 50 or more
        cycles against 48.
@@ -167,8 +166,7 @@ exist yet is marked as not yet written.
      - unit: ``test-unit-opt`` (``read_error_row``, ``read_error_state``,
        ``read_error_fault``) for the optimizer side. At the top level
        ``bwd_read_error`` (row and state read errors under both policies,
-       row and state unchanged in memory): fails, listed, because the
-       completion record does not count the failed updates as zero rows
+       row and state unchanged in memory)
    * - B2
      - A forward miss merges into an MSHR whose read was issued before a
        backward update completed, and so returns the old row to a job that

@@ -296,7 +296,3 @@ Limits
   half swap.
 * The gradients of a cut job's bags already in the gradient queue are still
   fetched.
-* ``emb_bwd`` and ``emb_bxp`` are not yet connected in ``emb_top``, and
-  backward commands still complete as ``UNSUPPORTED``. The control read
-  arbiter routes IDs 48 to 63 to the backward units, and until they are
-  connected ``emb_top`` hands returns on those IDs to the forward expander.

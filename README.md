@@ -92,6 +92,7 @@ header.
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.list` |
 | `make model` | the Murphi models of the version and line life cycle and of the row cache pipeline in `model/`, checked with rumur, and their planted bugs |
 | `make throughput` | the forward throughput runs against the targets (not part of CI) |
+| `make throughput-bwd` | backward throughput (SGD and Adagrad, FP32, dimension 128, 30% duplicates) against 0.6 of one port's write beats, and forward throughput beside backward jobs against 0.95 of steady state, both builds (not part of CI) |
 | `make latency` | the cache-hit bag latency on both builds, against 48 cycles on the large build (also one run of `make test`) |
 | `make test-macros` | lint, unit testbenches and short top-level tests on both builds with the RAM wrappers mapped to the ASAP7 macros (`EMB_MACROS`, simulation models in `dv/macros`), not part of CI |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow and OpenSTA at 2,500 ps at the slow corner, large build unit by unit, small build whole, then `syn/report.py` (not part of CI, a run takes hours) |
@@ -109,142 +110,117 @@ list.
 
 ## Measured results
 
-Throughput is row-data R beats accepted on all ports over ports x cycles
-(x 0.8 with 20% R stalls), FP16 rows, 32 rows per bag, indices uniform over
-four million rows, bursts returned out of order after 150 to 400 cycles.
-The first table comes from `make throughput` (seed 1), run with the new
-expander before the row cache was connected. With the cache connected we
-have run only the short throughput run of `make test` (3,000-cycle window),
-which gave 0.851 on the large build and 0.910 on the small one for
-dimension 128 with 20% R stalls.
+Forward throughput is row-data R beats accepted on all ports over ports x
+cycles (x 0.8 with 20% R stalls), FP16 rows, 32 rows per bag, indices
+uniform over four million rows, bursts returned out of order after 150 to
+400 cycles. Backward throughput is row write beats per cycle of one port,
+FP32 rows of dimension 128, 30% duplicate rows, with the same memory model.
+The figures below come from `make throughput` and `make throughput-bwd`
+(seed 1) on the RTL that the test command checks, with the row cache and
+the backward path connected.
 
 | run | target | large | small |
 |---|---|---|---|
-| dimension 128, 20% R stalls | 0.85 | 0.873 | 0.888 |
-| dimension 128, no R stalls | 0.85 | 0.942 | 0.924 |
-| dimension 128, weighted INT64 jobs, no R stalls | 0.85 | 0.856 | 0.901 |
-| dimension 64, 20% R stalls | reported | 0.781 | 0.842 |
-| dimension 16, 20% R stalls | reported | 0.536 | 0.501 |
-| steady state of the swap run (dimension 128, 20% R stalls) | 0.85 | 0.860 | 0.894 |
-| other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 1.014, every commit applied within 6 cycles | 0.969, every commit applied within 6 cycles |
+| dimension 128, 20% R stalls | 0.85 | 0.866 | 0.856 |
+| dimension 128, no R stalls | 0.85 | 0.944 | 0.935 |
+| dimension 128, weighted INT64 jobs, no R stalls | 0.85 | 0.870 | 0.907 |
+| dimension 64, 20% R stalls | reported | 0.836 | 0.862 |
+| dimension 16, 20% R stalls | reported | 0.540 | 0.577 |
+| steady state of the swap run (dimension 128, 20% R stalls) | 0.85 | 0.872 | 0.864 |
+| other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 0.991, every commit applied within 6 cycles | 1.032, every commit applied within 6 cycles |
+| backward SGD, row write beats per cycle | 0.6 | 0.851 | 0.694 |
+| backward row-wise Adagrad, row write beats per cycle | 0.6 | 0.849 | 0.636 |
+| forward throughput of another ring beside back-to-back backward jobs, share of steady state | 0.95 | 0.883 | 0.505 |
 
-With dimension 128 the large build is limited by the reorder buffers, which
-stay 500 to 511 beats full of 512 (see `doc/design.rst`, Known limits).
+The short run of `make test` (3,000-cycle window, dimension 128, 20% R
+stalls) gives 0.851 on the large build and 0.910 on the small one. With
+dimension 128 the large build is limited by the reorder buffers, which stay
+nearly full (see `doc/design.rst`, Known limits).
 
 | check | result | target |
 |---|---|---|
-| cache-hit bag latency, `make latency` (also in `make test`) | 47 cycles large, 58 small (counted, not measured) | 48 (large) |
+| cache-hit bag latency, `make latency` (also in `make test`) | 47 cycles large, 58 small | 48 (large) |
 | 48 hot rows reused over six passes, `rc_hot` in `make test` | last pass 6.56 hits and 0.25 row reads per bag (large), 6.94 and 0.00 (small), bags of 4 to 12 rows | reported |
 | `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
 | `make model` | both Murphi models pass and all seven planted bugs are found | all |
-| `make mutants` (units whose own tests pass) | 10 killed, 1 survived and waived (M039) | all killed or waived |
+| `make test-unit-opt`, optimizer alone | 0.690 (SGD) and 0.649 (Adagrad) row write beats per cycle (large), 0.790 and 0.795 (small) | 0.6 |
 | `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.819 for four jobs back to back (large), 0.873 and 0.879 (small) | 0.6 for the whole backward path |
 
+`make mutants` runs the planted faults of `emb_red`, `emb_fp32_add`,
+`emb_rd`, `emb_rob` and `emb_bwd`. Every one is killed by its test or waived
+(M039).
+
 Synthesis and timing come from `make synth` (ASAP7 flow synthesis, OpenSTA at
-2,500 ps at the slow corner, no wires yet), run on the RTL of commit a2df840.
-The large build is synthesized unit by unit and the port slice whole, and the
-small build whole. Only part of the pass finished on the shared machine. These
-units finished:
+2,500 ps at the slow corner, no wires yet). The large build is meant to be
+synthesized unit by unit and the port slice whole, and the small build whole,
+but only part of the pass has finished on the shared machine. These units
+finished, each on the RTL named beside it:
 
-| unit | cells | macros | worst slack (ps) | worst path | result |
-|---|---|---|---|---|---|
-* - Unit
-     - Cells
-     - Macros
-     - Worst slack (ps)
-     - Worst path
-     - Result
-   * - ``emb_cq``
-     - 46,717
-     - 12 x ``fakeregfile_32x46``, 4 x ``fakeregfile_128x64``
-     - 337.8
-     - ``rb_addr[4]`` to ``desc_rd_table[0]``
-     - fails: ``u_job.u_done_fifo.fifo_mem`` shrunk
-   * - ``emb_tdt``
-     - 40,353
-     - 2 x ``fakeregfile_128x64``
-     - 983.2
-     - ``rb_addr[1]`` to ``rb_err``
-     - met
-   * - ``emb_csr``
-     - 4,591
-     - 2 x ``fakeregfile_64x64``
-     - 1093.8
-     - ``ext_ev_valid[2]`` to ``ext_ev_ready[8]``
-     - met
-   * - ``emb_rd``
-     - 59,284
-     - 4 x ``fakeregfile_32x46``
-     - 932.3
-     - ``init_done`` to ``rd_tag_busy[11]``
-     - met
-   * - ``emb_rob``
-     - 99,093
-     - 4 x ``fakeregfile_128x64``, 16 x ``fakeram7_64x256``
-     - 978.3
-     - ``alc_slot[0]`` to ``u_row_ram.g_macros.u_tiles.g_row[0].g_col[0].g_128x64.u_macro/wdata_in[4]``
-     - met
+| unit | RTL | cells | macros | worst slack (ps) | worst path | result |
+|---|---|---|---|---|---|---|
+| `emb_cq` | 44ca467 | 48,454 | 12 x fakeregfile_32x46, 5 x fakeregfile_128x64 | 57.1 | `rb_addr[0]` to `desc_rd_table[0]` | met |
+| `emb_tdt` | a2df840 | 40,353 | 2 x fakeregfile_128x64 | 983.2 | `rb_addr[1]` to `rb_err` | met |
+| `emb_csr` | a2df840 | 4,591 | 2 x fakeregfile_64x64 | 1093.8 | `ext_ev_valid[2]` to `ext_ev_ready[8]` | met |
+| `emb_rd` | a2df840 | 59,284 | 4 x fakeregfile_32x46 | 932.3 | `init_done` to `rd_tag_busy[11]` | met |
+| `emb_rob` | a2df840 | 99,093 | 4 x fakeregfile_128x64, 16 x fakeram7_64x256 | 978.3 | `alc_slot[0]` to a row RAM macro's `wdata_in[4]` | met |
+| `emb_bxp` | 44ca467 | 46,599 | 36 x fakeregfile_32x46 | 386.0 | `or_addr[8]` to `u_fetch.fch_next[121]` | met |
 
-The worst paths start at input ports and use the 500 ps port budget of
+Most worst paths start at input ports and use the 500 ps port budget of
 `syn/emb.sdc`. `emb_deq`, synthesized the same way before the RAM mapping was
 merged (it has no arrays), gave 150,744 cells and 705.1 ps. The port slice
-whole, `emb_red`, `emb_rc`, `emb_idx`, `emb_out`, `emb_bxp`, `emb_bwd`,
-`emb_opt` and the small build did not finish or were not started.
-`doc/design.rst` (Synthesis and timing) gives the constraints and the details.
+whole, `emb_red`, `emb_rc`, `emb_idx`, `emb_out`, `emb_bwd`, `emb_opt` and the
+small build did not finish or were not started. `doc/design.rst` (Synthesis
+and timing) gives the constraints and the details.
 
 ## Known issues
 
-- A reducer finish that started one cycle earlier gave 46 cycles (large)
-  and 57 (small) of cache-hit bag latency, but lowered the small build's
-  short throughput run from 0.91 to 0.83, so it was taken out. The small
-  build's 58 cycles is counted, not measured.
-- A row or state read error of a backward update under the zero policy is
-  logged, but the completion record does not count it as a zero row
-  (`bwd_read_error`, both builds).
-- On the large build, backward jobs can stop without completing. A backward
-  Adagrad job on one table beside a backward job with slow row reads on
-  another table never completes, and some of its rows are not written
-  (`bwd_fences`), and the long backward job beside forward traffic leaves
-  three jobs pending until the watchdog ends the run
-  (`bwd_beside_fwd_short`). The small build passes `bwd_fences`.
-- Forward throughput beside a long backward job is 0.937 of its steady state
-  on the small build and 0.935 on the large one against 0.95
-  (`bwd_beside_fwd_short`). The backward throughput runs of `make
-  throughput` have not been run at the top level.
-- `emb_opt` alone reaches 0.566 (SGD) and 0.592 (Adagrad) row write beats
-  per cycle on the large build against the 0.6 target, in its unit
-  testbench with 150 to 400 cycles of memory latency.
-- The `rings` test fails on the small build: with weights 1 and 3 and jobs
-  of one bag, ring 1 gets 2.22 of ring 0's dispatches against 2.5 to 3.5.
-  The weight-3 ring's four-command prefetch runs dry at the faster dispatch
-  and the ring is skipped. An eight-command prefetch gave 3.33, but dropped
-  the small build's short throughput run to 0.829 and its swap share to
-  0.948, so it was not kept.
-- Forward throughput with dimension 128 is set by the reorder buffers,
-  which stay nearly full. The weighted INT64 run and the swap run's steady
-  state on the large build are within a few hundredths of the target.
-- Three row cache mutants (M033, M035, M038) and one expander mutant (M005)
-  survive their tests. Each changes a reset value that is written before it
-  is read, and `dv/mutants/run.sh` proves each one equivalent with
+- Forward throughput of another ring beside back-to-back backward jobs falls
+  to 0.883 of its steady state on the large build and 0.505 on the small
+  one, against 0.95 (`tp_bwd_beside` in `make throughput-bwd`; the short
+  `bwd_beside_fwd_short` of `make test` gives 0.925 and 0.870). The backward
+  path's row reads and writes use the same ports as forward rows, and
+  nothing limits the backward share of a port, so a backward job running at
+  full rate takes port bandwidth from forward jobs. The small build has one
+  port, so the loss is largest there.
+- The forward throughput runs at dimension 128 with 20% R stalls pass with
+  little margin (0.866 large, 0.856 small). The small build gave 0.888
+  before the backward path and the shorter bag latency path were merged,
+  and we have not found which change costs the difference. A reducer finish
+  one cycle earlier gave 46 cycles of latency on the large build but lowered
+  the small build's short throughput run from 0.91 to 0.83, so it was taken
+  out.
+- `emb_opt`'s mutant M047 (a reset value that shows only on `orq_row_first`
+  while `orq_valid` is low) survives its test and has no proof yet, so
+  `emb_opt`'s mutants do not run in CI.
+- The row cache mutants do not run in CI. Each needs its own build of the
+  row cache testbench, one of whose generated C++ files (15 MB) takes over
+  ten minutes to compile, so the eight rows would take about an hour. The
+  kills of M031, M032, M034, M036 and M037 have not been confirmed by a
+  complete `dv/mutants/run.sh` pass on the current RTL.
+- The row cache mutants M033, M035 and M038 are proved equivalent with
   SymbiYosys (k-induction of depth 2 on a miter of the original and the
-  mutated copy, rows in `dv/mutants/proofs.tsv`). The row cache proofs run
-  on the small build with 4 MSHRs and 4 merge entries instead of 64, so
-  they do not cover the full size. The `emb_idx` mutants do not run in CI,
-  because each needs a top-level build, and M008 and M014 have no recorded
-  run against their test.
+  mutated copy, rows in `dv/mutants/proofs.tsv`) on the small build with 4
+  MSHRs and 4 merge entries instead of 64, so the proofs do not cover the
+  full size. The `emb_idx` mutants do not run in CI, because each needs a
+  top-level build; M005 is proved equivalent the same way, and M008 and M014
+  have no recorded run against their test.
 - Of the mutants of units whose own tests are the top-level tests, none
   runs in CI, because a mutant run per top-level suite does not fit the CI
   budget.
-- `coverage`, `formal` and `pnr` targets do not exist yet. `make synth`
-  has not finished a whole pass (Measured results), and it fails on
-  `emb_cq`, whose completion queue is an array over 4,096 bits outside the
-  RAM wrappers. `emb_red` and `emb_opt` of a2df840 have such arrays too,
-  found by a Yosys elaboration with `EMB_MACROS`.
+- `make synth` has not finished a whole pass (Measured results).
+  `emb_red`'s finish word queue (8 words of 528 bits) is an array over 4,096
+  bits outside the RAM wrappers, which the flow refuses, so `emb_red` and
+  the port slice will fail the report until it is reshaped.
+- The RAM wrappers keep the last read word in flops when mapped to macros
+  (about 41,000 flops in the large build), so that they behave exactly like
+  the behavioural arrays. Whether every unit can do without that hold has
+  not been checked in full.
+- `emb_bxp` expands one backward job at a time for all rings, and the next
+  job's offsets are not fetched ahead.
+- `coverage`, `formal` and `pnr` targets do not exist yet.
 - The Murphi models run at small sizes (one slice in the life-cycle model,
   one set of two ways in the pipeline model). `doc/design/model.rst` lists
   what each leaves out.
-- `emb_out`'s two 512-word 1R1W RAMs match no ASAP7 macro in the flow and
-  will need banking before layout.
 - Yosys warns about loop indices and function locals assigned inside
   clocked blocks with asynchronous reset (no state is inferred, and `make
   elab` passes).
