@@ -9,10 +9,12 @@ UNIT_SEED   ?= 1
 UNIT_JOBS   ?= 4
 UNIT_TIMEOUT ?= 600
 
-UNIT_VERILATE := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+UNIT_OPT ?= -O1
+
+UNIT_VERILATE = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-TIMESCALEMOD --x-assign unique --x-initial unique -j $(UNIT_JOBS) \
-	-CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/model \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" +incdir+rtl/include
+	-CFLAGS $(UNIT_OPT) -CFLAGS -I$(CURDIR)/dv/model \
+	-MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)" +incdir+rtl/include
 
 UNIT_LEAVES = rtl/common/*.v rtl/fp/*.v
 
@@ -67,6 +69,9 @@ test-unit-red:
 test-unit-rob:
 	$(call unit_test,rob,rob_tb,$(ROB_SOURCES))
 
+# The row cache testbench compiles to one very large C++ function, which takes
+# over ten minutes at -O1, so it is built without optimization.
+test-unit-rc: UNIT_OPT = -O0
 test-unit-rc:
 	$(call unit_test,rc,rc_tb,$(RC_SOURCES))
 test-unit-bwd:

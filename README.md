@@ -192,11 +192,12 @@ and timing) gives the constraints and the details.
 - `emb_opt`'s mutant M047 (a reset value that shows only on `orq_row_first`
   while `orq_valid` is low) survives its test and has no proof yet, so
   `emb_opt`'s mutants do not run in CI.
-- The row cache mutants do not run in CI. Each needs its own build of the
-  row cache testbench, one of whose generated C++ files (15 MB) takes over
-  ten minutes to compile, so the eight rows would take about an hour. The
-  kills of M031, M032, M034, M036 and M037 have not been confirmed by a
-  complete `dv/mutants/run.sh` pass on the current RTL.
+- The row cache mutants do not run in CI. The row cache testbench compiles
+  to one 15 MB C++ function, which took over ten minutes at -O1, and is now
+  built at -O0 (under a minute), but the kills of M031, M032, M034, M036
+  and M037 and the three proofs have not been confirmed by a complete
+  `dv/mutants/run.sh` pass on the current RTL, so `emb_rc` is not yet in
+  `dv/mutants/ci_units.list`.
 - The row cache mutants M033, M035 and M038 are proved equivalent with
   SymbiYosys (k-induction of depth 2 on a miter of the original and the
   mutated copy, rows in `dv/mutants/proofs.tsv`) on the small build with 4
