@@ -782,6 +782,7 @@ module emb_idx (
   // INDEX AND WEIGHT BUFFER
   emb_idx_sbuf u_sbuf (
       .clk        (clk),
+      .rst_n      (rst_n),
       .wr_idx_en  (buf_wr_idx_en),
       .wr_wgt_en  (buf_wr_wgt_en),
       .wr_addr    (buf_wr_addr),

@@ -156,13 +156,24 @@ module emb_idx_row (
   reg [LANES_I-1:0] ln_valid;
   reg [LANES_I*PORT_W-1:0] ln_slice;
   reg [LANES_I*ROWQ_W-1:0] ln_data;
+  reg [NUM_PORTS-1:0] stage_slice_r[0:LANES_I-1];
   reg [NUM_PORTS-1:0] stage_slice_a[0:LANES_I-1];
   reg [NUM_PORTS-1:0] stage_slice_b[0:LANES_I-1];
 
   genvar lane;
   generate
     for (lane = 0; lane < IDX_LANES; lane = lane + 1) begin : g_lane
-      // STAGE A, BUFFER READ, BOUNDS CHECK AND PARTIAL PRODUCTS
+      // STAGE R, BUFFER READ
+      reg                r_valid;
+      reg  [        1:0] r_kind;
+      reg  [ENTRY_W-1:0] r_entry;
+      reg  [       31:0] r_k;
+      reg                r_first;
+      reg                r_last;
+      reg  [  JOB_W-1:0] r_ctx;
+      reg  [ PORT_W-1:0] r_slice;
+
+      // STAGE A, BUFFER OUTPUT, BOUNDS CHECK AND PARTIAL PRODUCTS
       // The checks and products work on the buffer output directly, so no register sits
       // between the read and the multiplier.
       reg                a_valid;
@@ -216,12 +227,21 @@ module emb_idx_row (
         ln_data[lane*ROWQ_W+:ROWQ_W] = {
           b_kind, b_entry, b_k, b_first, b_last, b_wgt, b_addr, b_ctx
         };
+        stage_slice_r[lane] = r_valid ? ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << r_slice) : {NUM_PORTS{1'b0}};
         stage_slice_a[lane] = a_valid ? ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << a_slice) : {NUM_PORTS{1'b0}};
         stage_slice_b[lane] = b_valid ? ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << b_slice) : {NUM_PORTS{1'b0}};
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          r_valid   <= 1'b0;
+          r_kind    <= 2'd0;
+          r_entry   <= {ENTRY_W{1'b0}};
+          r_k       <= 32'd0;
+          r_first   <= 1'b0;
+          r_last    <= 1'b0;
+          r_ctx     <= {JOB_W{1'b0}};
+          r_slice   <= {PORT_W{1'b0}};
           a_valid   <= 1'b0;
           a_kind    <= 2'd0;
           a_entry   <= {ENTRY_W{1'b0}};
@@ -242,15 +262,26 @@ module emb_idx_row (
           b_prod_lo <= 30'd0;
           b_prod_hi <= 30'd0;
         end else begin
-          a_valid <= s0_valid[lane];
+          r_valid <= s0_valid[lane];
           if (s0_valid[lane]) begin
-            a_kind  <= s0_kind[lane*2+:2];
-            a_entry <= s0_entry[lane*ENTRY_W+:ENTRY_W];
-            a_k     <= s0_k[lane*32+:32];
-            a_first <= s0_first[lane];
-            a_last  <= s0_last[lane];
-            a_ctx   <= s0_ctx[lane*JOB_W+:JOB_W];
-            a_slice <= s0_slice[lane*PORT_W+:PORT_W];
+            r_kind  <= s0_kind[lane*2+:2];
+            r_entry <= s0_entry[lane*ENTRY_W+:ENTRY_W];
+            r_k     <= s0_k[lane*32+:32];
+            r_first <= s0_first[lane];
+            r_last  <= s0_last[lane];
+            r_ctx   <= s0_ctx[lane*JOB_W+:JOB_W];
+            r_slice <= s0_slice[lane*PORT_W+:PORT_W];
+          end
+
+          a_valid <= r_valid;
+          if (r_valid) begin
+            a_kind  <= r_kind;
+            a_entry <= r_entry;
+            a_k     <= r_k;
+            a_first <= r_first;
+            a_last  <= r_last;
+            a_ctx   <= r_ctx;
+            a_slice <= r_slice;
           end
 
           b_valid <= a_valid;
@@ -344,8 +375,8 @@ module emb_idx_row (
             q_in_valid = 1'b1;
             q_in_data  = ln_data[m*ROWQ_W+:ROWQ_W];
           end
-          q_inflight = q_inflight + {3'd0, stage_slice_a[m][slice]} +
-              {3'd0, stage_slice_b[m][slice]};
+          q_inflight = q_inflight + {3'd0, stage_slice_r[m][slice]} +
+              {3'd0, stage_slice_a[m][slice]} + {3'd0, stage_slice_b[m][slice]};
         end
         row_credit[slice] = ({1'b0, rq_level} + {1'b0, q_inflight}) < ROWQ_DEPTH[4:0];
       end

@@ -1,6 +1,7 @@
 // Index and weight stream buffer, one element per bank word, one read port per lane.
 module emb_idx_sbuf (
     clk,
+    rst_n,
     wr_idx_en,
     wr_wgt_en,
     wr_addr,
@@ -20,6 +21,7 @@ module emb_idx_sbuf (
   localparam BANK_DEPTH = 1024 / BANKS;
 
   input wire clk;
+  input wire rst_n;
   input wire [BANKS-1:0] wr_idx_en;
   input wire [BANKS-1:0] wr_wgt_en;
   input wire [BANKS*BANK_AW-1:0] wr_addr;
@@ -35,6 +37,21 @@ module emb_idx_sbuf (
   wire [BANKS*33-1:0] idx_rd_data;
   wire [BANKS*32-1:0] wgt_rd_data;
   reg [IDX_LANES*BANK_W-1:0] rd_bank_q;
+  reg [IDX_LANES-1:0] rd_en_q;
+  reg [IDX_LANES*10-1:0] rd_p_q;
+
+  // READ REQUEST REGISTER
+  // The lane picks of the issue stage take most of the cycle, so the reads are registered
+  // here and the banks are read a cycle later.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_en_q <= {IDX_LANES{1'b0}};
+      rd_p_q  <= {(IDX_LANES * 10) {1'b0}};
+    end else begin
+      rd_en_q <= rd_en;
+      if (|rd_en) rd_p_q <= rd_p;
+    end
+  end
 
   // BANKS
   // The issue stage never reads one bank for two lanes in a cycle, so each bank takes the
@@ -50,9 +67,9 @@ module emb_idx_sbuf (
         bank_rd   = 1'b0;
         bank_addr = {BANK_AW{1'b0}};
         for (l = IDX_LANES - 1; l >= 0; l = l - 1) begin
-          if (rd_en[l] && (rd_p[l*10+:BANK_W] == bank)) begin
+          if (rd_en_q[l] && (rd_p_q[l*10+:BANK_W] == bank)) begin
             bank_rd   = 1'b1;
-            bank_addr = rd_p[l*10+BANK_W+:BANK_AW];
+            bank_addr = rd_p_q[l*10+BANK_W+:BANK_AW];
           end
         end
       end
@@ -90,7 +107,7 @@ module emb_idx_sbuf (
   // OUTPUT BANK SELECT PER LANE
   always @(posedge clk) begin
     for (lane = 0; lane < IDX_LANES; lane = lane + 1) begin
-      if (rd_en[lane]) rd_bank_q[lane*BANK_W+:BANK_W] <= rd_p[lane*10+:BANK_W];
+      if (rd_en_q[lane]) rd_bank_q[lane*BANK_W+:BANK_W] <= rd_p_q[lane*10+:BANK_W];
     end
   end
 
