@@ -1061,7 +1061,7 @@ slot reserved), sum pooling, FP16 output (two words), ``TREADY`` high and no
 other traffic. Each row is one line piece of two beats and two chunks.
 
 The rows below are counted from the design, the row cache's hit path as
-built included. ``make latency`` measures the same bag: 47 cycles on the
+built included. ``make latency`` measures the same bag: 48 cycles on the
 large build, which agrees with the count. A finish that started one cycle
 earlier gave 46 cycles (large) and 57 (small) but lowered the small build's
 short throughput run from 0.91 to 0.83, so it was taken out.
@@ -1083,73 +1083,76 @@ short throughput run from 0.91 to 0.83, so it was taken out.
      - return register, stream buffer write, the index chunk commits
    * - 3
      - ``emb_idx_bag``
-     - issue stage reads the position of row 0
+     - issue stage picks the position of row 0
    * - 4
+     - ``emb_idx_sbuf``
+     - stage R, bank read from the registered read request
+   * - 5
      - ``emb_idx_row``
      - stage A, buffer data, bounds check and partial products
-   * - 5
+   * - 6
      - ``emb_idx_row``
      - stage B, row address, the row passes the empty row queue and loads
        the slice request register
-   * - 6
+   * - 7
      - ``emb_rd``
      - ``sreq`` handshake into the intake queue
-   * - 7
+   * - 8
      - ``emb_rd``, ``emb_rob``
      - ROB allocation (``alc_valid``)
-   * - 8
-     - ``emb_rc``
-     - tag read
    * - 9
      - ``emb_rc``
-     - tag compare and way select
+     - tag read
    * - 10
      - ``emb_rc``
+     - tag compare and way select
+   * - 11
+     - ``emb_rc``
      - data read of beat 0
-   * - 11, 12
+   * - 12, 13
      - ``emb_rob``
      - write of beats 0 and 1, as a returning R beat is written
-   * - 13
-     - ``emb_rob``
-     - row seen complete, store read of beat 0
    * - 14
      - ``emb_rob``
-     - read stage
+     - row seen complete, store read of beat 0
    * - 15
      - ``emb_rob``
-     - beat 0 on ``dlv_valid`` and taken
+     - read stage
    * - 16
+     - ``emb_rob``
+     - beat 0 on ``dlv_valid`` and taken
+   * - 17
      - ``emb_deq``
      - chunk 0 on ``chk_valid``, straight from the issue stage
-   * - 17
+   * - 18
      - ``emb_red``
      - chunk 0 of row 0 at the loop entry
-   * - 39
+   * - 40
      - ``emb_red``
      - chunk 1 of row 7 at the loop entry. The rows of one bag enter three
        cycles apart, so the last entry comes 7 x 3 + 1 = 22 cycles after the
        first
-   * - 42
+   * - 43
      - ``emb_red``
      - row 7 in ``s2``, the bag enters the finish queue
-   * - 43, 44
+   * - 44, 45
      - ``emb_red``
      - finish reads of chunks 0 and 1, each in the cycle after its last
        write in ``s3``
-   * - 46
+   * - 47
      - ``emb_red``
      - handshake of the bag's last output word
-   * - 47
+   * - 48
      - ``emb_out``
      - last stream beat on ``TVALID`` with ``TLAST``, and its handshake (the
        word entered the stream FIFO in the cycle it was accepted)
 
-The tokens of the eight rows leave ``emb_idx`` in cycles 6 to 13, and their
+The tokens of the eight rows leave ``emb_idx`` in cycles 7 to 14, and their
 data reaches ``emb_red`` well before the loop can take it, so the add loop
-sets the total. The count is 47 cycles against the 48 that the requirement
-allows. Of the 47 cycles, 17 come before the first loop entry, 22 are spent
+sets the total. The count is 48 cycles against the 48 that the requirement
+allows. Of the 48 cycles, 18 come before the first loop entry, 22 are spent
 in the loop and 8 come after the last entry. With FP32 output the bag has
-four words and the count is 49.
+four words and the count is 50.
 
 The index bypass of an empty stream buffer is not built. It would take one
 more cycle off the count before the loop.

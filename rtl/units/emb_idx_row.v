@@ -164,14 +164,68 @@ module emb_idx_row (
   generate
     for (lane = 0; lane < IDX_LANES; lane = lane + 1) begin : g_lane
       // STAGE R, BUFFER READ
-      reg                r_valid;
-      reg  [        1:0] r_kind;
-      reg  [ENTRY_W-1:0] r_entry;
-      reg  [       31:0] r_k;
-      reg                r_first;
-      reg                r_last;
-      reg  [  JOB_W-1:0] r_ctx;
-      reg  [ PORT_W-1:0] r_slice;
+      // Built with two lanes only, where the stream buffer registers the read request.
+      wire               r_valid;
+      wire [        1:0] r_kind;
+      wire [ENTRY_W-1:0] r_entry;
+      wire [       31:0] r_k;
+      wire               r_first;
+      wire               r_last;
+      wire [  JOB_W-1:0] r_ctx;
+      wire [ PORT_W-1:0] r_slice;
+
+      if (LANES_I > 1) begin : g_stage_r
+        reg               q_valid;
+        reg [        1:0] q_kind;
+        reg [ENTRY_W-1:0] q_entry;
+        reg [       31:0] q_k;
+        reg               q_first;
+        reg               q_last;
+        reg [  JOB_W-1:0] q_ctx;
+        reg [ PORT_W-1:0] q_slice;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            q_valid <= 1'b0;
+            q_kind  <= 2'd0;
+            q_entry <= {ENTRY_W{1'b0}};
+            q_k     <= 32'd0;
+            q_first <= 1'b0;
+            q_last  <= 1'b0;
+            q_ctx   <= {JOB_W{1'b0}};
+            q_slice <= {PORT_W{1'b0}};
+          end else begin
+            q_valid <= s0_valid[lane];
+            if (s0_valid[lane]) begin
+              q_kind  <= s0_kind[lane*2+:2];
+              q_entry <= s0_entry[lane*ENTRY_W+:ENTRY_W];
+              q_k     <= s0_k[lane*32+:32];
+              q_first <= s0_first[lane];
+              q_last  <= s0_last[lane];
+              q_ctx   <= s0_ctx[lane*JOB_W+:JOB_W];
+              q_slice <= s0_slice[lane*PORT_W+:PORT_W];
+            end
+          end
+        end
+
+        assign r_valid = q_valid;
+        assign r_kind  = q_kind;
+        assign r_entry = q_entry;
+        assign r_k     = q_k;
+        assign r_first = q_first;
+        assign r_last  = q_last;
+        assign r_ctx   = q_ctx;
+        assign r_slice = q_slice;
+      end else begin : g_stage_s0
+        assign r_valid = s0_valid[lane];
+        assign r_kind  = s0_kind[lane*2+:2];
+        assign r_entry = s0_entry[lane*ENTRY_W+:ENTRY_W];
+        assign r_k     = s0_k[lane*32+:32];
+        assign r_first = s0_first[lane];
+        assign r_last  = s0_last[lane];
+        assign r_ctx   = s0_ctx[lane*JOB_W+:JOB_W];
+        assign r_slice = s0_slice[lane*PORT_W+:PORT_W];
+      end
 
       // STAGE A, BUFFER OUTPUT, BOUNDS CHECK AND PARTIAL PRODUCTS
       // The checks and products work on the buffer output directly, so no register sits
@@ -227,21 +281,13 @@ module emb_idx_row (
         ln_data[lane*ROWQ_W+:ROWQ_W] = {
           b_kind, b_entry, b_k, b_first, b_last, b_wgt, b_addr, b_ctx
         };
-        stage_slice_r[lane] = r_valid ? ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << r_slice) : {NUM_PORTS{1'b0}};
+        stage_slice_r[lane] = ((LANES_I > 1) && r_valid) ? ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << r_slice) : {NUM_PORTS{1'b0}};
         stage_slice_a[lane] = a_valid ? ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << a_slice) : {NUM_PORTS{1'b0}};
         stage_slice_b[lane] = b_valid ? ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << b_slice) : {NUM_PORTS{1'b0}};
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          r_valid   <= 1'b0;
-          r_kind    <= 2'd0;
-          r_entry   <= {ENTRY_W{1'b0}};
-          r_k       <= 32'd0;
-          r_first   <= 1'b0;
-          r_last    <= 1'b0;
-          r_ctx     <= {JOB_W{1'b0}};
-          r_slice   <= {PORT_W{1'b0}};
           a_valid   <= 1'b0;
           a_kind    <= 2'd0;
           a_entry   <= {ENTRY_W{1'b0}};
@@ -262,17 +308,6 @@ module emb_idx_row (
           b_prod_lo <= 30'd0;
           b_prod_hi <= 30'd0;
         end else begin
-          r_valid <= s0_valid[lane];
-          if (s0_valid[lane]) begin
-            r_kind  <= s0_kind[lane*2+:2];
-            r_entry <= s0_entry[lane*ENTRY_W+:ENTRY_W];
-            r_k     <= s0_k[lane*32+:32];
-            r_first <= s0_first[lane];
-            r_last  <= s0_last[lane];
-            r_ctx   <= s0_ctx[lane*JOB_W+:JOB_W];
-            r_slice <= s0_slice[lane*PORT_W+:PORT_W];
-          end
-
           a_valid <= r_valid;
           if (r_valid) begin
             a_kind  <= r_kind;

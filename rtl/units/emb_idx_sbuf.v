@@ -21,7 +21,10 @@ module emb_idx_sbuf (
   localparam BANK_DEPTH = 1024 / BANKS;
 
   input wire clk;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the two-lane read request register is reset.
   input wire rst_n;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [BANKS-1:0] wr_idx_en;
   input wire [BANKS-1:0] wr_wgt_en;
   input wire [BANKS*BANK_AW-1:0] wr_addr;
@@ -37,21 +40,34 @@ module emb_idx_sbuf (
   wire [BANKS*33-1:0] idx_rd_data;
   wire [BANKS*32-1:0] wgt_rd_data;
   reg [IDX_LANES*BANK_W-1:0] rd_bank_q;
-  reg [IDX_LANES-1:0] rd_en_q;
-  reg [IDX_LANES*10-1:0] rd_p_q;
+  wire [IDX_LANES-1:0] rd_en_q;
+  wire [IDX_LANES*10-1:0] rd_p_q;
 
   // READ REQUEST REGISTER
-  // The lane picks of the issue stage take most of the cycle, so the reads are registered
-  // here and the banks are read a cycle later.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_en_q <= {IDX_LANES{1'b0}};
-      rd_p_q  <= {(IDX_LANES * 10) {1'b0}};
-    end else begin
-      rd_en_q <= rd_en;
-      if (|rd_en) rd_p_q <= rd_p;
+  // With two lanes the lane picks of the issue stage take most of the cycle, so the reads are
+  // registered here and the banks are read a cycle later. One lane leaves room for the read.
+  generate
+    if (IDX_LANES > 1) begin : g_read_reg
+      reg [IDX_LANES-1:0] rd_en_r;
+      reg [IDX_LANES*10-1:0] rd_p_r;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rd_en_r <= {IDX_LANES{1'b0}};
+          rd_p_r  <= {(IDX_LANES * 10) {1'b0}};
+        end else begin
+          rd_en_r <= rd_en;
+          if (|rd_en) rd_p_r <= rd_p;
+        end
+      end
+
+      assign rd_en_q = rd_en_r;
+      assign rd_p_q  = rd_p_r;
+    end else begin : g_read_direct
+      assign rd_en_q = rd_en;
+      assign rd_p_q  = rd_p;
     end
-  end
+  endgenerate
 
   // BANKS
   // The issue stage never reads one bank for two lanes in a cycle, so each bank takes the
