@@ -155,17 +155,19 @@ one ``KIND_END`` token with the empty flag, first and last.
 Rows
 ^^^^
 
-Each lane is a three-stage pipeline. In stage R the stream buffer reads the
-position that the issue stage picked, from a registered copy of the lane's
-read request, because the lane picks take most of a cycle and leave no room
-for the bank read behind them. In stage A the buffer word arrives and
+Each lane of the large build is a three-stage pipeline. In stage R the
+stream buffer reads the position that the issue stage picked, from a
+registered copy of the lane's read request, because the picks of two lanes
+over four slices take most of a cycle and leave no room for the bank read
+behind them. The small build has one lane and reads the buffer in the issue
+cycle, so its lane has only stages A and B. In stage A the buffer word arrives and
 goes straight into the bounds check (negative or at least ``rows``) and two
 16 by 14 bit partial products of the index and ``stride / 64`` (or of the
 index and 1 for strides of 8, 16 and 32). Stage B adds the table base and the
 shifted products. The row then enters the eight-entry row queue of the bag's
 slice, or passes it in the same cycle when the queue is empty and the
 splitter takes it. The issue stage sends to a slice only while its queue and
-the three lane stages hold fewer than eight of its rows.
+the lane stages hold fewer than eight of its rows.
 
 Each slice has its own splitter, which takes one row from its queue and
 loads one piece per cycle into the slice's request register. A row of a
@@ -223,16 +225,18 @@ Known limits
 
 * The issue stage finds its candidates by scanning the eight open bags once
   per slice and the job fields are read through four-way multiplexers by
-  context number. In synthesis (``make synth``, large build) this is the
-  longest path of the unit: the job's cut flag through the candidate scan
-  and the lane picks to the stream buffer's read request register.
+  context number. In synthesis (``make synth``, large build) the issue stage
+  ends at about 2,250 ps of the 2,500 ps cycle (the job's cut flag through
+  the candidate scan and the lane picks), so everything it feeds is
+  registered first: the stream buffer's read request, stage R and the copy
+  of the issued tokens that the per-job token counters add.
 * The row queues (eight rows of 122 bits per slice) and the job contexts are
   flops. The stream buffer's banks are flops too, because each bank is 4,096
   bits or less.
 * An index is always written to the stream buffer and read back, even when
   the buffer is empty, so a returned index reaches the slice request
-  handshake five cycles after the return register (the latency table in the
-  design notes counts it).
+  handshake five cycles after the return register on the large build and
+  four on the small one (the latency table in the design notes counts it).
 * The row queue bypass puts the three-operand address add and the piece
   split in one cycle, and stage A puts the buffer output and the partial
   products in one cycle.

@@ -434,14 +434,28 @@ module emb_idx (
   end
 
   // TOKENS IN FLIGHT PER JOB
+  // Issued tokens are counted a cycle late, from a register, to keep the counters off the end
+  // of the issue stage. In that cycle the token's bag is still open, which holds the job's done.
   reg [JOBS*6-1:0] tokens_next;
+  reg [IDX_LANES-1:0] tok_valid_q;
+  reg [IDX_LANES*JOB_W-1:0] tok_ctx_q;
   integer t;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tok_valid_q <= {IDX_LANES{1'b0}};
+      tok_ctx_q   <= {(IDX_LANES * JOB_W) {1'b0}};
+    end else begin
+      tok_valid_q <= s0_valid;
+      tok_ctx_q   <= s0_ctx;
+    end
+  end
 
   always @(*) begin
     tokens_next = job_tokens;
     for (c = 0; c < JOBS; c = c + 1) begin
       for (t = 0; t < IDX_LANES; t = t + 1) begin
-        if (s0_valid[t] && (s0_ctx[t*JOB_W+:JOB_W] == c[JOB_W-1:0])) begin
+        if (tok_valid_q[t] && (tok_ctx_q[t*JOB_W+:JOB_W] == c[JOB_W-1:0])) begin
           tokens_next[c*6+:6] = tokens_next[c*6+:6] + 6'd1;
         end
       end

@@ -139,7 +139,7 @@ nearly full (see `doc/design.rst`, Known limits).
 
 | check | result | target |
 |---|---|---|
-| cache-hit bag latency, `make latency` (also in `make test`) | 47 cycles large, 58 small | 48 (large) |
+| cache-hit bag latency, `make latency` (also in `make test`) | 48 cycles large, 58 small | 48 (large) |
 | 48 hot rows reused over six passes, `rc_hot` in `make test` | last pass 6.56 hits and 0.25 row reads per bag (large), 6.94 and 0.00 (small), bags of 4 to 12 rows | reported |
 | `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
 | `make model` | both Murphi models pass and all seven planted bugs are found | all |
