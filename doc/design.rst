@@ -1064,7 +1064,9 @@ The rows below are counted from the design, the row cache's hit path as
 built included. ``make latency`` measures the same bag: 47 cycles on the
 large build, which agrees with the count. A finish that started one cycle
 earlier gave 46 cycles (large) and 57 (small) but lowered the small build's
-short throughput run from 0.91 to 0.83, so it was taken out.
+short throughput run from 0.91 to 0.83, so it was taken out. That run's
+3,000-cycle window is too noisy to settle the question, and the earlier
+finish has not been measured with ``tp_d128_long``.
 
 .. list-table::
    :header-rows: 1
@@ -1297,6 +1299,11 @@ come from ``make throughput``.
   rate against 0.85. Slice 0 also carries the control reads, so it delivers less than
   the others (0.72 against 0.90 beats per cycle in the weighted INT64 run,
   which reaches 0.856).
+* The 20,000-cycle figure of one seed moves by several hundredths with the
+  seed, and by as much with a change that shifts one arbitration by a
+  cycle, while its mean over a longer window hardly moves. We judge a
+  change of the design on ``tp_d128_long`` in ``make throughput`` (four
+  seeds over 100,000 cycles), whose seeds agree far more closely.
 * Dimension 16 stops at 0.536 (large) of the port rate, because the two
   issue lanes of ``emb_idx`` send at most two one-beat rows per cycle
   against 3.2 beats per cycle that four ports with 20% R stalls can return.

@@ -116,12 +116,13 @@ uniform over four million rows, bursts returned out of order after 150 to
 400 cycles. Backward throughput is row write beats per cycle of one port,
 FP32 rows of dimension 128, 30% duplicate rows, with the same memory model.
 The figures below come from `make throughput` and `make throughput-bwd`
-(seed 1) on the RTL that the test command checks, with the row cache and
-the backward path connected.
+(seed 1, and seeds 1 to 4 for the 100,000-cycle run) on the RTL that the
+test command checks, with the row cache and the backward path connected.
 
 | run | target | large | small |
 |---|---|---|---|
 | dimension 128, 20% R stalls | 0.85 | 0.866 | 0.856 |
+| dimension 128, 20% R stalls, 100,000-cycle window (`tp_d128_long`), seeds 1 to 4 | 0.85 | not run yet | 0.868 to 0.881, mean 0.876 |
 | dimension 128, no R stalls | 0.85 | 0.944 | 0.935 |
 | dimension 128, weighted INT64 jobs, no R stalls | 0.85 | 0.870 | 0.907 |
 | dimension 64, 20% R stalls | reported | 0.836 | 0.862 |
@@ -132,6 +133,10 @@ the backward path connected.
 | backward row-wise Adagrad, row write beats per cycle | 0.6 | 0.849 | 0.636 |
 | forward throughput of another ring beside back-to-back backward jobs, share of steady state | 0.95 | 0.883 | 0.505 |
 
+The other runs measure a 20,000-cycle window on one seed. That figure
+moves with the seed by several hundredths (0.856 for seed 1 on the small
+build, against 0.868 to 0.881 over 100,000 cycles), so it cannot show a
+change of 0.01 in the design, and changes are compared on `tp_d128_long`.
 The short run of `make test` (3,000-cycle window, dimension 128, 20% R
 stalls) gives 0.851 on the large build and 0.910 on the small one. With
 dimension 128 the large build is limited by the reorder buffers, which stay
@@ -183,12 +188,20 @@ and timing) gives the constraints and the details.
   full rate takes port bandwidth from forward jobs. The small build has one
   port, so the loss is largest there.
 - The forward throughput runs at dimension 128 with 20% R stalls pass with
-  little margin (0.866 large, 0.856 small). The small build gave 0.888
-  before the backward path and the shorter bag latency path were merged,
-  and we have not found which change costs the difference. A reducer finish
-  one cycle earlier gave 46 cycles of latency on the large build but lowered
-  the small build's short throughput run from 0.91 to 0.83, so it was taken
-  out.
+  little margin (0.866 large, 0.856 small, `tp_d128_stall20`). The 0.888
+  that the small build once gave on that run was measured before the row
+  cache was connected. Most of the difference is the seed spread of the
+  20,000-cycle window. Over 100,000 cycles (seeds 1 to 4) the small build
+  gave a mean of 0.883 with the row cache connected and 0.876 now, a loss
+  of 0.007 that came in two steps, each smaller than that run's spread
+  between seeds: the command prefetch going back from eight to four
+  commands per ring, and the bag latency and control read return changes
+  that followed. `tp_d128_long` has not been run on the large build.
+- A reducer finish one cycle earlier gave 46 cycles of latency on the large
+  build, and it was taken out because it lowered the small build's short
+  throughput run from 0.91 to 0.83. The short run's 3,000-cycle window is
+  noisier still than the 20,000-cycle one, and the earlier finish has not
+  been measured with `tp_d128_long`.
 - `emb_opt`'s mutant M047 (a reset value that shows only on `orq_row_first`
   while `orq_valid` is low) survives its test and has no proof yet, so
   `emb_opt`'s mutants do not run in CI.
