@@ -1300,8 +1300,8 @@ come from ``make throughput``.
   the others (0.72 against 0.90 beats per cycle in the weighted INT64 run,
   which reaches 0.856).
 * The 20,000-cycle figure of one seed moves by several hundredths with the
-  seed, and by as much with a change that shifts one arbitration by a
-  cycle, while its mean over a longer window hardly moves. We judge a
+  seed, and by as much with small changes elsewhere in the design, while
+  its mean over a longer window hardly moves. We judge a
   change of the design on ``tp_d128_long`` in ``make throughput`` (four
   seeds over 100,000 cycles), whose seeds agree far more closely.
 * Dimension 16 stops at 0.536 (large) of the port rate, because the two
