@@ -190,13 +190,13 @@ and timing) gives the constraints and the details.
 - The forward throughput runs at dimension 128 with 20% R stalls pass with
   little margin (0.866 large, 0.856 small, `tp_d128_stall20`). The 0.888
   that the small build once gave on that run was measured before the row
-  cache was connected. Most of the difference is the seed spread of the
-  20,000-cycle window. Over 100,000 cycles (seeds 1 to 4) the small build
-  gave a mean of 0.883 with the row cache connected and 0.876 now, a loss
-  of 0.007 that came in two steps, each smaller than that run's spread
-  between seeds: the command prefetch going back from eight to four
-  commands per ring, and the bag latency and control read return changes
-  that followed. `tp_d128_long` has not been run on the large build.
+  cache was connected, and most of the difference is the seed spread of
+  the 20,000-cycle window. Over 100,000 cycles (seeds 1 to 4) the small
+  build gave a mean of 0.884 before the row cache was connected, 0.883 with
+  it, and 0.876 now. The loss of 0.007 came in two steps, each smaller than
+  that run's spread between seeds: the command prefetch going back from
+  eight to four commands per ring, and the bag latency and control read
+  return changes that followed.
 - A reducer finish one cycle earlier gave 46 cycles of latency on the large
   build, and it was taken out because it lowered the small build's short
   throughput run from 0.91 to 0.83. The short run's 3,000-cycle window is
