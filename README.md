@@ -122,7 +122,7 @@ test command checks, with the row cache and the backward path connected.
 | run | target | large | small |
 |---|---|---|---|
 | dimension 128, 20% R stalls | 0.85 | 0.866 | 0.856 |
-| dimension 128, 20% R stalls, 100,000-cycle window (`tp_d128_long`), seeds 1 to 4 | 0.85 | not run yet | 0.868 to 0.881, mean 0.876 |
+| dimension 128, 20% R stalls, 100,000-cycle window (`tp_d128_long`), seeds 1 to 4 | 0.85 | 0.863 to 0.871, mean 0.869 | 0.868 to 0.881, mean 0.876 |
 | dimension 128, no R stalls | 0.85 | 0.944 | 0.935 |
 | dimension 128, weighted INT64 jobs, no R stalls | 0.85 | 0.870 | 0.907 |
 | dimension 64, 20% R stalls | reported | 0.836 | 0.862 |
