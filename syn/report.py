@@ -49,7 +49,7 @@ def read_groups(path):
             raise ValueError(f"{path}:{number}: unparsed line: {line!r}")
         prefix, cells, slack, _, start, end = match.groups()
         path_text = f"{start} -> {end}" if slack else "no constrained path"
-        groups.append(("", f"  {prefix}", cells, "", slack or "", path_text))
+        groups.append(("", f"  {prefix}", "", "", cells, "", slack or "", path_text))
     return groups
 
 
@@ -67,7 +67,20 @@ def read_mocked(path):
     return arrays
 
 
+def read_setup(run_dir):
+    commit_file = run_dir / "rtl_commit.txt"
+    config_file = run_dir / "config.mk"
+    if not commit_file.is_file() or not config_file.is_file():
+        raise ValueError(f"{run_dir}: no RTL commit or run config")
+    commit = commit_file.read_text().strip()
+    if not re.fullmatch(r"[0-9a-f]{7,40}(-dirty)?", commit):
+        raise ValueError(f"{commit_file}:1: unparsed line: {commit!r}")
+    hierarchical = re.search(r"^export SYNTH_HIERARCHICAL = 1$", config_file.read_text(), re.M)
+    return commit, "hierarchical" if hierarchical else "flat"
+
+
 def check_run(run_dir, errors):
+    commit, style = read_setup(run_dir)
     sta_dir = run_dir / "sta"
     summary = sta_dir / "summary.txt"
     if not summary.is_file():
@@ -102,21 +115,21 @@ def check_run(run_dir, errors):
         errors.append(f"{run_dir}: no submodule report")
         return []
     macros = ", ".join(f"{count} x {name}" for name, count in fields["macro"]) or "none"
-    row = (fields["build"], fields["unit"], fields["cells"], macros, fields["slack"],
-           f"{fields['start']} -> {fields['end']}")
+    row = (fields["build"], fields["unit"], commit, style, fields["cells"], macros,
+           fields["slack"], f"{fields['start']} -> {fields['end']}")
     return [row] + read_groups(groups)
 
 
 def main(run_dirs):
     rows = []
-    errors = []
+    errors = [] if run_dirs else ["no synthesis run named"]
     for run_dir in map(Path, run_dirs):
         try:
             rows += check_run(run_dir, errors)
         except ValueError as error:
             errors.append(str(error))
 
-    header = ("build", "unit", "cells", "macros", "slack (ps)", "worst path")
+    header = ("build", "unit", "rtl", "synthesis", "cells", "macros", "slack (ps)", "worst path")
     widths = [max(len(row[i]) for row in [header] + rows) for i in range(len(header))]
     for row in [header] + rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())

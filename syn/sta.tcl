@@ -21,7 +21,8 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
 check_setup -verbose > $out_dir/check_setup.rpt
 
 # SUMMARY
-set cells [get_cells *]
+# Leaf cells only, so a netlist that keeps its module hierarchy counts the same as a flat one.
+set cells [get_cells -hierarchical -filter "is_hierarchical==0" *]
 set macro_count [dict create]
 foreach cell $cells {
     set ref [get_property [get_lib_cells -of_objects $cell] name]
@@ -51,10 +52,11 @@ puts $fh "tns [format %.1f [sta::total_negative_slack_cmd max]]"
 close $fh
 
 # SUBMODULES
-# The netlist is flat, so the instance path survives only as the prefix of each cell name.
+# A flat netlist keeps the instance path only as the prefix of each cell name, and a hierarchical
+# one as the path of the kept module, so both separators start a group.
 set groups [dict create]
 foreach cell $cells {
-    if {[regexp {^([^.]+)\.} [get_full_name $cell] -> prefix]} {
+    if {[regexp {^([^./]+)[./]} [get_full_name $cell] -> prefix]} {
         dict lappend groups $prefix $cell
     }
 }

@@ -7,6 +7,10 @@ SYNTH_LARGE := emb_cq emb_idx emb_tdt emb_csr emb_rd emb_rc emb_rob emb_deq emb_
 SYNTH_SMALL := emb_top
 SYNTH_RUNS  := $(addprefix large/,$(SYNTH_LARGE)) $(addprefix small/,$(SYNTH_SMALL))
 
+# These units keep their module hierarchy through synthesis, so ABC maps each module once instead
+# of the flat unit, which ran for over an hour without finishing.
+SYNTH_HIER  := emb_red emb_out emb_bwd emb_opt
+
 ORFS_MAKE = $(MAKE) -S -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath $(SYNTH_DIR)/$*/config.mk) WORK_HOME=$(abspath $(SYNTH_DIR)/$*)
 
@@ -27,6 +31,9 @@ $(addprefix synth-,$(SYNTH_RUNS)): synth-%:
 	mkdir -p $(SYNTH_DIR)/$*/sta
 	printf 'EMB_ROOT  = %s\nEMB_BUILD = %s\nEMB_UNIT  = %s\ninclude $$(EMB_ROOT)/syn/config.mk\n' \
 	    $(CURDIR) $(word 1,$(subst /, ,$*)) $(word 2,$(subst /, ,$*)) > $(SYNTH_DIR)/$*/config.mk
+	$(if $(filter $(word 2,$(subst /, ,$*)),$(SYNTH_HIER)),echo 'export SYNTH_HIERARCHICAL = 1' >> $(SYNTH_DIR)/$*/config.mk)
+	echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl || echo -dirty)" \
+	    > $(SYNTH_DIR)/$*/rtl_commit.txt
 	$(ORFS_MAKE) synth > $(SYNTH_DIR)/$*/flow.log 2>&1 || { tail -30 $(SYNTH_DIR)/$*/flow.log; exit 1; }
 	$(MAKE) --no-print-directory sta-$*
 
