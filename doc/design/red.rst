@@ -37,7 +37,7 @@ Pipeline
        three-register delay. ``s3`` writes the RAM
    * - finish
      - accumulator read, mean multiply (two stages, mean bags only),
-       rounding, packing, an eight-word output queue
+       rounding, packing, a seven-word output queue
 
 A chunk that needs no product enters the loop straight from the input
 buffer, but only while ``m1`` and ``m2`` are empty. Otherwise it passes the

@@ -273,7 +273,7 @@ module emb_red_sva (
 
   a_word_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      {1'b0, word_queue_level} + fin_reserved <= 5'd8);
+      {1'b0, word_queue_level} + fin_reserved <= 5'd7);
 
   a_mean_recip_ready :
   assert property (@(posedge clk) disable iff (!rst_n)

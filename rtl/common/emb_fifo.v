@@ -29,6 +29,13 @@ module emb_fifo #(
   assign level     = fifo_count;
 
   // POINTERS
+  // Both wrap at DEPTH, which need not be a power of two.
+  localparam LAST = DEPTH - 1;
+  wire [ADDR_W-1:0] fifo_wr_next = (fifo_wr_ptr == LAST[ADDR_W-1:0]) ? {ADDR_W{1'b0}} :
+      fifo_wr_ptr + 1'b1;
+  wire [ADDR_W-1:0] fifo_rd_next = (fifo_rd_ptr == LAST[ADDR_W-1:0]) ? {ADDR_W{1'b0}} :
+      fifo_rd_ptr + 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fifo_wr_ptr <= {ADDR_W{1'b0}};
@@ -36,10 +43,10 @@ module emb_fifo #(
       fifo_count  <= {(ADDR_W + 1) {1'b0}};
     end else begin
       if (fifo_push) begin
-        fifo_wr_ptr <= fifo_wr_ptr + 1'b1;
+        fifo_wr_ptr <= fifo_wr_next;
       end
       if (fifo_pop) begin
-        fifo_rd_ptr <= fifo_rd_ptr + 1'b1;
+        fifo_rd_ptr <= fifo_rd_next;
       end
       case ({
         fifo_push, fifo_pop

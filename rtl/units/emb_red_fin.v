@@ -67,7 +67,7 @@ module emb_red_fin (
   // Large build: an FP32 chunk fills two words. Small build: two FP16 chunks share a word.
   localparam WIDE_CHUNK = (CHUNK_BITS > STREAM_W);
   localparam HALF_W = STREAM_W / 2;
-  localparam WQ_DEPTH = 8;
+  localparam WQ_DEPTH = 7;  // fits in flops (7 x 528 bits), and full rate needs 6
   localparam WQ_ADDR_W = 3;
   localparam WQ_W = BAG_SLOT_W + BFLAG_W + 1 + OUT_ADDR_W + STREAM_W;
   localparam CREDIT_W = WQ_ADDR_W + 2;
