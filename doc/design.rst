@@ -1174,7 +1174,13 @@ Flow settings:
   fakeram and fakeregfile macros (RAM mapping, above). The macros are black
   boxes from their Liberty and LEF files.
 * ``SYNTH_ARGS = -noabc`` and an empty ``ADDER_MAP_FILE``. The flow then maps
-  the logic with one ABC run against the 2,500 ps clock.
+  the logic with ABC against the 2,500 ps clock. A flat run maps the whole
+  unit in one ABC call. The units listed in ``SYNTH_HIER`` (``emb_red``,
+  ``emb_out``, ``emb_bwd`` and ``emb_opt``) are synthesized with
+  ``SYNTH_HIERARCHICAL = 1``, which keeps their modules and maps each one
+  alone, because their flat mapping ran for over an hour without finishing.
+  OpenSTA times the hierarchical netlist as it is, and nothing is optimized
+  across a kept module's ports.
 * An array over 4,096 bits that is not behind a RAM wrapper is refused by
   the flow. We let the flow shrink it to one word
   (``SYNTH_MOCK_LARGE_MEMORIES``) so that the rest of the unit is still
@@ -1196,7 +1202,8 @@ Constraints:
   wire delay that placement and routing will add.
 
 ``syn/report.py`` reads each run's STA summary, its per-submodule worst
-paths, OpenSTA's ``check_setup`` report and the flow's list of shrunk arrays.
+paths, OpenSTA's ``check_setup`` report, the flow's list of shrunk arrays,
+and the RTL commit and synthesis style that the target records for the run.
 It fails on a missing report, an unparsed line, a ``check_setup`` warning,
 a shrunk array or negative slack, and prints the table. It is not part of CI,
 because one pass of ``make synth`` takes hours on a shared machine.
@@ -1205,81 +1212,113 @@ Results
 ~~~~~~~
 
 We ran ``make synth`` on the RTL of commit a2df840, which has the RAM
-mapping. The machine was shared with other jobs at a load of 15 to 35, and
-only part of the pass finished in the time we had. The table lists every
-unit whose synthesis and timing finished. Slack is the worst setup slack at
-the slow corner against 2,500 ps, and the path gives its start and end
-points.
+mapping, and later units on the commits named in the table. The machine was
+shared with other jobs at a load of 11 to 35, and only part of the pass
+finished in the time we had. The table lists every unit whose synthesis and
+timing finished. Slack is the worst setup slack at the slow corner against
+2,500 ps, and the path gives its start and end points.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Synthesis
      - Cells
      - Macros
      - Worst slack (ps)
      - Worst path
      - Result
    * - ``emb_cq`` (RTL of 44ca467)
+     - flat
      - 48,454
      - 12 x ``fakeregfile_32x46``, 5 x ``fakeregfile_128x64``
      - 57.1
      - ``rb_addr[0]`` to ``desc_rd_table[0]``
      - met
    * - ``emb_bxp`` (RTL of 44ca467)
+     - flat
      - 46,599
      - 36 x ``fakeregfile_32x46``
      - 386.0
      - ``or_addr[8]`` to ``u_fetch.fch_next[121]``
      - met
    * - ``emb_tdt``
+     - flat
      - 40,353
      - 2 x ``fakeregfile_128x64``
      - 983.2
      - ``rb_addr[1]`` to ``rb_err``
      - met
    * - ``emb_csr``
+     - flat
      - 4,591
      - 2 x ``fakeregfile_64x64``
      - 1093.8
      - ``ext_ev_valid[2]`` to ``ext_ev_ready[8]``
      - met
    * - ``emb_rd``
+     - flat
      - 59,284
      - 4 x ``fakeregfile_32x46``
      - 932.3
      - ``init_done`` to ``rd_tag_busy[11]``
      - met
    * - ``emb_rob``
+     - flat
      - 99,093
      - 4 x ``fakeregfile_128x64``, 16 x ``fakeram7_64x256``
      - 978.3
      - ``alc_slot[0]`` to ``u_row_ram.g_macros.u_tiles.g_row[0].g_col[0].g_128x64.u_macro/wdata_in[4]``
      - met
+   * - ``emb_rc`` (RTL of 81f0586)
+     - hierarchical
+     - 179,139
+     - 8 x ``fakeram7_256x256``
+     - 216.9
+     - ``c_line_q[4]`` to ``iss_mshr_valid``
+     - met
+   * - ``emb_out`` (RTL of 81f0586)
+     - hierarchical
+     - 190,514
+     - 44 x ``fakeregfile_128x64``
+     - 168.5
+     - ``rd_ptr_q[6]`` to ``u_buffer.g_macros.u_tiles/g_row[0].g_col[0].g_128x64.u_macro/ren_in``
+     - met
+
+Rows without a commit ran on a2df840.
 
 * ``emb_deq`` was synthesized with the same flow settings on the RTL of ed427d1,
   before the RAM mapping was merged. It has no arrays, and its files are the
   same in a2df840. It gave 150,744 cells, no macros and 705.1 ps of slack
   (``dlv_fmt[0]`` to ``dlv_ready``), but its reports were not kept, so
   ``syn/report.py`` does not show it.
-* The worst path of every finished unit starts at an input port, so these
+* The worst path of every flat unit starts at an input port, so these
   slacks are set by the 500 ps port budget rather than by paths between
   registers.
 * ``emb_cq`` was first run on a2df840, where its completion queue was a
   flop FIFO over 4,096 bits that the flow refused. The queue now sits in
   ``emb_ram_1r1w``, and the row above is the run on 44ca467.
+* The worst path of ``emb_out`` runs from the output buffer's read pointer
+  through one inverter that drives 44 loads (184 fF) unbuffered, which takes
+  1,195 ps of the path's 2,282 ps. Synthesis does not buffer high fanout,
+  and placement will, so the path is expected to gain. Every other group of
+  ``emb_out`` has 190 ps of slack or more.
+* ``emb_rc`` was timed on a flattened copy of its hierarchical netlist,
+  with the same SDC and libraries.
 
 What did not finish or was not run:
 
 * The port slice as a whole (``emb_slice``). Yosys was stopped after 53
   minutes, still in its coarse optimization, to free the machine for the
   units.
-* ``emb_red``, ``emb_rc``, ``emb_idx``, ``emb_out``, ``emb_bwd`` and
-  ``emb_opt`` alone, and ``emb_deq`` on a2df840. When the
-  runs were stopped, ``emb_red`` had been in ABC's mapping for over 70
-  minutes and ``emb_rc`` had just reached it, and the others had not
-  started.
-* The small build as a whole (``emb_top``). It was not started.
+* ``emb_bwd``. Its hierarchical run was stopped after an hour in Yosys's
+  fine optimization, before mapping, at a machine load of about 19, to
+  free the machine for ``emb_red``. It has not been run flat.
+* ``emb_opt`` was not started.
+* ``emb_red`` on 6a8b01b, whose finish word queue now stays in flops, was
+  still in ABC's mapping (hierarchical) when these notes were written.
+* ``emb_idx`` and the small build as a whole (``emb_top``) have no finished
+  run on this RTL.
 
 Known limits
 ------------

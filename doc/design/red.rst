@@ -130,7 +130,12 @@ empty or received no row. Words are packed in the stream layout:
 
 A read is issued only when the output queue has room for the words it
 completes, counting the words still in the pipeline, so ``ow_ready`` stalls
-the finish and nothing else. ``ow_addr`` is ``chk_out_addr`` plus the word
+the finish and nothing else. The queue holds seven words, which keeps it in
+flops (7 x 528 bits, under the 4,096-bit limit for arrays outside the RAM
+wrappers). Seven are enough for full rate. The worst case is a mean bag
+with FP32 output in the large build, whose reads come every other cycle and
+hold their two words for six cycles from the read to the cycle after their
+handshakes, so at most six words are counted while ``ow_ready`` stays high. ``ow_addr`` is ``chk_out_addr`` plus the word
 number, modulo ``OUT_WORDS``. ``red_slot_free`` pulses one cycle after the
 handshake of the bag's last word.
 

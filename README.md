@@ -153,22 +153,27 @@ nearly full (see `doc/design.rst`, Known limits).
 Synthesis and timing come from `make synth` (ASAP7 flow synthesis, OpenSTA at
 2,500 ps at the slow corner, no wires yet). The large build is meant to be
 synthesized unit by unit and the port slice whole, and the small build whole,
-but only part of the pass has finished on the shared machine. These units
-finished, each on the RTL named beside it:
+but only part of the pass has finished on the shared machine. A flat run
+maps the whole unit in one ABC call. A hierarchical run (`SYNTH_HIER` in
+`syn/synth.mk`) keeps the unit's modules and maps each one alone, which we
+use for the units whose flat mapping did not finish in over an hour. These
+units finished, each on the RTL named beside it:
 
-| unit | RTL | cells | macros | worst slack (ps) | worst path | result |
-|---|---|---|---|---|---|---|
-| `emb_cq` | 44ca467 | 48,454 | 12 x fakeregfile_32x46, 5 x fakeregfile_128x64 | 57.1 | `rb_addr[0]` to `desc_rd_table[0]` | met |
-| `emb_tdt` | a2df840 | 40,353 | 2 x fakeregfile_128x64 | 983.2 | `rb_addr[1]` to `rb_err` | met |
-| `emb_csr` | a2df840 | 4,591 | 2 x fakeregfile_64x64 | 1093.8 | `ext_ev_valid[2]` to `ext_ev_ready[8]` | met |
-| `emb_rd` | a2df840 | 59,284 | 4 x fakeregfile_32x46 | 932.3 | `init_done` to `rd_tag_busy[11]` | met |
-| `emb_rob` | a2df840 | 99,093 | 4 x fakeregfile_128x64, 16 x fakeram7_64x256 | 978.3 | `alc_slot[0]` to a row RAM macro's `wdata_in[4]` | met |
-| `emb_bxp` | 44ca467 | 46,599 | 36 x fakeregfile_32x46 | 386.0 | `or_addr[8]` to `u_fetch.fch_next[121]` | met |
+| unit | RTL | synthesis | cells | macros | worst slack (ps) | worst path | result |
+|---|---|---|---|---|---|---|---|
+| `emb_cq` | 44ca467 | flat | 48,454 | 12 x fakeregfile_32x46, 5 x fakeregfile_128x64 | 57.1 | `rb_addr[0]` to `desc_rd_table[0]` | met |
+| `emb_tdt` | a2df840 | flat | 40,353 | 2 x fakeregfile_128x64 | 983.2 | `rb_addr[1]` to `rb_err` | met |
+| `emb_csr` | a2df840 | flat | 4,591 | 2 x fakeregfile_64x64 | 1093.8 | `ext_ev_valid[2]` to `ext_ev_ready[8]` | met |
+| `emb_rd` | a2df840 | flat | 59,284 | 4 x fakeregfile_32x46 | 932.3 | `init_done` to `rd_tag_busy[11]` | met |
+| `emb_rob` | a2df840 | flat | 99,093 | 4 x fakeregfile_128x64, 16 x fakeram7_64x256 | 978.3 | `alc_slot[0]` to a row RAM macro's `wdata_in[4]` | met |
+| `emb_bxp` | 44ca467 | flat | 46,599 | 36 x fakeregfile_32x46 | 386.0 | `or_addr[8]` to `u_fetch.fch_next[121]` | met |
+| `emb_rc` | 81f0586 | hierarchical | 179,139 | 8 x fakeram7_256x256 | 216.9 | `c_line_q[4]` to `iss_mshr_valid` | met |
+| `emb_out` | 81f0586 | hierarchical | 190,514 | 44 x fakeregfile_128x64 | 168.5 | `rd_ptr_q[6]` to an output buffer macro's `ren_in` | met |
 
-Most worst paths start at input ports and use the 500 ps port budget of
-`syn/emb.sdc`. `emb_deq`, synthesized the same way before the RAM mapping was
-merged (it has no arrays), gave 150,744 cells and 705.1 ps. The port slice
-whole, `emb_red`, `emb_rc`, `emb_idx`, `emb_out`, `emb_bwd`, `emb_opt` and the
+Most worst paths of the flat runs start at input ports and use the 500 ps
+port budget of `syn/emb.sdc`. `emb_deq`, synthesized the same way before the
+RAM mapping was merged (it has no arrays), gave 150,744 cells and 705.1 ps.
+The port slice whole, `emb_red`, `emb_idx`, `emb_bwd`, `emb_opt` and the
 small build did not finish or were not started. `doc/design.rst` (Synthesis
 and timing) gives the constraints and the details.
 
@@ -209,9 +214,6 @@ and timing) gives the constraints and the details.
   runs in CI, because a mutant run per top-level suite does not fit the CI
   budget.
 - `make synth` has not finished a whole pass (Measured results).
-  `emb_red`'s finish word queue (8 words of 528 bits) is an array over 4,096
-  bits outside the RAM wrappers, which the flow refuses, so `emb_red` and
-  the port slice will fail the report until it is reshaped.
 - The RAM wrappers keep the last read word in flops when mapped to macros
   (about 41,000 flops in the large build), so that they behave exactly like
   the behavioural arrays. Whether every unit can do without that hold has
