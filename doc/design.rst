@@ -1284,6 +1284,13 @@ timing finished. Slack is the worst setup slack at the slow corner against
      - 168.5
      - ``rd_ptr_q[6]`` to ``u_buffer.g_macros.u_tiles/g_row[0].g_col[0].g_128x64.u_macro/ren_in``
      - met
+   * - ``emb_red`` (RTL of 6a8b01b)
+     - hierarchical
+     - 516,160
+     - 16 x ``fakeregfile_128x64``
+     - 130.5
+     - ``u_in_fifo/fifo_rd_ptr`` to ``g_mul[0].u_mul/mul_lo_s1[33]``
+     - met
 
 Rows without a commit ran on a2df840.
 
@@ -1305,6 +1312,10 @@ Rows without a commit ran on a2df840.
   ``emb_out`` has 190 ps of slack or more.
 * ``emb_rc`` was timed on a flattened copy of its hierarchical netlist,
   with the same SDC and libraries.
+* The worst path of ``emb_red`` runs from the input FIFO's read pointer
+  through one AND2 gate that drives 280 loads unbuffered (455 ps) into the
+  first stage of a weight multiplier. The finish word queue (7 x 528 bits)
+  stays in flops, and no array was shrunk.
 
 What did not finish or was not run:
 
@@ -1315,8 +1326,6 @@ What did not finish or was not run:
   fine optimization, before mapping, at a machine load of about 19, to
   free the machine for ``emb_red``. It has not been run flat.
 * ``emb_opt`` was not started.
-* ``emb_red`` on 6a8b01b, whose finish word queue now stays in flops, was
-  still in ABC's mapping (hierarchical) when these notes were written.
 * ``emb_idx`` and the small build as a whole (``emb_top``) have no finished
   run on this RTL.
 

@@ -169,13 +169,14 @@ units finished, each on the RTL named beside it:
 | `emb_bxp` | 44ca467 | flat | 46,599 | 36 x fakeregfile_32x46 | 386.0 | `or_addr[8]` to `u_fetch.fch_next[121]` | met |
 | `emb_rc` | 81f0586 | hierarchical | 179,139 | 8 x fakeram7_256x256 | 216.9 | `c_line_q[4]` to `iss_mshr_valid` | met |
 | `emb_out` | 81f0586 | hierarchical | 190,514 | 44 x fakeregfile_128x64 | 168.5 | `rd_ptr_q[6]` to an output buffer macro's `ren_in` | met |
+| `emb_red` | 6a8b01b | hierarchical | 516,160 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
 
 Most worst paths of the flat runs start at input ports and use the 500 ps
 port budget of `syn/emb.sdc`. `emb_deq`, synthesized the same way before the
 RAM mapping was merged (it has no arrays), gave 150,744 cells and 705.1 ps.
-The port slice whole, `emb_red`, `emb_idx`, `emb_bwd`, `emb_opt` and the
-small build did not finish or were not started. `doc/design.rst` (Synthesis
-and timing) gives the constraints and the details.
+The port slice whole, `emb_idx`, `emb_bwd`, `emb_opt` and the small build
+did not finish or were not started. `doc/design.rst` (Synthesis and timing)
+gives the constraints and the details.
 
 ## Known issues
 
