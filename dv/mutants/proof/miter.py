@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Usage: miter.py GOLD_JSON GATE_JSON TOP RELAX GUARD OUT_DIR
+"""Usage: miter.py GOLD_JSON GATE_JSON TOP RELAX GUARD OUT_DIR [OUTPUTS]
 
 Every register that RELAX does not match is held once and read by both sides,
 and the miter asserts that both sides compute the same next and reset value for
@@ -7,6 +7,10 @@ it, so the sharing holds in every reachable state. The mutated registers are
 held per side and asserted equal wherever GUARD is false, and there the gate
 side reads the original's copy, which that assertion justifies. GUARD names a
 register as {name}, with \\1 and so on taken from RELAX.
+
+Outputs are compared in every cycle, except those that OUTPUTS lists as
+"port when EXPR", separated by commas, which are compared only where EXPR is
+true. EXPR names an output of the original as {name}.
 """
 import json
 import re
@@ -78,7 +82,9 @@ def evert(path, top, new_name):
         if name in regs:
             fail(f"{path}: two registers share the name {name}")
         key = ident(name)
-        reg = {"width": len(q), "key": key}
+        aliases = {n for n, net in module["netnames"].items()
+                   if net.get("hide_name", 0) == 0 and net["bits"] == q}
+        reg = {"width": len(q), "key": key, "aliases": aliases | {name}}
         add_port("q_" + key, q, "input")
         add_port("d_" + key, conns["D"], "output")
         if kind == "$adff":
@@ -106,6 +112,7 @@ def evert(path, top, new_name):
 
 def main():
     gold_path, gate_path, top, relax, guard, out_dir = sys.argv[1:7]
+    masks = sys.argv[7] if len(sys.argv) > 7 else "-"
     gold, gold_regs = evert(gold_path, top, "gold")
     gate, gate_regs = evert(gate_path, top, "gate")
     if set(gold_regs) != set(gate_regs):
@@ -124,16 +131,40 @@ def main():
         relaxed = {n: m for n in gold_regs for m in [re.fullmatch(relax, n)] if m}
         if not relaxed:
             fail(f"no register matches {relax}")
+    # A guard may name a register by any net that carries exactly its value.
+    by_alias = {}
+    for reg in gold_regs.values():
+        for alias in reg["aliases"]:
+            by_alias[alias] = reg["key"]
+
+    def guard_register(found):
+        if found.group(1) not in by_alias:
+            fail(f"the guard names {found.group(1)}, which is no register")
+        return "gold_q_" + by_alias[found.group(1)]
+
     guards = {}
     for name, match in relaxed.items():
         if guard != "-":
             expr = match.expand(guard)
-            guards[name] = re.sub(r"\{([^}]+)\}", lambda m: "gold_q_" + ident(m.group(1)), expr)
+            guards[name] = re.sub(r"\{([^}]+)\}", guard_register, expr)
     for name, reg in gold_regs.items():
         other = gate_regs[name]
         if name not in relaxed and (reg.get("value") != other.get("value")
                                     or reg.get("load") != other.get("load")):
             fail(f"register {name} differs in its reset between the two sides")
+
+    # OUTPUTS COMPARED UNDER A CONDITION
+    conditions = {}
+    if masks != "-":
+        for item in masks.split(","):
+            parts = item.strip().split(" when ", 1)
+            if len(parts) != 2 or parts[0] not in gold_ports \
+                    or gold_ports[parts[0]]["direction"] != "output":
+                fail(f"cannot read the output condition '{item}'")
+            for name in re.findall(r"\{([^}]+)\}", parts[1]):
+                if gold_ports.get(name, {}).get("direction") != "output":
+                    fail(f"{name} in '{item}' is not an output")
+            conditions[parts[0]] = re.sub(r"\{([^}]+)\}", lambda m: "gold_" + m.group(1), parts[1])
 
     with open(f"{out_dir}/gold.json", "w") as f:
         json.dump(gold, f)
@@ -197,7 +228,9 @@ def main():
         if apart and name in guards:
             checks.append(f"    assert (({guards[name]}) || gold_q_{key} == gate_q_{key});")
     for p, _ in outputs:
-        if p not in state_out:
+        if p in conditions:
+            checks.append(f"    assert (!({conditions[p]}) || gate_{p} == gold_{p});")
+        elif p not in state_out:
             checks.append(f"    assert (gate_{p} == gold_{p});")
 
     lines += ["", "  reg [2:0] step = 3'd0;", "",

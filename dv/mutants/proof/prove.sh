@@ -24,8 +24,9 @@ if [ -z "$row" ]; then
   echo "prove: no row for $id in $table"
   exit 2
 fi
-IFS=$'\t' read -r _ top build depth relax guard sizes <<<"$row"
+IFS=$'\t' read -r _ top build depth relax guard sizes outputs <<<"$row"
 [ "$sizes" = - ] && sizes=""
+[ "${outputs:--}" = - ] && outputs=""
 
 rm -rf "$out"
 mkdir -p "$out"
@@ -52,7 +53,7 @@ for side in gold gate; do
   fi
 done
 
-if ! python3 "$here/miter.py" gold_raw.json gate_raw.json "$top" "$relax" "$guard" . >miter.log 2>&1; then
+if ! python3 "$here/miter.py" gold_raw.json gate_raw.json "$top" "$relax" "$guard" . "${outputs:--}" >miter.log 2>&1; then
   echo "prove: $(tail -n 1 miter.log)"
   exit 1
 fi
@@ -101,5 +102,5 @@ if [ "$prove_status" != PASS ] || [ "$cover_status" != PASS ]; then
   echo "prove: proof ${prove_status:-none}, cover ${cover_status:-none}, see $out/sby.log"
   exit 1
 fi
-echo "proved by $(sed -n 1p miter.log | sed 's/^miter: //'), k-induction depth $depth, $build build, $top${sizes:+ with $sizes}"
+echo "proved by $(sed -n 1p miter.log | sed 's/^miter: //'), k-induction depth $depth, $build build, $top${sizes:+ with $sizes}${outputs:+, $outputs}"
 exit 0
