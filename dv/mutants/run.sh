@@ -178,7 +178,12 @@ tidy_one() {
 # RUN
 running=0
 while IFS=$'\t' read -r id file line unit class old new test; do
-  (run_one "$id" "$file" "$line" "$old" "$new" "$test"; tidy_one "$id") &
+  (
+    start=$SECONDS
+    run_one "$id" "$file" "$line" "$old" "$new" "$test"
+    tidy_one "$id"
+    echo $((SECONDS - start)) >"$out/$id/seconds"
+  ) &
   running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then
     wait -n
@@ -188,6 +193,7 @@ done <"$selected"
 wait
 
 # REPORT
+declare -A unit_seconds unit_rows
 killed=0
 proved=0
 survived=0
@@ -214,8 +220,18 @@ while IFS=$'\t' read -r id file line unit class old new test; do
       ;;
     *) broken=$((broken + 1)) ;;
   esac
-  printf '%s %-11s %s:%s %s %s %s: %s\n' "$id" "$status" "$file" "$line" "$unit" "$class" "$test" "$detail"
+  seconds=$(cat "$out/$id/seconds" 2>/dev/null || echo 0)
+  unit_seconds[$unit]=$((${unit_seconds[$unit]:-0} + seconds))
+  unit_rows[$unit]=$((${unit_rows[$unit]:-0} + 1))
+  printf '%s %-11s %s:%s %s %s %s (%s s): %s\n' "$id" "$status" "$file" "$line" "$unit" "$class" "$test" \
+    "$seconds" "$detail"
 done <"$selected"
+
+# Time per unit is the sum over its rows, each run on its own, so the wall time of a run is
+# about this sum over the number of jobs.
+for unit in "${!unit_rows[@]}"; do
+  echo "run: $unit ${unit_rows[$unit]} rows, ${unit_seconds[$unit]} s"
+done | sort
 
 if [ "$broken" -gt 0 ]; then
   echo "run: $broken rows did not build, no longer match their line, or could not run"
