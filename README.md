@@ -147,8 +147,10 @@ nearly full (see `doc/design.rst`, Known limits).
 | `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.819 for four jobs back to back (large), 0.873 and 0.879 (small) | 0.6 for the whole backward path |
 
 `make mutants` runs the planted faults of `emb_red`, `emb_fp32_add`,
-`emb_rd`, `emb_rob` and `emb_bwd`. Every one is killed by its test or waived
-(M039).
+`emb_rd`, `emb_rob`, `emb_bwd`, `emb_rc` and `emb_opt` against their unit
+tests. Every one is killed by its test, proved equivalent (M033, M035, M038
+and M047) or waived (M039). `doc/design.rst` (Mutants) gives the proofs, the
+sizes they hold at, and the run time per unit.
 
 Synthesis and timing come from `make synth` (ASAP7 flow synthesis, OpenSTA at
 2,500 ps at the slow corner, no wires yet). The large build is meant to be
@@ -189,22 +191,14 @@ and timing) gives the constraints and the details.
   one cycle earlier gave 46 cycles of latency on the large build but lowered
   the small build's short throughput run from 0.91 to 0.83, so it was taken
   out.
-- `emb_opt`'s mutant M047 (a reset value that shows only on `orq_row_first`
-  while `orq_valid` is low) survives its test and has no proof yet, so
-  `emb_opt`'s mutants do not run in CI.
-- The row cache mutants do not run in CI. The row cache testbench compiles
-  to one 15 MB C++ function, which took over ten minutes at -O1, and is now
-  built at -O0 (under a minute), but the kills of M031, M032, M034, M036
-  and M037 and the three proofs have not been confirmed by a complete
-  `dv/mutants/run.sh` pass on the current RTL, so `emb_rc` is not yet in
-  `dv/mutants/ci_units.list`.
-- The row cache mutants M033, M035 and M038 are proved equivalent with
-  SymbiYosys (k-induction of depth 2 on a miter of the original and the
-  mutated copy, rows in `dv/mutants/proofs.tsv`) on the small build with 4
-  MSHRs and 4 merge entries instead of 64, so the proofs do not cover the
-  full size. The `emb_idx` mutants do not run in CI, because each needs a
-  top-level build; M005 is proved equivalent the same way, and M008 and M014
-  have no recorded run against their test.
+- The row cache mutants M033, M035 and M038 are proved equivalent on the
+  small build with 4 MSHRs and 4 merge entries instead of 64, so the proofs
+  do not cover the full size. The proof of M047 compares `orq_row_first`
+  only while `orq_valid` is high, and that its one reader in `emb_rd` does
+  the same was read in the RTL, not proved.
+- The `emb_idx` mutants do not run in CI, because each needs a top-level
+  build. M005 is proved equivalent the same way as the others, and M008 and
+  M014 have no recorded run against their test.
 - Of the mutants of units whose own tests are the top-level tests, none
   runs in CI, because a mutant run per top-level suite does not fit the CI
   budget.
