@@ -9,6 +9,7 @@ module rc_tb;
   localparam int SB = RC_SECTOR_BEATS;
   localparam int MAX_PIECES = 4096;
   localparam int STALL_LIMIT = 20000;
+  localparam int TEST_CYCLE_LIMIT = 50000;  // the longest test takes about 6,200
 
   // CLOCK AND RESET
   bit clk;
@@ -1056,9 +1057,24 @@ module rc_tb;
     return 0;
   endfunction
 
+  // CYCLE WATCHDOG
+  // Some tests wait without a bound, so a stalled cache is stopped by cycles here rather than by
+  // the wall-clock limit, which does not count as a failure.
+  string test_name;
+  longint test_start;
+
+  always @(posedge clk) begin
+    if (running && (cycle - test_start > TEST_CYCLE_LIMIT)) begin
+      $display("FAIL %s build=%s seed=%0d watchdog at cycle %0d", test_name, build_name, seed, cycle);
+      $fatal(1, "emb_rc unit test watchdog");
+    end
+  end
+
   task automatic run(string name);
     int err_before;
     reset_dut();
+    test_name = name;
+    test_start = cycle;
     err_before = errors;
     case (name)
       "rc_hits": test_hits();
