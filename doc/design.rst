@@ -1049,6 +1049,163 @@ Models
 
 .. include:: design/model.rst
 
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each
+row is a one-line fault with its file, line, old text, new text and the test
+that must catch it. ``dv/mutants/draw.sh`` draws the lines with shuf from a
+named seed, half on control lines and half on datapath lines, and takes each
+fault from a fixed list of operators. Rows are only added. A row leaves the
+table only when its line is gone or the fault does not build, and a change
+that moves a drawn line fixes the row's line number in the same commit.
+
+``dv/mutants/run.sh`` applies each fault to a copy of ``rtl/`` under
+``build/mutants/<id>/`` and runs the row's test on the large build. A mutant
+is killed when its test fails, an assertion or the testbench's cycle watchdog
+included. A build error or a wall-clock time-out is no kill. A mutant whose
+test passes or times out fails the run unless it is proved equivalent or
+waived.
+
+``make mutants`` runs the rows of the units in
+``dv/mutants/ci_units.list``. The units whose only tests are the top-level
+tests are not listed, because a top-level build per mutant does not fit the
+CI budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Test
+     - Result
+   * - ``emb_red``, ``emb_fp32_add``
+     - M004, M016, M029
+     - ``make test-unit-red``
+     - killed
+   * - ``emb_rd``, ``emb_rob``
+     - M001, M006
+     - ``make test-unit-rob``
+     - killed
+   * - ``emb_bwd``
+     - M039, M040, M042 to M045
+     - ``make test-unit-bwd``
+     - M039 waived, the others killed
+   * - ``emb_rc``
+     - M031 to M036, M038, M052, M053
+     - ``make test-unit-rc``
+     - M033, M035 and M038 proved, the others killed
+   * - ``emb_opt``
+     - M046 to M051
+     - ``make test-unit-opt``
+     - M047 proved, the others killed
+
+The results of ``emb_rc`` and of M046 to M049 come from runs on the
+current RTL. M050 and M051 were killed in a run before the optimizer's
+output queue moved into a RAM, and the rows of the other units were run
+when they joined the list. None of these was run again with the new
+rows.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A surviving mutant with a row in ``dv/mutants/proofs.tsv`` goes to
+``dv/mutants/proof/prove.sh``. Yosys reads the original and the mutated unit,
+with the RAM wrappers replaced by stubs whose read data are free inputs and
+whose requests are compared, and ``miter.py`` joins the two. Every register
+that the fault does not touch is held once and read by both copies, and the
+miter asserts that both compute the same next and reset value for it, so
+the sharing holds in every reachable state. The mutated register is kept
+per copy and must agree wherever the row's guard is false. Outputs are
+compared in every cycle, unless the row names an output with the condition
+under which it is compared. SymbiYosys proves the miter by k-induction with
+yices, and a cover task shows that the reset assumption leaves traces to
+check. A proof that fails or does not finish within 1,200 s counts as a
+survivor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Fault
+     - Proved on
+     - Why the fault is not seen
+   * - M033
+     - reset value of ``la_valid_q`` in ``emb_rc``
+     - ``emb_rc``, small build, 4 MSHRs and 4 merge entries
+     - ``la_valid_q`` is read only together with ``c_look_q``, which is low
+       in the first cycle after reset
+   * - M035, M038
+     - reset values of an MSHR's ``b0_q`` and ``table_q`` in
+       ``emb_rc_mshr``
+     - ``emb_rc``, small build, 4 MSHRs and 4 merge entries
+     - both fields are written when the MSHR is allocated, and every reader
+       requires the fill or done state
+   * - M047
+     - reset value of ``seq_first_q`` in ``emb_opt_rd``
+     - ``emb_opt_rd``, large build, full size, ``orq_row_first`` compared
+       while ``orq_valid`` is high
+     - every pop of the request queue sets ``seq_first_q`` and raises
+       ``orq_valid``, so the reset value shows only on ``orq_row_first``
+       while ``orq_valid`` is low
+   * - M005
+     - reset value of ``of_hold`` in ``emb_idx_fetch`` (not in CI)
+     - ``emb_idx_fetch``, small build, full size
+     - ``of_hold`` follows ``of_issue`` every cycle and is read only in the
+       run state, which the offset fetcher reaches only cycles after reset
+
+Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
+the 64 of both builds, because the full-size miter was not run. The M047
+proof leaves ``orq_row_first`` free while ``orq_valid`` is low. Its only
+reader, ``emb_rd``, takes it only together with ``orq_valid`` and
+``orq_ready`` and does not store it, which we read in the RTL but did not
+prove.
+
+The M047 proof was also run against two controls, and both fail as they
+must: the same row without its output condition, and a fault that clears
+``seq_first_q`` at the pop.
+
+Waivers
+~~~~~~~
+
+``dv/mutants/waivers.tsv`` allows two waivers and holds one. M039 (the reset
+value of the loop valid pipe in ``emb_bwd_sumsq``) is waived by argument,
+not proof: with the pipe set after reset, the three add results only write
+running sums, and every row's first chunk sum overwrites its running sum
+before an add reads it.
+
+Run time
+~~~~~~~~
+
+Every row builds its unit testbench again, so the run time grows with the
+rows, and the build is most of it. We timed the rows of ``emb_rc`` and
+``emb_opt`` with ``dv/mutants/run.sh --jobs 2`` and ``UNIT_JOBS=1`` on a
+machine shared with other synthesis and simulation runs. The table gives
+the rows run while the machine was lightly loaded. Rows run under a heavy
+load (M050 to M053) took two to five times as long and are left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Rows timed
+     - Time per row
+     - Sum over the timed rows
+   * - ``emb_rc``
+     - 9
+     - 7
+     - 152 to 466 s, a proof included
+     - 1,890 s, 17 min of wall time at two jobs
+   * - ``emb_opt``
+     - 6
+     - 4
+     - 345 to 377 s
+     - 1,450 s, 12 min of wall time at two jobs
+
+At these rates the two units add about 38 minutes at two jobs to
+``make mutants``. The other units of the list were not timed.
+
 Latency of a cache-hit bag
 --------------------------
 
