@@ -148,9 +148,9 @@ nearly full (see `doc/design.rst`, Known limits).
 
 `make mutants` runs the planted faults of `emb_red`, `emb_fp32_add`,
 `emb_rd`, `emb_rob`, `emb_bwd`, `emb_rc` and `emb_opt` against their unit
-tests. Every one is killed by its test, proved equivalent (M033, M035, M038
-and M047) or waived (M039). `doc/design.rst` (Mutants) gives the proofs, the
-sizes they hold at, and the run time per unit.
+tests. Every one was killed by its test, proved equivalent (M033, M035, M038
+and M047) or waived (M039) in the runs that `doc/design.rst` (Mutants)
+names, with the proofs, the sizes they hold at, and the run time per unit.
 
 Synthesis and timing come from `make synth` (ASAP7 flow synthesis, OpenSTA at
 2,500 ps at the slow corner, no wires yet). The large build is meant to be
@@ -196,6 +196,9 @@ and timing) gives the constraints and the details.
   do not cover the full size. The proof of M047 compares `orq_row_first`
   only while `orq_valid` is high, and that its one reader in `emb_rd` does
   the same was read in the RTL, not proved.
+- Each mutant builds its unit testbench again. The rows of `emb_rc` and
+  `emb_opt` add about 38 minutes at two jobs to `make mutants` on the shared
+  development machine, which is well past the CI aim for the whole run.
 - The `emb_idx` mutants do not run in CI, because each needs a top-level
   build. M005 is proved equivalent the same way as the others, and M008 and
   M014 have no recorded run against their test.
