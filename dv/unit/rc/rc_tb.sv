@@ -9,7 +9,7 @@ module rc_tb;
   localparam int SB = RC_SECTOR_BEATS;
   localparam int MAX_PIECES = 4096;
   localparam int STALL_LIMIT = 20000;
-  localparam int TEST_CYCLE_LIMIT = 50000;  // the longest test takes about 6,200
+  localparam int TEST_CYCLE_LIMIT = 50000;  // the longest test takes under 10,000
 
   // CLOCK AND RESET
   bit clk;
