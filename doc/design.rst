@@ -1100,11 +1100,9 @@ CI budget.
      - ``make test-unit-opt``
      - M047 proved, the others killed
 
-The results of ``emb_rc`` and of M046 to M049 come from runs on the
-current RTL. M050 and M051 were killed in a run before the optimizer's
-output queue moved into a RAM, and the rows of the other units were run
-when they joined the list. None of these was run again with the new
-rows.
+The results of ``emb_rc`` and ``emb_opt`` come from runs on the current
+RTL. The rows of the other units were run when they joined the list and
+were not run again with these.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1182,7 +1180,7 @@ rows, and the build is most of it. We timed the rows of ``emb_rc`` and
 ``emb_opt`` with ``dv/mutants/run.sh --jobs 2`` and ``UNIT_JOBS=1`` on a
 machine shared with other synthesis and simulation runs. The table gives
 the rows run while the machine was lightly loaded. Rows run under a heavy
-load (M050 to M053) took two to five times as long and are left out.
+load (M050, M052 and M053) took up to five times as long and are left out.
 
 .. list-table::
    :header-rows: 1
@@ -1199,9 +1197,9 @@ load (M050 to M053) took two to five times as long and are left out.
      - 1,890 s, 17 min of wall time at two jobs
    * - ``emb_opt``
      - 6
-     - 4
-     - 345 to 377 s
-     - 1,450 s, 12 min of wall time at two jobs
+     - 5
+     - 345 to 386 s
+     - 1,836 s, 15 min of wall time at two jobs
 
 At these rates the two units add about 38 minutes at two jobs to
 ``make mutants``. The other units of the list were not timed.
