@@ -305,6 +305,12 @@ Global registers
      - ``CACHE_KB``
      - RO
      - cache size in KB
+   * - 0x04C
+     - ``BWD_READ_LIMIT``
+     - RW
+     - [9:0] reorder buffer beats that backward row and state reads may hold
+       in one slice while forward rows wait there (Backward jobs beside
+       forward jobs). Reset value 16
    * - 0x080 + 4c
      - ``CLASS_MASK[c]`` shadow
      - RW
@@ -664,6 +670,35 @@ under the zero policy, every occurrence of an out-of-range index (the same
 out-of-range index at two positions counts twice), and every combined row
 update that was not written because of a row or state read error (once per
 segment in which the row appears).
+
+Backward jobs beside forward jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The row and state reads of a backward job go through the port that writes
+the row back, and they share that port's 512-beat reorder buffer with the
+rows of forward jobs. A port starts one row at a time in its buffer, a
+backward row and its Adagrad state word counting as two.
+
+* While no forward row waits to enter the port, backward reads start as
+  soon as the buffer has room for them.
+* While a forward row waits, forward rows and backward reads take turns row
+  by row as long as the backward reads already in the port's buffer hold
+  fewer than ``BWD_READ_LIMIT`` beats, or none. Otherwise forward rows go
+  first.
+* A forward row held back by a pending update of its own row does not count
+  as waiting.
+
+A beat is held from the cycle its read starts until the read has been
+delivered to the optimizer. So beside waiting forward rows, the backward reads
+of one port hold at most ``BWD_READ_LIMIT - 1`` beats plus one row, and
+they always hold at least one read when the optimizer has one for that port.
+A backward job therefore finishes beside forward traffic that never stops,
+at a rate of at least one row per port each time the port's buffer turns
+over. A value of 0 behaves as 1 (one backward read at a time per port), and
+a value of 512 or more never holds a backward read back. A write to
+``BWD_READ_LIMIT`` acts on the next read to start. The limit changes only
+timing. Backward results, and the versions of a row that a forward job may
+see (Ordering), are the same at every value.
 
 Completion records
 ------------------

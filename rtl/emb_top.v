@@ -244,6 +244,7 @@ module emb_top (
   wire [NUM_PORTS*VER_W-1:0]        sreq_version;
   wire [NUM_PORTS*CLASS_W-1:0]      sreq_class;
   wire [NUM_PORTS*FREE_W-1:0]       slc_free_beats;
+  wire [BWD_LIMIT_W-1:0]            bwd_read_limit;
   wire [NUM_PORTS-1:0]              red_slot_free;
   wire [NUM_PORTS*BAG_SLOT_W-1:0]   red_slot_id;
 
@@ -504,7 +505,8 @@ module emb_top (
       .rc_hits          (rc_hits),
       .rc_misses        (rc_misses),
       .rc_merges        (rc_merges),
-      .rc_bypass        (rc_bypass)
+      .rc_bypass        (rc_bypass),
+      .bwd_read_limit   (bwd_read_limit)
   );
 
   // CONTROL READ ARBITER
@@ -946,6 +948,7 @@ module emb_top (
           .orq_tag          (orq_tag[port*TAG_W+:TAG_W]),
           .orq_entry        (orq_entry[port*ORQ_ENTRY_W+:ORQ_ENTRY_W]),
           .orq_state        (orq_state[port]),
+          .bwd_read_limit   (bwd_read_limit),
           .odl_valid        (odl_valid[port]),
           .odl_data         (odl_data[port*DATA_W+:DATA_W]),
           .odl_entry        (odl_entry[port*ORQ_ENTRY_W+:ORQ_ENTRY_W]),

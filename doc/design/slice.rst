@@ -129,10 +129,17 @@ ordinary row bursts, but they leave the ROB on ``odl_*`` and never reach
   own, so every group takes one row entry and a contiguous run of beats, just
   as a forward row does.
 * Allocation alternates between the intake queue and the optimizer queue, one
-  row or group at a time. Once a row or group has its first piece allocated,
-  the same source keeps the port until its last piece. A forward row held by
-  the fence never blocks a group, because the write that releases the fence
-  may be waiting for that group.
+  row or group at a time, within the optimizer's share below. Once a row or
+  group has its first piece allocated, the same source keeps the port until
+  its last piece. A forward row held by the fence never blocks a group,
+  because the write that releases the fence may be waiting for that group.
+* ``rd_opt_beats_q`` counts the ROB beats held by groups, from allocation
+  until the group leaves the ROB (``rel_opt`` and ``rel_beats`` from
+  ``emb_rob``). While a forward token waits at the head of the intake queue
+  and the fence does not hold it, a group may start only when that count is
+  zero or below ``bwd_read_limit`` (the ``BWD_READ_LIMIT`` register).
+  Otherwise the forward rows keep the allocation stage. With no forward
+  token waiting, groups start whenever the ROB has room.
 * A group goes through the cache's lookup pipeline with ``lkp_nocache`` set,
   only to keep its place in the issue order. It never hits, merges or
   allocates, and it is not counted in the cache counters (see the row cache
@@ -140,6 +147,15 @@ ordinary row bursts, but they leave the ROB on ``odl_*`` and never reach
 * Its beats do not count in ``slc_free_beats`` while it waits, because
   ``emb_idx`` steers bags by that figure and the optimizer has reserved its own
   buffer.
+
+The share cannot starve a backward job. A group may always start when the
+count is zero, and the count falls as groups leave the ROB in order, so a
+group at the head of the optimizer queue waits at most for the groups already
+held to leave and for one forward row. Each slice therefore keeps at least one
+group in flight, and the optimizer gets at least one row per slice per ROB
+turnover beside forward traffic that never stops. Only timing depends on
+the limit. The hazard table, the invalidation and the row fence decide what
+each read returns, and none of them looks at the allocation order.
 
 A group is delivered once every beat of it has landed, in ROB order with the
 forward rows of the slice. ``odl_*`` has no ready, so a group at the head

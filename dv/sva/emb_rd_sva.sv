@@ -64,7 +64,11 @@ module emb_rd_sva #(
     input logic [7:0] r0_id,
     input logic rel_valid,
     input logic [3:0] rel_tag,
-    input logic sreq_row_open_q
+    input logic sreq_row_open_q,
+    input logic tok_valid,
+    input logic [9:0] rob_free_beats,
+    input logic [9:0] rd_opt_beats_q,
+    input logic [9:0] bwd_read_limit
 );
 
   localparam ROW_IDS = (PORT_INDEX == 0) ? 192 : 256;
@@ -118,6 +122,16 @@ module emb_rd_sva #(
   assert property (alc_valid |-> lkp_nocache == alc_opt);
   a_fenced_row_held :
   assert property (alc_valid && !alc_opt && alc_first && fnc_check_valid |-> !fnc_stall);
+
+  // BACKWARD SHARE
+  a_opt_beats_in_rob :
+  assert property (11'(rd_opt_beats_q) + 11'(rob_free_beats) <= 11'd512);
+  a_opt_share :
+  assert property (alc_valid && alc_first && alc_opt && tok_valid && !(fnc_check_valid && fnc_stall)
+                   |-> rd_opt_beats_q == 0 || rd_opt_beats_q < bwd_read_limit);
+  c_opt_share_held :
+  cover property (tok_valid && !(fnc_check_valid && fnc_stall) && rd_opt_beats_q != 0
+                  && rd_opt_beats_q >= bwd_read_limit);
 
   // QUEUES
   a_lookup_ready :
@@ -258,5 +272,9 @@ bind emb_rd emb_rd_sva #(
     .r0_id(r0_id),
     .rel_valid(rel_valid),
     .rel_tag(rel_tag),
-    .sreq_row_open_q(sreq_row_open_q)
+    .sreq_row_open_q(sreq_row_open_q),
+    .tok_valid(tok_valid),
+    .rob_free_beats(rob_free_beats),
+    .rd_opt_beats_q(rd_opt_beats_q),
+    .bwd_read_limit(bwd_read_limit)
 );

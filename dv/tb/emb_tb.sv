@@ -513,6 +513,7 @@ module emb_tb;
       "bwd_fwd_barrier": test_bwd_fwd_barrier();
       "bwd_fwd_nobarrier": test_bwd_fwd_nobarrier();
       "bwd_beside_fwd": test_bwd_beside_fwd();
+      "bwd_least_share": test_bwd_least_share();
       "bwd_throughput": test_bwd_throughput();
       "fwd_one_row": test_fwd_one_row();
       "fwd_mixed_len": test_fwd_mixed_len();

@@ -604,22 +604,28 @@
     cfg_tready = 100;
   endtask
 
-  task automatic test_bwd_beside_fwd();
-    int window = plusarg_int("tp_window", 20000);
-    int warm = plusarg_int("tp_warm", 4000);
-    int bags = plusarg_int("tp_bwd_bags", 64);
-    real steady, beside, all0, all1;
-    longint fbase, bbase;
-    emb_bwd_enable(1);
-    tp_memory(20);
+  task automatic beside_tables();
+    longint fbase;
     fbase = emb_tbl_prepare(0, FMT_FP16, 128, 4194304, 0, 0, 0, 0, 0);
     table_write(0);
     emb_count_range(fbase, fbase + longint'(4194304) * longint'(emb_tbl_word(0, 4)));
-    bbase = emb_tbl_prepare(1, FMT_FP32, 128, 4194304, 0, 0, 0, 0, 0);
+    void'(emb_tbl_prepare(1, FMT_FP32, 128, 4194304, 0, 0, 0, 0, 0));
     table_write(1);
     ring_cfg(0, 6, 1);
     ring_cfg(1, 6, 1);
     commit();
+  endtask
+
+  task automatic test_bwd_beside_fwd();
+    int window = plusarg_int("tp_window", 20000);
+    int warm = plusarg_int("tp_warm", 4000);
+    int bags = plusarg_int("tp_bwd_bags", 64);
+    int limit = plusarg_int("bwd_limit", -1);
+    real steady, beside, all0, all1;
+    emb_bwd_enable(1);
+    tp_memory(20);
+    if (limit >= 0) wr('h04C, limit);
+    beside_tables();
     tp_running = 1'b1;
     fork
       tp_feed(1, 0, 16, 0, 0);
@@ -640,6 +646,39 @@
 
     // drain limit, so that a hang fails here and not at the cycle watchdog
     wait_done(longint'(bags) * 8000);
+  endtask
+
+  // BACKWARD JOB AT THE LEAST SHARE
+  // With BWD_READ_LIMIT at 0 each slice holds one optimizer row at a time while forward rows
+  // wait, and a backward job must still finish while forward traffic never stops.
+  task automatic test_bwd_least_share();
+    int warm = plusarg_int("tp_warm", 4000);
+    int bags = plusarg_int("tp_bwd_bags", 4);
+    int k;
+    longint start, spent, bound;
+    emb_bwd_enable(1);
+    tp_memory(20);
+    wr('h04C, 0);
+    beside_tables();
+    tp_running = 1'b1;
+    fork
+      tp_feed(1, 0, 16, 0, 0);
+    join_none
+    repeat (warm) @(posedge clk);
+    js_bwd(1, bags, 32, 32, plusarg_int("tp_opt", 0));
+    emb_js_set("repeat_pct", 30);
+    emb_js_set("lean", 1);
+    submit_k(1, k);
+    start = cycle;
+    // one row per slice per ROB turnaround, 512 beats at a quarter beat per cycle
+    bound = longint'(bags) * 32 * 2048;
+    while (!job_done(1, k) && cycle - start <= bound) repeat (16) @(posedge clk);
+    spent = cycle - start;
+    $display("METRIC bwd_least_share_cycles %0d %0d", spent, bound);
+    if (!job_done(1, k))
+      fail($sformatf("backward job beside forward traffic not complete after %0d cycles", bound));
+    tp_running = 1'b0;
+    wait_done(200000);
   endtask
 
   // BACKWARD THROUGHPUT

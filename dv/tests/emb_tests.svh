@@ -53,9 +53,15 @@
       fail($sformatf("BUILD reads 0x%08h", value));
     begin
       bit err;
-      apb.read('h04C, value, err);
+      apb.read('h050, value, err);
       if (!err) fail("read of an undefined address without PSLVERR");
     end
+    rd('h04C, value);
+    if (value != 16) fail($sformatf("BWD_READ_LIMIT reads %0d after reset, expected 16", value));
+    wr('h04C, -1);
+    rd('h04C, value);
+    if (value != 'h3FF) fail($sformatf("BWD_READ_LIMIT reads 0x%08h after writing all ones", value));
+    wr('h04C, 16);
     wr_refused('h000, 1);
     wr_refused('h010, 1);
     table_cfg(0, FMT_FP16, 64, 1000, 0, 0, 0, 0);

@@ -91,6 +91,8 @@ localparam FNC_CNT_W       = 16;
 // OPTIMIZER READS THROUGH THE SLICES
 localparam ORQ_ENTRY_W     = 6;       // hazard table entry
 localparam ORQ_DEPTH       = 2;       // slice intake of optimizer pieces
+localparam BWD_LIMIT_W     = ROB_ADDR_W + 1;
+localparam BWD_LIMIT_RESET = 16;      // ROB beats of optimizer reads beside waiting forward rows
 
 // OUTPUT BUFFER
 localparam OUT_WORDS       = 512;     // 512-bit words
@@ -231,6 +233,7 @@ localparam REG_STREAM_SEQ  = 16'h003C;
 localparam REG_SEGCAP_DIM  = 16'h0040;
 localparam REG_SEGCAP      = 16'h0044;
 localparam REG_CACHE_KB    = 16'h0048;
+localparam REG_BWD_READ_LIMIT = 16'h004C;
 localparam REG_CLASS_SHADOW= 16'h0080;    // + 4 x class
 localparam REG_CLASS_ACTIVE= 16'h00A0;    // + 4 x class
 localparam REG_RING_BASE   = 16'h0100;    // + 0x40 x ring

@@ -61,7 +61,8 @@ module emb_csr (
     rc_hits,
     rc_misses,
     rc_merges,
-    rc_bypass
+    rc_bypass,
+    bwd_read_limit
 );
 
   `include "emb_defs.vh"
@@ -143,6 +144,7 @@ module emb_csr (
   input wire [NUM_PORTS*32-1:0] rc_misses;
   input wire [NUM_PORTS*32-1:0] rc_merges;
   input wire [NUM_PORTS*32-1:0] rc_bypass;
+  output reg [BWD_LIMIT_W-1:0] bwd_read_limit;
 
   // INITIALIZATION SWEEP
   reg [INIT_W-1:0] init_count_q;
@@ -225,13 +227,14 @@ module emb_csr (
   wire dec_segcap_dim = (apb_addr_q == REG_SEGCAP_DIM);
   wire dec_segcap = (apb_addr_q == REG_SEGCAP);
   wire dec_cache_kb = (apb_addr_q == REG_CACHE_KB);
+  wire dec_bwd_limit = (apb_addr_q == REG_BWD_READ_LIMIT);
   wire [1:0] cnt_slice = apb_addr_q[5:4];
   wire [1:0] cnt_word = apb_addr_q[3:2];
   wire dec_cache_cnt = (apb_addr_q[15:6] == REG_CACHE_CNT[15:6]) && ({30'd0, cnt_slice} < NUM_PORTS);
 
   wire csr_hit = dec_id || dec_build || dec_status || dec_int_status || dec_int_enable ||
       dec_err_level || dec_err_ovf || dec_err_data || dec_err_pop || dec_stream_seq ||
-      dec_segcap_dim || dec_segcap || dec_cache_kb || dec_cache_cnt;
+      dec_segcap_dim || dec_segcap || dec_cache_kb || dec_cache_cnt || dec_bwd_limit;
   wire csr_read_only = dec_id || dec_build || dec_status || dec_err_level || dec_err_data ||
       dec_stream_seq || dec_segcap || dec_cache_kb || dec_cache_cnt;
   wire csr_err = apb_write_q && csr_read_only;
@@ -319,6 +322,16 @@ module emb_csr (
     end
   end
 
+  // BACKWARD READ LIMIT
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bwd_read_limit <= BWD_LIMIT_RESET[BWD_LIMIT_W-1:0];
+    end else if (csr_wr && dec_bwd_limit) begin
+      bwd_read_limit <= (apb_wdata_q[BWD_LIMIT_W-1:0] & strb_mask[BWD_LIMIT_W-1:0]) |
+          (bwd_read_limit & ~strb_mask[BWD_LIMIT_W-1:0]);
+    end
+  end
+
   // ERROR LOG
   wire [6:0] log_level;
   wire [31:0] log_overflow;
@@ -402,6 +415,7 @@ module emb_csr (
       if (dec_segcap_dim) csr_rdata = {21'd0, segcap_dim_q};
       if (dec_segcap) csr_rdata = {22'd0, segcap_q};
       if (dec_cache_kb) csr_rdata = CACHE_KB_VALUE;
+      if (dec_bwd_limit) csr_rdata = {{(32 - BWD_LIMIT_W) {1'b0}}, bwd_read_limit};
       if (dec_cache_cnt) csr_rdata = cnt_rdata;
     end
   end

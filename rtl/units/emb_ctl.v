@@ -95,7 +95,8 @@ module emb_ctl (
     rc_hits,
     rc_misses,
     rc_merges,
-    rc_bypass
+    rc_bypass,
+    bwd_read_limit
 );
 
   `include "emb_defs.vh"
@@ -204,6 +205,7 @@ module emb_ctl (
   input wire [NUM_PORTS*32-1:0] rc_misses;
   input wire [NUM_PORTS*32-1:0] rc_merges;
   input wire [NUM_PORTS*32-1:0] rc_bypass;
+  output wire [BWD_LIMIT_W-1:0] bwd_read_limit;
 
   // REGISTER BUS
   wire rb_valid;
@@ -329,7 +331,8 @@ module emb_ctl (
       .rc_hits       (rc_hits),
       .rc_misses     (rc_misses),
       .rc_merges     (rc_merges),
-      .rc_bypass     (rc_bypass)
+      .rc_bypass     (rc_bypass),
+      .bwd_read_limit(bwd_read_limit)
   );
 
   // DESCRIPTORS AND EPOCHS

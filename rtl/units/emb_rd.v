@@ -29,6 +29,7 @@ module emb_rd (
     orq_tag,
     orq_entry,
     orq_state,
+    bwd_read_limit,
     cq_cancel,
     cq_cancel_abort,
     rd_tag_busy,
@@ -92,6 +93,8 @@ module emb_rd (
     rel_valid,
     rel_tag,
     rel_row,
+    rel_opt,
+    rel_beats,
     lkp_valid,
     lkp_ready,
     lkp_addr,
@@ -183,6 +186,7 @@ module emb_rd (
   input wire [TAG_W-1:0] orq_tag;
   input wire [ORQ_ENTRY_W-1:0] orq_entry;
   input wire orq_state;
+  input wire [BWD_LIMIT_W-1:0] bwd_read_limit;
 
   // JOB STATUS
   input wire [NUM_TAGS-1:0] cq_cancel;
@@ -260,6 +264,8 @@ module emb_rd (
   input wire rel_valid;
   input wire [TAG_W-1:0] rel_tag;
   input wire rel_row;
+  input wire rel_opt;
+  input wire [ROW_BEATS_W-1:0] rel_beats;
 
   // ROW CACHE LOOKUP
   output wire lkp_valid;
@@ -425,17 +431,24 @@ module emb_rd (
 
   assign {oq_addr, oq_beats, oq_row_last, oq_tag, oq_entry, oq_state} = oq_data;
 
+  // BACKWARD SHARE
+  // ROB beats held by optimizer reads, from allocation to delivery. While a
+  // forward token waits, an optimizer row starts only below the limit, or with
+  // none held, so a backward job always keeps one row in the slice.
+  reg [FREE_W-1:0] rd_opt_beats_q;
+  wire opt_room = (rd_opt_beats_q == {FREE_W{1'b0}}) || (rd_opt_beats_q < bwd_read_limit);
+
   // SOURCE SELECT
-  // Forward rows and optimizer reads take turns row by row. A forward row held
-  // by the fence never blocks optimizer reads, because the write that clears it
-  // may wait for one of them.
+  // Forward rows and optimizer reads take turns row by row while the optimizer
+  // is under its share. A forward row held by the fence never blocks optimizer
+  // reads, because the write that clears it may wait for one of them.
   reg rd_alc_open_q;  // a row has pieces allocated and its last piece is still to come
   reg rd_alc_opt_q;  // the open row is an optimizer read
   reg rd_opt_turn_q;  // the last row started was forward, so an optimizer read goes next
   wire tok_is_row = (tok_kind == KIND_ROW);
   wire fwd_fenced = fnc_check_valid && fnc_stall;
   wire fwd_want = tok_valid && !fwd_fenced;
-  wire sel_opt = rd_alc_open_q ? rd_alc_opt_q : (oq_valid && (!fwd_want || rd_opt_turn_q));
+  wire sel_opt = rd_alc_open_q ? rd_alc_opt_q : (oq_valid && (!fwd_want || (rd_opt_turn_q && opt_room)));
   wire sel_valid = sel_opt ? oq_valid : tok_valid;
   wire sel_is_row = sel_opt || tok_is_row;
   wire [ADDR_W-1:0] sel_addr = sel_opt ? oq_addr : tok_addr;
@@ -483,6 +496,17 @@ module emb_rd (
       if (alc_first) begin
         rd_opt_turn_q <= !sel_opt;
       end
+    end
+  end
+
+  wire [FREE_W-1:0] opt_alc_beats = (alc_valid && sel_opt) ? {{(FREE_W - PIECE_BEATS_W) {1'b0}}, alc_beats} : {FREE_W{1'b0}};
+  wire [FREE_W-1:0] opt_rel_beats = (rel_valid && rel_opt) ? {{(FREE_W - ROW_BEATS_W) {1'b0}}, rel_beats} : {FREE_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_opt_beats_q <= {FREE_W{1'b0}};
+    end else begin
+      rd_opt_beats_q <= rd_opt_beats_q + opt_alc_beats - opt_rel_beats;
     end
   end
 

@@ -45,6 +45,8 @@ module emb_rob (
     rel_valid,
     rel_tag,
     rel_row,
+    rel_opt,
+    rel_beats,
     dlv_valid,
     dlv_ready,
     dlv_data,
@@ -161,6 +163,8 @@ module emb_rob (
   output wire rel_valid;
   output wire [TAG_W-1:0] rel_tag;
   output wire rel_row;
+  output wire rel_opt;
+  output wire [ROW_BEATS_W-1:0] rel_beats;
 
   // DELIVERY
   output wire dlv_valid;
@@ -472,6 +476,8 @@ module emb_rob (
   assign rel_valid = rob_pop;
   assign rel_tag   = head_tag;
   assign rel_row   = head_is_row && !head_opt;
+  assign rel_opt   = head_opt;
+  assign rel_beats = head_beats;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

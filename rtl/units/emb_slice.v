@@ -103,6 +103,7 @@ module emb_slice (
     orq_tag,
     orq_entry,
     orq_state,
+    bwd_read_limit,
     odl_valid,
     odl_data,
     odl_entry,
@@ -251,6 +252,7 @@ module emb_slice (
   input wire [TAG_W-1:0] orq_tag;
   input wire [ORQ_ENTRY_W-1:0] orq_entry;
   input wire orq_state;
+  input wire [BWD_LIMIT_W-1:0] bwd_read_limit;
   output wire odl_valid;
   output wire [DATA_W-1:0] odl_data;
   output wire [ORQ_ENTRY_W-1:0] odl_entry;
@@ -305,6 +307,8 @@ module emb_slice (
   wire rel_valid;
   wire [TAG_W-1:0] rel_tag;
   wire rel_row;
+  wire rel_opt;
+  wire [ROW_BEATS_W-1:0] rel_beats;
 
   // READ ENGINE TO ROW CACHE
   wire lkp_valid;
@@ -428,6 +432,7 @@ module emb_slice (
       .orq_tag        (orq_tag),
       .orq_entry      (orq_entry),
       .orq_state      (orq_state),
+      .bwd_read_limit (bwd_read_limit),
       .cq_cancel      (cq_cancel),
       .cq_cancel_abort(cq_cancel_abort),
       .rd_tag_busy    (rd_tag_busy),
@@ -491,6 +496,8 @@ module emb_slice (
       .rel_valid      (rel_valid),
       .rel_tag        (rel_tag),
       .rel_row        (rel_row),
+      .rel_opt        (rel_opt),
+      .rel_beats      (rel_beats),
       .lkp_valid      (lkp_valid),
       .lkp_ready      (lkp_ready),
       .lkp_addr       (lkp_addr),
@@ -657,6 +664,8 @@ module emb_slice (
       .rel_valid     (rel_valid),
       .rel_tag       (rel_tag),
       .rel_row       (rel_row),
+      .rel_opt       (rel_opt),
+      .rel_beats     (rel_beats),
       .dlv_valid     (dlv_valid),
       .dlv_ready     (dlv_ready),
       .dlv_data      (dlv_data),

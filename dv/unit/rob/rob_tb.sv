@@ -318,6 +318,9 @@ module rob_tb;
 
   // ROW CACHE
   wire rel_row;
+  wire rel_opt;
+  wire [ROW_BEATS_W-1:0] rel_beats;
+  logic [BWD_LIMIT_W-1:0] bwd_read_limit;
   wire lkp_valid;
   wire lkp_ready;
   wire [ADDR_W-1:0] lkp_addr;
@@ -393,6 +396,7 @@ module rob_tb;
       .orq_beats(orq_beats),
       .orq_row_first(orq_row_first),
       .orq_row_last(orq_row_last),
+      .bwd_read_limit(bwd_read_limit),
       .orq_tag(orq_tag),
       .orq_entry(orq_entry),
       .orq_state(orq_state),
@@ -459,6 +463,8 @@ module rob_tb;
       .rel_valid(rel_valid),
       .rel_tag(rel_tag),
       .rel_row(rel_row),
+      .rel_opt(rel_opt),
+      .rel_beats(rel_beats),
       .lkp_valid(lkp_valid),
       .lkp_ready(lkp_ready),
       .lkp_addr(lkp_addr),
@@ -625,6 +631,8 @@ module rob_tb;
       .rel_valid(rel_valid),
       .rel_tag(rel_tag),
       .rel_row(rel_row),
+      .rel_opt(rel_opt),
+      .rel_beats(rel_beats),
       .dlv_valid(dlv_valid),
       .dlv_ready(dlv_ready),
       .dlv_data(dlv_data),
@@ -1899,6 +1907,7 @@ module rob_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", only)) only = "";
     if (!$value$plusargs("known=%s", known_tests)) known_tests = "";
+    if (!$value$plusargs("bwd_read_limit=%d", bwd_read_limit)) bwd_read_limit = BWD_LIMIT_RESET[BWD_LIMIT_W-1:0];
     known_text  = "";
     tests_known = 0;
     build_name  = EMB_BUILD_SMALL ? "small" : "large";
