@@ -309,8 +309,8 @@ Global registers
      - ``BWD_READ_LIMIT``
      - RW
      - [9:0] reorder buffer beats that backward row and state reads may hold
-       in one slice while forward rows wait there (Backward jobs beside
-       forward jobs). Reset value 16
+       in one port while it has forward rows (Backward jobs beside forward
+       jobs). Reset value 16
    * - 0x080 + 4c
      - ``CLASS_MASK[c]`` shadow
      - RW
@@ -679,19 +679,19 @@ the row back, and they share that port's 512-beat reorder buffer with the
 rows of forward jobs. A port starts one row at a time in its buffer, a
 backward row and its Adagrad state word counting as two.
 
-* While no forward row waits to enter the port, backward reads start as
-  soon as the buffer has room for them.
-* While a forward row waits, forward rows and backward reads take turns row
-  by row as long as the backward reads already in the port's buffer hold
-  fewer than ``BWD_READ_LIMIT`` beats, or none. Otherwise forward rows go
-  first.
-* A forward row held back by a pending update of its own row does not count
-  as waiting.
+* While the port has no forward row, in its buffer or waiting to enter it,
+  backward reads start as soon as the buffer has room for them.
+* While it has forward rows, a backward read starts only when the backward
+  reads already in the port's buffer hold fewer than ``BWD_READ_LIMIT``
+  beats, or none. Within that limit, forward rows waiting to enter and
+  backward reads take turns row by row.
+* A forward row held back by a pending update of its own row never keeps a
+  backward read waiting, except by the limit.
 
 A beat is held from the cycle its read starts until the read has been
-delivered to the optimizer. So beside waiting forward rows, the backward reads
-of one port hold at most ``BWD_READ_LIMIT - 1`` beats plus one row, and
-they always hold at least one read when the optimizer has one for that port.
+delivered to the optimizer. So beside forward rows, the backward reads of one
+port hold at most ``BWD_READ_LIMIT - 1`` beats plus one row, and they always
+hold at least one read when the optimizer has one for that port.
 A backward job therefore finishes beside forward traffic that never stops,
 at a rate of at least one row per port each time the port's buffer turns
 over. A value of 0 behaves as 1 (one backward read at a time per port), and

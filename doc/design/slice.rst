@@ -135,11 +135,13 @@ ordinary row bursts, but they leave the ROB on ``odl_*`` and never reach
   because the write that releases the fence may be waiting for that group.
 * ``rd_opt_beats_q`` counts the ROB beats held by groups, from allocation
   until the group leaves the ROB (``rel_opt`` and ``rel_beats`` from
-  ``emb_rob``). While a forward token waits at the head of the intake queue
-  and the fence does not hold it, a group may start only when that count is
-  zero or below ``bwd_read_limit`` (the ``BWD_READ_LIMIT`` register).
-  Otherwise the forward rows keep the allocation stage. With no forward
-  token waiting, groups start whenever the ROB has room.
+  ``emb_rob``). While the slice has forward work, a group may start only
+  when that count is zero or below ``bwd_read_limit`` (the
+  ``BWD_READ_LIMIT`` register). Forward work is a token at the head of the
+  intake queue that the fence does not hold, or any ROB beat not held by a
+  group. The second term matters because the forward tokens have gaps, and
+  groups would otherwise fill the ROB space that forward rows free in them.
+  With no forward work, groups start whenever the ROB has room.
 * A group goes through the cache's lookup pipeline with ``lkp_nocache`` set,
   only to keep its place in the issue order. It never hits, merges or
   allocates, and it is not counted in the cache counters (see the row cache

@@ -126,12 +126,13 @@ module emb_rd_sva #(
   // BACKWARD SHARE
   a_opt_beats_in_rob :
   assert property (11'(rd_opt_beats_q) + 11'(rob_free_beats) <= 11'd512);
+  wire fwd_in_slice = (tok_valid && !(fnc_check_valid && fnc_stall))
+                      || (11'(rd_opt_beats_q) + 11'(rob_free_beats) != 11'd512);
   a_opt_share :
-  assert property (alc_valid && alc_first && alc_opt && tok_valid && !(fnc_check_valid && fnc_stall)
+  assert property (alc_valid && alc_first && alc_opt && fwd_in_slice
                    |-> rd_opt_beats_q == 0 || rd_opt_beats_q < bwd_read_limit);
   c_opt_share_held :
-  cover property (tok_valid && !(fnc_check_valid && fnc_stall) && rd_opt_beats_q != 0
-                  && rd_opt_beats_q >= bwd_read_limit);
+  cover property (fwd_in_slice && rd_opt_beats_q != 0 && rd_opt_beats_q >= bwd_read_limit);
 
   // QUEUES
   a_lookup_ready :

@@ -605,12 +605,13 @@
   endtask
 
   task automatic beside_tables();
-    longint fbase;
+    longint fbase, bbase;
     fbase = emb_tbl_prepare(0, FMT_FP16, 128, 4194304, 0, 0, 0, 0, 0);
     table_write(0);
     emb_count_range(fbase, fbase + longint'(4194304) * longint'(emb_tbl_word(0, 4)));
-    void'(emb_tbl_prepare(1, FMT_FP32, 128, 4194304, 0, 0, 0, 0, 0));
+    bbase = emb_tbl_prepare(1, FMT_FP32, 128, 4194304, 0, 0, 0, 0, 0);
     table_write(1);
+    emb_wcount_range(bbase, bbase + longint'(4194304) * 512);
     ring_cfg(0, 6, 1);
     ring_cfg(1, 6, 1);
     commit();
@@ -621,6 +622,7 @@
     int warm = plusarg_int("tp_warm", 4000);
     int bags = plusarg_int("tp_bwd_bags", 64);
     int limit = plusarg_int("bwd_limit", -1);
+    longint wbeats0;
     real steady, beside, all0, all1;
     emb_bwd_enable(1);
     tp_memory(20);
@@ -637,7 +639,10 @@
       bwd_feed(1, 1, 0, bags);
     join_none
     repeat (warm) @(posedge clk);
+    wbeats0 = emb_wcount_beats();
     tp_measure(window, all1, beside);
+    $display("forward %0.3f steady, %0.3f beside, all row reads %0.3f and %0.3f, backward row writes %0.4f per cycle",
+             steady, beside, all0, all1, real'(emb_wcount_beats() - wbeats0) / real'(window));
     $display("METRIC fwd_beside_bwd_over_steady %0.3f 0.95", beside / steady);
     if (beside / steady < 0.95)
       fail($sformatf("forward throughput beside a backward job %0.3f of steady", beside / steady));

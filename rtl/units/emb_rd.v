@@ -432,11 +432,14 @@ module emb_rd (
   assign {oq_addr, oq_beats, oq_row_last, oq_tag, oq_entry, oq_state} = oq_data;
 
   // BACKWARD SHARE
-  // ROB beats held by optimizer reads, from allocation to delivery. While a
-  // forward token waits, an optimizer row starts only below the limit, or with
-  // none held, so a backward job always keeps one row in the slice.
+  // ROB beats held by optimizer reads, from allocation to delivery. While the
+  // slice has forward rows, an optimizer row starts only below the limit, or
+  // with none held, so a backward job always keeps one row in the slice.
+  // Forward rows already in the ROB count too, because a gap in the forward
+  // tokens would otherwise let optimizer rows fill the space they free.
   reg [FREE_W-1:0] rd_opt_beats_q;
   wire opt_room = (rd_opt_beats_q == {FREE_W{1'b0}}) || (rd_opt_beats_q < bwd_read_limit);
+  wire fwd_in_rob = ((rob_free_beats + rd_opt_beats_q) != ROB_BEATS[FREE_W-1:0]);
 
   // SOURCE SELECT
   // Forward rows and optimizer reads take turns row by row while the optimizer
@@ -448,7 +451,8 @@ module emb_rd (
   wire tok_is_row = (tok_kind == KIND_ROW);
   wire fwd_fenced = fnc_check_valid && fnc_stall;
   wire fwd_want = tok_valid && !fwd_fenced;
-  wire sel_opt = rd_alc_open_q ? rd_alc_opt_q : (oq_valid && (!fwd_want || (rd_opt_turn_q && opt_room)));
+  wire opt_go = fwd_want ? (rd_opt_turn_q && opt_room) : (opt_room || !fwd_in_rob);
+  wire sel_opt = rd_alc_open_q ? rd_alc_opt_q : (oq_valid && opt_go);
   wire sel_valid = sel_opt ? oq_valid : tok_valid;
   wire sel_is_row = sel_opt || tok_is_row;
   wire [ADDR_W-1:0] sel_addr = sel_opt ? oq_addr : tok_addr;
