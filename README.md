@@ -75,7 +75,9 @@ header.
   read sees the row either before or after its update. Backward jobs on a
   table with a commit pending wait, and the commit waits for the backward
   jobs on its tables. Out-of-range indices, gradient read errors and write
-  errors are handled as the specification says.
+  errors are handled as the specification says. While a port has forward
+  rows, `BWD_READ_LIMIT` caps the reorder buffer space that backward row
+  reads take in it, and without forward rows they may take all of it.
 - Out-of-range indices and row read errors either contribute zeros with an
   error record or fault the job, per table. Errors on control reads, command
   fetches and writes are reported as the specification says.
@@ -130,7 +132,8 @@ the backward path connected.
 | other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 0.991, every commit applied within 6 cycles | 1.032, every commit applied within 6 cycles |
 | backward SGD, row write beats per cycle | 0.6 | 0.851 | 0.694 |
 | backward row-wise Adagrad, row write beats per cycle | 0.6 | 0.849 | 0.636 |
-| forward throughput of another ring beside back-to-back backward jobs, share of steady state | 0.95 | 0.883 | 0.505 |
+| forward throughput of another ring beside back-to-back backward jobs, share of steady state (`BWD_READ_LIMIT` at its reset value) | 0.95 | 0.977 | 0.940 |
+| backward SGD beside that forward traffic, row write beats per cycle | reported | 0.086 | 0.020 |
 
 The short run of `make test` (3,000-cycle window, dimension 128, 20% R
 stalls) gives 0.851 on the large build and 0.910 on the small one. With
@@ -144,6 +147,7 @@ nearly full (see `doc/design.rst`, Known limits).
 | `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
 | `make model` | both Murphi models pass and all seven planted bugs are found | all |
 | `make test-unit-opt`, optimizer alone | 0.690 (SGD) and 0.649 (Adagrad) row write beats per cycle (large), 0.790 and 0.795 (small) | 0.6 |
+| backward job of 4 bags beside endless forward traffic with `BWD_READ_LIMIT` at 0, `bwd_least_share` in `make test` | finished in 20,800 cycles (large) and 58,928 (small) | within 262,144 |
 | `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.819 for four jobs back to back (large), 0.873 and 0.879 (small) | 0.6 for the whole backward path |
 
 `make mutants` runs the planted faults of `emb_red`, `emb_fp32_add`,
@@ -174,14 +178,20 @@ and timing) gives the constraints and the details.
 
 ## Known issues
 
-- Forward throughput of another ring beside back-to-back backward jobs falls
-  to 0.883 of its steady state on the large build and 0.505 on the small
-  one, against 0.95 (`tp_bwd_beside` in `make throughput-bwd`; the short
-  `bwd_beside_fwd_short` of `make test` gives 0.925 and 0.870). The backward
-  path's row reads and writes use the same ports as forward rows, and
-  nothing limits the backward share of a port, so a backward job running at
-  full rate takes port bandwidth from forward jobs. The small build has one
-  port, so the loss is largest there.
+- On the small build, forward throughput of another ring beside
+  back-to-back backward jobs is 0.940 of its steady state against 0.95
+  (`tp_bwd_beside` in `make throughput-bwd`). `BWD_READ_LIMIT` at its reset
+  value keeps one backward row read at a time in the port, and the backward
+  rows then take 0.026 of the available R beats while forward rows lose
+  0.053, so about half of the loss is not their share. The short `bwd_beside_fwd_short`
+  of `make test` gives 0.870, with no backward row read at all in its
+  4,000-cycle window, so that loss comes from the start of the backward job
+  (expansion, gradient reads or something else), not from the port's read
+  path. We have not found its cause. Single runs vary by a few percent: on
+  this build the long run gives 0.922 with the limit written to 0, which
+  behaves exactly as the reset value with 16-beat rows, and the short run
+  gives 0.956 with the limit written to 0 or 1,023. The large build meets the
+  target (0.977, and 1.008 in the short run).
 - The forward throughput runs at dimension 128 with 20% R stalls pass with
   little margin (0.866 large, 0.856 small). The small build gave 0.888
   before the backward path and the shorter bag latency path were merged,
