@@ -34,6 +34,7 @@ package rob_tb_pkg;
     int fence_pct;  // percent of forward rows fenced while they wait
     int fence_hold_max;  // cycles a fence is held when no optimizer read clears it
     int need_opt_cut;  // the test must see a cut optimizer read
+    int read_limit;  // BWD_READ_LIMIT
 
     function new(string test_name);
       name = test_name;
@@ -63,6 +64,7 @@ package rob_tb_pkg;
       fence_pct = 0;
       fence_hold_max = 300;
       need_opt_cut = 0;
+      read_limit = BWD_LIMIT_RESET;
     endfunction
   endclass
 
@@ -321,6 +323,7 @@ module rob_tb;
   wire rel_opt;
   wire [ROW_BEATS_W-1:0] rel_beats;
   logic [BWD_LIMIT_W-1:0] bwd_read_limit;
+  int limit_override;
   wire lkp_valid;
   wire lkp_ready;
   wire [ADDR_W-1:0] lkp_addr;
@@ -1539,6 +1542,7 @@ module rob_tb;
 
     errors  = 0;
     details = 0;
+    bwd_read_limit = (limit_override >= 0) ? BWD_LIMIT_W'(limit_override) : BWD_LIMIT_W'(cfg.read_limit);
     pieces.delete();
     expected.delete();
     events.delete();
@@ -1907,7 +1911,8 @@ module rob_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", only)) only = "";
     if (!$value$plusargs("known=%s", known_tests)) known_tests = "";
-    if (!$value$plusargs("bwd_read_limit=%d", bwd_read_limit)) bwd_read_limit = BWD_LIMIT_RESET[BWD_LIMIT_W-1:0];
+    if (!$value$plusargs("bwd_read_limit=%d", limit_override)) limit_override = -1;
+    bwd_read_limit = BWD_LIMIT_RESET[BWD_LIMIT_W-1:0];
     known_text  = "";
     tests_known = 0;
     build_name  = EMB_BUILD_SMALL ? "small" : "large";
@@ -2028,6 +2033,16 @@ module rob_tb;
     cfg.error_pct = 5;
     cfg.ar_stall_pct = 50;
     cfg.need_opt_cut = 1;
+    // The share is opened so that optimizer reads are in flight when their tags are cut.
+    cfg.read_limit = 1023;
+    if (only == "" || only == cfg.name) run_test(cfg);
+
+    // At the least share each slice holds one optimizer group at a time beside forward rows.
+    cfg = new("opt_least_share");
+    cfg.opt_rows = 300;
+    cfg.rows = 600;
+    cfg.error_pct = 5;
+    cfg.read_limit = 0;
     if (only == "" || only == cfg.name) run_test(cfg);
 
     // Fenced rows wait for an optimizer read queued behind them.
