@@ -34,7 +34,7 @@ package rob_tb_pkg;
     int fence_pct;  // percent of forward rows fenced while they wait
     int fence_hold_max;  // cycles a fence is held when no optimizer read clears it
     int need_opt_cut;  // the test must see a cut optimizer read
-    int read_limit;  // BWD_READ_LIMIT
+    int read_limit;  // BWD_READ_LIMIT, -1 for its reset value
 
     function new(string test_name);
       name = test_name;
@@ -64,7 +64,7 @@ package rob_tb_pkg;
       fence_pct = 0;
       fence_hold_max = 300;
       need_opt_cut = 0;
-      read_limit = BWD_LIMIT_RESET;
+      read_limit = -1;
     endfunction
   endclass
 
@@ -1542,7 +1542,9 @@ module rob_tb;
 
     errors  = 0;
     details = 0;
-    bwd_read_limit = (limit_override >= 0) ? BWD_LIMIT_W'(limit_override) : BWD_LIMIT_W'(cfg.read_limit);
+    if (limit_override >= 0) bwd_read_limit = BWD_LIMIT_W'(limit_override);
+    else if (cfg.read_limit >= 0) bwd_read_limit = BWD_LIMIT_W'(cfg.read_limit);
+    else bwd_read_limit = BWD_LIMIT_RESET[BWD_LIMIT_W-1:0];
     pieces.delete();
     expected.delete();
     events.delete();
