@@ -1049,6 +1049,161 @@ Models
 
 .. include:: design/model.rst
 
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each
+row is a one-line fault with its file, line, old text, new text and the test
+that must catch it. ``dv/mutants/draw.sh`` draws the lines with shuf from a
+named seed, half on control lines and half on datapath lines, and takes each
+fault from a fixed list of operators. Rows are only added. A row leaves the
+table only when its line is gone or the fault does not build, and a change
+that moves a drawn line fixes the row's line number in the same commit.
+
+``dv/mutants/run.sh`` applies each fault to a copy of ``rtl/`` under
+``build/mutants/<id>/`` and runs the row's test on the large build. A mutant
+is killed when its test fails, an assertion or the testbench's cycle watchdog
+included. A build error or a wall-clock time-out is no kill. A mutant whose
+test passes or times out fails the run unless it is proved equivalent or
+waived.
+
+``make mutants`` runs the rows of the units in
+``dv/mutants/ci_units.list``. The units whose only tests are the top-level
+tests are not listed, because a top-level build per mutant does not fit the
+CI budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Test
+     - Result
+   * - ``emb_red``, ``emb_fp32_add``
+     - M004, M016, M029
+     - ``make test-unit-red``
+     - killed
+   * - ``emb_rd``, ``emb_rob``
+     - M001, M006
+     - ``make test-unit-rob``
+     - killed
+   * - ``emb_bwd``
+     - M039, M040, M042 to M045
+     - ``make test-unit-bwd``
+     - M039 waived, the others killed
+   * - ``emb_rc``
+     - M031 to M036, M038, M052, M053
+     - ``make test-unit-rc``
+     - M033, M035 and M038 proved, the others killed
+   * - ``emb_opt``
+     - M046 to M051
+     - ``make test-unit-opt``
+     - M047 proved, the others killed
+
+The results of ``emb_rc`` and ``emb_opt`` come from runs on the current
+RTL. The rows of the other units were run when they joined the list and
+were not run again with these.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A surviving mutant with a row in ``dv/mutants/proofs.tsv`` goes to
+``dv/mutants/proof/prove.sh``. Yosys reads the original and the mutated unit,
+with the RAM wrappers replaced by stubs whose read data are free inputs and
+whose requests are compared, and ``miter.py`` joins the two. Every register
+that the fault does not touch is held once and read by both copies, and the
+miter asserts that both compute the same next and reset value for it, so
+the sharing holds in every reachable state. The mutated register is kept
+per copy and must agree wherever the row's guard is false. Outputs are
+compared in every cycle, unless the row names an output with the condition
+under which it is compared. SymbiYosys proves the miter by k-induction with
+yices, and a cover task shows that the reset assumption leaves traces to
+check. A proof that fails or does not finish within 1,200 s counts as a
+survivor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Fault
+     - Proved on
+     - Why the fault is not seen
+   * - M033
+     - reset value of ``la_valid_q`` in ``emb_rc``
+     - ``emb_rc``, small build, 4 MSHRs and 4 merge entries
+     - ``la_valid_q`` is read only together with ``c_look_q``, which is low
+       in the first cycle after reset
+   * - M035, M038
+     - reset values of an MSHR's ``b0_q`` and ``table_q`` in
+       ``emb_rc_mshr``
+     - ``emb_rc``, small build, 4 MSHRs and 4 merge entries
+     - both fields are written when the MSHR is allocated, and every reader
+       requires the fill or done state
+   * - M047
+     - reset value of ``seq_first_q`` in ``emb_opt_rd``
+     - ``emb_opt_rd``, large build, full size, ``orq_row_first`` compared
+       while ``orq_valid`` is high
+     - every pop of the request queue sets ``seq_first_q`` and raises
+       ``orq_valid``, so the reset value shows only on ``orq_row_first``
+       while ``orq_valid`` is low
+   * - M005
+     - reset value of ``of_hold`` in ``emb_idx_fetch`` (not in CI)
+     - ``emb_idx_fetch``, small build, full size
+     - ``of_hold`` follows ``of_issue`` every cycle and is read only in the
+       run state, which the offset fetcher reaches only cycles after reset
+
+Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
+the 64 of both builds, because the full-size miter was not run. The M047
+proof leaves ``orq_row_first`` free while ``orq_valid`` is low. Its only
+reader, ``emb_rd``, takes it only together with ``orq_valid`` and
+``orq_ready`` and does not store it, which we read in the RTL but did not
+prove.
+
+The M047 proof was also run against two controls, and both fail as they
+must: the same row without its output condition, and a fault that clears
+``seq_first_q`` at the pop.
+
+Waivers
+~~~~~~~
+
+``dv/mutants/waivers.tsv`` allows two waivers and holds one. M039 (the reset
+value of the loop valid pipe in ``emb_bwd_sumsq``) is waived by argument,
+not proof: with the pipe set after reset, the three add results only write
+running sums, and every row's first chunk sum overwrites its running sum
+before an add reads it.
+
+Run time
+~~~~~~~~
+
+Every row builds its unit testbench again, so the run time grows with the
+rows, and the build is most of it. We timed the rows of ``emb_rc`` and
+``emb_opt`` with ``dv/mutants/run.sh --jobs 2`` and ``UNIT_JOBS=1`` on a
+machine shared with other synthesis and simulation runs. The table gives
+the rows run while the machine was lightly loaded. Rows run under a heavy
+load (M050, M052 and M053) took up to five times as long and are left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Rows timed
+     - Time per row
+     - Sum over the timed rows
+   * - ``emb_rc``
+     - 9
+     - 7
+     - 152 to 466 s, a proof included
+     - 1,890 s, 17 min of wall time at two jobs
+   * - ``emb_opt``
+     - 6
+     - 5
+     - 345 to 386 s
+     - 1,836 s, 15 min of wall time at two jobs
+
+At these rates the two units add about 38 minutes at two jobs to
+``make mutants``. The other units of the list were not timed.
+
 Latency of a cache-hit bag
 --------------------------
 
@@ -1176,7 +1331,13 @@ Flow settings:
   fakeram and fakeregfile macros (RAM mapping, above). The macros are black
   boxes from their Liberty and LEF files.
 * ``SYNTH_ARGS = -noabc`` and an empty ``ADDER_MAP_FILE``. The flow then maps
-  the logic with one ABC run against the 2,500 ps clock.
+  the logic with ABC against the 2,500 ps clock. A flat run maps the whole
+  unit in one ABC call. The units listed in ``SYNTH_HIER`` (``emb_red``,
+  ``emb_out``, ``emb_bwd`` and ``emb_opt``) are synthesized with
+  ``SYNTH_HIERARCHICAL = 1``, which keeps their modules and maps each one
+  alone, because their flat mapping ran for over an hour without finishing.
+  OpenSTA times the hierarchical netlist as it is, and nothing is optimized
+  across a kept module's ports.
 * An array over 4,096 bits that is not behind a RAM wrapper is refused by
   the flow. We let the flow shrink it to one word
   (``SYNTH_MOCK_LARGE_MEMORIES``) so that the rest of the unit is still
@@ -1198,7 +1359,8 @@ Constraints:
   wire delay that placement and routing will add.
 
 ``syn/report.py`` reads each run's STA summary, its per-submodule worst
-paths, OpenSTA's ``check_setup`` report and the flow's list of shrunk arrays.
+paths, OpenSTA's ``check_setup`` report, the flow's list of shrunk arrays,
+and the RTL commit and synthesis style that the target records for the run.
 It fails on a missing report, an unparsed line, a ``check_setup`` warning,
 a shrunk array or negative slack, and prints the table. It is not part of CI,
 because one pass of ``make synth`` takes hours on a shared machine.
@@ -1207,81 +1369,122 @@ Results
 ~~~~~~~
 
 We ran ``make synth`` on the RTL of commit a2df840, which has the RAM
-mapping. The machine was shared with other jobs at a load of 15 to 35, and
-only part of the pass finished in the time we had. The table lists every
-unit whose synthesis and timing finished. Slack is the worst setup slack at
-the slow corner against 2,500 ps, and the path gives its start and end
-points.
+mapping, and later units on the commits named in the table. The machine was
+shared with other jobs at a load of 11 to 35, and only part of the pass
+finished in the time we had. The table lists every unit whose synthesis and
+timing finished. Slack is the worst setup slack at the slow corner against
+2,500 ps, and the path gives its start and end points.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Synthesis
      - Cells
      - Macros
      - Worst slack (ps)
      - Worst path
      - Result
    * - ``emb_cq`` (RTL of 44ca467)
+     - flat
      - 48,454
      - 12 x ``fakeregfile_32x46``, 5 x ``fakeregfile_128x64``
      - 57.1
      - ``rb_addr[0]`` to ``desc_rd_table[0]``
      - met
    * - ``emb_bxp`` (RTL of 44ca467)
+     - flat
      - 46,599
      - 36 x ``fakeregfile_32x46``
      - 386.0
      - ``or_addr[8]`` to ``u_fetch.fch_next[121]``
      - met
    * - ``emb_tdt``
+     - flat
      - 40,353
      - 2 x ``fakeregfile_128x64``
      - 983.2
      - ``rb_addr[1]`` to ``rb_err``
      - met
    * - ``emb_csr``
+     - flat
      - 4,591
      - 2 x ``fakeregfile_64x64``
      - 1093.8
      - ``ext_ev_valid[2]`` to ``ext_ev_ready[8]``
      - met
    * - ``emb_rd``
+     - flat
      - 59,284
      - 4 x ``fakeregfile_32x46``
      - 932.3
      - ``init_done`` to ``rd_tag_busy[11]``
      - met
    * - ``emb_rob``
+     - flat
      - 99,093
      - 4 x ``fakeregfile_128x64``, 16 x ``fakeram7_64x256``
      - 978.3
      - ``alc_slot[0]`` to ``u_row_ram.g_macros.u_tiles.g_row[0].g_col[0].g_128x64.u_macro/wdata_in[4]``
      - met
+   * - ``emb_rc`` (RTL of 81f0586)
+     - hierarchical
+     - 179,139
+     - 8 x ``fakeram7_256x256``
+     - 216.9
+     - ``c_line_q[4]`` to ``iss_mshr_valid``
+     - met
+   * - ``emb_out`` (RTL of 81f0586)
+     - hierarchical
+     - 190,514
+     - 44 x ``fakeregfile_128x64``
+     - 168.5
+     - ``rd_ptr_q[6]`` to ``u_buffer.g_macros.u_tiles/g_row[0].g_col[0].g_128x64.u_macro/ren_in``
+     - met
+   * - ``emb_red`` (RTL of 6a8b01b)
+     - hierarchical
+     - 516,160
+     - 16 x ``fakeregfile_128x64``
+     - 130.5
+     - ``u_in_fifo/fifo_rd_ptr`` to ``g_mul[0].u_mul/mul_lo_s1[33]``
+     - met
+
+Rows without a commit ran on a2df840.
 
 * ``emb_deq`` was synthesized with the same flow settings on the RTL of ed427d1,
   before the RAM mapping was merged. It has no arrays, and its files are the
   same in a2df840. It gave 150,744 cells, no macros and 705.1 ps of slack
   (``dlv_fmt[0]`` to ``dlv_ready``), but its reports were not kept, so
   ``syn/report.py`` does not show it.
-* The worst path of every finished unit starts at an input port, so these
+* The worst path of every flat unit starts at an input port, so these
   slacks are set by the 500 ps port budget rather than by paths between
   registers.
 * ``emb_cq`` was first run on a2df840, where its completion queue was a
   flop FIFO over 4,096 bits that the flow refused. The queue now sits in
   ``emb_ram_1r1w``, and the row above is the run on 44ca467.
+* The worst path of ``emb_out`` runs from the output buffer's read pointer
+  through one inverter that drives 44 loads (184 fF) unbuffered, which takes
+  1,195 ps of the path's 2,282 ps. Synthesis does not buffer high fanout,
+  and placement will, so the path is expected to gain. Every other group of
+  ``emb_out`` has 190 ps of slack or more.
+* ``emb_rc`` was timed on a flattened copy of its hierarchical netlist,
+  with the same SDC and libraries.
+* The worst path of ``emb_red`` runs from the input FIFO's read pointer
+  through one AND2 gate that drives 280 loads unbuffered (455 ps) into the
+  first stage of a weight multiplier. The finish word queue (7 x 528 bits)
+  stays in flops, and no array was shrunk.
 
 What did not finish or was not run:
 
 * The port slice as a whole (``emb_slice``). Yosys was stopped after 53
   minutes, still in its coarse optimization, to free the machine for the
   units.
-* ``emb_red``, ``emb_rc``, ``emb_idx``, ``emb_out``, ``emb_bwd`` and
-  ``emb_opt`` alone, and ``emb_deq`` on a2df840. When the
-  runs were stopped, ``emb_red`` had been in ABC's mapping for over 70
-  minutes and ``emb_rc`` had just reached it, and the others had not
-  started.
-* The small build as a whole (``emb_top``). It was not started.
+* ``emb_bwd``. Its hierarchical run was stopped after an hour in Yosys's
+  fine optimization, before mapping, at a machine load of about 19, to
+  free the machine for ``emb_red``. It has not been run flat.
+* ``emb_opt`` was not started.
+* ``emb_idx`` and the small build as a whole (``emb_top``) have no finished
+  run on this RTL.
 
 Known limits
 ------------

@@ -75,7 +75,9 @@ header.
   read sees the row either before or after its update. Backward jobs on a
   table with a commit pending wait, and the commit waits for the backward
   jobs on its tables. Out-of-range indices, gradient read errors and write
-  errors are handled as the specification says.
+  errors are handled as the specification says. While a port has forward
+  rows, `BWD_READ_LIMIT` caps the reorder buffer space that backward row
+  reads take in it, and without forward rows they may take all of it.
 - Out-of-range indices and row read errors either contribute zeros with an
   error record or fault the job, per table. Errors on control reads, command
   fetches and writes are reported as the specification says.
@@ -131,7 +133,8 @@ test command checks, with the row cache and the backward path connected.
 | other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 0.991, every commit applied within 6 cycles | 1.032, every commit applied within 6 cycles |
 | backward SGD, row write beats per cycle | 0.6 | 0.851 | 0.694 |
 | backward row-wise Adagrad, row write beats per cycle | 0.6 | 0.849 | 0.636 |
-| forward throughput of another ring beside back-to-back backward jobs, share of steady state | 0.95 | 0.883 | 0.505 |
+| forward throughput of another ring beside back-to-back backward jobs, share of steady state (`BWD_READ_LIMIT` at its reset value) | 0.95 | 0.977 | 0.940 |
+| backward SGD beside that forward traffic, row write beats per cycle | reported | 0.086 | 0.020 |
 
 The other runs measure a 20,000-cycle window on one seed. That figure
 moves with the seed by several hundredths (0.856 for seed 1 on the small
@@ -149,44 +152,59 @@ nearly full (see `doc/design.rst`, Known limits).
 | `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
 | `make model` | both Murphi models pass and all seven planted bugs are found | all |
 | `make test-unit-opt`, optimizer alone | 0.690 (SGD) and 0.649 (Adagrad) row write beats per cycle (large), 0.790 and 0.795 (small) | 0.6 |
+| backward job of 4 bags beside endless forward traffic with `BWD_READ_LIMIT` at 0, `bwd_least_share` in `make test` | finished in 20,800 cycles (large) and 58,928 (small) | within 262,144 |
 | `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.819 for four jobs back to back (large), 0.873 and 0.879 (small) | 0.6 for the whole backward path |
 
 `make mutants` runs the planted faults of `emb_red`, `emb_fp32_add`,
-`emb_rd`, `emb_rob` and `emb_bwd`. Every one is killed by its test or waived
-(M039).
+`emb_rd`, `emb_rob`, `emb_bwd`, `emb_rc` and `emb_opt` against their unit
+tests. Every one was killed by its test, proved equivalent (M033, M035, M038
+and M047) or waived (M039) in the runs that `doc/design.rst` (Mutants)
+names, with the proofs, the sizes they hold at, and the run time per unit.
 
 Synthesis and timing come from `make synth` (ASAP7 flow synthesis, OpenSTA at
 2,500 ps at the slow corner, no wires yet). The large build is meant to be
 synthesized unit by unit and the port slice whole, and the small build whole,
-but only part of the pass has finished on the shared machine. These units
-finished, each on the RTL named beside it:
+but only part of the pass has finished on the shared machine. A flat run
+maps the whole unit in one ABC call. A hierarchical run (`SYNTH_HIER` in
+`syn/synth.mk`) keeps the unit's modules and maps each one alone, which we
+use for the units whose flat mapping did not finish in over an hour. These
+units finished, each on the RTL named beside it:
 
-| unit | RTL | cells | macros | worst slack (ps) | worst path | result |
-|---|---|---|---|---|---|---|
-| `emb_cq` | 44ca467 | 48,454 | 12 x fakeregfile_32x46, 5 x fakeregfile_128x64 | 57.1 | `rb_addr[0]` to `desc_rd_table[0]` | met |
-| `emb_tdt` | a2df840 | 40,353 | 2 x fakeregfile_128x64 | 983.2 | `rb_addr[1]` to `rb_err` | met |
-| `emb_csr` | a2df840 | 4,591 | 2 x fakeregfile_64x64 | 1093.8 | `ext_ev_valid[2]` to `ext_ev_ready[8]` | met |
-| `emb_rd` | a2df840 | 59,284 | 4 x fakeregfile_32x46 | 932.3 | `init_done` to `rd_tag_busy[11]` | met |
-| `emb_rob` | a2df840 | 99,093 | 4 x fakeregfile_128x64, 16 x fakeram7_64x256 | 978.3 | `alc_slot[0]` to a row RAM macro's `wdata_in[4]` | met |
-| `emb_bxp` | 44ca467 | 46,599 | 36 x fakeregfile_32x46 | 386.0 | `or_addr[8]` to `u_fetch.fch_next[121]` | met |
+| unit | RTL | synthesis | cells | macros | worst slack (ps) | worst path | result |
+|---|---|---|---|---|---|---|---|
+| `emb_cq` | 44ca467 | flat | 48,454 | 12 x fakeregfile_32x46, 5 x fakeregfile_128x64 | 57.1 | `rb_addr[0]` to `desc_rd_table[0]` | met |
+| `emb_tdt` | a2df840 | flat | 40,353 | 2 x fakeregfile_128x64 | 983.2 | `rb_addr[1]` to `rb_err` | met |
+| `emb_csr` | a2df840 | flat | 4,591 | 2 x fakeregfile_64x64 | 1093.8 | `ext_ev_valid[2]` to `ext_ev_ready[8]` | met |
+| `emb_rd` | a2df840 | flat | 59,284 | 4 x fakeregfile_32x46 | 932.3 | `init_done` to `rd_tag_busy[11]` | met |
+| `emb_rob` | a2df840 | flat | 99,093 | 4 x fakeregfile_128x64, 16 x fakeram7_64x256 | 978.3 | `alc_slot[0]` to a row RAM macro's `wdata_in[4]` | met |
+| `emb_bxp` | 44ca467 | flat | 46,599 | 36 x fakeregfile_32x46 | 386.0 | `or_addr[8]` to `u_fetch.fch_next[121]` | met |
+| `emb_rc` | 81f0586 | hierarchical | 179,139 | 8 x fakeram7_256x256 | 216.9 | `c_line_q[4]` to `iss_mshr_valid` | met |
+| `emb_out` | 81f0586 | hierarchical | 190,514 | 44 x fakeregfile_128x64 | 168.5 | `rd_ptr_q[6]` to an output buffer macro's `ren_in` | met |
+| `emb_red` | 6a8b01b | hierarchical | 516,160 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
 
-Most worst paths start at input ports and use the 500 ps port budget of
-`syn/emb.sdc`. `emb_deq`, synthesized the same way before the RAM mapping was
-merged (it has no arrays), gave 150,744 cells and 705.1 ps. The port slice
-whole, `emb_red`, `emb_rc`, `emb_idx`, `emb_out`, `emb_bwd`, `emb_opt` and the
-small build did not finish or were not started. `doc/design.rst` (Synthesis
-and timing) gives the constraints and the details.
+Most worst paths of the flat runs start at input ports and use the 500 ps
+port budget of `syn/emb.sdc`. `emb_deq`, synthesized the same way before the
+RAM mapping was merged (it has no arrays), gave 150,744 cells and 705.1 ps.
+The port slice whole, `emb_idx`, `emb_bwd`, `emb_opt` and the small build
+did not finish or were not started. `doc/design.rst` (Synthesis and timing)
+gives the constraints and the details.
 
 ## Known issues
 
-- Forward throughput of another ring beside back-to-back backward jobs falls
-  to 0.883 of its steady state on the large build and 0.505 on the small
-  one, against 0.95 (`tp_bwd_beside` in `make throughput-bwd`; the short
-  `bwd_beside_fwd_short` of `make test` gives 0.925 and 0.870). The backward
-  path's row reads and writes use the same ports as forward rows, and
-  nothing limits the backward share of a port, so a backward job running at
-  full rate takes port bandwidth from forward jobs. The small build has one
-  port, so the loss is largest there.
+- On the small build, forward throughput of another ring beside
+  back-to-back backward jobs is 0.940 of its steady state against 0.95
+  (`tp_bwd_beside` in `make throughput-bwd`). `BWD_READ_LIMIT` at its reset
+  value keeps one backward row read at a time in the port, and the backward
+  rows then take 0.026 of the available R beats while forward rows lose
+  0.053, so about half of the loss is not their share. The short `bwd_beside_fwd_short`
+  of `make test` gives 0.870, with no backward row read at all in its
+  4,000-cycle window, so that loss comes from the start of the backward job
+  (expansion, gradient reads or something else), not from the port's read
+  path. We have not found its cause. Single runs vary by a few percent: on
+  this build the long run gives 0.922 with the limit written to 0, which
+  behaves exactly as the reset value with 16-beat rows, and the short run
+  gives 0.956 with the limit written to 0 or 1,023. The large build meets the
+  target (0.977, and 1.008 in the short run).
 - The forward throughput runs at dimension 128 with 20% R stalls pass with
   little margin (0.866 large, 0.856 small, `tp_d128_stall20`). The 0.888
   that the small build once gave on that run was measured before the row
@@ -196,35 +214,29 @@ and timing) gives the constraints and the details.
   it, and 0.876 now. The loss of 0.007 came in two steps, each smaller than
   that run's spread between seeds: the command prefetch going back from
   eight to four commands per ring, and the bag latency and control read
-  return changes that followed.
+  return changes that followed. The `tp_d128_long` figures were measured
+  before the backward read limit and the reducer's finish word queue in
+  flops were merged, and have not been run again since.
 - A reducer finish one cycle earlier gave 46 cycles of latency on the large
   build, and it was taken out because it lowered the small build's short
   throughput run from 0.91 to 0.83. The short run's 3,000-cycle window is
   noisier still than the 20,000-cycle one, and the earlier finish has not
   been measured with `tp_d128_long`.
-- `emb_opt`'s mutant M047 (a reset value that shows only on `orq_row_first`
-  while `orq_valid` is low) survives its test and has no proof yet, so
-  `emb_opt`'s mutants do not run in CI.
-- The row cache mutants do not run in CI. The row cache testbench compiles
-  to one 15 MB C++ function, which took over ten minutes at -O1, and is now
-  built at -O0 (under a minute), but the kills of M031, M032, M034, M036
-  and M037 and the three proofs have not been confirmed by a complete
-  `dv/mutants/run.sh` pass on the current RTL, so `emb_rc` is not yet in
-  `dv/mutants/ci_units.list`.
-- The row cache mutants M033, M035 and M038 are proved equivalent with
-  SymbiYosys (k-induction of depth 2 on a miter of the original and the
-  mutated copy, rows in `dv/mutants/proofs.tsv`) on the small build with 4
-  MSHRs and 4 merge entries instead of 64, so the proofs do not cover the
-  full size. The `emb_idx` mutants do not run in CI, because each needs a
-  top-level build; M005 is proved equivalent the same way, and M008 and M014
-  have no recorded run against their test.
+- The row cache mutants M033, M035 and M038 are proved equivalent on the
+  small build with 4 MSHRs and 4 merge entries instead of 64, so the proofs
+  do not cover the full size. The proof of M047 compares `orq_row_first`
+  only while `orq_valid` is high, and that its one reader in `emb_rd` does
+  the same was read in the RTL, not proved.
+- Each mutant builds its unit testbench again. The rows of `emb_rc` and
+  `emb_opt` add about 38 minutes at two jobs to `make mutants` on the shared
+  development machine, which is well past the CI aim for the whole run.
+- The `emb_idx` mutants do not run in CI, because each needs a top-level
+  build. M005 is proved equivalent the same way as the others, and M008 and
+  M014 have no recorded run against their test.
 - Of the mutants of units whose own tests are the top-level tests, none
   runs in CI, because a mutant run per top-level suite does not fit the CI
   budget.
 - `make synth` has not finished a whole pass (Measured results).
-  `emb_red`'s finish word queue (8 words of 528 bits) is an array over 4,096
-  bits outside the RAM wrappers, which the flow refuses, so `emb_red` and
-  the port slice will fail the report until it is reshaped.
 - The RAM wrappers keep the last read word in flops when mapped to macros
   (about 41,000 flops in the large build), so that they behave exactly like
   the behavioural arrays. Whether every unit can do without that hold has
