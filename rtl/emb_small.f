@@ -4,6 +4,7 @@ rtl/common/emb_ram_1p.v
 rtl/common/emb_ram_1r1w.v
 rtl/common/emb_ram_1p_tiles.v
 rtl/common/emb_ram_1r1w_tiles.v
+rtl/common/emb_ram_tile_read.v
 rtl/common/emb_fifo.v
 rtl/common/emb_rst_sync.v
 rtl/common/emb_rr_arb.v

@@ -3,7 +3,8 @@
 module emb_ram_1p_tiles #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 256,
-    parameter ADDR_W = 8
+    parameter ADDR_W = 8,
+    parameter HOLD   = 1
 ) (
     input  wire              clk,
     input  wire              en,
@@ -152,31 +153,21 @@ module emb_ram_1p_tiles #(
   endgenerate
 
   // READ ROW SELECT AND HOLD
-  // The macro output is undefined after a write or an idle cycle, so the last word read is
-  // kept in flops to give the behavioural array's hold. These flops need no reset, because
-  // rd_fresh_q is loaded from the read enable in every cycle.
-  wire             rd_take = en && !we;
+  wire rd_take = en && !we;
 
-  reg              rd_fresh_q;
-  reg  [ROW_W-1:0] rd_row_q;
-  reg  [WIDTH-1:0] rd_hold_q;
-
-  // The zero padding of the last column is never read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PAD_W-1:0] rd_row_data = row_rdata[rd_row_q*PAD_W+:PAD_W];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    rd_fresh_q <= rd_take;
-    if (rd_take) begin
-      rd_row_q <= row_sel;
-    end
-    if (rd_fresh_q) begin
-      rd_hold_q <= rd_row_data[WIDTH-1:0];
-    end
-  end
-
-  assign rdata = rd_fresh_q ? rd_row_data[WIDTH-1:0] : rd_hold_q;
+  emb_ram_tile_read #(
+      .WIDTH(WIDTH),
+      .ROWS (ROWS),
+      .PAD_W(PAD_W),
+      .ROW_W(ROW_W),
+      .HOLD (HOLD)
+  ) u_read (
+      .clk      (clk),
+      .rd_take  (rd_take),
+      .rd_row   (row_sel),
+      .row_rdata(row_rdata),
+      .rdata    (rdata)
+  );
 
 endmodule
 `endif

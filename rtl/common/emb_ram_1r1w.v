@@ -2,7 +2,11 @@
 module emb_ram_1r1w #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 256,
-    parameter ADDR_W = 8
+    parameter ADDR_W = 8,
+    // Only the macro tiles use HOLD, because the behavioural array always keeps its last read.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter HOLD   = 1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  wire              clk,
     input  wire              wr_en,
@@ -26,7 +30,8 @@ module emb_ram_1r1w #(
       emb_ram_1r1w_tiles #(
           .WIDTH (WIDTH),
           .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W)
+          .ADDR_W(ADDR_W),
+          .HOLD  (HOLD)
       ) u_tiles (
           .clk    (clk),
           .wr_en  (wr_en),

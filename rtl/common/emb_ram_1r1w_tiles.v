@@ -3,7 +3,8 @@
 module emb_ram_1r1w_tiles #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 256,
-    parameter ADDR_W = 8
+    parameter ADDR_W = 8,
+    parameter HOLD   = 1
 ) (
     input  wire              clk,
     input  wire              wr_en,
@@ -139,29 +140,19 @@ module emb_ram_1r1w_tiles #(
   endgenerate
 
   // READ ROW SELECT AND HOLD
-  // The macro output is undefined after a cycle without a read, so the last word read is
-  // kept in flops to give the behavioural array's hold. These flops need no reset, because
-  // rd_fresh_q is loaded from the read enable in every cycle.
-  reg              rd_fresh_q;
-  reg  [ROW_W-1:0] rd_row_q;
-  reg  [WIDTH-1:0] rd_hold_q;
-
-  // The zero padding of the last column is never read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PAD_W-1:0] rd_row_data = row_rd_data[rd_row_q*PAD_W+:PAD_W];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    rd_fresh_q <= rd_en;
-    if (rd_en) begin
-      rd_row_q <= rd_row;
-    end
-    if (rd_fresh_q) begin
-      rd_hold_q <= rd_row_data[WIDTH-1:0];
-    end
-  end
-
-  assign rd_data = rd_fresh_q ? rd_row_data[WIDTH-1:0] : rd_hold_q;
+  emb_ram_tile_read #(
+      .WIDTH(WIDTH),
+      .ROWS (ROWS),
+      .PAD_W(PAD_W),
+      .ROW_W(ROW_W),
+      .HOLD (HOLD)
+  ) u_read (
+      .clk      (clk),
+      .rd_take  (rd_en),
+      .rd_row   (rd_row),
+      .row_rdata(row_rd_data),
+      .rdata    (rd_data)
+  );
 
 endmodule
 `endif
