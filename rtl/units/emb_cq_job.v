@@ -494,23 +494,29 @@ module emb_cq_job (
   assign cpl_data  = {{(CPL_W - REC_W) {1'b0}}, out_record_q};
 
   // RECORDS AWAITING THEIR WRITE RESPONSE
-  // The queue is a RAM whose output register holds the head. An entry is read
-  // into the head no earlier than the cycle after its write, to avoid the
-  // RAM's old-data collision, and a record's write response never comes that
-  // soon after the record was accepted.
+  // The head is the RAM's held read word, or the bypass register when a record
+  // arrives at an empty queue. The bypass puts the record at the head in the
+  // cycle after it is accepted, so its write response may come in any later
+  // cycle. A record behind others is written to the RAM and read into the head
+  // no earlier than the cycle after its write, to avoid the old-data collision.
   /* verilator lint_off UNUSEDSIGNAL */
   // Flow flags of the queue are checked by the bound assertions only.
   wire done_in_ready;
   wire done_out_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [DONE_W-1:0] done_head;
+  wire [DONE_W-1:0] done_ram_head;
+  reg [DONE_W-1:0] done_bypass_q;
   reg [CQ_ADDR_W-1:0] done_wr_ptr_q;
   reg [CQ_ADDR_W-1:0] done_rd_ptr_q;
   reg [CQ_ADDR_W:0] done_unread_q;  // written, not yet read into the head
   reg done_head_q;
+  reg done_from_bypass_q;  // head is the bypass register
 
-  wire done_push = out_valid_q && cpl_ready;
-  wire done_fetch = (done_unread_q != {(CQ_ADDR_W + 1) {1'b0}}) && (!done_head_q || cpl_done);
+  wire done_accept = out_valid_q && cpl_ready;
+  wire done_empty = (done_unread_q == {(CQ_ADDR_W + 1) {1'b0}});
+  wire done_bypass = done_accept && done_empty && (!done_head_q || cpl_done);
+  wire done_push = done_accept && !done_bypass;
+  wire done_fetch = !done_empty && (!done_head_q || cpl_done);
 
   wire [RING_W-1:0] out_ring = out_record_q[8+:RING_W];
   wire [DONE_W-1:0] done_entry = {
@@ -521,15 +527,17 @@ module emb_cq_job (
     out_record_q[32+:32],
     out_record_q[192+:RING_IDX_W]
   };
+  wire [DONE_W-1:0] done_head = done_from_bypass_q ? done_bypass_q : done_ram_head;
   wire [RING_W-1:0] done_ring = done_head[DONE_W-1-:RING_W];
   wire done_irq = done_head[DONE_W-1-RING_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_wr_ptr_q <= {CQ_ADDR_W{1'b0}};
-      done_rd_ptr_q <= {CQ_ADDR_W{1'b0}};
-      done_unread_q <= {(CQ_ADDR_W + 1) {1'b0}};
-      done_head_q   <= 1'b0;
+      done_wr_ptr_q      <= {CQ_ADDR_W{1'b0}};
+      done_rd_ptr_q      <= {CQ_ADDR_W{1'b0}};
+      done_unread_q      <= {(CQ_ADDR_W + 1) {1'b0}};
+      done_head_q        <= 1'b0;
+      done_from_bypass_q <= 1'b0;
     end else begin
       if (done_push) begin
         done_wr_ptr_q <= done_wr_ptr_q + 1'b1;
@@ -544,18 +552,26 @@ module emb_cq_job (
         2'b01:   done_unread_q <= done_unread_q - 1'b1;
         default: ;
       endcase
-      if (done_fetch) begin
-        done_head_q <= 1'b1;
+      if (done_fetch || done_bypass) begin
+        done_head_q        <= 1'b1;
+        done_from_bypass_q <= done_bypass;
       end else if (cpl_done) begin
         done_head_q <= 1'b0;
       end
     end
   end
 
+  always @(posedge clk) begin
+    if (done_bypass) begin
+      done_bypass_q <= done_entry;
+    end
+  end
+
   emb_ram_1r1w #(
       .WIDTH (DONE_W),
       .DEPTH (CQ_DEPTH),
-      .ADDR_W(CQ_ADDR_W)
+      .ADDR_W(CQ_ADDR_W),
+      .HOLD  (1)
   ) u_done_ram (
       .clk    (clk),
       .wr_en  (done_push),
@@ -563,7 +579,7 @@ module emb_cq_job (
       .wr_data(done_entry),
       .rd_en  (done_fetch),
       .rd_addr(done_rd_ptr_q),
-      .rd_data(done_head)
+      .rd_data(done_ram_head)
   );
 
   assign done_in_ready  = ({1'b0, done_unread_q} + {{(CQ_ADDR_W + 1) {1'b0}}, done_head_q}) < CQ_DEPTH;
