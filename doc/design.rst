@@ -54,9 +54,11 @@ Conventions
   includes the build's ``emb_build.vh`` (selected by the ``+incdir+`` of the
   file list).
 * RAMs are instances of ``emb_ram_1p`` or ``emb_ram_1r1w``. Both read with
-  one cycle of latency, hold the last word read until the next read, and
-  have no reset. Arrays over 4,096 bits map to ASAP7 fakeram or fakeregfile
-  macros in synthesis (RAM mapping, below).
+  one cycle of latency and have no reset. The word read is defined in the
+  cycle after the read only. An instance whose unit uses the word later sets
+  the parameter ``HOLD``, and the word then stays until the next read.
+  Arrays over 4,096 bits map to ASAP7 fakeram or fakeregfile macros in
+  synthesis (RAM mapping, below).
 * Per-slice signals of the control plane are flat vectors, slice ``p`` in
   bits ``[p*w +: w]``.
 
@@ -208,10 +210,11 @@ Tiling
   the macros of that row are enabled. The read row is registered with the
   read and selects the row's data after the macro output, so the read
   latency stays one cycle.
-* Macro read data is defined only in the cycle after a read. The wrapper
-  keeps the last word read in flops and returns it until the next read,
-  which is the hold of the behavioural array. This costs ``WIDTH`` flops and
-  a 2:1 multiplexer per mapped instance.
+* Macro read data is defined only in the cycle after a read. With ``HOLD``
+  set, the wrapper keeps the last word read in flops and returns it until
+  the next read, at a cost of ``WIDTH`` flops and a 2:1 multiplexer. The row
+  select and the hold are in ``emb_ram_tile_read``, which both tilings share.
+  The behavioural arrays hold their word whatever ``HOLD`` says.
 * A 1R1W read of the word written in the same cycle returns the old word.
   The Liberty files give no rule for this collision. Our models return the
   old word, and a real register file in place of the fake macro must do the
@@ -475,9 +478,16 @@ The counts were read from Yosys after elaboration with the define, of
      - 106
      - 195
 
-The hold registers add about 32,000 flops to the large build's forward
-units and 9,000 to its backward units, most of them in the ROB store and
-cache data banks (512 per bank).
+Every other unit takes its read word in the cycle after the read, so three
+instances set ``HOLD``:
+
+* ``emb_cq_job`` ``u_done_ram``, whose read word is the head of the queue of
+  records waiting for their write response (64 flops, large build only,
+  because the small build's queue stays in flops);
+* ``emb_bxp`` ``u_ix_ram`` and ``u_wt_ram``, because the walker keeps its
+  index and weight words while an out-of-range index waits for room in the
+  error queue (1,024 flops in the large build, 256 in the small one, whose
+  weight buffer stays in flops).
 
 Checks
 ~~~~~~
@@ -485,7 +495,9 @@ Checks
 * ``make test-unit-ram`` runs random reads, writes and idle cycles on every
   shape above and on shapes that reach the other macros and uneven tilings,
   against a reference array, with a quarter of the 1R1W reads on the word
-  being written. It is part of ``make test``.
+  being written. Every shape runs with and without ``HOLD``. The read word
+  is compared in every cycle with ``HOLD`` and in the cycle after each read
+  without it. It is part of ``make test``.
 * ``make test-macros`` lints both builds with the define and the models, and
   runs ``test-unit-ram``, the unit testbenches of ``emb_rob``, ``emb_rc``,
   ``emb_red``, ``emb_bwd`` and ``emb_opt``, and the top-level tests of
@@ -1322,9 +1334,6 @@ come from ``make throughput``.
   SRAM. The largest (``emb_out``'s buffer, ``emb_bwd``'s store,
   ``emb_opt_upd``'s buffers) take 36 to 128 small macros each, where banked
   ``fakeram7_256x256`` would take far fewer.
-* The hold registers of the mapped RAMs cost about 41,000 flops in the large
-  build. Units that capture the read data in the cycle after the read could
-  do without them.
 * ``emb_bxp`` expands one backward job at a time, so the backward jobs of
   all rings are expanded one after another, while ``emb_bwd`` and
   ``emb_opt`` may still hold rows of the previous one. A backward job at the

@@ -13,7 +13,8 @@ test-unit-ram:
 	@mkdir -p build/unit/ram
 	@if ! $(UNIT_VERILATE) +incdir+rtl/build/large +define+EMB_MACROS --top-module ram_tb \
 	    -Mdir build/unit/ram -o Vram_tb rtl/common/emb_ram_*.v $(MACRO_MODELS) \
-	    dv/unit/ram/ram_check_1p.sv dv/unit/ram/ram_check_1r1w.sv dv/unit/ram/ram_tb.sv \
+	    dv/unit/ram/ram_reference.sv dv/unit/ram/ram_check_1p.sv dv/unit/ram/ram_check_1r1w.sv \
+	    dv/unit/ram/ram_tb.sv \
 	    > build/unit/ram/build.log 2>&1; then \
 	  tail -n 20 build/unit/ram/build.log; echo "FAIL ram (build error, build/unit/ram/build.log)"; \
 	  exit 1; \

@@ -5,7 +5,7 @@ module emb_ram_1r1w #(
     parameter ADDR_W = 8,
     // Only the macro tiles use HOLD, because the behavioural array always keeps its last read.
     /* verilator lint_off UNUSEDPARAM */
-    parameter HOLD   = 1
+    parameter HOLD   = 0
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  wire              clk,

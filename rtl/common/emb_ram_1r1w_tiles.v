@@ -4,7 +4,7 @@ module emb_ram_1r1w_tiles #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 256,
     parameter ADDR_W = 8,
-    parameter HOLD   = 1
+    parameter HOLD   = 0
 ) (
     input  wire              clk,
     input  wire              wr_en,

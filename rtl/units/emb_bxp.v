@@ -279,10 +279,13 @@ module emb_bxp (
       .rd_data(of_rd_data)
   );
 
+  // The walker keeps using the index and weight words while an out-of-range index waits for
+  // room in the error queue, so these two RAMs hold their read word.
   emb_ram_1r1w #(
       .WIDTH (DATA_W),
       .DEPTH (IX_BEATS),
-      .ADDR_W(5)
+      .ADDR_W(5),
+      .HOLD  (1)
   ) u_ix_ram (
       .clk    (clk),
       .wr_en  (fw_en[1]),
@@ -296,7 +299,8 @@ module emb_bxp (
   emb_ram_1r1w #(
       .WIDTH (DATA_W),
       .DEPTH (WT_BEATS),
-      .ADDR_W(4)
+      .ADDR_W(4),
+      .HOLD  (1)
   ) u_wt_ram (
       .clk    (clk),
       .wr_en  (fw_en[2]),

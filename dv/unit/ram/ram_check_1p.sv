@@ -3,6 +3,7 @@ module ram_check_1p #(
     parameter int WIDTH  = 64,
     parameter int DEPTH  = 256,
     parameter int ADDR_W = 8,
+    parameter int HOLD   = 0,
     parameter int CYCLES = 20000
 ) (
     input  logic clk,
@@ -21,7 +22,8 @@ module ram_check_1p #(
   emb_ram_1p #(
       .WIDTH (WIDTH),
       .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .HOLD  (HOLD)
   ) u_dut (
       .clk  (clk),
       .en   (en),
@@ -31,53 +33,32 @@ module ram_check_1p #(
       .rdata(rdata)
   );
 
-  // REFERENCE
-  logic [WIDTH-1:0] ref_mem   [DEPTH];
-  logic [WIDTH-1:0] ref_rdata;
-  logic             ref_valid;
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        ref_mem[addr] <= wdata;
-      end else begin
-        ref_rdata <= ref_mem[addr];
-        ref_valid <= 1'b1;
-      end
-    end
-  end
-
-  // Both sides hold their last read, so the output is compared in every cycle.
-  always_ff @(negedge clk) begin
-    if (ref_valid && !done) begin
-      if (rdata !== ref_rdata) begin
-        errors <= errors + 1;
-        if (errors < 5) begin
-          $display("ERROR ram_1p %0dx%0d: rdata %h expected %h at %0t", WIDTH, DEPTH, rdata,
-                   ref_rdata, $time);
-        end
-      end
-    end
-  end
+  ram_reference #(
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W),
+      .HOLD  (HOLD),
+      .NAME  ("ram_1p")
+  ) u_reference (
+      .clk    (clk),
+      .done   (done),
+      .wr_en  (en && we),
+      .wr_addr(addr),
+      .wr_data(wdata),
+      .rd_en  (en && !we),
+      .rd_addr(addr),
+      .rd_data(rdata),
+      .errors (errors)
+  );
 
   // STIMULUS
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
-      word = (word << 32) | WIDTH'($urandom());
-    end
-    return word;
-  endfunction
-
   initial begin
-    en        = 1'b0;
-    we        = 1'b0;
-    addr      = '0;
-    wdata     = '0;
-    done      = 1'b0;
-    errors    = 0;
-    reads     = 0;
-    ref_valid = 1'b0;
+    en    = 1'b0;
+    we    = 1'b0;
+    addr  = '0;
+    wdata = '0;
+    done  = 1'b0;
+    reads = 0;
     wait (start);
 
     // Fill every word so that no read sees an unwritten one.
@@ -86,7 +67,7 @@ module ram_check_1p #(
       en    <= 1'b1;
       we    <= 1'b1;
       addr  <= ADDR_W'(word);
-      wdata <= random_word();
+      wdata <= WIDTH'(ram_check_pkg::random_bits(WIDTH));
     end
 
     // Reads, writes and idle cycles, with runs of idle cycles to test the hold.
@@ -95,7 +76,7 @@ module ram_check_1p #(
       en    <= ($urandom_range(99) < 60);
       we    <= ($urandom_range(99) < 40);
       addr  <= ADDR_W'($urandom_range(DEPTH - 1));
-      wdata <= random_word();
+      wdata <= WIDTH'(ram_check_pkg::random_bits(WIDTH));
       if (en && !we) begin
         reads <= reads + 1;
       end

@@ -3,6 +3,7 @@ module ram_check_1r1w #(
     parameter int WIDTH  = 64,
     parameter int DEPTH  = 128,
     parameter int ADDR_W = 7,
+    parameter int HOLD   = 0,
     parameter int CYCLES = 20000
 ) (
     input  logic clk,
@@ -23,7 +24,8 @@ module ram_check_1r1w #(
   emb_ram_1r1w #(
       .WIDTH (WIDTH),
       .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .HOLD  (HOLD)
   ) u_dut (
       .clk    (clk),
       .wr_en  (wr_en),
@@ -34,43 +36,25 @@ module ram_check_1r1w #(
       .rd_data(rd_data)
   );
 
-  // REFERENCE
-  // A read of the word written in the same cycle returns the old word.
-  logic [WIDTH-1:0] ref_mem     [DEPTH];
-  logic [WIDTH-1:0] ref_rd_data;
-  logic             ref_valid;
-
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      ref_mem[wr_addr] <= wr_data;
-    end
-    if (rd_en) begin
-      ref_rd_data <= ref_mem[rd_addr];
-      ref_valid   <= 1'b1;
-    end
-  end
-
-  always_ff @(negedge clk) begin
-    if (ref_valid && !done) begin
-      if (rd_data !== ref_rd_data) begin
-        errors <= errors + 1;
-        if (errors < 5) begin
-          $display("ERROR ram_1r1w %0dx%0d: rd_data %h expected %h at %0t", WIDTH, DEPTH, rd_data,
-                   ref_rd_data, $time);
-        end
-      end
-    end
-  end
+  ram_reference #(
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W),
+      .HOLD  (HOLD),
+      .NAME  ("ram_1r1w")
+  ) u_reference (
+      .clk    (clk),
+      .done   (done),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data),
+      .errors (errors)
+  );
 
   // STIMULUS
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
-      word = (word << 32) | WIDTH'($urandom());
-    end
-    return word;
-  endfunction
-
   initial begin
     wr_en      = 1'b0;
     wr_addr    = '0;
@@ -78,10 +62,8 @@ module ram_check_1r1w #(
     rd_en      = 1'b0;
     rd_addr    = '0;
     done       = 1'b0;
-    errors     = 0;
     reads      = 0;
     collisions = 0;
-    ref_valid  = 1'b0;
     wait (start);
 
     // Fill every word so that no read sees an unwritten one.
@@ -89,7 +71,7 @@ module ram_check_1r1w #(
       @(posedge clk);
       wr_en   <= 1'b1;
       wr_addr <= ADDR_W'(word);
-      wr_data <= random_word();
+      wr_data <= WIDTH'(ram_check_pkg::random_bits(WIDTH));
     end
 
     // A quarter of the reads go to the word being written.
@@ -103,7 +85,7 @@ module ram_check_1r1w #(
       next_wr_addr = ADDR_W'($urandom_range(DEPTH - 1));
       wr_en   <= next_wr_en;
       wr_addr <= next_wr_addr;
-      wr_data <= random_word();
+      wr_data <= WIDTH'(ram_check_pkg::random_bits(WIDTH));
       rd_en   <= next_rd_en;
       if ($urandom_range(99) < 25) begin
         rd_addr <= next_wr_addr;

@@ -101,46 +101,52 @@ module ram_tb;
 
   always #5 clk = !clk;
 
-  logic [NUM_1P-1:0] done_1p;
-  int errors_1p[NUM_1P];
-  int reads_1p[NUM_1P];
-  logic [NUM_1R1W-1:0] done_1r1w;
-  int errors_1r1w[NUM_1R1W];
-  int reads_1r1w[NUM_1R1W];
-  int collisions_1r1w[NUM_1R1W];
+  // Every shape runs twice, without and with the read word hold.
+  logic [NUM_1P-1:0] done_1p[2];
+  int errors_1p[2][NUM_1P];
+  int reads_1p[2][NUM_1P];
+  logic [NUM_1R1W-1:0] done_1r1w[2];
+  int errors_1r1w[2][NUM_1R1W];
+  int reads_1r1w[2][NUM_1R1W];
+  int collisions_1r1w[2][NUM_1R1W];
 
-  for (genvar shape = 0; shape < NUM_1P; shape++) begin : g_1p
-    ram_check_1p #(
-        .WIDTH (WIDTH_1P[shape]),
-        .DEPTH (DEPTH_1P[shape]),
-        .ADDR_W(ADDR_W_1P[shape])
-    ) u_check (
-        .clk   (clk),
-        .start (start),
-        .done  (done_1p[shape]),
-        .errors(errors_1p[shape]),
-        .reads (reads_1p[shape])
-    );
-  end
+  for (genvar hold = 0; hold < 2; hold++) begin : g_hold
+    for (genvar shape = 0; shape < NUM_1P; shape++) begin : g_1p
+      ram_check_1p #(
+          .WIDTH (WIDTH_1P[shape]),
+          .DEPTH (DEPTH_1P[shape]),
+          .ADDR_W(ADDR_W_1P[shape]),
+          .HOLD  (hold)
+      ) u_check (
+          .clk   (clk),
+          .start (start),
+          .done  (done_1p[hold][shape]),
+          .errors(errors_1p[hold][shape]),
+          .reads (reads_1p[hold][shape])
+      );
+    end
 
-  for (genvar shape = 0; shape < NUM_1R1W; shape++) begin : g_1r1w
-    ram_check_1r1w #(
-        .WIDTH (WIDTH_1R1W[shape]),
-        .DEPTH (DEPTH_1R1W[shape]),
-        .ADDR_W(ADDR_W_1R1W[shape])
-    ) u_check (
-        .clk       (clk),
-        .start     (start),
-        .done      (done_1r1w[shape]),
-        .errors    (errors_1r1w[shape]),
-        .reads     (reads_1r1w[shape]),
-        .collisions(collisions_1r1w[shape])
-    );
+    for (genvar shape = 0; shape < NUM_1R1W; shape++) begin : g_1r1w
+      ram_check_1r1w #(
+          .WIDTH (WIDTH_1R1W[shape]),
+          .DEPTH (DEPTH_1R1W[shape]),
+          .ADDR_W(ADDR_W_1R1W[shape]),
+          .HOLD  (hold)
+      ) u_check (
+          .clk       (clk),
+          .start     (start),
+          .done      (done_1r1w[hold][shape]),
+          .errors    (errors_1r1w[hold][shape]),
+          .reads     (reads_1r1w[hold][shape]),
+          .collisions(collisions_1r1w[hold][shape])
+      );
+    end
   end
 
   // RUN
   initial begin
     int failed;
+    bit ok;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -149,7 +155,7 @@ module ram_tb;
     start = 1'b1;
 
     fork
-      wait (&done_1p && &done_1r1w);
+      wait (&done_1p[0] && &done_1p[1] && &done_1r1w[0] && &done_1r1w[1]);
       begin
         repeat (2_000_000) @(posedge clk);
         $display("FAIL ram watchdog: traffic did not finish");
@@ -158,25 +164,28 @@ module ram_tb;
     join_any
 
     failed = 0;
-    for (int shape = 0; shape < NUM_1P; shape++) begin
-      if (errors_1p[shape] != 0 || reads_1p[shape] == 0) begin
-        failed++;
+    for (int hold = 0; hold < 2; hold++) begin
+      for (int shape = 0; shape < NUM_1P; shape++) begin
+        ok = (errors_1p[hold][shape] == 0) && (reads_1p[hold][shape] > 0);
+        if (!ok) begin
+          failed++;
+        end
+        $display("%s ram_1p %0dx%0d hold=%0d reads=%0d errors=%0d", ok ? "PASS" : "FAIL",
+                 WIDTH_1P[shape], DEPTH_1P[shape], hold, reads_1p[hold][shape],
+                 errors_1p[hold][shape]);
       end
-      $display("%s ram_1p %0dx%0d reads=%0d errors=%0d",
-               (errors_1p[shape] == 0 && reads_1p[shape] > 0) ? "PASS" : "FAIL", WIDTH_1P[shape],
-               DEPTH_1P[shape], reads_1p[shape], errors_1p[shape]);
-    end
-    for (int shape = 0; shape < NUM_1R1W; shape++) begin
-      if (errors_1r1w[shape] != 0 || reads_1r1w[shape] == 0 || collisions_1r1w[shape] == 0) begin
-        failed++;
+      for (int shape = 0; shape < NUM_1R1W; shape++) begin
+        ok = (errors_1r1w[hold][shape] == 0) && (reads_1r1w[hold][shape] > 0)
+            && (collisions_1r1w[hold][shape] > 0);
+        if (!ok) begin
+          failed++;
+        end
+        $display("%s ram_1r1w %0dx%0d hold=%0d reads=%0d collisions=%0d errors=%0d",
+                 ok ? "PASS" : "FAIL", WIDTH_1R1W[shape], DEPTH_1R1W[shape], hold,
+                 reads_1r1w[hold][shape], collisions_1r1w[hold][shape], errors_1r1w[hold][shape]);
       end
-      $display(
-          "%s ram_1r1w %0dx%0d reads=%0d collisions=%0d errors=%0d",
-          (errors_1r1w[shape] == 0 && reads_1r1w[shape] > 0 && collisions_1r1w[shape] > 0) ? "PASS" : "FAIL",
-          WIDTH_1R1W[shape], DEPTH_1R1W[shape], reads_1r1w[shape], collisions_1r1w[shape],
-          errors_1r1w[shape]);
     end
-    $display("%0d passed, %0d failed", NUM_1P + NUM_1R1W - failed, failed);
+    $display("%0d passed, %0d failed", 2 * (NUM_1P + NUM_1R1W) - failed, failed);
     if (failed != 0) begin
       $fatal(1, "ram: %0d shapes failed", failed);
     end

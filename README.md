@@ -212,10 +212,11 @@ and timing) gives the constraints and the details.
   `emb_red`'s finish word queue (8 words of 528 bits) is an array over 4,096
   bits outside the RAM wrappers, which the flow refuses, so `emb_red` and
   the port slice will fail the report until it is reshaped.
-- The RAM wrappers keep the last read word in flops when mapped to macros
-  (about 41,000 flops in the large build), so that they behave exactly like
-  the behavioural arrays. Whether every unit can do without that hold has
-  not been checked in full.
+- Only the three RAM instances that set `HOLD` keep their read word in
+  flops when mapped to macros. That the other units take the word in the
+  cycle after the read was found by reading each one, and `make
+  test-macros`, whose macro models return random data after a cycle without
+  a read, is the only run that would show a unit relying on the hold.
 - `emb_bxp` expands one backward job at a time for all rings, and the next
   job's offsets are not fetched ahead.
 - `coverage`, `formal` and `pnr` targets do not exist yet.
