@@ -64,6 +64,29 @@ package rob_tb_pkg;
       fence_hold_max = 300;
       need_opt_cut = 0;
     endfunction
+
+    function void no_stalls();
+      sreq_gap_pct = 0;
+      ar_stall_pct = 0;
+      r_gap_pct = 0;
+      dlv_stall_pct = 0;
+      ev_stall_pct = 0;
+    endfunction
+
+    // The throughput stream: FP16 rows of dimension 128, 32 rows a bag, nothing stalled
+    function void rate_stream(int latency_min, int latency_max);
+      fmts = '{1};
+      dims = '{128};
+      random_dim_pct = 0;
+      empty_pct = 0;
+      bag_min = 32;
+      bag_max = 32;
+      zero_pct = 0;
+      lat_min = latency_min;
+      lat_max = latency_max;
+      no_stalls();
+      measure = 1;
+    endfunction
   endclass
 
   // ONE SLICE TOKEN WITH ITS EXPECTED DELIVERY
@@ -947,10 +970,24 @@ module rob_tb;
   endtask
 
   // AR CHECK
+  // The memory answers an accepted AR after a random latency, with an error beat by chance.
+  function automatic void start_burst(rob_cfg cfg, int id, int beats, rob_row row);
+    rob_burst burst = new();
+    burst.id = id;
+    burst.addr = longint'(m_axi_araddr) & ~longint'(BEAT_BYTES - 1);
+    burst.beats = beats;
+    burst.next = 0;
+    burst.due = cycle + longint'($urandom_range(cfg.lat_max, cfg.lat_min));
+    burst.row = row;
+    burst.error_beat = chance(cfg.error_pct) ? $urandom_range(beats - 1) : -1;
+    burst.error_resp = chance(50) ? int'(RESP_SLVERR) : int'(RESP_DECERR);
+    bursts.push_back(burst);
+    id_owner[id] = burst;
+  endfunction
+
   task automatic check_ar(rob_cfg cfg, longint ar_rise);
     rob_token piece;
     rob_row row;
-    rob_burst burst;
     int id = int'(m_axi_arid);
 
     if (!init_done) error("AR before init_done");
@@ -1002,17 +1039,7 @@ module rob_tb;
             ar_rise - cancel_cycle[row.tag]
             ));
 
-    burst = new();
-    burst.id = id;
-    burst.addr = longint'(m_axi_araddr) & ~longint'(BEAT_BYTES - 1);
-    burst.beats = piece.beats;
-    burst.next = 0;
-    burst.due = cycle + longint'($urandom_range(cfg.lat_max, cfg.lat_min));
-    burst.row = row;
-    burst.error_beat = chance(cfg.error_pct) ? $urandom_range(piece.beats - 1) : -1;
-    burst.error_resp = chance(50) ? int'(RESP_SLVERR) : int'(RESP_DECERR);
-    bursts.push_back(burst);
-    id_owner[id] = burst;
+    start_burst(cfg, id, piece.beats, row);
   endtask
 
   function automatic rob_row find_row(int number);
@@ -1098,7 +1125,6 @@ module rob_tb;
   task automatic check_opt_ar(rob_cfg cfg, longint ar_rise, int id);
     rob_token piece;
     rob_row group;
-    rob_burst burst;
     while (opt_pieces.size() > 0 && (opt_pieces[0].addr != longint'(m_axi_araddr) ||
            opt_pieces[0].beats != int'(m_axi_arlen) + 1) && cancelled[opt_pieces[0].group.tag])
       void'(opt_pieces.pop_front());
@@ -1124,17 +1150,7 @@ module rob_tb;
             group.tag,
             ar_rise - cancel_cycle[group.tag]
             ));
-    burst = new();
-    burst.id = id;
-    burst.addr = longint'(m_axi_araddr) & ~longint'(BEAT_BYTES - 1);
-    burst.beats = piece.beats;
-    burst.next = 0;
-    burst.due = cycle + longint'($urandom_range(cfg.lat_max, cfg.lat_min));
-    burst.row = group;
-    burst.error_beat = chance(cfg.error_pct) ? $urandom_range(piece.beats - 1) : -1;
-    burst.error_resp = chance(50) ? int'(RESP_SLVERR) : int'(RESP_DECERR);
-    bursts.push_back(burst);
-    id_owner[id] = burst;
+    start_burst(cfg, id, piece.beats, group);
   endtask
 
   // OPTIMIZER DELIVERY CHECK
@@ -1892,12 +1908,17 @@ module rob_tb;
   endtask
 
   // TEST LIST
+  string only_test;
+
+  task automatic run_selected(rob_cfg cfg);
+    if (only_test == "" || only_test == cfg.name) run_test(cfg);
+  endtask
+
   initial begin
     rob_cfg cfg;
-    string  only;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", only)) only = "";
+    if (!$value$plusargs("test=%s", only_test)) only_test = "";
     if (!$value$plusargs("known=%s", known_tests)) known_tests = "";
     known_text  = "";
     tests_known = 0;
@@ -1922,74 +1943,42 @@ module rob_tb;
     cfg = new("plain_rows");
     cfg.fmts = '{0, 1, 2};
     cfg.zero_pct = 0;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     cfg = new("quantized_rows");
     cfg.fmts = '{3, 4};
     cfg.dims = '{4, 5, 17, 55, 56, 57, 60, 61, 64, 118, 120, 121, 1024};
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     cfg = new("read_errors");
     cfg.error_pct = 15;
     cfg.fault_pct = 40;
     cfg.dims = '{4, 17, 64, 128};
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     cfg = new("cancel");
     cfg.cancels = 4;
     cfg.rows = 600;
     cfg.dims = '{4, 17, 64, 128};
     cfg.error_pct = 5;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     cfg = new("no_stalls");
-    cfg.sreq_gap_pct = 0;
-    cfg.ar_stall_pct = 0;
-    cfg.r_gap_pct = 0;
-    cfg.dlv_stall_pct = 0;
-    cfg.ev_stall_pct = 0;
+    cfg.no_stalls();
     cfg.error_pct = 5;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     cfg = new("sustained_rate");
-    cfg.fmts = '{1};
-    cfg.dims = '{128};
-    cfg.random_dim_pct = 0;
-    cfg.empty_pct = 0;
-    cfg.bag_min = 32;
-    cfg.bag_max = 32;
-    cfg.zero_pct = 0;
-    cfg.lat_min = 150;
-    cfg.lat_max = 400;
-    cfg.sreq_gap_pct = 0;
-    cfg.ar_stall_pct = 0;
-    cfg.r_gap_pct = 0;
-    cfg.dlv_stall_pct = 0;
-    cfg.ev_stall_pct = 0;
+    cfg.rate_stream(150, 400);
     cfg.rows = 2500;
-    cfg.measure = 1;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     // The same stream at short latency separates the pipeline rate from the
     // bag-slot turnover that long latency adds.
     cfg = new("short_latency_rate");
-    cfg.fmts = '{1};
-    cfg.dims = '{128};
-    cfg.random_dim_pct = 0;
-    cfg.empty_pct = 0;
-    cfg.bag_min = 32;
-    cfg.bag_max = 32;
-    cfg.zero_pct = 0;
-    cfg.lat_min = 5;
-    cfg.lat_max = 20;
-    cfg.sreq_gap_pct = 0;
-    cfg.ar_stall_pct = 0;
-    cfg.r_gap_pct = 0;
-    cfg.dlv_stall_pct = 0;
-    cfg.ev_stall_pct = 0;
+    cfg.rate_stream(5, 20);
     cfg.rows = 2500;
-    cfg.measure = 1;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     cfg = new("random_mix");
     cfg.rows = 800;
@@ -1997,19 +1986,19 @@ module rob_tb;
     cfg.fault_pct = 30;
     cfg.cancels = 3;
     cfg.zero_pct = 8;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     cfg = new("opt_reads");
     cfg.opt_rows = 300;
     cfg.rows = 600;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     cfg = new("opt_read_errors");
     cfg.opt_rows = 300;
     cfg.error_pct = 15;
     cfg.fault_pct = 40;
     cfg.dims = '{4, 17, 64, 128};
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     cfg = new("opt_cancel");
     cfg.opt_rows = 400;
@@ -2019,7 +2008,7 @@ module rob_tb;
     cfg.error_pct = 5;
     cfg.ar_stall_pct = 50;
     cfg.need_opt_cut = 1;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     // Fenced rows wait for an optimizer read queued behind them.
     cfg = new("fence_opt");
@@ -2027,7 +2016,7 @@ module rob_tb;
     cfg.rows = 600;
     cfg.fence_pct = 8;
     cfg.error_pct = 3;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     cfg = new("fence_counters");
     cfg.rows = 800;
@@ -2036,7 +2025,7 @@ module rob_tb;
     cfg.error_pct = 5;
     cfg.cancels = 2;
     cfg.sreq_gap_pct = 0;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     // Optimizer reads alone must stream, as the backward rate needs many in flight.
     cfg = new("opt_stream_rate");
@@ -2050,31 +2039,17 @@ module rob_tb;
     cfg.ar_stall_pct = 0;
     cfg.r_gap_pct = 0;
     cfg.measure = 1;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     // The forward rate stream with Adagrad-like optimizer reads beside it.
     cfg = new("mixed_rate");
-    cfg.fmts = '{1};
-    cfg.dims = '{128};
-    cfg.random_dim_pct = 0;
-    cfg.empty_pct = 0;
-    cfg.bag_min = 32;
-    cfg.bag_max = 32;
-    cfg.zero_pct = 0;
-    cfg.lat_min = 150;
-    cfg.lat_max = 400;
-    cfg.sreq_gap_pct = 0;
-    cfg.ar_stall_pct = 0;
-    cfg.r_gap_pct = 0;
-    cfg.dlv_stall_pct = 0;
-    cfg.ev_stall_pct = 0;
+    cfg.rate_stream(150, 400);
     cfg.rows = 2000;
     cfg.opt_rows = 600;
     cfg.opt_state_pct = 100;
     cfg.opt_dims = '{128};
     cfg.opt_gap_pct = 50;
-    cfg.measure = 1;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    run_selected(cfg);
 
     if (tests_known > 0) $display("known issues failing:%s", known_text);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
