@@ -179,11 +179,13 @@ module emb_opt_sva (
   logic [ADDR_W-1:0] row_addr_q[ENTRIES];
   int unsigned age_q[ENTRIES];
 
-  // Invalidations leave in address-stage order
-  logic [ENTRY_W-1:0] inv_order_q[$];
+  // Invalidations are matched to entries by row address, whatever order they leave in
+  logic [ENTRIES-1:0] inv_need_q;
+  int unsigned addr_order_q[ENTRIES];
+  int unsigned addr_count_q;
   logic [P-1:0] inv_got_q;
-  logic [1:0] set_valid_line_q;
-  logic [2*ENTRY_W-1:0] set_entry_line_q;
+  logic set_seen_q;
+  logic [ENTRY_W-1:0] set_seen_entry_q;
   wire inv_all = &(inv_got_q | inv_ready);
 
   function automatic logic [KEY_W-1:0] key_of(input logic [ENTRY_W-1:0] entry);
@@ -209,6 +211,17 @@ module emb_opt_sva (
     return 1'b0;
   endfunction
 
+  // Oldest entry waiting for an invalidation of this address, ENTRIES if none
+  function automatic int inv_owner(input logic [ADDR_W-1:0] addr);
+    int owner = ENTRIES;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (live_q[e] && inv_need_q[e] && (row_addr_q[e] == addr)
+          && ((owner == ENTRIES) || (addr_order_q[e] < addr_order_q[owner])))
+        owner = e;
+    end
+    return owner;
+  endfunction
+
   function automatic logic fence_drained(input logic [ENTRY_W-1:0] entry);
     for (int p = 0; p < P; p++) begin
       if (16'(fnc_delivered[p*16+:16] - snap_value_q[entry][p*16+:16]) >= 16'h8000) return 1'b0;
@@ -231,8 +244,9 @@ module emb_opt_sva (
       final_q          <= '0;
       done_q           <= '0;
       inv_got_q        <= '0;
-      set_valid_line_q <= '0;
-      inv_order_q.delete();
+      set_seen_q       <= 1'b0;
+      inv_need_q       <= '0;
+      addr_count_q     <= 0;
       for (int e = 0; e < ENTRIES; e++) age_q[e] <= 0;
     end else begin
       for (int e = 0; e < ENTRIES; e++) age_q[e] <= live_q[e] ? age_q[e] + 1 : 0;
@@ -246,6 +260,7 @@ module emb_opt_sva (
         taken_q[free_entry]    <= 1'b0;
         discard_q[free_entry]  <= 1'b0;
         inv_done_q[free_entry] <= 1'b0;
+        inv_need_q[free_entry] <= 1'b0;
         snap_q[free_entry]     <= 1'b0;
         aw_q[free_entry]       <= 1'b0;
         final_q[free_entry]    <= 1'b0;
@@ -256,8 +271,10 @@ module emb_opt_sva (
         rmw_q[launch_entry]  <= 1'b1;
       end
       if (ad2_valid_q) begin
-        inv_order_q.push_back(ad2_entry_q);
-        row_addr_q[ad2_entry_q] <= ad2_addr_q;
+        row_addr_q[ad2_entry_q]   <= ad2_addr_q;
+        inv_need_q[ad2_entry_q]   <= 1'b1;
+        addr_order_q[ad2_entry_q] <= addr_count_q;
+        addr_count_q              <= addr_count_q + 1;
       end
 
       for (int p = 0; p < P; p++) begin
@@ -276,20 +293,22 @@ module emb_opt_sva (
       // Invalidation complete in every slice
       if (inv_valid && inv_all) begin
         inv_got_q <= '0;
-        if (inv_order_q.size() > 0) begin
-          inv_done_q[inv_order_q[0]] <= 1'b1;
-          void'(inv_order_q.pop_front());
+        if (inv_owner(inv_addr) < ENTRIES) begin
+          inv_done_q[inv_owner(inv_addr)] <= 1'b1;
+          inv_need_q[inv_owner(inv_addr)] <= 1'b0;
         end
       end else if (inv_valid) begin
         inv_got_q <= inv_got_q | inv_ready;
       end
 
-      // The forward rows that passed before a fence set, taken two cycles after it
-      set_valid_line_q <= {set_valid_line_q[0], wfn_set_valid};
-      set_entry_line_q <= {set_entry_line_q[0+:ENTRY_W], wfn_set_entry};
-      if (set_valid_line_q[1]) begin
-        snap_q[set_entry_line_q[ENTRY_W+:ENTRY_W]]       <= 1'b1;
-        snap_value_q[set_entry_line_q[ENTRY_W+:ENTRY_W]] <= fnc_passed;
+      // A slice stalls a fenced row from the cycle after the set and counts a passed row
+      // in the cycle after it passed. The count in the cycle after the set therefore
+      // holds every row that got past the fence before it took effect.
+      set_seen_q       <= wfn_set_valid;
+      set_seen_entry_q <= wfn_set_entry;
+      if (set_seen_q) begin
+        snap_q[set_seen_entry_q]       <= 1'b1;
+        snap_value_q[set_seen_entry_q] <= fnc_passed;
       end
 
       if (rel_take) begin
@@ -370,7 +389,7 @@ module emb_opt_sva (
   a_inv_gap :
   assert property (inv_valid && inv_all |=> !inv_valid);
   a_inv_row :
-  assert property (inv_valid && (inv_order_q.size() > 0) |-> inv_addr == row_addr_q[inv_order_q[0]]);
+  assert property (inv_valid |-> inv_owner(inv_addr) < ENTRIES);
   a_fence_set_live :
   assert property (wfn_set_valid |-> rmw_q[wfn_set_entry]);
   a_fence_set_clear :
