@@ -58,15 +58,6 @@ module emb_ram_1r1w_tiles #(
 
   `include "emb_ram_tiles.vh"
 
-  localparam KIND = best_kind(WIDTH, DEPTH);
-  localparam MACRO_DEPTH = macro_depth(KIND);
-  localparam MACRO_AW = macro_addr_w(KIND);
-  localparam MACRO_W = macro_width(KIND);
-  localparam COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
-  localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam PAD_W = COLS * MACRO_W;
-  localparam ROW_W = (ADDR_W > MACRO_AW) ? ADDR_W - MACRO_AW : 1;
-
   // ADDRESS SPLIT
   // Zeros above the address give a shallow array row 0 and a zero-extended word address. The
   // top zeros are never used, hence the waiver.

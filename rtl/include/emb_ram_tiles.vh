@@ -1,5 +1,6 @@
-// Macro choice for the RAM tiles: the least total area wins, and the fewer macros on a tie.
-// Included inside a tile module that defines KINDS, macro_width, macro_depth and macro_area.
+// Macro choice and tiling for the RAM tiles: the least total area wins, and the fewer macros on
+// a tie. Included inside a tile module that has WIDTH, DEPTH and ADDR_W and defines KINDS,
+// macro_width, macro_depth, macro_addr_w and macro_area.
 
 function integer macro_count;
   input integer kind;
@@ -37,3 +38,13 @@ function integer best_kind;
     end
   end
 endfunction
+
+// TILING
+localparam KIND = best_kind(WIDTH, DEPTH);
+localparam MACRO_DEPTH = macro_depth(KIND);
+localparam MACRO_AW = macro_addr_w(KIND);
+localparam MACRO_W = macro_width(KIND);
+localparam COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
+localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+localparam PAD_W = COLS * MACRO_W;
+localparam ROW_W = (ADDR_W > MACRO_AW) ? ADDR_W - MACRO_AW : 1;
