@@ -37,6 +37,8 @@ test-macros-unit-%: UNIT_DIR := $(MACRO_UNIT_DIR)
 test-macros-unit-rob:
 	$(call unit_test,rob,rob_tb,$(ROB_SOURCES))
 
+# Built without C++ optimization, as test-unit-rc is.
+test-macros-unit-rc: UNIT_OPT = -O0
 test-macros-unit-rc:
 	$(call unit_test,rc,rc_tb,$(RC_SOURCES))
 
