@@ -941,7 +941,8 @@ Completion records: emb_cq to emb_out
    * - ``cpl_done``, ``cpl_done_err``
      - 1, 1
      - emb_out to emb_cq, no ready: a record's write response returned, in
-       the order the records were accepted
+       the order the records were accepted, at the earliest in the cycle
+       after the record's handshake
 
 Error events
 ------------
