@@ -231,22 +231,22 @@ module emb_opt_sva (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_q           <= '0;
-      wait_q           <= '0;
-      rmw_q            <= '0;
-      read_q           <= '0;
-      row_in_q         <= '0;
-      taken_q          <= '0;
-      discard_q        <= '0;
-      inv_done_q       <= '0;
-      snap_q           <= '0;
-      aw_q             <= '0;
-      final_q          <= '0;
-      done_q           <= '0;
-      inv_got_q        <= '0;
-      set_seen_q       <= 1'b0;
-      inv_need_q       <= '0;
-      addr_count_q     <= 0;
+      live_q       <= '0;
+      wait_q       <= '0;
+      rmw_q        <= '0;
+      read_q       <= '0;
+      row_in_q     <= '0;
+      taken_q      <= '0;
+      discard_q    <= '0;
+      inv_done_q   <= '0;
+      snap_q       <= '0;
+      aw_q         <= '0;
+      final_q      <= '0;
+      done_q       <= '0;
+      inv_got_q    <= '0;
+      set_seen_q   <= 1'b0;
+      inv_need_q   <= '0;
+      addr_count_q <= 0;
       for (int e = 0; e < ENTRIES; e++) age_q[e] <= 0;
     end else begin
       for (int e = 0; e < ENTRIES; e++) age_q[e] <= live_q[e] ? age_q[e] + 1 : 0;
