@@ -1063,6 +1063,7 @@ typedef struct {
 } jobctx_t;
 
 static int bwd_fwd_any_ok(jobctx_t *x, int b, const uint8_t *got, int got_bytes);
+static int fwd_any_seen[4];
 
 static void add_event(job_t *j, int code, int bag, int pos, int must, int fault)
 {
@@ -2494,7 +2495,13 @@ static int bwd_fwd_any_ok(jobctx_t *x, int b, const uint8_t *got, int got_bytes)
   for (v = 0; v < en->nver; v++) {
     for (e = 0; e < d->dim; e++) res.acc[e] = elem_of(d, en->ver[v], e);
     bag_bytes_of(x, &res, want);
-    if (!memcmp(want, got, (size_t)x->bag_bytes)) return 1;
+    if (!memcmp(want, got, (size_t)x->bag_bytes)) {
+      fwd_any_seen[en->nver == 1 ? 0 : v == 0 ? 1 : v == en->nver - 1 ? 3 : 2]++;
+      return 1;
+    }
   }
   return 0;
 }
+
+/* Bags matched by bwd_fwd_any_ok: row never updated, first version, a middle one, the last one */
+int emb_fwd_any_seen(int which) { return which >= 0 && which < 4 ? fwd_any_seen[which] : -1; }

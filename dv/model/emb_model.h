@@ -77,6 +77,7 @@ int emb_bwd_updates(int ring, int index);
 int emb_bwd_segments(int ring, int index);
 void emb_wcount_range(long long lo, long long hi);
 long long emb_wcount_beats(void);
+int emb_fwd_any_seen(int which);
 
 /* RESULTS */
 int emb_jobs_pending(void);

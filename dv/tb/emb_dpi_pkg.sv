@@ -83,6 +83,7 @@ package emb_dpi_pkg;
   import "DPI-C" function int emb_bwd_segments(input int ring, input int index);
   import "DPI-C" function void emb_wcount_range(input longint lo, input longint hi);
   import "DPI-C" function longint emb_wcount_beats();
+  import "DPI-C" function int emb_fwd_any_seen(input int which);
 
   // RESULTS
   import "DPI-C" function int emb_jobs_pending();

@@ -672,3 +672,238 @@
     bwd_feed_run = 1'b0;
     wait_done(1000000);
   endtask
+
+  // READ ERRORS AND HAZARD RELEASE
+  // Every update of rows 100 to 179 fails on its row or its state read while the other read of the
+  // pair is slow, about 76 failed updates against 64 hazard entries. Rows and state words must stay
+  // as they were, and a job on the same rows with the errors removed must then complete.
+  task automatic bwd_snapshot(input int t, input int row_words, input bit state, output int snap[$]);
+    snap.delete();
+    for (int r = 100; r < 180; r++) begin
+      for (int w = 0; w < row_words; w++) snap.push_back(emb_mem_r32(emb_row_addr(t, r) + 4 * w));
+      if (state) snap.push_back(emb_mem_r32(emb_bwd_state_addr(t, r)));
+    end
+  endtask
+
+  task automatic bwd_unchanged(input int t, input int row_words, input bit state, input int snap[$],
+                               input string label);
+    int now[$];
+    bwd_snapshot(t, row_words, state, now);
+    for (int i = 0; i < now.size(); i++) begin
+      if (now[i] != snap[i]) begin
+        int per_row = row_words + state;
+        fail($sformatf("%s: table %0d row %0d %s changed from 0x%08h to 0x%08h after failed reads",
+                       label, t, 100 + i / per_row,
+                       i % per_row == row_words ? "state word" : $sformatf("word %0d", i % per_row),
+                       snap[i], now[i]));
+        return;
+      end
+    end
+  endtask
+
+  task automatic test_bwd_read_error_release();
+    int fmts[4] = '{FMT_FP32, FMT_FP32, FMT_BF16, FMT_FP16};
+    int dims[4] = '{64, 64, 128, 100};
+    int opts[4] = '{0, 1, 1, 1};
+    int policy[4] = '{0, 0, 0, 1};
+    int state_err[4] = '{0, 0, 1, 1};
+    int k, k2, snap[$];
+    emb_bwd_enable(1);
+    set_fast();
+    for (int t = 0; t < 4; t++) bwd_table(t, fmts[t], dims[t], 400, policy[t]);
+    ring_cfg(0, 5, 1);
+    commit();
+    for (int t = 0; t < 4; t++) begin
+      longint row_lo = emb_row_addr(t, 100), row_hi = emb_row_addr(t, 180);
+      longint state_lo = 0, state_hi = 0;
+      int row_words = int'(row_bytes(fmts[t], dims[t]) / 4);
+      string label = $sformatf("case %0d", t);
+      if (opts[t]) begin
+        state_lo = emb_bwd_state_addr(t, 100);
+        state_hi = emb_bwd_state_addr(t, 180);
+      end
+      bwd_snapshot(t, row_words, opts[t], snap);
+
+      // errors on one read of each update, the other read slow
+      if (state_err[t]) begin
+        emb_mem_err_rule(state_lo, state_hi, 2 + t % 2, 0);
+        emb_mem_lat_rule(row_lo, row_hi, 700, 900);
+      end else begin
+        emb_mem_err_rule(row_lo, row_hi, 2 + t % 2, 0);
+        if (opts[t]) emb_mem_lat_rule(state_lo, state_hi, 700, 900);
+      end
+      js_bwd(t, 30, 8, 8, opts[t]);
+      emb_js_set("idx_lo", 100);
+      emb_js_set("idx_hi", 180);
+      submit_k(0, k);
+      wait_job(0, k, 100000);
+      expect_status(0, k, policy[t] ? ST_ROW_FAULT : ST_OK, label);
+      bwd_unchanged(t, row_words, opts[t], snap, label);
+      emb_mem_err_clear();
+      emb_mem_lat_clear();
+
+      // a held hazard entry would stop this job
+      js_bwd(t, 16, 8, 8, opts[t]);
+      emb_js_set("idx_lo", 100);
+      emb_js_set("idx_hi", 180);
+      submit_k(0, k2);
+      wait_job(0, k2, 40000);
+      if (!job_done(0, k2))
+        fail($sformatf("%s: job on the rows of the failed updates did not complete, hazard entries held",
+                       label));
+      expect_status(0, k2, ST_OK, {label, ", job after the read errors"});
+    end
+  endtask
+
+  // B2 WITH THE TIMING CHECKED
+  // A forward job reads 32 rows with 3,000 to 3,500 cycles of latency, a backward job updates them
+  // and retires, and a barrier job then looks the rows up while the first job's fills are still in
+  // memory. Its lookups must not merge into those fills.
+  task automatic test_bwd_b2_slow_fill();
+    int kf, kb, kw;
+    longint start, delta[4], looked;
+    emb_bwd_enable(1);
+    set_fast();
+    void'(emb_tbl_prepare(0, FMT_FP32, 64, 1024, 0, 0, 0, 0, 0));
+    table_write(0);
+    ring_cfg(0, 5, 1);
+    ring_cfg(1, 5, 1);
+    commit();
+    for (int opt = 0; opt < 2; opt++) begin
+      int lo = 200 * opt;
+      emb_mem_lat_rule(emb_row_addr(0, lo), emb_row_addr(0, lo + 32), 3000, 3500);
+      start = cycle;
+      fwd_rows(1, 0, lo, 32, 0, 1, kw);
+      repeat (400) @(posedge clk);
+      emb_mem_lat_clear();
+      rc_mark_now();
+      js_bwd(0, 8, 4, 4, opt);
+      emb_js_set("idx_lo", lo);
+      emb_js_set("idx_hi", lo + 32);
+      submit_k(0, kb);
+      fwd_rows(0, 0, lo, 32, 1, 0, kf);
+      wait_job(0, kb, 20000);
+      if (job_done(1, kw)) fail("the slow forward job finished before the update retired, the case was not reached");
+
+      do begin
+        rc_delta(delta);
+        looked = delta[0] + delta[1] + delta[2] + delta[3];
+      end while (looked < 32 && cycle - start < 3000);
+      $display("barrier job, opt %0d: %0d hits, %0d misses, %0d merges, %0d bypass, %0d cycles after the slow reads",
+               opt, delta[0], delta[1], delta[2], delta[3], cycle - start);
+      $display("METRIC b2_barrier_merges_opt%0d %0d 0", opt, delta[2]);
+      if (looked < 32)
+        fail($sformatf("barrier job looked up %0d of 32 rows before the slow fills could return, the case was not reached",
+                       looked));
+      else if (delta[2] != 0)
+        fail($sformatf("%0d lookups of the barrier job merged into fills issued before the update", delta[2]));
+      wait_job(0, kf, 50000);
+      wait_job(1, kw, 50000);
+    end
+    wait_done(50000);
+  endtask
+
+  // R1 WITH THE TIMING CHECKED
+  // Rows 64 to 95 are cached, then updated while write beats land one every 16 cycles and write
+  // responses take 1,500 to 2,000 cycles. Forward jobs without a barrier look the rows up while
+  // the update is in flight, so their misses must not allocate, and a barrier job and two later
+  // jobs must read the updated rows.
+  task automatic test_bwd_r1_slow_write();
+    int kf, kb, kw, during;
+    longint delta[4], bypass;
+    emb_bwd_enable(1);
+    set_fast();
+    void'(emb_tbl_prepare(0, FMT_FP32, 64, 1024, 0, 0, 0, 0, 0));
+    table_write(0);
+    ring_cfg(0, 5, 1);
+    ring_cfg(1, 5, 1);
+    commit();
+    for (int opt = 0; opt < 2; opt++) begin
+      int lo = 64 + 200 * opt;
+      for (int i = 0; i < 2; i++) begin
+        fwd_rows(0, 0, lo, 32, 0, 0, kf);
+        wait_job(0, kf, 50000);
+      end
+      cfg_wr_apply_gap = 16;
+      emb_mem_wlat_rule(emb_row_addr(0, lo), emb_row_addr(0, lo + 32), 1500, 2000);
+      js_bwd(0, 8, 4, 4, opt);
+      emb_js_set("idx_lo", lo);
+      emb_js_set("idx_hi", lo + 32);
+      submit_k(0, kb);
+      wait_ci(0, kb + 1);
+
+      // A record reaches the testbench some cycles after its job retires, so a forward job counts
+      // as inside the update only if the update is still pending 300 cycles after its last lookup.
+      during = 0;
+      bypass = 0;
+      for (int i = 0; i < 8; i++) begin
+        longint start = cycle;
+        rc_mark_now();
+        fwd_rows(1, 0, lo, 32, 0, 1, kw);
+        do rc_delta(delta);
+        while (delta[0] + delta[1] + delta[2] + delta[3] < 32 && cycle - start < 20000);
+        repeat (300) @(posedge clk);
+        if (job_done(0, kb)) begin
+          wait_job(1, kw, 20000);
+          break;
+        end
+        during++;
+        bypass += delta[3];
+        if (delta[1] != 0)
+          fail($sformatf("forward job %0d allocated %0d misses while a backward job on its version was in flight",
+                         i, delta[1]));
+        wait_job(1, kw, 20000);
+      end
+      $display("METRIC r1_fwd_jobs_inside_update_opt%0d %0d none", opt, during);
+      $display("METRIC r1_bypass_inside_update_opt%0d %0d none", opt, bypass);
+      if (during == 0) fail("no forward job completed inside the update, the case was not reached");
+
+      fwd_rows(0, 0, lo, 32, 1, 0, kf);
+      wait_done(100000);
+      cfg_wr_apply_gap = 0;
+      emb_mem_lat_clear();
+
+      // lines filled after the update hold the new rows
+      for (int i = 0; i < 2; i++) begin
+        fwd_rows(0, 0, lo, 32, 0, 0, kf);
+        wait_job(0, kf, 50000);
+      end
+    end
+  endtask
+
+  // NO MIX WITH SLOW WRITES
+  // As bwd_fwd_nobarrier, with write beats landing one every 12 cycles and forward jobs kept
+  // queued on the rows throughout. At least one forward bag must have seen a version between the
+  // first and the last update of its row, so the reads did overlap the updates.
+  task automatic test_bwd_fwd_nobarrier_slow();
+    int k, kb, seen0[4];
+    emb_bwd_enable(1);
+    set_fast();
+    bwd_table(0, FMT_FP32, 128, 512, 0);
+    ring_cfg(0, 5, 1);
+    ring_cfg(1, 5, 1);
+    commit();
+    fwd_rows(1, 0, 0, 48, 0, 0, k);
+    wait_job(1, k, 50000);
+    for (int i = 0; i < 4; i++) seen0[i] = emb_fwd_any_seen(i);
+    cfg_wr_apply_gap = 12;
+    for (int i = 0; i < 6; i++) begin
+      js_bwd(0, 8, 6, 6, i % 2);
+      emb_js_set("idx_hi", 48);
+      emb_js_set("repeat_pct", 20);
+      submit_k(0, kb);
+    end
+    while (!job_done(0, kb)) begin
+      int pending;
+      ring_pending(1, pending);
+      if (pending < 4) fwd_rows(1, 0, 0, 48, 0, 1, k);
+      repeat (50) @(posedge clk);
+    end
+    wait_done(200000);
+    cfg_wr_apply_gap = 0;
+    $display("METRIC nobarrier_bags_before_first_update %0d none", emb_fwd_any_seen(1) - seen0[1]);
+    $display("METRIC nobarrier_bags_between_updates %0d none", emb_fwd_any_seen(2) - seen0[2]);
+    $display("METRIC nobarrier_bags_after_last_update %0d none", emb_fwd_any_seen(3) - seen0[3]);
+    if (emb_fwd_any_seen(2) == seen0[2])
+      fail("no forward bag saw a row between its first and last update, the reads never overlapped the updates");
+  endtask

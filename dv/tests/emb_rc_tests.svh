@@ -405,6 +405,7 @@
     if (present) begin
       rc_delta(delta);
       $display("METRIC rc_read_error_merges %0d none", delta[2]);
+      if (delta[2] == 0) fail("no request merged into a fill of row 77, the case was not reached");
     end
     if (emb_mem_err_once_left() != 0) fail("row 77 was never read with its error armed");
 
