@@ -29,8 +29,11 @@ exist yet is marked as not yet written.
      - ``bwd_fwd_barrier`` (cached rows updated while forward misses on
        them are issued and the write beats land one every eight cycles,
        then a barrier job that must read the updated rows),
-       ``make test-unit-rc`` (generation changes while fills are
-       outstanding) and the life-cycle model of ``make model``
+       ``bwd_r1_slow_write`` (forward jobs whose lookups all fall inside
+       the update must not allocate, then a barrier job and two later
+       jobs read the updated rows), ``make test-unit-rc`` (generation
+       changes while fills are outstanding) and the life-cycle model of
+       ``make model``
    * - R2
      - An aborted job retires while its miss fill is still in memory. Its
        version slot dies, is swept and reused, and the late fill installs
@@ -166,7 +169,9 @@ exist yet is marked as not yet written.
      - unit: ``test-unit-opt`` (``read_error_row``, ``read_error_state``,
        ``read_error_fault``) for the optimizer side. At the top level
        ``bwd_read_error`` (row and state read errors under both policies,
-       row and state unchanged in memory)
+       row and state unchanged in memory) and ``bwd_read_error_release``
+       (more failed updates than hazard entries with the other read of
+       each pair slow, then a job on the same rows that must complete)
    * - B2
      - A forward miss merges into an MSHR whose read was issued before a
        backward update completed, and so returns the old row to a job that
@@ -176,7 +181,10 @@ exist yet is marked as not yet written.
        the version's current generation. Otherwise it is issued as a
        separate non-allocating read.
      - ``bwd_fwd_barrier`` (a forward miss whose fill is delayed past the
-       update's write response, then a barrier job on the same rows)
+       update's write response, then a barrier job on the same rows) and
+       ``bwd_b2_slow_fill`` (the same with the timing checked: the update
+       retires and the barrier job looks the rows up before the slow fills
+       can return, and none of its lookups merges)
    * - B3
      - Finished forward jobs queued behind a long backward job of the same
        ring keep their tags until its completion record is written, so all
@@ -202,4 +210,22 @@ The specification also promises that a forward read without a barrier sees
 a row whole, before or after its update, never a mix. This is not a review
 finding. ``bwd_fwd_nobarrier`` covers it with a memory model that applies
 write beats one every three cycles, so an unfenced read would return a mix
-that matches no version of the row.
+that matches no version of the row. ``bwd_fwd_nobarrier_slow`` applies them
+one every twelve cycles and fails unless some forward bag saw a version
+between the first and the last update of its row, which shows that the
+reads overlapped the updates.
+
+Other cache and backward behaviour has no review finding and is covered by
+these tests of ``make test``:
+
+* hot rows reused over bags and jobs, with hits and row reads per bag
+  (``rc_hot``), merges and more misses than miss entries (``rc_merge``),
+  classes with disjoint masks and mask commits under traffic
+  (``rc_class``), and a table swapped under traffic while its rows are
+  cached (``rc_swap``)
+* SGD and Adagrad on every backward format at dimensions 4, 100, 128 and
+  1,024 (``bwd_sgd_formats``, ``bwd_adagrad_formats``), weighted and mean
+  scaling (``bwd_scaling``), dispatch checks (``bwd_dispatch_checks``),
+  out-of-range indices (``bwd_index_policy``), gradient and write errors
+  (``bwd_grad_error``, ``bwd_write_error``) and the commit fences
+  (``bwd_fences``)

@@ -675,8 +675,9 @@
 
   // READ ERRORS AND HAZARD RELEASE
   // Every update of rows 100 to 179 fails on its row or its state read while the other read of the
-  // pair is slow, about 76 failed updates against 64 hazard entries. Rows and state words must stay
-  // as they were, and a job on the same rows with the errors removed must then complete.
+  // pair is slow, 80 failed updates against 64 hazard entries, in two jobs so that the error log
+  // of 64 records is drained between them. Rows and state words must stay as they were, and a job
+  // on the same rows with the errors removed must then complete.
   task automatic bwd_snapshot(input int t, input int row_words, input bit state, output int snap[$]);
     snap.delete();
     for (int r = 100; r < 180; r++) begin
@@ -732,12 +733,14 @@
         emb_mem_err_rule(row_lo, row_hi, 2 + t % 2, 0);
         if (opts[t]) emb_mem_lat_rule(state_lo, state_hi, 700, 900);
       end
-      js_bwd(t, 30, 8, 8, opts[t]);
-      emb_js_set("idx_lo", 100);
-      emb_js_set("idx_hi", 180);
-      submit_k(0, k);
-      wait_job(0, k, 100000);
-      expect_status(0, k, policy[t] ? ST_ROW_FAULT : ST_OK, label);
+      for (int half = 0; half < 2; half++) begin
+        js_bwd(t, 5, 8, 8, opts[t]);
+        for (int i = 0; i < 40; i++) emb_js_force(i, 100 + 40 * half + i);
+        submit_k(0, k);
+        wait_job(0, k, 100000);
+        expect_status(0, k, policy[t] ? ST_ROW_FAULT : ST_OK, label);
+        drain_errlog();
+      end
       bwd_unchanged(t, row_words, opts[t], snap, label);
       emb_mem_err_clear();
       emb_mem_lat_clear();
@@ -758,7 +761,8 @@
   // B2 WITH THE TIMING CHECKED
   // A forward job reads 32 rows with 3,000 to 3,500 cycles of latency, a backward job updates them
   // and retires, and a barrier job then looks the rows up while the first job's fills are still in
-  // memory. Its lookups must not merge into those fills.
+  // memory. Its lookups must not merge into those fills. Only part of them may come that early,
+  // because the slow job holds reorder buffer space.
   task automatic test_bwd_b2_slow_fill();
     int kf, kb, kw;
     longint start, delta[4], looked;
@@ -791,14 +795,15 @@
       end while (looked < 32 && cycle - start < 3000);
       $display("barrier job, opt %0d: %0d hits, %0d misses, %0d merges, %0d bypass, %0d cycles after the slow reads",
                opt, delta[0], delta[1], delta[2], delta[3], cycle - start);
-      $display("METRIC b2_barrier_merges_opt%0d %0d 0", opt, delta[2]);
-      if (looked < 32)
-        fail($sformatf("barrier job looked up %0d of 32 rows before the slow fills could return, the case was not reached",
-                       looked));
-      else if (delta[2] != 0)
-        fail($sformatf("%0d lookups of the barrier job merged into fills issued before the update", delta[2]));
+      $display("METRIC b2_barrier_lookups_before_fills_opt%0d %0d none", opt, looked);
+      if (looked == 0)
+        fail("barrier job looked up no row before the slow fills could return, the case was not reached");
       wait_job(0, kf, 50000);
       wait_job(1, kw, 50000);
+      rc_delta(delta);
+      $display("METRIC b2_barrier_merges_opt%0d %0d 0", opt, delta[2]);
+      if (delta[2] != 0)
+        fail($sformatf("%0d lookups of the barrier job merged into fills issued before the update", delta[2]));
     end
     wait_done(50000);
   endtask
@@ -831,6 +836,7 @@
       emb_js_set("idx_hi", lo + 32);
       submit_k(0, kb);
       wait_ci(0, kb + 1);
+      $display("update dispatched at cycle %0d", cycle);
 
       // A record reaches the testbench some cycles after its job retires, so a forward job counts
       // as inside the update only if the update is still pending 300 cycles after its last lookup.
@@ -842,6 +848,8 @@
         fwd_rows(1, 0, lo, 32, 0, 1, kw);
         do rc_delta(delta);
         while (delta[0] + delta[1] + delta[2] + delta[3] < 32 && cycle - start < 20000);
+        $display("forward job %0d: %0d lookups (%0d hits, %0d misses, %0d bypass) %0d cycles after it was submitted",
+                 i, delta[0] + delta[1] + delta[2] + delta[3], delta[0], delta[1], delta[3], cycle - start);
         repeat (300) @(posedge clk);
         if (job_done(0, kb)) begin
           wait_job(1, kw, 20000);
@@ -854,6 +862,8 @@
                          i, delta[1]));
         wait_job(1, kw, 20000);
       end
+      wait_job(0, kb, 50000);
+      $display("update complete by cycle %0d", cycle);
       $display("METRIC r1_fwd_jobs_inside_update_opt%0d %0d none", opt, during);
       $display("METRIC r1_bypass_inside_update_opt%0d %0d none", opt, bypass);
       if (during == 0) fail("no forward job completed inside the update, the case was not reached");
