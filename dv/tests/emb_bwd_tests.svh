@@ -787,6 +787,7 @@
       submit_k(0, kb);
       fwd_rows(0, 0, lo, 32, 1, 0, kf);
       wait_job(0, kb, 20000);
+      $display("update record seen %0d cycles after the slow job was submitted", cycle - start);
       if (job_done(1, kw)) fail("the slow forward job finished before the update retired, the case was not reached");
 
       do begin
@@ -810,12 +811,25 @@
 
   // R1 WITH THE TIMING CHECKED
   // Rows 64 to 95 are cached, then updated while write beats land one every 16 cycles and write
-  // responses take 1,500 to 2,000 cycles. Forward jobs without a barrier look the rows up while
-  // the update is in flight, so their misses must not allocate, and a barrier job and two later
-  // jobs must read the updated rows.
+  // responses take 1,500 to 2,000 cycles. Forward jobs without a barrier are kept queued on the
+  // rows meanwhile. Their misses while the update is in flight must not allocate, and a barrier job
+  // and two later jobs must read the updated rows.
+  bit r1_feed_run;
+
+  task automatic r1_feed(input int lo);
+    int k;
+    while (r1_feed_run) begin
+      int pending;
+      ring_pending(1, pending);
+      if (pending < 2) fwd_rows(1, 0, lo, 32, 0, 1, k);
+      repeat (40) @(posedge clk);
+    end
+  endtask
+
   task automatic test_bwd_r1_slow_write();
-    int kf, kb, kw, during;
-    longint delta[4], bypass;
+    int kf, kb;
+    longint delta[4], early[4], seen_at[$], seen_hit[$], seen_miss[$], seen_merge[$], seen_bypass[$];
+    longint done_at;
     emb_bwd_enable(1);
     set_fast();
     void'(emb_tbl_prepare(0, FMT_FP32, 64, 1024, 0, 0, 0, 0, 0));
@@ -831,42 +845,46 @@
       end
       cfg_wr_apply_gap = 16;
       emb_mem_wlat_rule(emb_row_addr(0, lo), emb_row_addr(0, lo + 32), 1500, 2000);
-      js_bwd(0, 8, 4, 4, opt);
+      js_bwd(0, 16, 4, 4, opt);
       emb_js_set("idx_lo", lo);
       emb_js_set("idx_hi", lo + 32);
       submit_k(0, kb);
       wait_ci(0, kb + 1);
-      $display("update dispatched at cycle %0d", cycle);
+      rc_mark_now();
+      r1_feed_run = 1'b1;
+      fork
+        r1_feed(lo);
+      join_none
 
-      // A record reaches the testbench some cycles after its job retires, so a forward job counts
-      // as inside the update only if the update is still pending 300 cycles after its last lookup.
-      during = 0;
-      bypass = 0;
-      for (int i = 0; i < 8; i++) begin
-        longint start = cycle;
-        rc_mark_now();
-        fwd_rows(1, 0, lo, 32, 0, 1, kw);
-        do rc_delta(delta);
-        while (delta[0] + delta[1] + delta[2] + delta[3] < 32 && cycle - start < 20000);
-        $display("forward job %0d: %0d lookups (%0d hits, %0d misses, %0d bypass) %0d cycles after it was submitted",
-                 i, delta[0] + delta[1] + delta[2] + delta[3], delta[0], delta[1], delta[3], cycle - start);
-        repeat (300) @(posedge clk);
-        if (job_done(0, kb)) begin
-          wait_job(1, kw, 20000);
-          break;
-        end
-        during++;
-        bypass += delta[3];
-        if (delta[1] != 0)
-          fail($sformatf("forward job %0d allocated %0d misses while a backward job on its version was in flight",
-                         i, delta[1]));
-        wait_job(1, kw, 20000);
+      // A record reaches the testbench some cycles after its job retires, so only the counts read
+      // 300 cycles or more before the record was seen are taken as inside the update.
+      seen_at.delete();
+      seen_hit.delete();
+      seen_miss.delete();
+      seen_merge.delete();
+      seen_bypass.delete();
+      while (!job_done(0, kb) && seen_at.size() < 2000) begin
+        rc_delta(delta);
+        seen_at.push_back(cycle);
+        seen_hit.push_back(delta[0]);
+        seen_miss.push_back(delta[1]);
+        seen_merge.push_back(delta[2]);
+        seen_bypass.push_back(delta[3]);
+        repeat (50) @(posedge clk);
       end
-      wait_job(0, kb, 50000);
-      $display("update complete by cycle %0d", cycle);
-      $display("METRIC r1_fwd_jobs_inside_update_opt%0d %0d none", opt, during);
-      $display("METRIC r1_bypass_inside_update_opt%0d %0d none", opt, bypass);
-      if (during == 0) fail("no forward job completed inside the update, the case was not reached");
+      done_at = cycle;
+      r1_feed_run = 1'b0;
+      early = '{0, 0, 0, 0};
+      foreach (seen_at[i])
+        if (seen_at[i] + 300 <= done_at) early = '{seen_hit[i], seen_miss[i], seen_merge[i], seen_bypass[i]};
+      $display("update dispatched to record in %0d cycles; lookups inside it: %0d hits, %0d misses, %0d merges, %0d bypass",
+               done_at - seen_at[0], early[0], early[1], early[2], early[3]);
+      $display("METRIC r1_missed_lookups_inside_update_opt%0d %0d none", opt, early[1] + early[2] + early[3]);
+      if (early[1] != 0)
+        fail($sformatf("%0d forward misses allocated while a backward job on their version was in flight",
+                       early[1]));
+      if (early[1] + early[2] + early[3] == 0)
+        fail("no forward lookup missed inside the update, the case was not reached");
 
       fwd_rows(0, 0, lo, 32, 1, 0, kf);
       wait_done(100000);
