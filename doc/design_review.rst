@@ -184,7 +184,9 @@ exist yet is marked as not yet written.
        update's write response, then a barrier job on the same rows) and
        ``bwd_b2_slow_fill`` (the same with the timing checked: the update
        retires and the barrier job looks the rows up before the slow fills
-       can return, and none of its lookups merges)
+       can return, and none of its lookups merges). On the large build the
+       update retires only after the slow fills, so the case is not
+       reached there and the run is listed as a known issue
    * - B3
      - Finished forward jobs queued behind a long backward job of the same
        ring keep their tags until its completion record is written, so all

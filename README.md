@@ -182,6 +182,11 @@ and timing) gives the constraints and the details.
   nothing limits the backward share of a port, so a backward job running at
   full rate takes port bandwidth from forward jobs. The small build has one
   port, so the loss is largest there.
+- `bwd_b2_slow_fill` does not reach its case on the large build: the
+  backward job retires only after the slow forward fills of its rows have
+  returned, so the barrier job never looks a row up while an older fill is
+  in flight. The data and merge checks pass, and the small build reaches
+  the case.
 - The forward throughput runs at dimension 128 with 20% R stalls pass with
   little margin (0.866 large, 0.856 small). The small build gave 0.888
   before the backward path and the shorter bag latency path were merged,
