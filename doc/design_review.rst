@@ -29,9 +29,10 @@ exist yet is marked as not yet written.
      - ``bwd_fwd_barrier`` (cached rows updated while forward misses on
        them are issued and the write beats land one every eight cycles,
        then a barrier job that must read the updated rows),
-       ``bwd_r1_slow_write`` (forward jobs whose lookups all fall inside
-       the update must not allocate, then a barrier job and two later
-       jobs read the updated rows), ``make test-unit-rc`` (generation
+       ``bwd_r1_slow_write`` (forward misses looked up while the update
+       is in flight must not allocate, with the counters read throughout
+       the update, then a barrier job and two later jobs read the updated
+       rows), ``make test-unit-rc`` (generation
        changes while fills are outstanding) and the life-cycle model of
        ``make model``
    * - R2
