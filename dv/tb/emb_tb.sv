@@ -517,6 +517,7 @@ module emb_tb;
       "bwd_b2_slow_fill": test_bwd_b2_slow_fill();
       "bwd_r1_slow_write": test_bwd_r1_slow_write();
       "bwd_beside_fwd": test_bwd_beside_fwd();
+      "bwd_least_share": test_bwd_least_share();
       "bwd_throughput": test_bwd_throughput();
       "fwd_one_row": test_fwd_one_row();
       "fwd_mixed_len": test_fwd_mixed_len();
