@@ -205,6 +205,11 @@ gives the constraints and the details.
   behaves exactly as the reset value with 16-beat rows, and the short run
   gives 0.956 with the limit written to 0 or 1,023. The large build meets the
   target (0.977, and 1.008 in the short run).
+- `bwd_b2_slow_fill` does not reach its case on the large build: the
+  backward job retires only after the slow forward fills of its rows have
+  returned, so the barrier job never looks a row up while an older fill is
+  in flight. The data and merge checks pass, and the small build reaches
+  the case.
 - The forward throughput runs at dimension 128 with 20% R stalls pass with
   little margin (0.866 large, 0.856 small, `tp_d128_stall20`). The 0.888
   that the small build once gave on that run was measured before the row
