@@ -1348,8 +1348,9 @@ Flow settings:
   boxes from their Liberty and LEF files.
 * ``SYNTH_ARGS = -noabc`` and an empty ``ADDER_MAP_FILE``. The flow then maps
   the logic with ABC against the 2,500 ps clock. A flat run maps the whole
-  unit in one ABC call. The units listed in ``SYNTH_HIER`` (``emb_red``,
-  ``emb_out``, ``emb_bwd`` and ``emb_opt``) are synthesized with
+  unit in one ABC call. The units listed in ``SYNTH_HIER`` (``emb_idx``,
+  ``emb_rc``, ``emb_red``, ``emb_out``, ``emb_bwd``, ``emb_opt``, the port
+  slice and the small build) are synthesized with
   ``SYNTH_HIERARCHICAL = 1``, which keeps their modules and maps each one
   alone, because their flat mapping ran for over an hour without finishing.
   OpenSTA times the hierarchical netlist as it is, and nothing is optimized
@@ -1443,6 +1444,13 @@ timing finished. Slack is the worst setup slack at the slow corner against
      - 978.3
      - ``alc_slot[0]`` to ``u_row_ram.g_macros.u_tiles.g_row[0].g_col[0].g_128x64.u_macro/wdata_in[4]``
      - met
+   * - ``emb_idx`` (RTL of 7cc5320)
+     - hierarchical
+     - 479,156
+     - 12 x ``fakeregfile_32x46``
+     - 52.9
+     - ``job_cut[3]`` to ``u_bag.ent_left[198]``
+     - met
    * - ``emb_rc`` (RTL of 81f0586)
      - hierarchical
      - 179,139
@@ -1483,8 +1491,18 @@ Rows without a commit ran on a2df840.
   1,195 ps of the path's 2,282 ps. Synthesis does not buffer high fanout,
   and placement will, so the path is expected to gain. Every other group of
   ``emb_out`` has 190 ps of slack or more.
-* ``emb_rc`` was timed on a flattened copy of its hierarchical netlist,
-  with the same SDC and libraries.
+* ``emb_rc`` and ``emb_idx`` were timed on a flattened copy of their
+  hierarchical netlists, with the same SDC and libraries.
+* ``emb_idx`` missed on 81f0586 by 363.7 ps, because the stream buffer's
+  bank read ran in the same cycle as the issue stage, which ends at about
+  2,200 ps. On the large build each lane's read request is now registered
+  and the banks are read a cycle later, in a new row stage R counted in
+  the row credit. That left -257.3 ps through the per-job token counters,
+  which added the s0 stage through a chain of increments and decrements.
+  They now take a registered copy of it, and the third run met. The extra
+  stage raised the large build's bag latency from 47 to 48 cycles. About
+  355,000 of the unit's cells are the stream buffer's 32 banks, which are
+  flop arrays because each holds 4,096 bits or less.
 * The worst path of ``emb_red`` runs from the input FIFO's read pointer
   through one AND2 gate that drives 280 loads unbuffered (455 ps) into the
   first stage of a weight multiplier. The finish word queue (7 x 528 bits)
@@ -1492,15 +1510,15 @@ Rows without a commit ran on a2df840.
 
 What did not finish or was not run:
 
-* The port slice as a whole (``emb_slice``). Yosys was stopped after 53
-  minutes, still in its coarse optimization, to free the machine for the
-  units.
+* The port slice as a whole (``emb_slice``). A flat run was stopped after 53
+  minutes and a hierarchical one after 11 minutes, both still in Yosys's
+  coarse optimization, to free the machine for the units. It has 385 module
+  instances, so a hierarchical run is expected to take over an hour.
 * ``emb_bwd``. Its hierarchical run was stopped after an hour in Yosys's
   fine optimization, before mapping, at a machine load of about 19, to
   free the machine for ``emb_red``. It has not been run flat.
 * ``emb_opt`` was not started.
-* ``emb_idx`` and the small build as a whole (``emb_top``) have no finished
-  run on this RTL.
+* The small build as a whole (``emb_top``) was not started.
 
 Known limits
 ------------

@@ -105,13 +105,15 @@ exist yet is marked as not yet written.
        any ring is expanded meanwhile.
      - medium
      - Separate forward and backward expanders, and the arbiter skips rings
-       whose head cannot dispatch.
+       whose head cannot dispatch. While a port has forward rows,
+       ``BWD_READ_LIMIT`` caps the reorder buffer beats that optimizer reads
+       hold in it.
      - ``bwd_beside_fwd_short`` in ``make test`` and ``tp_bwd_beside`` in
-       ``make throughput-bwd``: fail, listed. Forward bags are expanded
-       beside backward jobs, but backward row reads and writes take port
-       bandwidth, so beside back-to-back backward jobs the forward
-       throughput falls to 0.925 (large) and 0.870 (small) of steady in the
-       short run, and to 0.883 and 0.505 in the long run
+       ``make throughput-bwd``: pass on the large build (1.008 and 0.977 of
+       steady), fail on the small build and listed (0.870 and 0.940).
+       ``bwd_least_share`` in ``make test`` runs a backward job beside
+       endless forward traffic with the limit at 0 and checks that it
+       finishes.
    * - R9
      - FP16 rows of dimension 64 on the large build are two chunks, too few
        for the three-stage add loop, and the slice runs at two thirds.

@@ -9,7 +9,7 @@ SYNTH_RUNS  := $(addprefix large/,$(SYNTH_LARGE)) $(addprefix small/,$(SYNTH_SMA
 
 # These units keep their module hierarchy through synthesis, so ABC maps each module once instead
 # of the flat unit, which ran for over an hour without finishing.
-SYNTH_HIER  := emb_red emb_out emb_bwd emb_opt
+SYNTH_HIER  := emb_idx emb_rc emb_red emb_out emb_bwd emb_opt emb_slice emb_top
 
 ORFS_MAKE = $(MAKE) -S -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath $(SYNTH_DIR)/$*/config.mk) WORK_HOME=$(abspath $(SYNTH_DIR)/$*)

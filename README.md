@@ -178,6 +178,7 @@ units finished, each on the RTL named beside it:
 | `emb_rd` | a2df840 | flat | 59,284 | 4 x fakeregfile_32x46 | 932.3 | `init_done` to `rd_tag_busy[11]` | met |
 | `emb_rob` | a2df840 | flat | 99,093 | 4 x fakeregfile_128x64, 16 x fakeram7_64x256 | 978.3 | `alc_slot[0]` to a row RAM macro's `wdata_in[4]` | met |
 | `emb_bxp` | 44ca467 | flat | 46,599 | 36 x fakeregfile_32x46 | 386.0 | `or_addr[8]` to `u_fetch.fch_next[121]` | met |
+| `emb_idx` | 7cc5320 | hierarchical | 479,156 | 12 x fakeregfile_32x46 | 52.9 | `job_cut[3]` to `u_bag.ent_left[198]` | met |
 | `emb_rc` | 81f0586 | hierarchical | 179,139 | 8 x fakeram7_256x256 | 216.9 | `c_line_q[4]` to `iss_mshr_valid` | met |
 | `emb_out` | 81f0586 | hierarchical | 190,514 | 44 x fakeregfile_128x64 | 168.5 | `rd_ptr_q[6]` to an output buffer macro's `ren_in` | met |
 | `emb_red` | 6a8b01b | hierarchical | 516,160 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
@@ -185,8 +186,10 @@ units finished, each on the RTL named beside it:
 Most worst paths of the flat runs start at input ports and use the 500 ps
 port budget of `syn/emb.sdc`. `emb_deq`, synthesized the same way before the
 RAM mapping was merged (it has no arrays), gave 150,744 cells and 705.1 ps.
-The port slice whole, `emb_idx`, `emb_bwd`, `emb_opt` and the small build
-did not finish or were not started. `doc/design.rst` (Synthesis and timing)
+`emb_idx` met on its third run, after two pipeline
+fixes that raised the large build's bag latency to 48 cycles. The port slice
+whole, `emb_bwd`, `emb_opt` and the small build did not finish or were not
+started. `doc/design.rst` (Synthesis and timing)
 gives the constraints and the details.
 
 ## Known issues
@@ -241,7 +244,12 @@ gives the constraints and the details.
 - Of the mutants of units whose own tests are the top-level tests, none
   runs in CI, because a mutant run per top-level suite does not fit the CI
   budget.
-- `make synth` has not finished a whole pass (Measured results).
+- `make synth` has not finished a whole pass. The port slice whole
+  (stopped twice in Yosys's coarse optimization, after 53 and 11 minutes),
+  `emb_bwd` (stopped after an hour before mapping), `emb_opt` and the small
+  build whole (neither started) have no timing, so their paths at 2,500 ps
+  are unknown. `emb_idx` meets with 52.9 ps before wires, and its issue
+  stage is likely to need another cut at layout.
 - Only the three RAM instances that set `HOLD` keep their read word in
   flops when mapped to macros. That the other units take the word in the
   cycle after the read was found by reading each one, and `make
