@@ -109,8 +109,9 @@ exist yet is marked as not yet written.
        ``BWD_READ_LIMIT`` caps the reorder buffer beats that optimizer reads
        hold in it.
      - ``bwd_beside_fwd_short`` in ``make test`` and ``tp_bwd_beside`` in
-       ``make throughput-bwd``: pass on the large build (1.008 and 0.977 of
-       steady), fail on the small build and listed (0.870 and 0.940).
+       ``make throughput-bwd``. The short run passes on the large build
+       (0.987 of steady) and fails on the small one (0.870). The long run
+       fails on both (0.947 and 0.940). Both failures are listed.
        ``bwd_least_share`` in ``make test`` runs a backward job beside
        endless forward traffic with the limit at 0 and checks that it
        finishes.

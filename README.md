@@ -118,22 +118,26 @@ uniform over four million rows, bursts returned out of order after 150 to
 400 cycles. Backward throughput is row write beats per cycle of one port,
 FP32 rows of dimension 128, 30% duplicate rows, with the same memory model.
 The figures below come from `make throughput` and `make throughput-bwd`
-(seed 1, and seeds 1 to 4 for the 100,000-cycle run) on the RTL that the
-test command checks, with the row cache and the backward path connected.
+(seed 1, and seeds 1 to 4 for the 100,000-cycle run), with the row cache
+and the backward path connected. The large build's figures of 20,000-cycle
+runs were measured on the RTL that the test command checks. The small
+build's figures and the 100,000-cycle runs were measured before the
+`emb_idx` timing fix, which adds a row stage on the large build only, and
+have not been run again since.
 
 | run | target | large | small |
 |---|---|---|---|
-| dimension 128, 20% R stalls | 0.85 | 0.866 | 0.856 |
+| dimension 128, 20% R stalls | 0.85 | 0.876 | 0.856 |
 | dimension 128, 20% R stalls, 100,000-cycle window (`tp_d128_long`), seeds 1 to 4 | 0.85 | 0.863 to 0.871, mean 0.869 | 0.868 to 0.881, mean 0.876 |
-| dimension 128, no R stalls | 0.85 | 0.944 | 0.935 |
-| dimension 128, weighted INT64 jobs, no R stalls | 0.85 | 0.870 | 0.907 |
-| dimension 64, 20% R stalls | reported | 0.836 | 0.862 |
-| dimension 16, 20% R stalls | reported | 0.540 | 0.577 |
-| steady state of the swap run (dimension 128, 20% R stalls) | 0.85 | 0.872 | 0.864 |
-| other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 0.991, every commit applied within 6 cycles | 1.032, every commit applied within 6 cycles |
+| dimension 128, no R stalls | 0.85 | 0.932 | 0.935 |
+| dimension 128, weighted INT64 jobs, no R stalls | 0.85 | 0.891 | 0.907 |
+| dimension 64, 20% R stalls | reported | 0.838 | 0.862 |
+| dimension 16, 20% R stalls | reported | 0.541 | 0.577 |
+| steady state of the swap run (dimension 128, 20% R stalls) | 0.85 | 0.868 | 0.864 |
+| other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 1.006, every commit applied within 6 cycles | 1.032, every commit applied within 6 cycles |
 | backward SGD, row write beats per cycle | 0.6 | 0.851 | 0.694 |
 | backward row-wise Adagrad, row write beats per cycle | 0.6 | 0.849 | 0.636 |
-| forward throughput of another ring beside back-to-back backward jobs, share of steady state (`BWD_READ_LIMIT` at its reset value) | 0.95 | 0.977 | 0.940 |
+| forward throughput of another ring beside back-to-back backward jobs, share of steady state (`BWD_READ_LIMIT` at its reset value) | 0.95 | 0.947 | 0.940 |
 | backward SGD beside that forward traffic, row write beats per cycle | reported | 0.086 | 0.020 |
 
 The other runs measure a 20,000-cycle window on one seed. That figure
@@ -141,7 +145,7 @@ moves with the seed by several hundredths (0.856 for seed 1 on the small
 build, against 0.868 to 0.881 over 100,000 cycles), so it cannot show a
 change of 0.01 in the design, and changes are compared on `tp_d128_long`.
 The short run of `make test` (3,000-cycle window, dimension 128, 20% R
-stalls) gives 0.851 on the large build and 0.910 on the small one. With
+stalls) gives 0.879 on the large build and 0.910 on the small one. With
 dimension 128 the large build is limited by the reorder buffers, which stay
 nearly full (see `doc/design.rst`, Known limits).
 
@@ -194,8 +198,8 @@ gives the constraints and the details.
 
 ## Known issues
 
-- On the small build, forward throughput of another ring beside
-  back-to-back backward jobs is 0.940 of its steady state against 0.95
+- Forward throughput of another ring beside back-to-back backward jobs
+  misses 0.95 of its steady state. On the small build it is 0.940
   (`tp_bwd_beside` in `make throughput-bwd`). `BWD_READ_LIMIT` at its reset
   value keeps one backward row read at a time in the port, and the backward
   rows then take 0.026 of the available R beats while forward rows lose
@@ -206,8 +210,10 @@ gives the constraints and the details.
   path. We have not found its cause. Single runs vary by a few percent: on
   this build the long run gives 0.922 with the limit written to 0, which
   behaves exactly as the reset value with 16-beat rows, and the short run
-  gives 0.956 with the limit written to 0 or 1,023. The large build meets the
-  target (0.977, and 1.008 in the short run).
+  gives 0.956 with the limit written to 0 or 1,023. The large build gave
+  0.977 in the long run before the `emb_idx` timing fix added a row stage,
+  and 0.947 after it, so it misses too. Its short run gives 0.987 and
+  passes. This was the second attempt at the target.
 - `bwd_b2_slow_fill` does not reach its case on the large build: the
   backward job retires only after the slow forward fills of its rows have
   returned, so the barrier job never looks a row up while an older fill is
@@ -235,9 +241,9 @@ gives the constraints and the details.
   do not cover the full size. The proof of M047 compares `orq_row_first`
   only while `orq_valid` is high, and that its one reader in `emb_rd` does
   the same was read in the RTL, not proved.
-- Each mutant builds its unit testbench again. The rows of `emb_rc` and
-  `emb_opt` add about 38 minutes at two jobs to `make mutants` on the shared
-  development machine, which is well past the CI aim for the whole run.
+- Each mutant builds its unit testbench again, so `make mutants` took
+  1,811 s at four rows at a time in a clean-clone run of `.ci/run`, beside
+  `make test` (1,634 s) and `make model` (928 s).
 - The `emb_idx` mutants do not run in CI, because each needs a top-level
   build. M005 is proved equivalent the same way as the others, and M008 and
   M014 have no recorded run against their test.
