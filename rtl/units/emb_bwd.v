@@ -218,16 +218,9 @@ module emb_bwd (
   wire drain_busy;
 
   // TAG CAM OF THE OPEN SEGMENT
-  reg [32*SEGCAP_MAX-1:0] cam_row;  // flops, every entry compared each cycle
   reg [SEGCAP_MAX-1:0] cam_valid;
-  reg [SEGCAP_MAX-1:0] cam_match;
+  wire [SEGCAP_MAX-1:0] cam_match;
   integer i;
-
-  always @(*) begin
-    for (i = 0; i < SEGCAP_MAX; i = i + 1) begin
-      cam_match[i] = cam_valid[i] && (cam_row[32*i+:32] == btk_row);
-    end
-  end
 
   wire cam_hit = |cam_match;
 
@@ -583,11 +576,24 @@ module emb_bwd (
     end
   end
 
-  always @(posedge clk) begin
-    if (tok_alloc) begin
-      cam_row[32*fill_count[SEG_SLOT_W-1:0]+:32] <= btk_row;
+  // CAM ENTRIES
+  // Each entry decodes its own write enable, so the row word is never written through a
+  // variable part-select of the whole CAM.
+  genvar cam_entry;
+  generate
+    for (cam_entry = 0; cam_entry < SEGCAP_MAX; cam_entry = cam_entry + 1) begin : g_cam
+      localparam [SEG_SLOT_W-1:0] SLOT = cam_entry;
+      reg [31:0] entry_row;  // flops, compared every cycle
+
+      always @(posedge clk) begin
+        if (tok_alloc && (fill_count[SEG_SLOT_W-1:0] == SLOT)) begin
+          entry_row <= btk_row;
+        end
+      end
+
+      assign cam_match[cam_entry] = cam_valid[cam_entry] && (entry_row == btk_row);
     end
-  end
+  endgenerate
 
   // DRAIN
   wire ev_pending;
