@@ -45,6 +45,9 @@ rtl/units/emb_idx_ret.v
 rtl/units/emb_idx_row.v
 rtl/units/emb_idx_sbuf.v
 rtl/units/emb_opt.v
+rtl/units/emb_opt_haz.v
+rtl/units/emb_opt_addr.v
+rtl/units/emb_opt_wb.v
 rtl/units/emb_opt_rd.v
 rtl/units/emb_opt_upd.v
 rtl/units/emb_opt_step.v

@@ -9,6 +9,40 @@ the new row at one FP32 beat per cycle, and writes it back through
 ``emb_out_wr`` of the same port. ``emb_fence``, one per slice, keeps
 forward reads away from a row while its write is pending.
 
+Modules
+^^^^^^^
+
+``emb_opt`` holds the job fields of every tag, the error records and the
+tag status, and connects one instance of each module below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``emb_opt_haz``
+     - header register, hazard table, admission, launch of waiting rows,
+       buffer space, release
+   * - ``emb_opt_addr``
+     - address stages, read issue and update order queues, registered
+       deliveries, invalidation, row fence
+   * - ``emb_opt_rd``
+     - read issue to one port slice
+   * - ``emb_opt_wb``
+     - state words, Adagrad step, update order, row and step records
+   * - ``emb_opt_step``
+     - step size pipeline
+   * - ``emb_opt_upd``
+     - update datapath, write beats and output queue
+
+``emb_opt_haz`` is the part that carries the one-update-per-row rule, and
+it can be checked on its own. A read-modify-write starts in a
+cycle with ``start_valid`` high, for ``start_entry``, and ends when that
+entry is released, which is seen one cycle later as ``wfn_clr_valid`` with
+``wfn_clr_entry``. The rest of the unit raises ``upd_done_valid`` and
+``opt_b_final`` only for an entry whose read-modify-write has started, so
+a proof of the module alone must assume that.
+
 Admission and the hazard table
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -314,9 +348,9 @@ forward rows ahead of a fence (up to 1,500 cycles) slower than the row
 reads, so a write that does not wait for either is seen by the testbench
 and by the checker.
 
-Mutants M046 to M051 are drawn in ``emb_opt`` and run in ``make mutants``
-against ``make test-unit-opt`` on the large build. Five are killed, four of
-them by the checker. M047 changes the reset value of ``seq_first_q`` in
+Mutants M046 to M051 are drawn in the ``emb_opt*`` files and run in ``make
+mutants`` against ``make test-unit-opt`` on the large build. Five are
+killed, four of them by the checker. M047 changes the reset value of ``seq_first_q`` in
 ``emb_opt_rd``. Every pop of the request queue sets ``seq_first_q`` and
 raises ``orq_valid``, so the reset value shows only on ``orq_row_first``
 while ``orq_valid`` is low, and no test can see it. It is proved equivalent

@@ -419,7 +419,16 @@ endmodule
 
 bind emb_opt emb_opt_sva u_sva (
     .*,
-    .row_aw(u_upd.sq_start),
-    .row_aw_entry(u_upd.hd_entry),
-    .upd_full(u_upd.slot_count == u_upd.SLOTS)
+    .admit_go(u_haz.admit_go),
+    .hdr_park(u_haz.hdr_park),
+    .hdr_key(u_haz.hdr_key),
+    .launch(u_haz.launch),
+    .launch_entry(u_haz.launch_entry),
+    .ent_key_q(u_haz.ent_key_q),
+    .rel_take(u_haz.rel_take),
+    .sel_discard(u_wb.sel_discard),
+    .is_valid_q(u_wb.is_valid_q),
+    .row_aw(u_wb.u_upd.sq_start),
+    .row_aw_entry(u_wb.u_upd.hd_entry),
+    .upd_full(u_wb.u_upd.slot_count == u_wb.u_upd.SLOTS)
 );

@@ -1186,18 +1186,18 @@ module opt_tb;
           life_sum[5] += cycle - life_admit[opt_aw_entry[p*6+:6]];
       end
       if (dut.sel_take) life_sum[4] += cycle - life_admit[dut.sel_entry];
-      if (dut.rel_take) begin
+      if (dut.u_haz.rel_take) begin
         life_sum[6] += cycle - life_admit[dut.rel_entry];
         life_rows++;
       end
       if (dut.hdr_valid_q && !dut.admit) begin
-        if (!dut.free_any) wait_cycles[0]++;
-        else if (!dut.hdr_buf_room) wait_cycles[2]++;
-        else if (!dut.hdr_req_room) wait_cycles[3]++;
-        else if (!dut.inv_room) wait_cycles[4]++;
+        if (!dut.u_haz.free_any) wait_cycles[0]++;
+        else if (!dut.u_haz.hdr_buf_room) wait_cycles[2]++;
+        else if (!dut.u_haz.hdr_req_room) wait_cycles[3]++;
+        else if (!dut.u_haz.inv_room) wait_cycles[4]++;
         else wait_cycles[5]++;
       end
-      if (dut.admit && dut.hdr_park) wait_cycles[1]++;
+      if (dut.admit && dut.u_haz.hdr_park) wait_cycles[1]++;
       if (!bop_valid) wait_cycles[6]++;
       wait_cycles[7]++;
     end
@@ -1208,14 +1208,14 @@ module opt_tb;
   always @(posedge clk) begin
     if (rst_n && probe_on) begin
       for (int e = 0; e < 64; e++) begin
-        if (dut.ent_row_q[e] && !row_seen_q[e] && dut.ent_valid_q[e]) life_sum[1] += cycle - life_admit[e];
-        if (dut.ent_inv_q[e] && !inv_seen_q[e] && dut.ent_valid_q[e]) life_sum[2] += cycle - life_admit[e];
-        if (dut.ent_drained_q[e] && !drained_seen_q[e] && dut.ent_valid_q[e]) life_sum[3] += cycle - life_admit[e];
+        if (dut.ent_row_q[e] && !row_seen_q[e] && dut.u_haz.ent_valid_q[e]) life_sum[1] += cycle - life_admit[e];
+        if (dut.ent_inv_q[e] && !inv_seen_q[e] && dut.u_haz.ent_valid_q[e]) life_sum[2] += cycle - life_admit[e];
+        if (dut.ent_drained_q[e] && !drained_seen_q[e] && dut.u_haz.ent_valid_q[e]) life_sum[3] += cycle - life_admit[e];
       end
     end
-    row_seen_q <= dut.ent_row_q & dut.ent_valid_q;
-    inv_seen_q <= dut.ent_inv_q & dut.ent_valid_q;
-    drained_seen_q <= dut.ent_drained_q & dut.ent_valid_q;
+    row_seen_q <= dut.ent_row_q & dut.u_haz.ent_valid_q;
+    inv_seen_q <= dut.ent_inv_q & dut.u_haz.ent_valid_q;
+    drained_seen_q <= dut.ent_drained_q & dut.u_haz.ent_valid_q;
   end
 
   function automatic void probe_report();
@@ -1374,13 +1374,13 @@ module opt_tb;
   end
 
   always @(posedge clk) begin
-    if (trace_addr != 0 && dut.is_valid_q && dut.is_addr == trace_addr)
-      $display("  trace %0d: issue entry %0d tag %0d lr %h discard %0d base %0d", cycle, dut.is_entry_q, dut.is_tag_q,
-               dut.job_lr_q[dut.is_tag_q*32+:32], dut.is_discard_q, dut.ent_base_q[dut.is_entry_q*dut.BUF_ADDR_W+:dut.BUF_ADDR_W]);
-    if (trace_addr != 0 && dut.u_upd.sq_start && dut.u_upd.hd_addr == trace_addr)
-      $display("  trace %0d: start coef %h base %0d gbeats %0d", cycle, dut.u_upd.hd_coef, dut.u_upd.hd_base, dut.u_upd.hd_gbeats);
-    if (trace_addr != 0 && dut.grad_write && dut.open_entry_q == 0)
-      $display("  trace %0d: grad write port %0d ptr %0d elem0 %h", cycle, dut.open_port_q, dut.open_ptr_q, bop_data[31:0]);
+    if (trace_addr != 0 && dut.u_wb.is_valid_q && dut.u_wb.is_addr == trace_addr)
+      $display("  trace %0d: issue entry %0d tag %0d lr %h discard %0d base %0d", cycle, dut.u_wb.is_entry_q, dut.u_wb.is_tag_q,
+               dut.job_lr_q[dut.u_wb.is_tag_q*32+:32], dut.u_wb.is_discard_q, dut.ent_base_q[dut.u_wb.is_entry_q*dut.u_haz.BUF_ADDR_W+:dut.u_haz.BUF_ADDR_W]);
+    if (trace_addr != 0 && dut.u_wb.u_upd.sq_start && dut.u_wb.u_upd.hd_addr == trace_addr)
+      $display("  trace %0d: start coef %h base %0d gbeats %0d", cycle, dut.u_wb.u_upd.hd_coef, dut.u_wb.u_upd.hd_base, dut.u_wb.u_upd.hd_gbeats);
+    if (trace_addr != 0 && dut.grad_write && dut.u_haz.open_entry_q == 0)
+      $display("  trace %0d: grad write port %0d ptr %0d elem0 %h", cycle, dut.u_haz.open_port_q, dut.u_haz.open_ptr_q, bop_data[31:0]);
   end
 
   // Cycle watchdog
@@ -1391,10 +1391,10 @@ module opt_tb;
     $display("FAIL opt_tb watchdog at cycle %0d", cycle);
     errors++;
     $display("  hdr %0d admit %0d match %0d free %0d buf %0d req %0d inv %0d ready %0d valid %h done %h row %h inv %h drained %h",
-             dut.hdr_valid_q, dut.admit, |dut.hdr_match, dut.free_any, dut.hdr_buf_room, dut.hdr_req_room,
-             dut.inv_room, dut.job_ready_q[dut.hdr_tag_q], dut.ent_valid_q, dut.ent_done_q, dut.ent_row_q, dut.ent_inv_q, dut.ent_drained_q);
-    $display("  sel %h slots %0d fence busy %0d grad %h order %h heads %h launch %h", dut.sel_request, dut.u_upd.slot_count,
-             dut.fn_busy_q, dut.ent_grad_q, dut.ord_valid, dut.ord_head, dut.ent_launch_q);
+             dut.hdr_valid_q, dut.admit, |dut.u_haz.hdr_match, dut.u_haz.free_any, dut.u_haz.hdr_buf_room, dut.u_haz.hdr_req_room,
+             dut.u_haz.inv_room, dut.job_ready_q[dut.hdr_tag_q], dut.u_haz.ent_valid_q, dut.u_haz.ent_done_q, dut.ent_row_q, dut.ent_inv_q, dut.ent_drained_q);
+    $display("  sel %h slots %0d fence busy %0d grad %h order %h heads %h launch %h", dut.u_wb.sel_request, dut.u_wb.u_upd.slot_count,
+             dut.u_addr.fn_busy_q, dut.ent_grad_q, dut.ord_valid, dut.ord_head, dut.u_haz.ent_launch_q);
     $fatal(1, "watchdog");
   end
 
