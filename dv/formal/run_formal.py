@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -71,24 +72,25 @@ def count_properties(wrapper):
     return len(re.findall(r"\bassert\s*\(", text))
 
 
-def write_sby(proof, out):
+def write_sby(proof, out, timeout):
     files = [os.path.join(ROOT, f) for f in proof["files"]]
     tasks = ["proof"] + (["cover"] if proof["cover"] else [])
     if proof["mode"] == "bmc":
         options = [f"proof: mode bmc", f"proof: depth {proof['depth']}"]
-        engine = "proof: smtbmc yices"
+        engine = "proof: abc bmc3"
     elif proof["mode"] == "kind":
         options = [f"proof: mode prove", f"proof: depth {proof['depth']}"]
         engine = "proof: smtbmc yices"
     else:
         options = ["proof: mode prove"]
         engine = "proof: abc pdr"
+    options.append(f"timeout {timeout}")
     if proof["cover"]:
         options += ["cover: mode cover", f"cover: depth {proof['cover']}"]
         engine += "\ncover: smtbmc yices"
     script = (f"read_slang -I {out}/include --top {proof['top']} " + " ".join(proof["params"] + files)
               + "\n"
-              f"prep -top {proof['top']}\n")
+              f"prep -top {proof['top']}\nsetundef -undriven -anyseq\nmemory_map\nopt -fast\n")
     with open(os.path.join(out, "formal.sby"), "w") as handle:
         handle.write("[tasks]\n" + "\n".join(tasks) + "\n\n")
         handle.write("[options]\n" + "\n".join(options) + "\n\n")
@@ -112,11 +114,17 @@ def run_proof(proof, work, timeout):
         if error:
             result["note"] = error
         else:
-            tasks = write_sby(proof, out)
+            tasks = write_sby(proof, out, timeout)
             try:
                 with open(os.path.join(out, "sby.log"), "w") as log:
-                    subprocess.run(["sby", "-f", "formal.sby"], cwd=out, stdout=log,
-                                   stderr=subprocess.STDOUT, timeout=timeout)
+                    process = subprocess.Popen(["sby", "-f", "formal.sby"], cwd=out, stdout=log,
+                                               stderr=subprocess.STDOUT, start_new_session=True)
+                    try:
+                        process.wait(timeout=timeout + 60)
+                    except subprocess.TimeoutExpired:
+                        os.killpg(process.pid, signal.SIGKILL)
+                        process.wait()
+                        raise
                 status = {}
                 for task in tasks:
                     path = os.path.join(out, f"formal_{task}", "status")
