@@ -47,5 +47,6 @@ include dv/dv.mk
 include model/model.mk
 include syn/synth.mk
 include dv/macros/macros.mk
+include dv/formal/formal.mk
 
 test: crosscheck test-unit-ram test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-top-large test-top-small

@@ -200,7 +200,8 @@ module emb_rob_formal #(
   // Allocated beats form one run from the oldest row's first beat, and rows are freed in order.
   reg [ROB_ADDR_W-1:0] head_q;
   reg [FREE_W-1:0] used_q;
-  reg [ROW_W-1:0] pop_row_q;
+  reg [ROW_W:0] pop_count_q;  // rows delivered, with a wrap bit
+  wire [ROW_W-1:0] pop_row_q = pop_count_q[ROW_W-1:0];
   reg [ROW_W:0] rows_q;
   reg open_q;
   reg [ROB_BEATS-1:0] written_q;
@@ -252,7 +253,7 @@ module emb_rob_formal #(
     if (!rst_n) begin
       head_q    <= 0;
       used_q    <= 0;
-      pop_row_q <= 0;
+      pop_count_q <= 0;
       rows_q    <= 0;
       open_q    <= 1'b0;
     end else begin
@@ -260,7 +261,7 @@ module emb_rob_formal #(
       rows_q <= rows_q + (alc_valid && alc_first) - rob_pop;
       if (rob_pop) begin
         head_q    <= head_q + head_beats;
-        pop_row_q <= pop_row_q + 1'b1;
+        pop_count_q <= pop_count_q + 1'b1;
       end
       if (alc_valid) begin
         open_q <= !alc_last;
@@ -288,7 +289,9 @@ module emb_rob_formal #(
           beat_row_q[piece_beat[b]]    <= alc_row;
         end
       end
-      piece_beats_q[alc_start] <= alc_beats;
+      if (alc_beats != 0) begin
+        piece_beats_q[alc_start] <= alc_beats;
+      end
       if (alc_first) begin
         row_start_q[alc_row]  <= alc_start;
         row_beats_q[alc_row]  <= alc_beats;
@@ -329,6 +332,8 @@ module emb_rob_formal #(
       end
       if (cnl_valid) begin
         assume (cnl_offset < used_q && piece_first_q[cnl_beat] && cnl_clean);
+        // A cancelled piece is never issued, so none of its beats is written.
+        assume (!wr_valid || (((wr_addr - cnl_beat) & (ROB_BEATS - 1)) >= cnl_beats));
       end
     end
   end
@@ -349,6 +354,171 @@ module emb_rob_formal #(
       end
       if (emit_read) begin
         assert (seq_offset < head_beats && written_q[seq_addr]);
+      end
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // These tie the row queue, the head queue, the completion counters and the
+  // sequencer to the model, so that the proof closes by induction.
+  localparam RQ_W = KIND_W + BFLAG_W + TAG_W + BAG_SLOT_W + 2 + 32 + POS_W + ROB_ADDR_W + ROW_BEATS_W + 6 + 1
+                    + ROW_BEATS_W + 1 + 1 + ORQ_ENTRY_W + 1;
+  localparam RI_W = ROW_W + RQ_W;
+  localparam RQ_OPT = ORQ_ENTRY_W + 1;
+  localparam RQ_QUANT = RQ_OPT + 2 + ROW_BEATS_W;
+
+  wire [ROW_W:0] closed_count = pop_count_q + rows_q - open_q;
+  wire [ROW_W:0] fetch_count = u_rob.rq_fetch_q;
+  wire [2:0] head_level = u_rob.ri_level;
+  wire [ROW_W:0] fetched = fetch_count - pop_count_q;
+  wire [ROW_W:0] closed = closed_count - pop_count_q;
+  reg [ROB_ADDR_W:0] used_sum;
+  reg [ROB_BEATS-1:0] live_beat;
+  reg [ROW_BEATS_W:0] missing[0:ROWS-1];
+  reg [ROWS-1:0] any_cut;
+  integer r;
+  integer m;
+
+  // Row fields as the row queue stores them
+  function automatic rq_match;
+    input [RQ_W-1:0] word;
+    input [ROW_W-1:0] row;
+    reg [KIND_W-1:0] kind;
+    reg [TAG_W-1:0] tag;
+    reg [ROB_ADDR_W-1:0] start;
+    reg [ROW_BEATS_W-1:0] beats;
+    reg quant;
+    reg [ROW_BEATS_W-1:0] meta_beat;
+    reg meta_two;
+    reg opt;
+    begin
+      kind = word[RQ_W-1-:KIND_W];
+      tag = word[RQ_W-1-KIND_W-BFLAG_W-:TAG_W];
+      {start, beats} = word[RQ_QUANT+7+:ROB_ADDR_W+ROW_BEATS_W];
+      quant = word[RQ_QUANT];
+      meta_beat = word[RQ_OPT+2+:ROW_BEATS_W];
+      meta_two = word[RQ_OPT+1];
+      opt = word[RQ_OPT];
+      rq_match = (kind == row_kind_q[row]) && (tag == row_tag_q[row]) && (start == row_start_q[row])
+          && (beats == row_beats_q[row]) && (opt == row_opt_q[row])
+          && (!quant || ({1'b0, meta_beat} + meta_two < beats));
+    end
+  endfunction
+
+  always @(*) begin
+    used_sum = 0;
+    live_beat = 0;
+    any_cut = 0;
+    for (r = 0; r < ROWS; r = r + 1) begin
+      missing[r] = 0;
+      if (((r - pop_row_q) & (ROWS - 1)) < rows_q) begin
+        used_sum = used_sum + row_beats_q[r];
+        for (m = 0; m < (1 << ROW_BEATS_W); m = m + 1) begin
+          if (m < row_beats_q[r]) begin
+            live_beat[(row_start_q[r] + m) & (ROB_BEATS - 1)] = 1'b1;
+            if (!written_q[(row_start_q[r] + m) & (ROB_BEATS - 1)] && !cut_q[(row_start_q[r] + m) & (ROB_BEATS - 1)]) begin
+              missing[r] = missing[r] + 1;
+            end
+            if (cut_q[(row_start_q[r] + m) & (ROB_BEATS - 1)]) begin
+              any_cut[r] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < ROWS; g = g + 1) begin : g_inv_row
+      wire live = ((g - pop_row_q) & (ROWS - 1)) < rows_q;
+      wire [ROW_W:0] age = (g - pop_row_q) & (ROWS - 1);
+      wire [ROW_BEATS_W-1:0] track_missing = u_rob.u_track.g_row[g].missing_q;
+      wire track_done = u_rob.u_track.g_row[g].done_q;
+      wire track_cut = u_rob.u_track.g_row[g].cut_q;
+      wire [RQ_W-1:0] ram_word = u_rob.u_row_ram.g_array.mem[g];
+
+      always @(*) begin
+        if (rst_n && !init_q) begin
+          assert (track_done == (track_missing == 0));
+          if (live) begin
+            assert (track_missing == missing[g] && track_cut == any_cut[g]);
+            if (row_kind_q[g] != KIND_ROW) begin
+              assert (row_beats_q[g] == 0 && row_closed_q[g] && !row_opt_q[g]);
+            end else begin
+              assert (row_beats_q[g] != 0);
+            end
+            if ((age + 1 < rows_q) || !open_q) begin
+              assert (row_closed_q[g]);
+            end
+            if (age + 1 < rows_q) begin
+              assert (row_start_q[(g + 1) % ROWS] == row_start_q[g] + row_beats_q[g]);
+            end else begin
+              assert (tail == row_start_q[g] + row_beats_q[g]);
+            end
+            if ((age >= fetched) && (age < closed)) begin
+              assert (rq_match(ram_word, g));
+            end
+          end else begin
+            assert (track_missing == 0);
+          end
+        end
+      end
+    end
+
+    for (g = 0; g < 4; g = g + 1) begin : g_inv_head
+      wire [1:0] position = u_rob.u_head_fifo.fifo_rd_ptr + g;
+      wire [RI_W-1:0] entry = u_rob.u_head_fifo.fifo_mem[position];
+      wire [ROW_W-1:0] row = pop_row_q + g;
+
+      always @(*) begin
+        if (rst_n && !init_q && (g < head_level)) begin
+          assert (entry[RI_W-1-:ROW_W] == row && rq_match(entry[RQ_W-1:0], row));
+        end
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n && !init_q) begin
+      assert (rows_q <= ROWS && used_q <= ROB_BEATS && used_sum == used_q);
+      assert (u_rob.rob_closed_q == closed_count && fetched <= closed);
+      assert (fetched == head_level + u_rob.rq_inflight_q);
+      assert (u_rob.u_head_fifo.fifo_wr_ptr == u_rob.u_head_fifo.fifo_rd_ptr + head_level[1:0]);
+      assert (alc_start == tail);
+      if (open_q) begin
+        assert (rows_q != 0 && !row_closed_q[alc_row]);
+        assert (u_rob.open_start_q == row_start_q[alc_row] && u_rob.open_beats_q == row_beats_q[alc_row]);
+      end
+      if (rows_q != 0) begin
+        assert (row_start_q[pop_row_q] == head_q);
+      end else begin
+        assert (used_q == 0);
+      end
+      if (u_rob.rq_inflight_q) begin
+        assert (u_rob.rq_inflight_row_q == fetch_count[ROW_W-1:0] - 1'b1);
+        assert (rq_match(u_rob.u_row_ram.g_array.rd_data_q, fetch_count[ROW_W-1:0] - 1'b1));
+      end
+      if (u_rob.head_valid) begin
+        assert (u_rob.seq_beat_q < head_beats || (u_rob.seq_beat_q == 0));
+        if (!u_rob.seq_in_data) begin
+          assert (u_rob.seq_beat_q == 0);
+        end
+        if (u_rob.seq_data_q || u_rob.seq_meta_q) begin
+          assert (u_rob.head_quant && (u_rob.head_meta_two || !u_rob.seq_meta_q));
+        end
+      end else begin
+        assert (u_rob.seq_beat_q == 0 && !u_rob.seq_data_q && !u_rob.seq_meta_q);
+      end
+      for (b = 0; b < ROB_BEATS; b = b + 1) begin
+        if (live_beat[b]) begin
+          assert (((b - row_start_q[beat_row_q[b]]) & (ROB_BEATS - 1)) < row_beats_q[beat_row_q[b]]);
+          assert (((beat_row_q[b] - pop_row_q) & (ROWS - 1)) < rows_q);
+          if (piece_first_q[b]) begin
+            assert (((b - row_start_q[beat_row_q[b]]) & (ROB_BEATS - 1)) + piece_beats_q[b] <= row_beats_q[beat_row_q[b]]);
+            assert (piece_beats_q[b] != 0 && piece_beats_q[b] <= PIECE_BEATS);
+          end
+        end
       end
     end
   end

@@ -24,13 +24,14 @@ def read_table(path):
             if not line.strip() or line.startswith("#"):
                 continue
             fields = line.rstrip("\n").split("\t")
-            if len(fields) != 8:
-                sys.exit(f"formal: {path}:{number}: expected 8 fields, found {len(fields)}")
-            name, top, build, mode, depth, cover, sizes, files = fields
+            if len(fields) != 9:
+                sys.exit(f"formal: {path}:{number}: expected 9 fields, found {len(fields)}")
+            name, group, top, build, mode, depth, cover, sizes, files = fields
             if mode not in MODES:
                 sys.exit(f"formal: {path}:{number}: unknown mode {mode}")
             proofs.append({
                 "name": name,
+                "set": group,
                 "top": top,
                 "build": build,
                 "mode": mode,
@@ -90,7 +91,7 @@ def write_sby(proof, out, timeout):
         engine += "\ncover: smtbmc yices"
     script = (f"read_slang -I {out}/include --top {proof['top']} " + " ".join(proof["params"] + files)
               + "\n"
-              f"prep -top {proof['top']}\nsetundef -undriven -anyseq\nmemory_map\nopt -fast\n")
+              f"prep -top {proof['top']}\nsetundef -undriven -anyseq\nmemory_map\nopt -fast\nsetundef -anyseq\n")
     with open(os.path.join(out, "formal.sby"), "w") as handle:
         handle.write("[tasks]\n" + "\n".join(tasks) + "\n\n")
         handle.write("[options]\n" + "\n".join(options) + "\n\n")
@@ -145,7 +146,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default=os.path.join(HERE, "proofs.tsv"))
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "formal"))
-    parser.add_argument("--only", help="comma-separated proof names")
+    parser.add_argument("--set", default="ci", help="ci or release, the proofs of that set")
+    parser.add_argument("--only", help="comma-separated proof names, of any set")
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
@@ -158,6 +160,10 @@ def main():
         if unknown:
             sys.exit(f"formal: no proof named {', '.join(sorted(unknown))}")
         proofs = [p for p in proofs if p["name"] in names]
+    else:
+        proofs = [p for p in proofs if p["set"] == args.set]
+    if not proofs:
+        sys.exit(f"formal: no proofs selected")
     if missing:
         print(f"formal: missing tool {', '.join(missing)}")
         print(f"formal: 0 passed, {len(proofs)} failed")

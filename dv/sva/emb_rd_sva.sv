@@ -57,6 +57,16 @@ module emb_rd_sva #(
     input logic cnl_valid,
     input logic row_take,
     input logic [7:0] fid_head,
+    input logic [8:0] fid_level,
+    input logic [8:0] rd_fill_q,
+    input logic rd_fill_active,
+    input logic [8:0] iss_start,
+    input logic wr_valid,
+    input logic [8:0] wr_addr,
+    input logic rel_opt,
+    input logic [7:0] rel_beats,
+    input logic alc_last,
+    input logic [3:0] alc_beats,
     input logic fid_push,
     input logic fid_in_ready,
     input logic r0_row,
@@ -179,6 +189,64 @@ module emb_rd_sva #(
   a_beat_outstanding_id :
   assert property (r0_row |-> id_busy_q[r0_id]);
 
+  a_ar_busy_id :
+  assert property (m_axi_arvalid && (PORT_INDEX != 0 || m_axi_arid < 8'hC0) |-> id_busy_q[m_axi_arid]);
+  a_fill_no_busy :
+  assert property (rd_fill_active |-> id_busy_q == '0);
+  a_id_count :
+  assert property (fid_level + 9'($countones(id_busy_q)) == rd_fill_q);
+
+  // BEAT PLACEMENT
+  logic [8:0] next_beat_m[256];
+  logic [8:0] rwr_addr_m;
+  always_ff @(posedge clk) begin
+    if (r0_row) begin
+      next_beat_m[r0_id] <= next_beat_m[r0_id] + 1'b1;
+      rwr_addr_m <= next_beat_m[r0_id];
+    end
+    if (row_take) next_beat_m[fid_head] <= iss_start;
+  end
+
+  a_rob_write_place :
+  assert property (rwr_valid_q |-> wr_valid && wr_addr == rwr_addr_m);
+
+  // BACKWARD SHARE
+  // Rows in allocation order, as the ROB frees them.
+  int rob_beats_m[$];
+  logic rob_opt_m[$];
+  int opt_beats_m;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_beats_m.delete();
+      rob_opt_m.delete();
+    end else begin
+      if (rel_valid && rob_beats_m.size() != 0) begin
+        void'(rob_beats_m.pop_front());
+        void'(rob_opt_m.pop_front());
+      end
+      if (alc_valid && alc_first) begin
+        rob_beats_m.push_back(int'(alc_beats));
+        rob_opt_m.push_back(alc_opt);
+      end else if (alc_valid && rob_beats_m.size() != 0) begin
+        rob_beats_m[rob_beats_m.size()-1] = rob_beats_m[rob_beats_m.size()-1] + int'(alc_beats);
+      end
+    end
+  end
+
+  int front_beats;
+  logic front_opt;
+  always_comb begin
+    opt_beats_m = 0;
+    foreach (rob_beats_m[k]) if (rob_opt_m[k]) opt_beats_m += rob_beats_m[k];
+    front_beats = (rob_beats_m.size() != 0) ? rob_beats_m[0] : -1;
+    front_opt = (rob_opt_m.size() != 0) ? rob_opt_m[0] : 1'b0;
+  end
+
+  a_release_oldest :
+  assert property (rel_valid |-> int'(rel_beats) == front_beats && rel_opt == front_opt);
+  a_opt_beats_count :
+  assert property (int'(rd_opt_beats_q) == opt_beats_m);
+
   // TAG BUSY MODEL
   int busy_rows[16];
   logic [15:0] busy_model;
@@ -266,6 +334,16 @@ bind emb_rd emb_rd_sva #(
     .cnl_valid(cnl_valid),
     .row_take(row_take),
     .fid_head(fid_head),
+    .fid_level(fid_level),
+    .rd_fill_q(rd_fill_q),
+    .rd_fill_active(rd_fill_active),
+    .iss_start(iss_start),
+    .wr_valid(wr_valid),
+    .wr_addr(wr_addr),
+    .rel_opt(rel_opt),
+    .rel_beats(rel_beats),
+    .alc_last(alc_last),
+    .alc_beats(alc_beats),
     .fid_push(fid_push),
     .fid_in_ready(fid_in_ready),
     .r0_row(r0_row),

@@ -21,7 +21,13 @@ module emb_rob_sva #(
     input logic [8:0] head_start,
     input logic [7:0] head_beats,
     input logic [1:0] head_kind,
+    input logic [3:0] head_tag,
+    input logic head_opt,
     input logic head_done,
+    input logic [3:0] alc_tag,
+    input logic alc_opt,
+    input logic [ROW_W-1:0] alc_row,
+    input logic [8:0] seq_addr,
     input logic head_in_ready,
     input logic rq_inflight_q,
     input logic out_in_ready,
@@ -155,6 +161,47 @@ module emb_rob_sva #(
   assert property (rob_pop && head_kind == 2'd0 |-> head_done);
   a_pop_one_kind :
   assert property (!(emit_token && emit_read));
+  // FREE COUNTS AND ROW ORDER
+  // Allocated beats form one run from the oldest row's first beat.
+  logic [9:0] used_beats_q;
+  logic [ROW_W:0] used_rows_q;
+  logic [7:0] row_beats_m[ROWS];
+  logic [1:0] row_kind_m[ROWS];
+  logic [3:0] row_tag_m[ROWS];
+  logic row_opt_m[ROWS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_beats_q <= '0;
+      used_rows_q  <= '0;
+    end else begin
+      used_beats_q <= used_beats_q + (alc_valid ? 10'(alc_beats) : 10'd0) - (rob_pop ? 10'(head_beats) : 10'd0);
+      used_rows_q  <= used_rows_q + (ROW_W + 1)'(alc_valid && alc_first) - (ROW_W + 1)'(rob_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alc_valid && alc_first) begin
+      row_beats_m[alc_row] <= 8'(alc_beats);
+      row_kind_m[alc_row]  <= alc_kind;
+      row_tag_m[alc_row]   <= alc_tag;
+      row_opt_m[alc_row]   <= alc_opt;
+    end else if (alc_valid) begin
+      row_beats_m[alc_row] <= row_beats_m[alc_row] + 8'(alc_beats);
+    end
+  end
+
+  a_free_beats_count :
+  assert property (rob_free_beats == 10'd512 - used_beats_q);
+  a_free_rows_count :
+  assert property (rob_free_rows == (ROW_W + 1)'(ROWS) - used_rows_q);
+  a_alloc_at_tail :
+  assert property (alc_valid |-> alc_start == head_ptr_q + used_beats_q[8:0]);
+  a_pop_row_fields :
+  assert property (rob_pop |-> head_beats == row_beats_m[head_row] && head_kind == row_kind_m[head_row]
+                   && head_tag == row_tag_m[head_row] && head_opt == row_opt_m[head_row]);
+  a_read_written :
+  assert property (emit_read |-> beat_written_q[seq_addr] && 9'(seq_addr - head_start) < 9'(head_beats));
   a_cancel_open_row :
   assert property (cnl_valid |-> rob_free_rows != (ROW_W + 1)'(ROWS));
 
@@ -219,7 +266,13 @@ bind emb_rob emb_rob_sva #(
     .head_start(head_start),
     .head_beats(head_beats),
     .head_kind(head_kind),
+    .head_tag(head_tag),
+    .head_opt(head_opt),
     .head_done(head_done),
+    .alc_tag(alc_tag),
+    .alc_opt(alc_opt),
+    .alc_row(alc_row),
+    .seq_addr(seq_addr),
     .head_in_ready(head_in_ready),
     .rq_inflight_q(rq_inflight_q),
     .out_in_ready(out_in_ready),

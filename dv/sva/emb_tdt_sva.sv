@@ -103,6 +103,9 @@ module emb_tdt_sva #(
       assert property (@(posedge clk) disable iff (!rst_n) $fell(ver_dead_q[i]) |-> all_wrapped);
       a_no_inc_dead :
       assert property (@(posedge clk) disable iff (!rst_n) !(vcount_inc[i] && (ver_old_q[i] || ver_dead_q[i])));
+      a_dec_live_slot :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          vcount_dec[i] |-> !ver_dead_q[i] && (ver_old_q[i] || (tdt_cur_slot_q[(i/4)*2+:2] == 2'(i % 4))));
       a_bwd_within_jobs :
       assert property (@(posedge clk) disable iff (!rst_n) tdt_bcount_q[i*5+:5] <= tdt_vcount_q[i*5+:5]);
       a_bwd_no_underflow :
@@ -124,8 +127,14 @@ module emb_tdt_epoch_sva (
     input logic [4:0] epoch_new_slot,
     input logic [16:0] epoch_zero,
     input logic [31:0] epoch_q,
-    input logic [31:0] oldest
+    input logic [31:0] oldest,
+    input logic [17*5-1:0] epoch_count_q
 );
+
+  for (genvar g = 0; g < 17; g++) begin : g_count
+    a_count_within_tags :
+    assert property (@(posedge clk) disable iff (!rst_n) epoch_count_q[g*5+:5] <= 5'd16);
+  end
 
   a_new_counter_zero :
   assert property (@(posedge clk) disable iff (!rst_n) commit_apply |-> epoch_zero[epoch_new_slot]);
