@@ -158,12 +158,13 @@ module emb_opt_haz_formal (
   // INTERNAL SIGNALS
   wire [ENTRIES-1:0] ent_valid = u_haz.ent_valid_q;
   wire [ENTRIES*KEY_W-1:0] ent_key = u_haz.ent_key_q;
+  wire [ENTRIES-1:0] ent_done = u_haz.ent_done_q;  // written or discarded
   wire rel_take = u_haz.rel_take;
   wire [KEY_W-1:0] start_key = admit ? u_haz.hdr_key : ent_key[start_entry*KEY_W+:KEY_W];
   wire [KEY_W-1:0] rel_key = ent_key[rel_entry*KEY_W+:KEY_W];
 
   // ENTRY MODEL
-  // An entry is in flight from the start of its read until its release, and
+  // An entry is in flight from the start of its read until it is done, and
   // carries the number of its admission.
   reg [ENTRIES-1:0] flight_q;
   reg [SEQ_W-1:0] seq_q[0:ENTRIES-1];
@@ -189,16 +190,18 @@ module emb_opt_haz_formal (
     end
   end
 
-  // Writes finish only for rows whose read-modify-write has started.
+  // Each started update finishes exactly once. A second completion in the
+  // release cycle would mark a new entry in the same place as done.
   always @(*) begin
     if (rst_n && !init_q) begin
       assume (admit_count_q != {SEQ_W{1'b1}});
       if (upd_done_valid) begin
-        assume (flight_q[upd_done_entry]);
+        assume (flight_q[upd_done_entry] && !ent_done[upd_done_entry]);
       end
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         if (opt_b_valid[p]) begin
-          assume (flight_q[opt_b_entry[p*ENTRY_W+:ENTRY_W]]);
+          assume (flight_q[opt_b_entry[p*ENTRY_W+:ENTRY_W]] && !ent_done[opt_b_entry[p*ENTRY_W+:ENTRY_W]]);
+          assume (!upd_done_valid || (upd_done_entry != opt_b_entry[p*ENTRY_W+:ENTRY_W]));
         end
       end
     end
@@ -212,7 +215,7 @@ module emb_opt_haz_formal (
           assert (ent_valid[e]);
         end
         if (start_valid && (e != start_entry) && ent_valid[e] && (ent_key[e*KEY_W+:KEY_W] == start_key)) begin
-          assert (!flight_q[e]);
+          assert (!flight_q[e] || ent_done[e]);
           if (!admit) begin
             assert (seq_q[e] > seq_q[start_entry]);
           end

@@ -91,7 +91,12 @@ def write_sby(proof, out, timeout):
         engine += "\ncover: smtbmc yices"
     script = (f"read_slang -I {out}/include --top {proof['top']} " + " ".join(proof["params"] + files)
               + "\n"
-              f"prep -top {proof['top']}\nsetundef -undriven -anyseq\nmemory_map\nopt -fast\nsetundef -anyseq\n")
+              f"prep -top {proof['top']}\nsetundef -undriven -anyseq\nmemory_map\nopt -fast\n")
+    # Out-of-range selects leave x bits after techmap, which the AIGER flows refuse, so the abc
+    # engines get a gate-level netlist with every x made free.
+    if proof["mode"] != "kind":
+        script += "techmap\nopt -fast\n"
+    script += "setundef -anyseq\n"
     with open(os.path.join(out, "formal.sby"), "w") as handle:
         handle.write("[tasks]\n" + "\n".join(tasks) + "\n\n")
         handle.write("[options]\n" + "\n".join(options) + "\n\n")
