@@ -1062,6 +1062,11 @@ Models
 
 .. include:: design/model.rst
 
+Formal proofs
+-------------
+
+.. include:: design/formal.rst
+
 Mutants
 -------
 

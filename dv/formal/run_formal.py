@@ -13,8 +13,8 @@ import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 HERE = os.path.join(ROOT, "dv", "formal")
-TOOLS = ["yosys", "sby", "yosys-smtbmc", "yices-smt2", "yosys-abc"]
-MODES = {"kind": "k-induction", "pdr": "pdr", "bmc": "bmc"}
+TOOLS = ["yosys", "sby", "yosys-smtbmc", "yices-smt2", "boolector", "yosys-abc"]
+MODES = {"kind": "k-induction", "pdr": "pdr", "bmc": "bmc"}  # a kind row may name its solver (kind:boolector)
 
 
 def read_table(path):
@@ -27,6 +27,7 @@ def read_table(path):
             if len(fields) != 9:
                 sys.exit(f"formal: {path}:{number}: expected 9 fields, found {len(fields)}")
             name, group, top, build, mode, depth, cover, sizes, files = fields
+            mode, _, solver = mode.partition(":")
             if mode not in MODES:
                 sys.exit(f"formal: {path}:{number}: unknown mode {mode}")
             proofs.append({
@@ -35,6 +36,7 @@ def read_table(path):
                 "top": top,
                 "build": build,
                 "mode": mode,
+                "solver": solver or "yices",
                 "depth": int(depth),
                 "cover": int(cover),
                 "sizes": [] if sizes == "-" else sizes.split(","),
@@ -81,7 +83,7 @@ def write_sby(proof, out, timeout):
         engine = "proof: abc bmc3"
     elif proof["mode"] == "kind":
         options = [f"proof: mode prove", f"proof: depth {proof['depth']}"]
-        engine = "proof: smtbmc yices"
+        engine = f"proof: smtbmc {proof['solver']}"
     else:
         options = ["proof: mode prove"]
         engine = "proof: abc pdr"

@@ -1,0 +1,180 @@
+We prove the ordering, ownership and counting rules of the reorder buffer,
+the read engine, the table descriptors, the hazard table and the credit and
+queue modules of ``rtl/common`` with SymbiYosys. Each proof has its own
+wrapper under ``dv/formal/``. The wrapper instantiates the unit unchanged,
+drives its inputs under assumptions that stand for its neighbours, and
+checks immediate assertions in every cycle after the first. Yosys reads the
+wrappers and the RTL with ``read_slang``, whose proofs take immediate
+assertions only, so each wrapper keeps its own reference model (a queue of
+ROB rows, per-ID beat counts, a tag table of live jobs) in plain registers.
+Reset is assumed in the first cycle, and nothing else is assumed about the
+start state.
+
+Running the proofs
+~~~~~~~~~~~~~~~~~~
+
+``make formal`` runs the ``ci`` rows of ``dv/formal/proofs.tsv`` through
+``dv/formal/run_formal.py``, two at a time, and ``make formal-release`` runs
+the ``release`` rows. For each row the script copies ``emb_defs.vh`` and the
+build's ``emb_build.vh`` with the reduced localparams of the row, sets the
+wrapper parameters of the row, and runs a proof task and a cover task. The
+cover task must reach every cover statement of the wrapper, which shows that
+the assumptions leave traces to check. A row passes only when both tasks
+pass. A failed, undecided or timed-out task, a Yosys error or a missing tool
+fails the target. The script prints one line per proof (name, assertion
+count, mode, depth, sizes, result, seconds) and then
+``formal: N passed, M failed``.
+
+The modes are:
+
+* ``kind``, k-induction with yices to the given depth. A pass is a full
+  proof at the stated sizes.
+* ``pdr``, property-directed reachability with abc. A pass is a full proof
+  at the stated sizes.
+* ``bmc``, bounded model checking with abc ``bmc3``. A pass holds only for
+  the given number of cycles after reset.
+
+RAM wrappers stay behavioural at the reduced sizes, except the token intake
+RAM of ``emb_rd``, which is replaced by ``dv/formal/emb_ram_free.v``. Its read
+data are free, so the proof holds for any token the intake queue returns.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Assertions
+     - Mode
+     - Depth
+     - Sizes
+     - What it leaves out
+   * - ``fifo``, ``fifo4``
+     - ``emb_fifo``
+     - 5
+     - pdr
+     - full
+     - 2-bit words, depth 3 and 4
+     - nothing of the contract
+   * - ``rr_arb3``, ``rr_arb4``
+     - ``emb_rr_arb``
+     - 4
+     - pdr
+     - full
+     - 3 and 4 requesters
+     - nothing of the contract
+   * - ``crd_issue``
+     - ``emb_crd_issue`` with ``emb_crd_ret``
+     - 8
+     - pdr
+     - full
+     - 4 IDs, bursts of up to 4 beats
+     - the data path
+   * - ``crd_ret``
+     - ``emb_crd_ret``
+     - 2
+     - kind
+     - 2
+     - 2-bit ID and data
+     - nothing of the contract
+   * - ``rd``
+     - ``emb_rd``
+     - 20
+     - kind
+     - 3
+     - 4 row IDs, 32 ROB beats, 4 rows, port 1
+     - control reads (port 0), the cache and fence interfaces, which are
+       left free
+   * - ``tdt``
+     - ``emb_tdt``
+     - 11
+     - kind
+     - 4
+     - 2 tables, 4 tags, 5 epoch counters
+     - the oldest-epoch tree, register reads and descriptor contents
+   * - ``rob``
+     - ``emb_rob``
+     - 37
+     - bmc
+     - 6
+     - 32 beats, 4 rows, pieces of up to 4 beats, rows of up to 15 beats
+     - every cycle past the sixth, beat data and the delivery queue contents
+   * - ``haz``
+     - ``emb_opt_haz``
+     - 5
+     - bmc
+     - 12
+     - full size (64 entries), small build, two rows and two tags
+     - every cycle past the twelfth, and the read, step and invalidation
+       events, which are tied low
+
+The properties of each proof are:
+
+* ``fifo``: the level matches a reference queue and never passes the depth,
+  ready and valid follow the level, and the head word is the oldest word
+  pushed.
+* ``rr_arb``: the grant is one-hot or zero, is a subset of the requests and
+  is zero only without requests, and a held request waits fewer than N
+  takes.
+* ``crd_issue``: an ID is issued only while free, the busy vector matches
+  the IDs in flight, a request holds its fields until it is taken, and every
+  returned beat carries the context of its ID and the next position.
+* ``crd_ret``: every beat leaves one cycle later, unchanged.
+* ``rd``: no row ID is issued again while a burst of it is in flight, the
+  free list and the busy IDs together hold every filled ID exactly once, an
+  AR names a busy ID not yet sent, each R beat is written at the next beat
+  of its burst's ROB space, the optimizer beat count equals the optimizer
+  beats in the ROB, and an allocation never asks for more beats or rows than
+  are free.
+* ``tdt``: every job counter, backward counter and epoch counter equals the
+  live jobs that hold it and never exceeds the tag count, a live job's
+  version slot is current or replaced and never dead, a dead slot has no
+  jobs, and a commit moves a table only to a slot with no live job and an
+  epoch counter only to one with no live job.
+* ``rob``: allocation starts at the tail of the allocated run and takes a
+  free row, the free beat and row counts equal the model, rows leave in
+  allocation order with the start, beat count, kind, tag and optimizer flag
+  they were allocated with, and a beat is read only after it was written
+  and only inside its row.
+* ``haz``: a read-modify-write starts only when no other update of the row
+  is in flight, a waiting update is launched only after every older update
+  of its row has left, and entries leave in admission order within a row.
+
+The assumptions follow the neighbours' contracts. ``emb_rob`` gets
+allocations that fit the free counts, writes only to allocated beats not
+yet written or cancelled, and cancels only whole unwritten pieces. The read
+slaves of ``crd_issue`` and ``rd`` return the beats of accepted bursts only,
+with ``rlast`` on the last. ``tdt`` gets dispatches stamped with the current
+version of their table, and retirements of live tags only.
+``haz`` gets exactly one completion for each started update.
+
+The ``rob`` and ``rd`` wrappers also assert the induction invariants that tie
+the RTL state to the model (pointers, the row queue and head queue contents,
+the per-row missing beat counts, the free ID list). They are counted among
+the assertions above. For ``rob`` they are not enough yet: k-induction at
+depth 2 with all 37 assertions did not finish within 1,100 s with yices, so
+the ``ci`` row is bounded. The ``release`` set holds the same proof by
+k-induction with boolector (``rob_kind``) and the hazard table bounded to 20
+cycles (``haz20``).
+
+Concurrent checkers
+~~~~~~~~~~~~~~~~~~~
+
+Every proved property also runs as concurrent SVA in the bound checkers, at
+full size, in the unit and top-level tests: ``emb_rob_sva.sv``,
+``emb_rd_sva.sv``, ``emb_tdt_sva.sv``, ``emb_opt_haz_sva.sv`` and
+``emb_common_sva.sv`` (``emb_fifo``, ``emb_rr_arb``, ``emb_crd_issue`` and
+``emb_crd_ret``). The induction invariants of the wrappers, which only tie
+the RTL state to the model, have no twin.
+
+Run time
+~~~~~~~~
+
+``make formal`` took 630 s of wall time under ``taskset -c 0,1``, two proofs
+at a time, on a machine shared with two syntheses and several simulation
+builds (load average about 34 on 8 cores). The ``rob``, ``tdt``, ``rd`` and
+``haz`` rows took 263 to 353 s each, and the rows of the common modules
+under 10 s each. That is above the few minutes we aim at for CI, and the
+target has not been timed on an idle machine.
