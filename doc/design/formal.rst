@@ -156,8 +156,7 @@ the per-row missing beat counts, the free ID list). They are counted among
 the assertions above. For ``rob`` they are not enough yet: k-induction at
 depth 2 with all 37 assertions did not finish within 1,100 s with yices, so
 the ``ci`` row is bounded. The ``release`` set holds the same proof by
-k-induction with boolector (``rob_kind``) and the hazard table bounded to 20
-cycles (``haz20``).
+k-induction with boolector (``rob_kind``).
 
 Concurrent checkers
 ~~~~~~~~~~~~~~~~~~~
