@@ -135,7 +135,7 @@ module emb_crd_issue_sva #(
   a_ready_rule :
   assert property (issue_ready == (!(&id_busy) && (!crd_req_valid || crd_req_ready)));
   a_req_id_range :
-  assert property (crd_req_valid |-> crd_req_id >= REQ_ID_W'(ID_BASE) && crd_req_id < REQ_ID_W'(ID_BASE + IDS));
+  assert property (crd_req_valid |-> int'(crd_req_id) >= ID_BASE && int'(crd_req_id) < ID_BASE + IDS);
   a_req_id_busy :
   assert property (crd_req_valid |-> id_busy[ID_W'(crd_req_id - REQ_ID_W'(ID_BASE))]);
   a_req_stable :
