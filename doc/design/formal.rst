@@ -158,6 +158,37 @@ depth 2 with all 37 assertions did not finish within 1,100 s with yices, so
 the ``ci`` row is bounded. The ``release`` set holds the same proof by
 k-induction with boolector (``rob_kind``).
 
+Each proof was also run once against a deliberate fault in a copy of its
+unit, and none of them passed. The faults and results are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Fault in the copy
+     - Result
+   * - ``fifo``
+     - the count is not decremented on a pop
+     - FAIL
+   * - ``rr_arb4``
+     - the priority mask is never updated
+     - FAIL
+   * - ``crd_issue``
+     - ID 0 is picked even while busy
+     - FAIL
+   * - ``tdt``
+     - a new epoch counter is picked even when it holds jobs
+     - UNKNOWN (induction fails)
+   * - ``rd``
+     - every R beat, not only the last, returns its ID to the free list
+     - UNKNOWN (induction fails)
+   * - ``rob``
+     - the free beat count is not raised when a row leaves
+     - FAIL
+   * - ``haz``
+     - an update of a row in flight is started at admission
+     - FAIL
+
 Concurrent checkers
 ~~~~~~~~~~~~~~~~~~~
 
