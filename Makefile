@@ -48,4 +48,4 @@ include model/model.mk
 include syn/synth.mk
 include dv/macros/macros.mk
 
-test: crosscheck test-unit-ram test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-top-large test-top-small
+test: crosscheck test-unit-ram test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-unit-cqjob test-top-large test-top-small

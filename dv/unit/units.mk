@@ -38,7 +38,10 @@ OPT_SOURCES = $(UNIT_LEAVES) rtl/units/emb_opt*.v rtl/units/emb_out_wr.v rtl/uni
 
 RSQRT_SOURCES = $(UNIT_LEAVES) dv/unit/opt/rsqrt_tb.sv dv/model/emb_num.c
 
-.PHONY: test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt mutants
+CQJOB_SOURCES = $(UNIT_LEAVES) rtl/units/emb_cq_job.v $(wildcard dv/sva/emb_cq_sva.sv) \
+	dv/unit/cqjob/cqjob_tb.sv
+
+.PHONY: test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-unit-cqjob mutants
 
 # Build and run one unit test in both builds. A failed build or run fails the
 # target only after the other build has run too. Tests listed in the unit's
@@ -80,6 +83,9 @@ test-unit-bwd:
 test-unit-opt:
 	$(call unit_test,opt,rsqrt_tb,$(RSQRT_SOURCES))
 	$(call unit_test,opt,opt_tb,$(OPT_SOURCES))
+
+test-unit-cqjob:
+	$(call unit_test,cqjob,cqjob_tb,$(CQJOB_SOURCES))
 
 # MUTANTS
 mutants:
