@@ -823,6 +823,15 @@ A command fetch error belongs to no job, so its record has tag, table and
 cookie 0. A completion record write error carries the ring, tag, table and
 cookie of the record's job.
 
+The bag number in ``ERR_DATA2`` (codes 1, 2, 3, and 6 on a bag) is the
+bag's own number ``b`` within its job, where bag ``b`` holds index positions
+``offsets[b]`` to ``offsets[b+1] - 1``. Every job numbers its bags from 0 in
+offset order, empty bags included. The number is the same whether or not the
+job is cut, and it does not depend on the bags of other jobs that are output
+or written in between. For a write error on a bag of a memory-output job it
+is the ``b`` of the failed bag's address ``output + b x stride``. Write error
+records of several bags of one job may reach the log in any order.
+
 Numerics
 --------
 

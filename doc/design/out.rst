@@ -153,6 +153,13 @@ log takes the ring from the job table. A record event gives the record's tag and
 ring from its bytes 1 and 2, and its command index in the bag field. Events
 of the ports are merged round-robin into one output register.
 
+A bag's number is taken at reservation from a counter per tag. The job's
+first bag (``res_first``) takes 0 and sets the counter to 1, and every later
+reservation of the tag takes the counter and advances it. The expander
+reserves a job's bags in offset order and skips none, so the number is the
+bag's ``b`` even when the reservations of two jobs interleave or a job is
+cut.
+
 Tag status
 ^^^^^^^^^^
 
@@ -182,4 +189,7 @@ word is written only into a reserved and empty slot, that the head reads
 only present words and that ``ow_last`` agrees with the reservation, that no
 internal FIFO is pushed when full, that tag counters never underflow, that
 stream and AXI payloads hold while stalled, that bursts stay inside 4 KB and
-that every burst gets exactly ``AWLEN + 1`` data beats.
+that every burst gets exactly ``AWLEN + 1`` data beats. It also keeps its
+own count of each tag's reservations and checks the bag number taken at
+reservation against it, and that an error event names a bag that its job
+has reserved.

@@ -13,6 +13,8 @@ module emb_out_sva #(
     input logic [        3:0] res_tag,
     input logic               res_mem,
     input logic [       47:0] res_mem_addr,
+    input logic               res_first,
+    input logic [       31:0] res_bag_number,
     input logic [        8:0] res_addr,
     input logic [        8:0] res_tail_q,
     input logic [        9:0] res_free_q,
@@ -35,6 +37,8 @@ module emb_out_sva #(
     input logic               cpl_ready,
     input logic               ev_valid,
     input logic               ev_ready,
+    input logic [        3:0] ev_tag,
+    input logic [       31:0] ev_bag,
     input logic               m_axis_tvalid,
     input logic               m_axis_tready,
     input logic               m_axis_tlast,
@@ -188,6 +192,28 @@ module emb_out_sva #(
   assert property (m_axis_tvalid |-> m_axis_tuser[7] == !st_in_bag);
   a_bag_user :
   assert property (m_axis_tvalid && st_in_bag |-> m_axis_tuser[6:0] == st_prev_user);
+
+  // BAG NUMBERS
+  // Bags reserved by the job that holds each tag, counted from its first bag.
+  logic [15:0] job_open;
+  logic [31:0] job_bags[16];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_open <= '0;
+      for (int t = 0; t < 16; t++) job_bags[t] <= '0;
+    end else if (res_valid && res_ready) begin
+      job_open[res_tag] <= 1'b1;
+      job_bags[res_tag] <= res_first ? 32'd1 : job_bags[res_tag] + 32'd1;
+    end
+  end
+
+  a_res_job_open :
+  assert property (res_valid && !res_first |-> job_open[res_tag]);
+  a_bag_number :
+  assert property (res_valid && res_ready |-> res_bag_number == (res_first ? 32'd0 : job_bags[res_tag]));
+  a_ev_bag_reserved :
+  assert property (ev_valid |-> job_open[ev_tag] && ev_bag < job_bags[ev_tag]);
 
   // EVENTS AND RECORDS
   a_ev_hold :

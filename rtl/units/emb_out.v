@@ -208,32 +208,34 @@ module emb_out (
   localparam EV_W = TAG_W + BAG_W;
 
   genvar port;
-  integer                   tag_index;
-  integer                   port_index;
+  integer                      tag_index;
+  integer                      port_index;
 
   // RESERVATION
-  reg     [ OUT_ADDR_W-1:0] res_tail_q;
-  reg     [    COUNT_W-1:0] res_free_q;  // words not reserved
-  reg     [      BAG_W-1:0] res_bag_q;  // bag number of the last reservation within its job
-  reg     [           31:0] res_seq_q;  // stream bags reserved since reset
-  reg     [NUM_TAGS*32-1:0] first_seq_q;
-  wire                      res_fire = res_valid && res_ready;
-  wire    [      BAG_W-1:0] res_bag_number = res_first ? {BAG_W{1'b0}} : res_bag_q + 1'b1;
-  wire    [            5:0] res_tail_less_one = res_bytes[5:0] - 6'd1;
-  wire    [     TAIL_W-1:0] res_tail_bytes = {1'b0, res_tail_less_one} + 7'd1;
-  wire                      hd_issue;
-  wire                      hd_bypass;
-  wire                      hd_direct;
+  // Bag numbers are counted per tag, so reservations of two jobs may interleave.
+  reg     [    OUT_ADDR_W-1:0] res_tail_q;
+  reg     [       COUNT_W-1:0] res_free_q;  // words not reserved
+  reg     [NUM_TAGS*BAG_W-1:0] res_next_bag_q;  // per tag, number of its job's next bag
+  reg     [              31:0] res_seq_q;  // stream bags reserved since reset
+  reg     [   NUM_TAGS*32-1:0] first_seq_q;
+  wire                         res_fire = res_valid && res_ready;
+  wire    [         BAG_W-1:0] res_next_bag = res_next_bag_q[res_tag*BAG_W+:BAG_W];
+  wire    [         BAG_W-1:0] res_bag_number = res_first ? {BAG_W{1'b0}} : res_next_bag;
+  wire    [               5:0] res_tail_less_one = res_bytes[5:0] - 6'd1;
+  wire    [        TAIL_W-1:0] res_tail_bytes = {1'b0, res_tail_less_one} + 7'd1;
+  wire                         hd_issue;
+  wire                         hd_bypass;
+  wire                         hd_direct;
 
   assign res_ready = init_done && (res_free_q >= {{(COUNT_W - BAG_WORDS_W) {1'b0}}, res_words});
   assign res_addr  = res_tail_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      res_tail_q  <= {OUT_ADDR_W{1'b0}};
-      res_free_q  <= OUT_WORDS[COUNT_W-1:0];
-      res_bag_q   <= {BAG_W{1'b0}};
-      res_seq_q   <= 32'd0;
+      res_tail_q <= {OUT_ADDR_W{1'b0}};
+      res_free_q <= OUT_WORDS[COUNT_W-1:0];
+      res_next_bag_q <= {(NUM_TAGS * BAG_W) {1'b0}};
+      res_seq_q <= 32'd0;
       first_seq_q <= {(NUM_TAGS * 32) {1'b0}};
     end else begin
       res_free_q <= res_free_q
@@ -241,7 +243,7 @@ module emb_out (
           + {{(COUNT_W - 1) {1'b0}}, hd_issue};
       if (res_fire) begin
         res_tail_q <= res_tail_q + {{(OUT_ADDR_W - BAG_WORDS_W) {1'b0}}, res_words};
-        res_bag_q  <= res_bag_number;
+        res_next_bag_q[res_tag*BAG_W+:BAG_W] <= res_bag_number + 1'b1;
         if (!res_mem) begin
           res_seq_q <= res_seq_q + 32'd1;
         end
