@@ -500,9 +500,15 @@ Checks
   without it. It is part of ``make test``.
 * ``make test-macros`` lints both builds with the define and the models, and
   runs ``test-unit-ram``, the unit testbenches of ``emb_rob``, ``emb_rc``,
-  ``emb_red``, ``emb_bwd`` and ``emb_opt``, and the top-level tests of
-  ``dv/tests/macros.list`` on both builds, all with the define. It is not
-  part of CI, because it builds both top-level testbenches again.
+  ``emb_red``, ``emb_bwd``, ``emb_opt`` and ``emb_cq_job``, and the top-level
+  tests of ``dv/tests/macros.list`` on both builds, all with the define. It
+  is not part of CI, because it builds both top-level testbenches again.
+* ``make test-macros-short`` is the CI share of it. It runs one test of each
+  of those unit testbenches except ``emb_rc``, and the top-level tests of
+  ``dv/tests/macros_short.list``, on both builds with the define. A unit
+  that starts to rely on the hold without setting ``HOLD`` reads random
+  data there. Arrays of 4,096 bits or less stay in flops with the define
+  too, so reliance on the hold of one of those is not caught.
 
 Dispatch: emb_cq to emb_idx
 ---------------------------

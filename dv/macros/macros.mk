@@ -3,10 +3,10 @@ MACROS_GOAL := $(.DEFAULT_GOAL)
 
 MACRO_MODELS := $(shell cat dv/macros/models.f)
 MACRO_UNIT_DIR := build/macros/unit
-MACRO_UNITS := rob rc red bwd opt
+MACRO_UNITS := rob rc red bwd opt cqjob
 
 .PHONY: test-unit-ram lint-macros test-macros $(addprefix test-macros-unit-,$(MACRO_UNITS)) \
-	test-macros-top
+	test-macros-top test-macros-short test-macros-short-top
 
 # Wrapper shapes against a reference array, macro mapping on
 test-unit-ram:
@@ -51,11 +51,35 @@ test-macros-unit-bwd:
 test-macros-unit-opt:
 	$(call unit_test,opt,opt_tb,$(OPT_SOURCES))
 
+test-macros-unit-cqjob:
+	$(call unit_test,cqjob,cqjob_tb,$(CQJOB_SOURCES))
+
 # Rebuilds build/<build>/obj, the same folder as test-top-large and test-top-small.
 test-macros-top:
 	$(PYTHON) dv/run_tests.py --build both --list dv/tests/macros.list \
 	  --flist 'dv/macros/emb_{build}.f' $(DV_ARGS)
 
 test-macros: test-unit-ram lint-macros $(addprefix test-macros-unit-,$(MACRO_UNITS)) test-macros-top
+
+# SHORT RUN WITH THE MACROS
+# One test of each unit testbench below and the tests of dv/tests/macros_short.list, on both
+# builds. The models return random data after a cycle without a read, so a unit that takes its
+# read word later than the cycle after the read fails here. The emb_rc testbench runs in
+# test-macros only, to keep this run short.
+MACRO_SHORT_UNITS := rob red bwd opt cqjob
+
+test-macros-short: MACRO_SHORT = 1
+test-macros-short: $(addprefix test-macros-unit-,$(MACRO_SHORT_UNITS)) test-macros-short-top
+
+test-macros-unit-rob: UNIT_PLUSARGS = $(if $(MACRO_SHORT),+test=random_mix)
+test-macros-unit-red: UNIT_PLUSARGS = $(if $(MACRO_SHORT),+test=random_mix)
+test-macros-unit-bwd: UNIT_PLUSARGS = $(if $(MACRO_SHORT),+test=bwd_segments)
+test-macros-unit-opt: UNIT_PLUSARGS = $(if $(MACRO_SHORT),+test=adagrad)
+test-macros-unit-cqjob: UNIT_PLUSARGS = $(if $(MACRO_SHORT),+test=cqjob_held)
+
+# Rebuilds build/<build>/obj, as test-macros-top does.
+test-macros-short-top:
+	$(PYTHON) dv/run_tests.py --build both --list dv/tests/macros_short.list \
+	  --flist 'dv/macros/emb_{build}.f' $(DV_ARGS)
 
 .DEFAULT_GOAL := $(MACROS_GOAL)

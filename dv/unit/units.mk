@@ -10,6 +10,7 @@ UNIT_JOBS   ?= 4
 UNIT_TIMEOUT ?= 600
 
 UNIT_OPT ?= -O1
+UNIT_PLUSARGS ?=
 
 UNIT_VERILATE = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-TIMESCALEMOD --x-assign unique --x-initial unique -j $(UNIT_JOBS) \
@@ -59,7 +60,7 @@ define unit_test
 	  known=$$(awk -v build=$$build '!/^#/ && NF >= 3 && ($$2 == build || $$2 == "both") \
 	    { printf "%s%s", sep, $$1; sep = "," }' dv/unit/$(1)/known_issues.list 2>/dev/null); \
 	  timeout $(UNIT_TIMEOUT) $$dir/V$(2) +seed=$(UNIT_SEED) +verilator+rand+reset+2 \
-	    +verilator+seed+$(UNIT_SEED) +known=$$known > $$dir/run.log 2>&1; rc=$$?; \
+	    +verilator+seed+$(UNIT_SEED) +known=$$known $(UNIT_PLUSARGS) > $$dir/run.log 2>&1; rc=$$?; \
 	  grep -E '^(PASS|FAIL|KNOWN|METRIC|known|  |[0-9]+ passed)|Error|Assertion' $$dir/run.log; \
 	  if [ $$rc -ne 0 ]; then echo "FAIL $(1) build=$$build (exit $$rc, $$dir/run.log)"; status=1; fi; \
 	done; \
