@@ -10,6 +10,7 @@ UNIT_JOBS   ?= 4
 UNIT_TIMEOUT ?= 600
 
 UNIT_OPT ?= -O1
+UNIT_PLUSARGS ?=
 
 UNIT_VERILATE = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-TIMESCALEMOD --x-assign unique --x-initial unique -j $(UNIT_JOBS) \
@@ -38,7 +39,10 @@ OPT_SOURCES = $(UNIT_LEAVES) rtl/units/emb_opt*.v rtl/units/emb_out_wr.v rtl/uni
 
 RSQRT_SOURCES = $(UNIT_LEAVES) dv/unit/opt/rsqrt_tb.sv dv/model/emb_num.c
 
-.PHONY: test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt mutants
+CQJOB_SOURCES = $(UNIT_LEAVES) rtl/units/emb_cq_job.v $(wildcard dv/sva/emb_cq_sva.sv) \
+	dv/unit/cqjob/cqjob_tb.sv
+
+.PHONY: test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-unit-cqjob mutants
 
 # Build and run one unit test in both builds. A failed build or run fails the
 # target only after the other build has run too. Tests listed in the unit's
@@ -56,7 +60,7 @@ define unit_test
 	  known=$$(awk -v build=$$build '!/^#/ && NF >= 3 && ($$2 == build || $$2 == "both") \
 	    { printf "%s%s", sep, $$1; sep = "," }' dv/unit/$(1)/known_issues.list 2>/dev/null); \
 	  timeout $(UNIT_TIMEOUT) $$dir/V$(2) +seed=$(UNIT_SEED) +verilator+rand+reset+2 \
-	    +verilator+seed+$(UNIT_SEED) +known=$$known > $$dir/run.log 2>&1; rc=$$?; \
+	    +verilator+seed+$(UNIT_SEED) +known=$$known $(UNIT_PLUSARGS) > $$dir/run.log 2>&1; rc=$$?; \
 	  grep -E '^(PASS|FAIL|KNOWN|METRIC|known|  |[0-9]+ passed)|Error|Assertion' $$dir/run.log; \
 	  if [ $$rc -ne 0 ]; then echo "FAIL $(1) build=$$build (exit $$rc, $$dir/run.log)"; status=1; fi; \
 	done; \
@@ -80,6 +84,9 @@ test-unit-bwd:
 test-unit-opt:
 	$(call unit_test,opt,rsqrt_tb,$(RSQRT_SOURCES))
 	$(call unit_test,opt,opt_tb,$(OPT_SOURCES))
+
+test-unit-cqjob:
+	$(call unit_test,cqjob,cqjob_tb,$(CQJOB_SOURCES))
 
 # MUTANTS
 mutants:
