@@ -152,7 +152,9 @@ platform (``emb_ram_1p_tiles``, ``emb_ram_1r1w_tiles``). Arrays of 4,096 bits
 or less stay behavioural arrays, which synthesis turns into flops. Without
 the define every array is behavioural, which is how ``make test`` and
 ``make elab`` run. The macros are black boxes in synthesis, read from their
-LEF and Liberty files.
+LEF and Liberty files. ``emb_ram_1r1w_mask`` is ``emb_ram_1r1w`` with a bit
+write mask, and its ``FLOP_BITS`` parameter (4,096 by default) sets the size
+above which an array is built from macros.
 
 .. list-table::
    :header-rows: 1
@@ -200,12 +202,13 @@ Tiling
 * A one-port array is built from fakeram macros (``clk``, ``ce_in``,
   ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``), which have no write mask.
   A 1R1W array is built from fakeregfile macros, whose ``wclk`` and
-  ``rclk`` both take ``clk`` and whose ``wmask_in`` is tied high.
+  ``rclk`` both take ``clk``. Their ``wmask_in`` takes the write mask of
+  ``emb_ram_1r1w_mask`` and is tied high behind ``emb_ram_1r1w``.
 * For each shape the wrapper takes the macro with the least total area
   (areas above, from the Liberty files) and, on a tie, the one that needs
   fewer macros. It places ``ceil(WIDTH / bits)`` macros side by side and
   ``ceil(DEPTH / words)`` rows of them. The unused bits of the last column
-  are written as zero and never read.
+  are masked off in writes and never read.
 * The address bits above the macro's word address select the row, and only
   the macros of that row are enabled. The read row is registered with the
   read and selects the row's data after the macro output, so the read
@@ -347,21 +350,13 @@ columns x rows. A dash means that the array stays in flops.
      - 12
      - 6
    * - ``emb_idx``
-     - ``u_idx_ram`` banks, 16 (8)
+     - ``u_sbuf`` banks, 16 (8), masked
      - 1R1W
-     - 33 x 64 (33 x 128)
-     - \- (``fakeregfile_128x64``)
-     - \- (1 x 1)
-     - 0
+     - 64 x 64 (64 x 128)
+     - ``fakeregfile_64x64`` (``fakeregfile_128x64``)
+     - 1 x 1
+     - 16
      - 8
-   * - ``emb_idx``
-     - ``u_wgt_ram`` banks, 16 (8)
-     - 1R1W
-     - 32 x 64 (32 x 128)
-     - \-
-     - \-
-     - 0
-     - 0
    * - ``emb_bxp``
      - ``u_ix_ram``
      - 1R1W
@@ -497,7 +492,10 @@ Checks
   against a reference array, with a quarter of the 1R1W reads on the word
   being written. Every shape runs with and without ``HOLD``. The read word
   is compared in every cycle with ``HOLD`` and in the cycle after each read
-  without it. It is part of ``make test``.
+  without it. The same target runs ``emb_ram_1r1w_mask`` on the stream
+  buffer's bank shapes and on one tiled shape, with writes masked to either
+  half of the word, to all of it or to random bits. It is part of
+  ``make test``.
 * ``make test-macros`` lints both builds with the define and the models, and
   runs ``test-unit-ram``, the unit testbenches of ``emb_rob``, ``emb_rc``,
   ``emb_red``, ``emb_bwd`` and ``emb_opt``, and the top-level tests of

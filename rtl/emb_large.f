@@ -2,6 +2,7 @@
 +incdir+rtl/build/large
 rtl/common/emb_ram_1p.v
 rtl/common/emb_ram_1r1w.v
+rtl/common/emb_ram_1r1w_mask.v
 rtl/common/emb_ram_1p_tiles.v
 rtl/common/emb_ram_1r1w_tiles.v
 rtl/common/emb_ram_tile_read.v

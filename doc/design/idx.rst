@@ -111,9 +111,23 @@ in order across jobs, and the tail follows the oldest open bag's cursor. Each
 position is one word in one of ``BEAT_BYTES / 4`` banks (16 in the large
 build, 8 in the small), so a returning beat is rotated onto the banks and
 written in one cycle. Each lane reads one position per cycle, and the issue
-stage never gives two lanes the same bank in one cycle. The index word is 33
-bits: the low 32 bits of the index and a flag that is set for a negative
-INT32 or an INT64 with non-zero upper half. Weight words are 32 bits.
+stage never gives two lanes the same bank in one cycle.
+
+A position holds its index in the upper 32 bits of a 64-bit word and its
+weight in the lower 32 bits. Index and weight beats arrive in separate
+bursts, so each write is masked to its own half. Every bank is one register
+file macro behind ``emb_ram_1r1w_mask`` (``fakeregfile_64x64`` on the large
+build, ``fakeregfile_128x64`` on the small one). The large build's banks hold
+exactly 4,096 bits and would stay in flops under the usual mapping rule, so
+the buffer sets ``FLOP_BITS`` to 0. The row stage takes the read word in the
+cycle after the read, and no ``HOLD`` is set.
+
+The return path hands over a 33-bit index: the low 32 bits and a flag that
+is set for a negative INT32 or an INT64 with a non-zero upper half. We store
+a flagged index as 0xFFFFFFFF, which is out of range for every table because
+``rows`` is at most 2\ :sup:`32` - 1, and the read sets the flag again when
+the stored index is all ones. An INT64 index of exactly 2\ :sup:`32` - 1 is
+therefore read back flagged, and it is out of range either way.
 
 Bags
 ^^^^
@@ -231,8 +245,9 @@ Known limits
   registered first: the stream buffer's read request, stage R and the copy
   of the issued tokens that the per-job token counters add.
 * The row queues (eight rows of 122 bits per slice) and the job contexts are
-  flops. The stream buffer's banks are flops too, because each bank is 4,096
-  bits or less.
+  flops.
+* The stream buffer's macro output (218 ps after the clock in the Liberty
+  file) starts stage A, in place of a flop output.
 * An index is always written to the stream buffer and read back, even when
   the buffer is empty, so a returned index reaches the slice request
   handshake five cycles after the return register on the large build and

@@ -36,6 +36,7 @@ module emb_ram_1r1w #(
           .clk    (clk),
           .wr_en  (wr_en),
           .wr_addr(wr_addr),
+          .wr_mask({WIDTH{1'b1}}),
           .wr_data(wr_data),
           .rd_en  (rd_en),
           .rd_addr(rd_addr),

@@ -9,6 +9,7 @@ module emb_ram_1r1w_tiles #(
     input  wire              clk,
     input  wire              wr_en,
     input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_mask,
     input  wire [ WIDTH-1:0] wr_data,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
@@ -72,10 +73,13 @@ module emb_ram_1r1w_tiles #(
   wire [          ROW_W-1:0] rd_row = rd_addr_ext[MACRO_AW+:ROW_W];
 
   reg  [          PAD_W-1:0] wr_pad;
+  reg  [          PAD_W-1:0] wr_mask_pad;
 
   always @(*) begin
     wr_pad = {PAD_W{1'b0}};
     wr_pad[WIDTH-1:0] = wr_data;
+    wr_mask_pad = {PAD_W{1'b0}};
+    wr_mask_pad[WIDTH-1:0] = wr_mask;
   end
 
   // MACROS
@@ -95,7 +99,7 @@ module emb_ram_1r1w_tiles #(
               .wen_in   (row_wr),
               .waddr_in (wr_word),
               .wdata_in (wr_pad[col*MACRO_W+:MACRO_W]),
-              .wmask_in ({MACRO_W{1'b1}}),
+              .wmask_in (wr_mask_pad[col*MACRO_W+:MACRO_W]),
               .rclk     (clk),
               .ren_in   (row_rd),
               .raddr_in (rd_word),
@@ -107,7 +111,7 @@ module emb_ram_1r1w_tiles #(
               .wen_in   (row_wr),
               .waddr_in (wr_word),
               .wdata_in (wr_pad[col*MACRO_W+:MACRO_W]),
-              .wmask_in ({MACRO_W{1'b1}}),
+              .wmask_in (wr_mask_pad[col*MACRO_W+:MACRO_W]),
               .rclk     (clk),
               .ren_in   (row_rd),
               .raddr_in (rd_word),
@@ -119,7 +123,7 @@ module emb_ram_1r1w_tiles #(
               .wen_in   (row_wr),
               .waddr_in (wr_word),
               .wdata_in (wr_pad[col*MACRO_W+:MACRO_W]),
-              .wmask_in ({MACRO_W{1'b1}}),
+              .wmask_in (wr_mask_pad[col*MACRO_W+:MACRO_W]),
               .rclk     (clk),
               .ren_in   (row_rd),
               .raddr_in (rd_word),

@@ -19,6 +19,7 @@ module emb_idx_sbuf (
   localparam BANK_W = BEAT_SHIFT - 2;
   localparam BANK_AW = 10 - BANK_W;
   localparam BANK_DEPTH = 1024 / BANKS;
+  localparam WORD_W = 64;  // index in the upper half, weight in the lower
 
   input wire clk;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -37,8 +38,8 @@ module emb_idx_sbuf (
 
   integer lane;
 
-  wire [BANKS*33-1:0] idx_rd_data;
-  wire [BANKS*32-1:0] wgt_rd_data;
+  wire [BANKS*WORD_W-1:0] bank_rd_data;
+  reg [WORD_W-1:0] lane_word;
   reg [IDX_LANES*BANK_W-1:0] rd_bank_q;
   wire [IDX_LANES-1:0] rd_en_q;
   wire [IDX_LANES*10-1:0] rd_p_q;
@@ -90,32 +91,30 @@ module emb_idx_sbuf (
         end
       end
 
-      emb_ram_1r1w #(
-          .WIDTH (33),
-          .DEPTH (BANK_DEPTH),
-          .ADDR_W(BANK_AW)
-      ) u_idx_ram (
-          .clk    (clk),
-          .wr_en  (wr_idx_en[bank]),
-          .wr_addr(wr_addr[bank*BANK_AW+:BANK_AW]),
-          .wr_data(wr_idx_data[bank*33+:33]),
-          .rd_en  (bank_rd),
-          .rd_addr(bank_addr),
-          .rd_data(idx_rd_data[bank*33+:33])
-      );
+      // An index flagged out of range is stored as all ones, which is at or above the rows of
+      // any table. That frees the 33rd bit, so index and weight fit one 64-bit macro word.
+      wire bank_flag = wr_idx_data[bank*33+32];
+      wire [31:0] bank_idx = bank_flag ? 32'hFFFF_FFFF : wr_idx_data[bank*33+:32];
+      wire [WORD_W-1:0] bank_mask = {{32{wr_idx_en[bank]}}, {32{wr_wgt_en[bank]}}};
 
-      emb_ram_1r1w #(
-          .WIDTH (32),
-          .DEPTH (BANK_DEPTH),
-          .ADDR_W(BANK_AW)
-      ) u_wgt_ram (
+      // Every bank is one macro, although a large build bank holds exactly 4,096 bits and would
+      // stay in flops by default, because the flop banks would be most of the unit's cells. The
+      // row stage takes the word in the cycle after the read, and no hold is needed.
+      emb_ram_1r1w_mask #(
+          .WIDTH    (WORD_W),
+          .DEPTH    (BANK_DEPTH),
+          .ADDR_W   (BANK_AW),
+          .FLOP_BITS(0),
+          .HOLD     (0)
+      ) u_ram (
           .clk    (clk),
-          .wr_en  (wr_wgt_en[bank]),
+          .wr_en  (wr_idx_en[bank] || wr_wgt_en[bank]),
           .wr_addr(wr_addr[bank*BANK_AW+:BANK_AW]),
-          .wr_data(wr_wgt_data[bank*32+:32]),
+          .wr_mask(bank_mask),
+          .wr_data({bank_idx, wr_wgt_data[bank*32+:32]}),
           .rd_en  (bank_rd),
           .rd_addr(bank_addr),
-          .rd_data(wgt_rd_data[bank*32+:32])
+          .rd_data(bank_rd_data[bank*WORD_W+:WORD_W])
       );
     end
   endgenerate
@@ -127,10 +126,13 @@ module emb_idx_sbuf (
     end
   end
 
+  // The flag comes back from the all-ones word. An INT64 index of 2^32 - 1 is then flagged
+  // too, which gives the same out-of-range result.
   always @(*) begin
     for (lane = 0; lane < IDX_LANES; lane = lane + 1) begin
-      rd_idx[lane*33+:33] = idx_rd_data[rd_bank_q[lane*BANK_W+:BANK_W]*33+:33];
-      rd_wgt[lane*32+:32] = wgt_rd_data[rd_bank_q[lane*BANK_W+:BANK_W]*32+:32];
+      lane_word = bank_rd_data[rd_bank_q[lane*BANK_W+:BANK_W]*WORD_W+:WORD_W];
+      rd_idx[lane*33+:33] = {(&lane_word[63:32]), lane_word[63:32]};
+      rd_wgt[lane*32+:32] = lane_word[31:0];
     end
   end
 
