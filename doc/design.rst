@@ -1518,6 +1518,103 @@ What did not finish or was not run:
 * ``emb_opt`` was not started.
 * The small build as a whole (``emb_top``) was not started.
 
+Largest flop structures
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make flops`` elaborates each unit of the large build alone in Yosys, as
+``make synth`` takes it, with ``EMB_MACROS`` defined and the macro models
+read as black boxes::
+
+  read_slang -D EMB_MACROS --blackboxed-module <each macro> -I rtl/include
+      -I rtl/build/large --top <unit> <files of rtl/emb_large.f> <macro models>
+  hierarchy -top <unit>; proc; opt -fast; memory -nomap; write_json
+
+``dv/macros/flops.py`` then sums the width of every flop cell, grouped by
+the register that it drives, and the bits of every behavioural array, with
+generate indices folded into one group. Constant tables are left out,
+because synthesis builds them from logic. The table lists the groups of
+1,024 bits or more, except the pipeline registers of the FP32 multipliers
+and adders, which are 1,024 to 1,152 bits per group of 32 lanes in
+``emb_red``, ``emb_deq`` and ``emb_bwd``. The cells are those of the
+synthesis results above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flop bits
+     - Largest flop structures (bits)
+   * - ``emb_cq``
+     - 48,454
+     - 6,676
+     - none of 1,024 bits or more
+   * - ``emb_idx``
+     - 479,156 (RTL of 7cc5320)
+     - 15,921
+     - ``u_row`` row queues, 4 x 976 (3,904), ``u_offs`` bag queue (1,120)
+   * - ``emb_tdt``
+     - 40,353
+     - 6,979
+     - ``tdt_vcount_q`` and ``tdt_bcount_q``, 256 x 5 each (1,280 each),
+       ``u_epoch.old_leaf_q`` (1,105)
+   * - ``emb_csr``
+     - 4,591
+     - 491
+     - none of 1,024 bits or more
+   * - ``emb_rd``
+     - 59,284
+     - 11,065
+     - ``id_beat_q`` (2,304), ``id_row_q`` (2,048), ``u_fid_fifo`` (2,048),
+       ``id_mshr_q`` (1,536)
+   * - ``emb_rc``
+     - 179,139
+     - 20,923
+     - ``g_tag`` ways, 8 x 1,120 (8,960), MSHR ``line_q``, 64 x 40 (2,560),
+       ``ls_table_q`` (1,536), ``mp_entry_q`` (1,536), ``ls_valid_q`` (1,024)
+   * - ``emb_rob``
+     - 99,093
+     - 11,653
+     - ``buf_data_q`` of the store banks, 8 x 512 (4,096), ``u_out_fifo``
+       (2,512), ``missing_q``, 256 x 8 (2,048)
+   * - ``emb_deq``
+     - 150,744
+     - 11,226
+     - ``chk_data`` and ``out_skid_data_q`` (1,024 each)
+   * - ``emb_red``
+     - 516,160
+     - 27,667
+     - ``u_fin.u_word_queue`` (3,696), ``u_in_fifo`` (2,256),
+       ``red_maxv_s2``, ``red_maxv_s3`` and ``red_res_s4`` (1,024 each)
+   * - ``emb_out``
+     - 190,514
+     - 33,330
+     - ``u_w_fifo`` and ``u_opt_w_fifo``, 4 x 2,308 each (9,232 each),
+       ``u_tracker``, 4 x 1,184 (4,736), ``u_stream`` (2,352),
+       ``u_opt_tracker``, 4 x 448 (1,792), ``u_opt_aw_fifo``, 4 x 284 (1,136)
+   * - ``emb_bxp``
+     - 46,599
+     - 9,153
+     - ``bq_mem`` (1,040)
+   * - ``emb_bwd``
+     - not finished
+     - 43,187
+     - ``cam_row`` (16,384), ``u_drain.u_chunk_fifo`` (4,096)
+   * - ``emb_opt``
+     - not run
+     - 49,888
+     - ``u_log_fields`` and ``u_steps`` (4,096 each), ``u_requests``, 4 x 960
+       (3,840), ``ent_key_q`` (2,432), ``end_q``, 4 x 576 (2,304),
+       ``dl_data_q``, ``ent_state_value_q`` and ``u_sumsq`` (2,048 each),
+       ``u_slots`` (1,616), ``u_order``, 4 x 384 (1,536)
+
+Flops are a small share of every unit's cells, and most cells are the
+logic around them. The only flop structure over 4,096 bits is the row CAM
+of ``emb_bwd`` (``cam_row``, 512 rows of 32 bits). Every entry is compared
+with the incoming row in every cycle, which a register-file macro with one
+read port cannot do, so it stays in flops. Every array of ``emb_out``,
+``emb_rc`` and ``emb_rob`` above is 4,096 bits or less per instance.
+
 Known limits
 ------------
 

@@ -6,7 +6,7 @@ MACRO_UNIT_DIR := build/macros/unit
 MACRO_UNITS := rob rc red bwd opt
 
 .PHONY: test-unit-ram lint-macros test-macros $(addprefix test-macros-unit-,$(MACRO_UNITS)) \
-	test-macros-top
+	test-macros-top flops
 
 # Wrapper shapes against a reference array, macro mapping on
 test-unit-ram:
@@ -68,5 +68,24 @@ test-macros-top:
 	  --flist 'dv/macros/emb_{build}.f' $(DV_ARGS)
 
 test-macros: test-unit-ram lint-macros $(addprefix test-macros-unit-,$(MACRO_UNITS)) test-macros-top
+
+# FLOP STRUCTURES
+# Each unit of the large build alone, as make synth takes it, with the macros as black boxes.
+FLOPS_DIR := build/flops
+FLOPS_UNITS := emb_cq emb_idx emb_tdt emb_csr emb_rd emb_rc emb_rob emb_deq emb_red emb_out \
+	emb_bxp emb_bwd emb_opt
+FLOPS_FILES := $(shell grep -v -e '^+' -e '^\#' -e '^ *$$' rtl/emb_large.f) $(MACRO_MODELS)
+FLOPS_INCDIRS := $(patsubst +incdir+%,-I %,$(shell grep '^+incdir+' rtl/emb_large.f))
+FLOPS_BLACKBOXES := $(foreach model,$(filter dv/macros/fake%,$(MACRO_MODELS)), \
+	--blackboxed-module $(basename $(notdir $(model))))
+
+flops:
+	@mkdir -p $(FLOPS_DIR)
+	@for unit in $(FLOPS_UNITS); do \
+	  yosys -q -p "read_slang -D EMB_MACROS $(FLOPS_BLACKBOXES) $(FLOPS_INCDIRS) --top $$unit \
+	    $(FLOPS_FILES); hierarchy -top $$unit; proc; opt -fast; memory -nomap; \
+	    write_json $(FLOPS_DIR)/$$unit.json" || { echo "FAIL flops $$unit"; exit 1; }; \
+	done
+	$(PYTHON) dv/macros/flops.py $(addprefix $(FLOPS_DIR)/,$(addsuffix .json,$(FLOPS_UNITS)))
 
 .DEFAULT_GOAL := $(MACROS_GOAL)
