@@ -1442,12 +1442,12 @@ timing finished. Slack is the worst setup slack at the slow corner against
      - 978.3
      - ``alc_slot[0]`` to ``u_row_ram.g_macros.u_tiles.g_row[0].g_col[0].g_128x64.u_macro/wdata_in[4]``
      - met
-   * - ``emb_idx`` (RTL of 7cc5320)
+   * - ``emb_idx`` (RTL of 956f203)
      - hierarchical
-     - 479,156
-     - 12 x ``fakeregfile_32x46``
-     - 52.9
-     - ``job_cut[3]`` to ``u_bag.ent_left[198]``
+     - 126,800
+     - 12 x ``fakeregfile_32x46``, 16 x ``fakeregfile_64x64``
+     - 52.5
+     - ``job_cut[1]`` to ``u_bag.ent_left[86]``
      - met
    * - ``emb_rc`` (RTL of 81f0586)
      - hierarchical
@@ -1498,9 +1498,14 @@ Rows without a commit ran on a2df840.
   the row credit. That left -257.3 ps through the per-job token counters,
   which added the s0 stage through a chain of increments and decrements.
   They now take a registered copy of it, and the third run met. The extra
-  stage raised the large build's bag latency from 47 to 48 cycles. About
-  355,000 of the unit's cells are the stream buffer's 32 banks, which are
-  flop arrays because each holds 4,096 bits or less.
+  stage raised the large build's bag latency from 47 to 48 cycles. That
+  run (7cc5320) gave 479,156 cells, of which about 355,000 were the stream
+  buffer's 32 banks in flops. The banks are now 16 ``fakeregfile_64x64``
+  macros, and the unit fell to 126,800 cells (4,576 in ``u_sbuf``). Its
+  worst path is still the issue stage. The worst path from a bank macro's
+  output (218 ps after the clock) through stage A ends at a partial product
+  register with 622.8 ps of slack, from OpenSTA on the same netlist and
+  SDC with ``report_checks -through`` the ``rdata_out`` pins of the macros.
 * The worst path of ``emb_red`` runs from the input FIFO's read pointer
   through one AND2 gate that drives 280 loads unbuffered (455 ps) into the
   first stage of a weight multiplier. The finish word queue (7 x 528 bits)
@@ -1550,7 +1555,7 @@ synthesis results above.
      - 6,676
      - none of 1,024 bits or more
    * - ``emb_idx``
-     - 479,156 (RTL of 7cc5320)
+     - 126,800
      - 15,921
      - ``u_row`` row queues, 4 x 976 (3,904), ``u_offs`` bag queue (1,120)
    * - ``emb_tdt``
@@ -1608,8 +1613,8 @@ synthesis results above.
        ``dl_data_q``, ``ent_state_value_q`` and ``u_sumsq`` (2,048 each),
        ``u_slots`` (1,616), ``u_order``, 4 x 384 (1,536)
 
-Flops are a small share of every unit's cells, and most cells are the
-logic around them. The only flop structure over 4,096 bits is the row CAM
+In every synthesized unit the flop bits are under a fifth of the cells.
+The only flop structure over 4,096 bits is the row CAM
 of ``emb_bwd`` (``cam_row``, 512 rows of 32 bits). Every entry is compared
 with the incoming row in every cycle, which a register-file macro with one
 read port cannot do, so it stays in flops. Every array of ``emb_out``,

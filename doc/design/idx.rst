@@ -246,8 +246,6 @@ Known limits
   of the issued tokens that the per-job token counters add.
 * The row queues (eight rows of 122 bits per slice) and the job contexts are
   flops.
-* The stream buffer's macro output (218 ps after the clock in the Liberty
-  file) starts stage A, in place of a flop output.
 * An index is always written to the stream buffer and read back, even when
   the buffer is empty, so a returned index reaches the slice request
   handshake five cycles after the return register on the large build and
