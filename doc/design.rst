@@ -152,7 +152,9 @@ platform (``emb_ram_1p_tiles``, ``emb_ram_1r1w_tiles``). Arrays of 4,096 bits
 or less stay behavioural arrays, which synthesis turns into flops. Without
 the define every array is behavioural, which is how ``make test`` and
 ``make elab`` run. The macros are black boxes in synthesis, read from their
-LEF and Liberty files.
+LEF and Liberty files. ``emb_ram_1r1w_mask`` is ``emb_ram_1r1w`` with a bit
+write mask, and its ``FLOP_BITS`` parameter (4,096 by default) sets the size
+above which an array is built from macros.
 
 .. list-table::
    :header-rows: 1
@@ -200,12 +202,13 @@ Tiling
 * A one-port array is built from fakeram macros (``clk``, ``ce_in``,
   ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``), which have no write mask.
   A 1R1W array is built from fakeregfile macros, whose ``wclk`` and
-  ``rclk`` both take ``clk`` and whose ``wmask_in`` is tied high.
+  ``rclk`` both take ``clk``. Their ``wmask_in`` takes the write mask of
+  ``emb_ram_1r1w_mask`` and is tied high behind ``emb_ram_1r1w``.
 * For each shape the wrapper takes the macro with the least total area
   (areas above, from the Liberty files) and, on a tie, the one that needs
   fewer macros. It places ``ceil(WIDTH / bits)`` macros side by side and
   ``ceil(DEPTH / words)`` rows of them. The unused bits of the last column
-  are written as zero and never read.
+  are masked off in writes and never read.
 * The address bits above the macro's word address select the row, and only
   the macros of that row are enabled. The read row is registered with the
   read and selects the row's data after the macro output, so the read
@@ -347,21 +350,13 @@ columns x rows. A dash means that the array stays in flops.
      - 12
      - 6
    * - ``emb_idx``
-     - ``u_idx_ram`` banks, 16 (8)
+     - ``u_sbuf`` banks, 16 (8), masked
      - 1R1W
-     - 33 x 64 (33 x 128)
-     - \- (``fakeregfile_128x64``)
-     - \- (1 x 1)
-     - 0
+     - 64 x 64 (64 x 128)
+     - ``fakeregfile_64x64`` (``fakeregfile_128x64``)
+     - 1 x 1
+     - 16
      - 8
-   * - ``emb_idx``
-     - ``u_wgt_ram`` banks, 16 (8)
-     - 1R1W
-     - 32 x 64 (32 x 128)
-     - \-
-     - \-
-     - 0
-     - 0
    * - ``emb_bxp``
      - ``u_ix_ram``
      - 1R1W
@@ -497,7 +492,10 @@ Checks
   against a reference array, with a quarter of the 1R1W reads on the word
   being written. Every shape runs with and without ``HOLD``. The read word
   is compared in every cycle with ``HOLD`` and in the cycle after each read
-  without it. It is part of ``make test``.
+  without it. The same target runs ``emb_ram_1r1w_mask`` on the stream
+  buffer's bank shapes and on one tiled shape, with writes masked to either
+  half of the word, to all of it or to random bits. It is part of
+  ``make test``.
 * ``make test-macros`` lints both builds with the define and the models, and
   runs ``test-unit-ram``, the unit testbenches of ``emb_rob``, ``emb_rc``,
   ``emb_red``, ``emb_bwd``, ``emb_opt`` and ``emb_cq_job``, and the top-level
@@ -1455,12 +1453,12 @@ timing finished. Slack is the worst setup slack at the slow corner against
      - 978.3
      - ``alc_slot[0]`` to ``u_row_ram.g_macros.u_tiles.g_row[0].g_col[0].g_128x64.u_macro/wdata_in[4]``
      - met
-   * - ``emb_idx`` (RTL of 7cc5320)
+   * - ``emb_idx`` (RTL of 956f203)
      - hierarchical
-     - 479,156
-     - 12 x ``fakeregfile_32x46``
-     - 52.9
-     - ``job_cut[3]`` to ``u_bag.ent_left[198]``
+     - 126,800
+     - 12 x ``fakeregfile_32x46``, 16 x ``fakeregfile_64x64``
+     - 52.5
+     - ``job_cut[1]`` to ``u_bag.ent_left[86]``
      - met
    * - ``emb_rc`` (RTL of 81f0586)
      - hierarchical
@@ -1511,9 +1509,14 @@ Rows without a commit ran on a2df840.
   the row credit. That left -257.3 ps through the per-job token counters,
   which added the s0 stage through a chain of increments and decrements.
   They now take a registered copy of it, and the third run met. The extra
-  stage raised the large build's bag latency from 47 to 48 cycles. About
-  355,000 of the unit's cells are the stream buffer's 32 banks, which are
-  flop arrays because each holds 4,096 bits or less.
+  stage raised the large build's bag latency from 47 to 48 cycles. That
+  run (7cc5320) gave 479,156 cells, of which about 355,000 were the stream
+  buffer's 32 banks in flops. The banks are now 16 ``fakeregfile_64x64``
+  macros, and the unit fell to 126,800 cells (4,576 in ``u_sbuf``). Its
+  worst path is still the issue stage. The worst path from a bank macro's
+  output (218 ps after the clock) through stage A ends at a partial product
+  register with 622.8 ps of slack, from OpenSTA on the same netlist and
+  SDC with ``report_checks -through`` the ``rdata_out`` pins of the macros.
 * The worst path of ``emb_red`` runs from the input FIFO's read pointer
   through one AND2 gate that drives 280 loads unbuffered (455 ps) into the
   first stage of a weight multiplier. The finish word queue (7 x 528 bits)
@@ -1530,6 +1533,103 @@ What did not finish or was not run:
   free the machine for ``emb_red``. It has not been run flat.
 * ``emb_opt`` was not started.
 * The small build as a whole (``emb_top``) was not started.
+
+Largest flop structures
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make flops`` elaborates each unit of the large build alone in Yosys, as
+``make synth`` takes it, with ``EMB_MACROS`` defined and the macro models
+read as black boxes::
+
+  read_slang -D EMB_MACROS --blackboxed-module <each macro> -I rtl/include
+      -I rtl/build/large --top <unit> <files of rtl/emb_large.f> <macro models>
+  hierarchy -top <unit>; proc; opt -fast; memory -nomap; write_json
+
+``dv/macros/flops.py`` then sums the width of every flop cell, grouped by
+the register that it drives, and the bits of every behavioural array, with
+generate indices folded into one group. Constant tables are left out,
+because synthesis builds them from logic. The table lists the groups of
+1,024 bits or more, except the pipeline registers of the FP32 multipliers
+and adders, which are 1,024 to 1,152 bits per group of 32 lanes in
+``emb_red``, ``emb_deq`` and ``emb_bwd``. The cells are those of the
+synthesis results above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flop bits
+     - Largest flop structures (bits)
+   * - ``emb_cq``
+     - 48,454
+     - 6,676
+     - none of 1,024 bits or more
+   * - ``emb_idx``
+     - 126,800
+     - 15,921
+     - ``u_row`` row queues, 4 x 976 (3,904), ``u_offs`` bag queue (1,120)
+   * - ``emb_tdt``
+     - 40,353
+     - 6,979
+     - ``tdt_vcount_q`` and ``tdt_bcount_q``, 256 x 5 each (1,280 each),
+       ``u_epoch.old_leaf_q`` (1,105)
+   * - ``emb_csr``
+     - 4,591
+     - 491
+     - none of 1,024 bits or more
+   * - ``emb_rd``
+     - 59,284
+     - 11,065
+     - ``id_beat_q`` (2,304), ``id_row_q`` (2,048), ``u_fid_fifo`` (2,048),
+       ``id_mshr_q`` (1,536)
+   * - ``emb_rc``
+     - 179,139
+     - 20,923
+     - ``g_tag`` ways, 8 x 1,120 (8,960), MSHR ``line_q``, 64 x 40 (2,560),
+       ``ls_table_q`` (1,536), ``mp_entry_q`` (1,536), ``ls_valid_q`` (1,024)
+   * - ``emb_rob``
+     - 99,093
+     - 11,653
+     - ``buf_data_q`` of the store banks, 8 x 512 (4,096), ``u_out_fifo``
+       (2,512), ``missing_q``, 256 x 8 (2,048)
+   * - ``emb_deq``
+     - 150,744
+     - 11,226
+     - ``chk_data`` and ``out_skid_data_q`` (1,024 each)
+   * - ``emb_red``
+     - 516,160
+     - 27,667
+     - ``u_fin.u_word_queue`` (3,696), ``u_in_fifo`` (2,256),
+       ``red_maxv_s2``, ``red_maxv_s3`` and ``red_res_s4`` (1,024 each)
+   * - ``emb_out``
+     - 190,514
+     - 33,330
+     - ``u_w_fifo`` and ``u_opt_w_fifo``, 4 x 2,308 each (9,232 each),
+       ``u_tracker``, 4 x 1,184 (4,736), ``u_stream`` (2,352),
+       ``u_opt_tracker``, 4 x 448 (1,792), ``u_opt_aw_fifo``, 4 x 284 (1,136)
+   * - ``emb_bxp``
+     - 46,599
+     - 9,153
+     - ``bq_mem`` (1,040)
+   * - ``emb_bwd``
+     - not finished
+     - 43,187
+     - ``cam_row`` (16,384), ``u_drain.u_chunk_fifo`` (4,096)
+   * - ``emb_opt``
+     - not run
+     - 49,888
+     - ``u_log_fields`` and ``u_steps`` (4,096 each), ``u_requests``, 4 x 960
+       (3,840), ``ent_key_q`` (2,432), ``end_q``, 4 x 576 (2,304),
+       ``dl_data_q``, ``ent_state_value_q`` and ``u_sumsq`` (2,048 each),
+       ``u_slots`` (1,616), ``u_order``, 4 x 384 (1,536)
+
+In every synthesized unit the flop bits are under a fifth of the cells.
+The only flop structure over 4,096 bits is the row CAM
+of ``emb_bwd`` (``cam_row``, 512 rows of 32 bits). Every entry is compared
+with the incoming row in every cycle, which a register-file macro with one
+read port cannot do, so it stays in flops. Every array of ``emb_out``,
+``emb_rc`` and ``emb_rob`` above is 4,096 bits or less per instance.
 
 Known limits
 ------------

@@ -6,7 +6,7 @@ MACRO_UNIT_DIR := build/macros/unit
 MACRO_UNITS := rob rc red bwd opt cqjob
 
 .PHONY: test-unit-ram lint-macros test-macros $(addprefix test-macros-unit-,$(MACRO_UNITS)) \
-	test-macros-top test-macros-short test-macros-short-top
+	test-macros-top test-macros-short test-macros-short-top flops
 
 # Wrapper shapes against a reference array, macro mapping on
 test-unit-ram:
@@ -21,7 +21,18 @@ test-unit-ram:
 	fi
 	timeout $(UNIT_TIMEOUT) build/unit/ram/Vram_tb +seed=$(UNIT_SEED) +verilator+rand+reset+2 \
 	  +verilator+seed+$(UNIT_SEED) > build/unit/ram/run.log 2>&1; rc=$$?; \
-	grep -E '^(PASS|FAIL|ERROR|[0-9]+ passed)' build/unit/ram/run.log; exit $$rc
+	grep -E '^(PASS|FAIL|ERROR|[0-9]+ passed)' build/unit/ram/run.log; test $$rc -eq 0
+	@mkdir -p build/unit/ram_mask
+	@if ! $(UNIT_VERILATE) +incdir+rtl/build/large +define+EMB_MACROS --top-module ram_mask_tb \
+	    -Mdir build/unit/ram_mask -o Vram_mask_tb rtl/common/emb_ram_*.v $(MACRO_MODELS) \
+	    dv/unit/ram/ram_reference.sv dv/unit/ram/ram_check_1r1w_mask.sv dv/unit/ram/ram_mask_tb.sv \
+	    > build/unit/ram_mask/build.log 2>&1; then \
+	  tail -n 20 build/unit/ram_mask/build.log; \
+	  echo "FAIL ram_mask (build error, build/unit/ram_mask/build.log)"; exit 1; \
+	fi
+	timeout $(UNIT_TIMEOUT) build/unit/ram_mask/Vram_mask_tb +seed=$(UNIT_SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(UNIT_SEED) > build/unit/ram_mask/run.log 2>&1; \
+	rc=$$?; grep -E '^(PASS|FAIL|ERROR|[0-9]+ passed)' build/unit/ram_mask/run.log; exit $$rc
 
 # LINT WITH THE MACROS
 lint-macros: $(addprefix lint-macros-,$(BUILDS))
@@ -81,5 +92,24 @@ test-macros-unit-cqjob: UNIT_PLUSARGS = $(if $(MACRO_SHORT),+test=cqjob_held)
 test-macros-short-top:
 	$(PYTHON) dv/run_tests.py --build both --list dv/tests/macros_short.list \
 	  --flist 'dv/macros/emb_{build}.f' $(DV_ARGS)
+
+# FLOP STRUCTURES
+# Each unit of the large build alone, as make synth takes it, with the macros as black boxes.
+FLOPS_DIR := build/flops
+FLOPS_UNITS := emb_cq emb_idx emb_tdt emb_csr emb_rd emb_rc emb_rob emb_deq emb_red emb_out \
+	emb_bxp emb_bwd emb_opt
+FLOPS_FILES := $(shell grep -v -e '^+' -e '^\#' -e '^ *$$' rtl/emb_large.f) $(MACRO_MODELS)
+FLOPS_INCDIRS := $(patsubst +incdir+%,-I %,$(shell grep '^+incdir+' rtl/emb_large.f))
+FLOPS_BLACKBOXES := $(foreach model,$(filter dv/macros/fake%,$(MACRO_MODELS)), \
+	--blackboxed-module $(basename $(notdir $(model))))
+
+flops:
+	@mkdir -p $(FLOPS_DIR)
+	@for unit in $(FLOPS_UNITS); do \
+	  yosys -q -p "read_slang -D EMB_MACROS $(FLOPS_BLACKBOXES) $(FLOPS_INCDIRS) --top $$unit \
+	    $(FLOPS_FILES); hierarchy -top $$unit; proc; opt -fast; memory -nomap; \
+	    write_json $(FLOPS_DIR)/$$unit.json" || { echo "FAIL flops $$unit"; exit 1; }; \
+	done
+	$(PYTHON) dv/macros/flops.py $(addprefix $(FLOPS_DIR)/,$(addsuffix .json,$(FLOPS_UNITS)))
 
 .DEFAULT_GOAL := $(MACROS_GOAL)
