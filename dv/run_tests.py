@@ -16,6 +16,7 @@ TB_FILES = [
     "dv/tb/emb_axis_sink.sv",
     "dv/tb/emb_tb_checks.sv",
     "dv/tb/emb_tb.sv",
+    "dv/tb/emb_beside_mon.sv",
 ]
 C_FILES = ["dv/model/emb_model.c", "dv/model/emb_num.c"]
 RUN_TIMEOUT = 1800
