@@ -144,11 +144,7 @@ cycle. A commit, or a drain or abort of the ring, empties the stages, and
 the command is taken again. The stamps of a job offered in the cycle of a
 commit are those from before it.
 
-Backward dispatch is switched by ``BWD_DISPATCH`` in the shared definitions,
-which is 1 in both builds. At 0 an opcode 2 would fail the first check and
-complete as ``UNSUPPORTED`` without looking at the table, the fences or
-``bdsp_ready``. At 1 it is checked as a backward job. Backward jobs are fenced against commits in two
-places:
+Backward jobs are fenced against commits in two places:
 
 * A ring whose head command is a backward job on a table with a commit
   pending is not selected, and neither is one whose head is a backward job

@@ -469,7 +469,7 @@ module emb_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     emb_model_init(EMB_BUILD_SMALL, seed);
-    emb_bwd_enable(BWD_DISPATCH != 0);
+    emb_bwd_enable(1);
     apb.idle();
     apb.busy = 1'b0;
     apb.debug = $test$plusargs("debug");

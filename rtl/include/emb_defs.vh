@@ -284,10 +284,6 @@ localparam IDX_BAG_W       = 3;
 // CACHE COUNTER REGISTERS
 localparam REG_CACHE_CNT   = 16'h00C0;    // + 0x10 x slice: hits, misses, merges, bypass
 
-// BACKWARD DISPATCH
-// 0 completes every backward command as UNSUPPORTED at dispatch, 1 dispatches it.
-localparam BWD_DISPATCH    = 1;
-
 // BACKWARD PATH
 localparam BXP_CTRL_ID_BASE = 48;     // control IDs 48..55, backward expander
 localparam BXP_CTRL_IDS    = 8;

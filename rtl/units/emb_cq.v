@@ -453,7 +453,7 @@ module emb_cq (
   always @* begin
     for (r = 0; r < NUM_RINGS; r = r + 1) begin
       fence_table = head_table[r*8+:8];
-      head_fenced[r] = (BWD_DISPATCH != 0) && head_bwd[r] &&
+      head_fenced[r] = head_bwd[r] &&
           (!bdsp_ready_q || (({24'd0, fence_table} < NUM_TABLES) && commit_tables[fence_table[TABLE_W-1:0]]));
       can_dispatch[r] = init_done && ring_enable[r] && !ring_stopped_q[r] && !stop_now[r] &&
           head_valid[r] && !head_bad[r] && (|tag_free) && ring_cq_room[r] &&
@@ -500,7 +500,7 @@ module emb_cq (
   wire [FMT_W-1:0] ck_fmt = desc_rd_data[111+:FMT_W];
   wire ck_adagrad = fetch_rd_data[CMD_MODE_LSB+MODE_OPT_BIT];
   wire [1:0] ck_state_low = fetch_rd_data[CMD_STATE_LSB+:2];
-  wire ck_bwd = (ck_opcode == OP_BWD) && (BWD_DISPATCH != 0);
+  wire ck_bwd = (ck_opcode == OP_BWD);
   wire ck_unsupported = (ck_opcode != OP_NOP) && (ck_opcode != OP_FWD) && !ck_bwd;
   wire ck_nop = (ck_opcode == OP_NOP);
   wire ck_bad_table = ({24'd0, ck_table} >= NUM_TABLES) || !desc_rd_valid;
