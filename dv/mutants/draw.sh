@@ -72,19 +72,6 @@ op_index() {
   done
 }
 
-# Finds the operators that apply to a line, one name a line.
-applicable() {
-  local text=$1 k
-  for k in "${!op_names[@]}"; do
-    if LINE="$text" PATTERN="${op_patterns[$k]}" perl -e 'exit(($ENV{LINE} =~ /$ENV{PATTERN}/) ? 0 : 1)'; then
-      echo "${op_names[$k]}"
-    fi
-  done
-  if LINE="$text" PATTERN="$nba_pattern" perl -e 'exit(($ENV{LINE} =~ /$ENV{PATTERN}/) ? 0 : 1)'; then
-    echo ninv
-  fi
-}
-
 # Applies operator NAME at occurrence NTH of a line. ninv inverts the
 # right-hand side of a nonblocking assignment.
 mutate() {
@@ -130,34 +117,58 @@ test_of() {
   echo "$found"
 }
 
+# One Perl pass a file, because a process per line and operator takes minutes.
+candidates() {
+  local file=$1 taken names patterns
+  taken=$(awk -F'\t' -v f="$file" '!/^#/ && $2 == f { print $3 }' "$table")
+  names=$(printf '%s\n' "${op_names[@]}")
+  patterns=$(printf '%s\n' "${op_patterns[@]}")
+  FILE="$file" TAKEN="$taken" NAMES="$names" PATTERNS="$patterns" SKIP="$skip_re" \
+    CONTROL="$control_re" NBA="$nba_pattern" WORK="$work" perl -e '
+    my @names = split /\n/, $ENV{NAMES};
+    my @patterns = split /\n/, $ENV{PATTERNS};
+    my %taken = map { $_ => 1 } split /\n/, $ENV{TAKEN};
+    my ($skip, $control, $nba) = ($ENV{SKIP}, $ENV{CONTROL}, $ENV{NBA});
+    open(my $in, "<", $ENV{FILE}) or die "draw: cannot read $ENV{FILE}\n";
+    open(my $ctl, ">>", "$ENV{WORK}/control") or die;
+    open(my $dat, ">>", "$ENV{WORK}/datapath") or die;
+    my $number = 0;
+    while (my $text = <$in>) {
+      $number++;
+      chomp $text;
+      next if $text =~ /\t/ || $text =~ /$skip/ || $taken{$number};
+      my @ops = grep { $text =~ /$patterns[$_]/ } 0 .. $#patterns;
+      my $ops = join("", map { "$names[$_] " } @ops);
+      $ops .= "ninv " if $text =~ /$nba/;
+      next if $ops eq "";
+      my $out = ($text =~ /$control/) ? $ctl : $dat;
+      print $out "$ENV{FILE}\t$number\t$ops\n";
+    }'
+}
+
 for file in "$@"; do
   if [ ! -f "$file" ]; then
     echo "draw: no file $file" >&2
     exit 1
   fi
-  number=0
-  while IFS= read -r text || [ -n "$text" ]; do
-    number=$((number + 1))
-    [[ "$text" == *$'\t'* ]] && continue
-    printf '%s\n' "$text" | grep -Eq "$skip_re" && continue
-    if awk -F'\t' -v f="$file" -v l="$number" '!/^#/ && $2 == f && $3 == l { found = 1 } END { exit !found }' "$table"; then
-      continue
-    fi
-    ops=$(applicable "$text" | tr '\n' ' ')
-    [ -n "$ops" ] || continue
-    if printf '%s\n' "$text" | grep -Eq "$control_re"; then
-      class=control
-    else
-      class=datapath
-    fi
-    printf '%s\t%s\t%s\n' "$file" "$number" "$ops" >>"$work/$class"
-  done <"$file"
+  candidates "$file"
 done
 touch "$work/control" "$work/datapath"
 
 # DRAW
 control_count=$(((count + 1) / 2))
 datapath_count=$((count - control_count))
+control_total=$(wc -l <"$work/control")
+datapath_total=$(wc -l <"$work/datapath")
+
+# A file short of one class gives the rest of its count to the other class.
+if [ "$control_count" -gt "$control_total" ]; then
+  control_count=$control_total
+  datapath_count=$((count - control_count))
+elif [ "$datapath_count" -gt "$datapath_total" ]; then
+  datapath_count=$datapath_total
+  control_count=$((count - datapath_count))
+fi
 shuf -n "$control_count" --random-source=<(random_stream "$seed:control") "$work/control" |
   sed 's/^/control\t/' >"$work/drawn"
 shuf -n "$datapath_count" --random-source=<(random_stream "$seed:datapath") "$work/datapath" |

@@ -1,7 +1,8 @@
 module emb_ram_1p #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 256,
-    parameter ADDR_W = 8
+    parameter ADDR_W = 8,
+    parameter HOLD   = 0
 ) (
     input  wire              clk,
     input  wire              en,
@@ -12,13 +13,31 @@ module emb_ram_1p #(
 );
   (* keep *) wire [WIDTH-1:0] proof_rdata;
   (* keep *) wire [ADDR_W+WIDTH+1:0] proof_request = en ? {1'b1, we, addr, we ? wdata : {WIDTH{1'b0}}} : 0;
-  assign rdata = proof_rdata;
+
+  // The read word is free in the cycle after a read. A user that sets HOLD may read it later,
+  // so there the word is kept until the next read, as the macro tiles keep it.
+  generate
+    if (HOLD != 0) begin : g_hold
+      reg             fresh_q;
+      reg [WIDTH-1:0] hold_q;
+
+      always @(posedge clk) begin
+        fresh_q <= en && !we;
+        if (fresh_q) hold_q <= proof_rdata;
+      end
+
+      assign rdata = fresh_q ? proof_rdata : hold_q;
+    end else begin : g_free
+      assign rdata = proof_rdata;
+    end
+  endgenerate
 endmodule
 
 module emb_ram_1r1w #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 256,
-    parameter ADDR_W = 8
+    parameter ADDR_W = 8,
+    parameter HOLD   = 0
 ) (
     input  wire              clk,
     input  wire              wr_en,
@@ -31,5 +50,20 @@ module emb_ram_1r1w #(
   (* keep *) wire [WIDTH-1:0] proof_rdata;
   (* keep *) wire [2*ADDR_W+WIDTH+1:0] proof_request = {wr_en, wr_en ? {wr_addr, wr_data} : {(ADDR_W + WIDTH) {1'b0}},
       rd_en, rd_en ? rd_addr : {ADDR_W{1'b0}}};
-  assign rd_data = proof_rdata;
+
+  generate
+    if (HOLD != 0) begin : g_hold
+      reg             fresh_q;
+      reg [WIDTH-1:0] hold_q;
+
+      always @(posedge clk) begin
+        fresh_q <= rd_en;
+        if (fresh_q) hold_q <= proof_rdata;
+      end
+
+      assign rd_data = fresh_q ? proof_rdata : hold_q;
+    end else begin : g_free
+      assign rd_data = proof_rdata;
+    end
+  endgenerate
 endmodule
