@@ -18,6 +18,7 @@ help:
 	@echo "throughput-bwd  backward throughput (0.6 of one port's write beats) and forward beside backward"
 	@echo "latency     cache-hit bag latency, large build limit 48 cycles, small build reported"
 	@echo "mutants     planted one-line faults against their tests"
+	@echo "mutants-top planted faults of the units tested only at the top level, against their test lists"
 	@echo "model       Murphi models of the row cache, checked with rumur"
 	@echo "synth       ASAP7 synthesis and slow-corner timing, large build by unit, small build whole"
 	@echo "test-macros unit and top-level tests with the RAM macro mapping (EMB_MACROS)"
@@ -47,5 +48,6 @@ include dv/dv.mk
 include model/model.mk
 include syn/synth.mk
 include dv/macros/macros.mk
+include dv/mutants/mutants.mk
 
 test: crosscheck test-unit-ram test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-top-large test-top-small

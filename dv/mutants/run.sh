@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Usage: dv/mutants/run.sh [--all] [--jobs N] [ID...]
+# Usage: dv/mutants/run.sh [--all | --top] [--jobs N] [ID...]
 # Without arguments runs the rows of the units in dv/mutants/ci_units.list.
+# --top runs every row whose test is top-level.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -9,15 +10,20 @@ table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 proofs=dv/mutants/proofs.tsv
 units_list=dv/mutants/ci_units.list
+top_tests=dv/mutants/top_tests.tsv
 out=build/mutants
 timeout_seconds=${MUTANT_TIMEOUT:-1800}
 jobs=${MUTANT_JOBS:-2}
+unit_opt=${MUTANT_UNIT_OPT:-"-O0"}
+top_lock=${MUTANT_TOP_LOCK:-}
 all=0
+top=0
 ids=()
 
 while [ $# -gt 0 ]; do
   case $1 in
     --all) all=1 ;;
+    --top) top=1 ;;
     --jobs)
       jobs=$2
       shift
@@ -46,12 +52,16 @@ listed_units() {
   [ -f "$units_list" ] && sed 's/#.*//' "$units_list" | awk 'NF { print $1 }'
 }
 
+# A run of its own selection, so that a top-level run and a unit run can share build/mutants.
 mkdir -p "$out"
-selected=$out/selected.tsv
+selected=$(mktemp "$out/selected.XXXXXX")
+trap 'rm -f "$selected"' EXIT
 if [ ${#ids[@]} -gt 0 ]; then
   rows | awk -F'\t' -v want="${ids[*]}" 'BEGIN { n = split(want, w, " "); for (k = 1; k <= n; k++) keep[w[k]] = 1 } keep[$1]' >"$selected"
 elif [ $all -eq 1 ]; then
   rows >"$selected"
+elif [ $top -eq 1 ]; then
+  rows | awk -F'\t' '$8 ~ /^top:/' >"$selected"
 else
   units=$(listed_units | tr '\n' ' ')
   if [ -z "$units" ]; then
@@ -75,11 +85,83 @@ if [ ! -s "$selected" ]; then
   exit 1
 fi
 
+# UNIT TESTBENCHES
+# Runs the testbenches of make test-unit-NAME whose sources hold the mutated
+# file, one after the other until one fails. The others build and run exactly
+# as without the fault, so they are left out. Testbench code is compiled at
+# MUTANT_UNIT_OPT (-O0 unless set), which builds in about half the time.
+unit_benches() {
+  awk -v target="test-$1:" '
+    index($0, target) == 1 && $0 ~ /:[[:space:]]*$/ { inside = 1; next }
+    inside && /^\t/ { print; next }
+    { inside = 0 }' dv/unit/units.mk |
+    sed -n 's/.*\$(call unit_test,\([a-z0-9_]*\),\([A-Za-z0-9_]*\),\$(\([A-Z0-9_]*\))).*/\1 \2 \3/p'
+}
+
+run_unit() {
+  local dir=$1 file=$2 name=$3 build=$4
+  local start=$SECONDS bench tb variable sources source used=0 left rc
+
+  while read -r bench tb variable; do
+    sources=$(cd "$dir" && make -s --no-print-directory -f dv/mutants/bench.mk mutant-sources \
+      MUTANT_SOURCES="$variable" 2>/dev/null)
+    for source in $sources; do
+      [ "$source" = "$file" ] && break
+    done
+    [ "$source" = "$file" ] || continue
+    used=$((used + 1))
+    left=$((timeout_seconds - (SECONDS - start)))
+    [ $left -gt 0 ] || return 124
+    timeout "$left" make --no-print-directory -C "$dir" -f dv/mutants/bench.mk mutant-bench \
+      MUTANT_BENCH="$bench" MUTANT_TOP="$tb" MUTANT_SOURCES="$variable" UNIT_BUILDS="$build" \
+      UNIT_OPT="$unit_opt" >>"$dir/test.log" 2>&1
+    rc=$?
+    [ $rc -eq 0 ] || return $rc
+  done < <(unit_benches "$name")
+
+  if [ $used -eq 0 ]; then
+    echo "no testbench of make test-$name has $file among its sources" >>"$dir/test.log"
+    return 3
+  fi
+  return 0
+}
+
+# TOP-LEVEL TESTS
+# Builds the mutant with the first test of its unit's list and runs the rest
+# one at a time, stopping at the first failure. The build waits for
+# build/mutants/top.lock, so one top-level build of mutants runs at a time,
+# and for MUTANT_TOP_LOCK when that names a machine-wide lock command.
+run_top() {
+  local dir=$1 unit=$2 build=$3 tests name rc
+  tests=$(awk -F'\t' -v unit="$unit" -v build="$build" \
+    '!/^#/ && $1 == unit && $2 == build { print $3; exit }' "$top_tests")
+  if [ -z "$tests" ]; then
+    echo "no top-level tests for $unit on the $build build in $top_tests" >>"$dir/test.log"
+    return 3
+  fi
+
+  # shellcheck disable=SC2086
+  (cd "$dir" && flock "$root/$out/top.lock" $top_lock timeout "$timeout_seconds" \
+    "${PYTHON:-python3}" dv/run_tests.py --build "$build" --only "${tests%%,*}" -j 3) \
+    >>"$dir/test.log" 2>&1
+  rc=$?
+  [ $rc -eq 0 ] || return $rc
+
+  for name in $(echo "${tests#*,}" | tr ',' ' '); do
+    [ "$name" = "${tests%%,*}" ] && continue
+    (cd "$dir" && timeout "$timeout_seconds" "${PYTHON:-python3}" dv/run_tests.py --build "$build" \
+      --no-build --only "$name" -j 1) >>"$dir/test.log" 2>&1
+    rc=$?
+    [ $rc -eq 0 ] || return $rc
+  done
+  return 0
+}
+
 # ONE MUTANT
 # Writes build/mutants/<id>/result as a status word and a detail.
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir=$out/$id entry module build target rc text verdict
+  local id=$1 file=$2 line=$3 unit=$4 old=$5 new=$6 test=$7
+  local dir=$out/$id entry module build rc text verdict
 
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -110,14 +192,7 @@ run_one() {
     >"$dir/$file"
 
   case $test in
-    unit-*:*)
-      build=${test##*:}
-      target="-f dv/unit/units.mk test-${test%%:*} UNIT_BUILDS=$build"
-      ;;
-    top:*)
-      build=${test##*:}
-      target="test-top-$build"
-      ;;
+    unit-*:* | top:*) build=${test##*:} ;;
     *)
       echo "error unknown test '$test'" >"$dir/result"
       return
@@ -133,9 +208,17 @@ run_one() {
     return
   fi
 
-  # shellcheck disable=SC2086
-  timeout "$timeout_seconds" make --no-print-directory -C "$dir" $target >"$dir/test.log" 2>&1
+  : >"$dir/test.log"
+  if [ "${test%%:*}" = top ]; then
+    run_top "$dir" "$unit" "$build"
+  else
+    run_unit "$dir" "$file" "${test%%:*}" "$build"
+  fi
   rc=$?
+  if [ $rc -eq 3 ]; then
+    echo "error $(tail -n 1 "$dir/test.log")" >"$dir/result"
+    return
+  fi
   if [ $rc -eq 0 ]; then
     # A survivor with a proof row is equivalent only if its proof passes.
     if awk -F'\t' -v id="$id" '!/^#/ && $1 == id { found = 1 } END { exit !found }' "$proofs"; then
@@ -180,9 +263,12 @@ running=0
 while IFS=$'\t' read -r id file line unit class old new test; do
   (
     start=$SECONDS
-    run_one "$id" "$file" "$line" "$old" "$new" "$test"
+    run_one "$id" "$file" "$line" "$unit" "$old" "$new" "$test"
     tidy_one "$id"
     echo $((SECONDS - start)) >"$out/$id/seconds"
+    # processor seconds of the row, which a loaded machine changes less than its wall time
+    times | tail -n 1 | awk '{ n = 0; for (k = 1; k <= 2; k++) { split($k, t, /[ms]/); n += t[1] * 60 + t[2] } printf "%.0f\n", n }' \
+      >"$out/$id/cpu"
   ) &
   running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then
@@ -193,7 +279,7 @@ done <"$selected"
 wait
 
 # REPORT
-declare -A unit_seconds unit_rows
+declare -A unit_seconds unit_rows unit_cpu
 killed=0
 proved=0
 survived=0
@@ -221,16 +307,18 @@ while IFS=$'\t' read -r id file line unit class old new test; do
     *) broken=$((broken + 1)) ;;
   esac
   seconds=$(cat "$out/$id/seconds" 2>/dev/null || echo 0)
+  cpu=$(cat "$out/$id/cpu" 2>/dev/null || echo 0)
   unit_seconds[$unit]=$((${unit_seconds[$unit]:-0} + seconds))
   unit_rows[$unit]=$((${unit_rows[$unit]:-0} + 1))
-  printf '%s %-11s %s:%s %s %s %s (%s s): %s\n' "$id" "$status" "$file" "$line" "$unit" "$class" "$test" \
-    "$seconds" "$detail"
+  unit_cpu[$unit]=$((${unit_cpu[$unit]:-0} + cpu))
+  printf '%s %-11s %s:%s %s %s %s (%s s, cpu %s s): %s\n' "$id" "$status" "$file" "$line" "$unit" "$class" \
+    "$test" "$seconds" "$cpu" "$detail"
 done <"$selected"
 
 # Time per unit is the sum over its rows, each run on its own, so the wall time of a run is
 # about this sum over the number of jobs.
 for unit in "${!unit_rows[@]}"; do
-  echo "run: $unit ${unit_rows[$unit]} rows, ${unit_seconds[$unit]} s"
+  echo "run: $unit ${unit_rows[$unit]} rows, ${unit_seconds[$unit]} s, cpu ${unit_cpu[$unit]} s"
 done | sort
 
 if [ "$broken" -gt 0 ]; then
