@@ -35,6 +35,7 @@ package rob_tb_pkg;
     int fence_hold_max;  // cycles a fence is held when no optimizer read clears it
     int need_opt_cut;  // the test must see a cut optimizer read
     int read_limit;  // BWD_READ_LIMIT, -1 for its reset value
+    int fence_preload;  // fences set while the reset is held, on the 16 row addresses of the test
 
     function new(string test_name);
       name = test_name;
@@ -65,6 +66,7 @@ package rob_tb_pkg;
       fence_hold_max = 300;
       need_opt_cut = 0;
       read_limit = -1;
+      fence_preload = 0;
     endfunction
 
     function void no_stalls();
@@ -878,6 +880,10 @@ module rob_tb;
     else if (bytes <= 32 && chance(60)) slots[s].stride = 32;
     else slots[s].stride = 64 * ((bytes + 63) / 64 + (chance(20) ? 1 : 0));
     slots[s].base = (longint'($urandom_range(32'hFFFF)) << 12) + 64'h1_0000_0000;
+    if (cfg.fence_preload != 0) begin
+      slots[s].stride = 64;
+      slots[s].base = (longint'($urandom_range(1)) << 12) + 64'h1_0000_0000;
+    end
     slots[s].open = 1;
     slots[s].closing = 0;
     slots[s].delivered_last = 0;
@@ -915,7 +921,8 @@ module rob_tb;
     row.pool = slots[s].pool;
     row.ofmt = slots[s].ofmt;
     row.bytes = row_bytes(row.fmt, row.scale, row.dim);
-    row.addr = slots[s].base + longint'($urandom_range(100000)) * slots[s].stride;
+    row.addr = slots[s].base + longint'(cfg.fence_preload != 0 ? $urandom_range(7) : $urandom_range(100000)) *
+        slots[s].stride;
     row.flags = kind == ZERO ? (1 << BFLAG_ERROR) :
         kind == END ? (slots[s].closing ? (cq_cancel_abort[row.tag] ? (1 << BFLAG_ABORTED) :
         (1 << BFLAG_ERROR)) : (1 << BFLAG_EMPTY)) : 0;
@@ -1635,6 +1642,20 @@ module rob_tb;
     dlv_ready <= 1'b0;
     ev_ready <= 1'b0;
     repeat (4) @(posedge clk);
+
+    // Fence entries set while the reset is held must be clear after it. Their
+    // address flops have no reset, so they keep the addresses set here.
+    if (cfg.fence_preload != 0) begin
+      for (int k = 0; k < 16; k++) begin
+        wfn_set_valid <= 1'b1;
+        wfn_set_entry <= ORQ_ENTRY_W'(k);
+        wfn_set_addr  <= ADDR_W'(64'h1_0000_0000 + longint'(k / 8) * 4096 + longint'(k % 8) * 64);
+        @(posedge clk);
+      end
+      wfn_set_valid <= 1'b0;
+      @(posedge clk);
+    end
+
     rst_n <= 1'b1;
     m_axi_arready <= 1'b1;
     repeat (INIT_CYCLES) begin
@@ -2075,6 +2096,15 @@ module rob_tb;
     cfg.opt_state_pct = 100;
     cfg.opt_dims = '{128};
     cfg.opt_gap_pct = 50;
+    run_selected(cfg);
+
+    // Rows at the addresses of fences set during reset pass, because reset clears every entry.
+    cfg = new("fence_reset");
+    cfg.rows = 200;
+    cfg.fmts = '{0};
+    cfg.dims = '{4};
+    cfg.random_dim_pct = 0;
+    cfg.fence_preload = 1;
     run_selected(cfg);
 
     if (tests_known > 0) $display("known issues failing:%s", known_text);
