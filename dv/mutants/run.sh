@@ -208,6 +208,12 @@ run_one() {
     return
   fi
 
+  # slang rejects what Verilator only warns about, such as a constant index out of range
+  if ! (cd "$dir" && slang --quiet --top emb_top -f "rtl/emb_$build.f") >"$dir/slang.log" 2>&1; then
+    echo "build_error see $dir/slang.log" >"$dir/result"
+    return
+  fi
+
   : >"$dir/test.log"
   if [ "${test%%:*}" = top ]; then
     run_top "$dir" "$unit" "$build"
@@ -267,8 +273,10 @@ while IFS=$'\t' read -r id file line unit class old new test; do
     tidy_one "$id"
     echo $((SECONDS - start)) >"$out/$id/seconds"
     # processor seconds of the row, which a loaded machine changes less than its wall time
-    times | tail -n 1 | awk '{ n = 0; for (k = 1; k <= 2; k++) { split($k, t, /[ms]/); n += t[1] * 60 + t[2] } printf "%.0f\n", n }' \
-      >"$out/$id/cpu"
+    # times runs in this shell, because in a pipe it would count only its own children
+    times >"$out/$id/times"
+    awk 'END { n = 0; for (k = 1; k <= 2; k++) { split($k, t, /[ms]/); n += t[1] * 60 + t[2] } printf "%.0f\n", n }' \
+      "$out/$id/times" >"$out/$id/cpu"
   ) &
   running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then
