@@ -17,18 +17,19 @@ Running the proofs
 ``dv/formal/run_formal.py``, two at a time, and ``make formal-release`` runs
 the ``release`` rows. For each row the script copies ``emb_defs.vh`` and the
 build's ``emb_build.vh`` with the reduced localparams of the row, sets the
-wrapper parameters of the row, and runs a proof task and a cover task. The
-cover task must reach every cover statement of the wrapper, which shows that
-the assumptions leave traces to check. A row passes only when both tasks
-pass. A failed, undecided or timed-out task, a Yosys error or a missing tool
+wrapper parameters of the row, and runs a proof task and, where the row
+gives a cover depth, a cover task. The cover task must reach every cover
+statement of the wrapper, which shows that the assumptions leave traces to
+check. A row passes only when all its tasks pass. A failed, undecided or timed-out task, a Yosys error or a missing tool
 fails the target. The script prints one line per proof (name, assertion
 count, mode, depth, sizes, result, seconds) and then
 ``formal: N passed, M failed``.
 
 The modes are:
 
-* ``kind``, k-induction with yices to the given depth. A pass is a full
-  proof at the stated sizes.
+* ``kind``, k-induction to the given depth, with yices unless the row
+  names another solver (``kind:boolector``). A pass is a full proof at the
+  stated sizes.
 * ``pdr``, property-directed reachability with abc. A pass is a full proof
   at the stated sizes.
 * ``bmc``, bounded model checking with abc ``bmc3``. A pass holds only for
@@ -55,21 +56,21 @@ Results
      - ``emb_fifo``
      - 5
      - pdr
-     - full
+     - unbounded
      - 2-bit words, depth 3 and 4
      - nothing of the contract
    * - ``rr_arb3``, ``rr_arb4``
      - ``emb_rr_arb``
      - 4
      - pdr
-     - full
+     - unbounded
      - 3 and 4 requesters
      - nothing of the contract
    * - ``crd_issue``
      - ``emb_crd_issue`` with ``emb_crd_ret``
      - 8
      - pdr
-     - full
+     - unbounded
      - 4 IDs, bursts of up to 4 beats
      - the data path
    * - ``crd_ret``
@@ -91,7 +92,7 @@ Results
      - ``emb_tdt``
      - 11
      - kind
-     - 4
+     - 2
      - 2 tables, 4 tags, 5 epoch counters
      - the oldest-epoch tree, register reads and descriptor contents
    * - ``rob``
@@ -192,12 +193,16 @@ unit, and none of them passed. The faults and results are:
 Concurrent checkers
 ~~~~~~~~~~~~~~~~~~~
 
-Every proved property also runs as concurrent SVA in the bound checkers, at
-full size, in the unit and top-level tests: ``emb_rob_sva.sv``,
-``emb_rd_sva.sv``, ``emb_tdt_sva.sv``, ``emb_opt_haz_sva.sv`` and
-``emb_common_sva.sv`` (``emb_fifo``, ``emb_rr_arb``, ``emb_crd_issue`` and
-``emb_crd_ret``). The induction invariants of the wrappers, which only tie
-the RTL state to the model, have no twin.
+Every proved property also has a concurrent SVA twin in a bound checker,
+which runs at full size: ``emb_rob_sva.sv``, ``emb_rd_sva.sv``,
+``emb_tdt_sva.sv``, ``emb_opt_haz_sva.sv`` and ``emb_common_sva.sv``
+(``emb_fifo``, ``emb_rr_arb``, ``emb_crd_issue`` and ``emb_crd_ret``). The
+top-level tests compile every checker in ``dv/sva``, and the ROB unit test
+compiles the ROB and read engine checkers. Where a wrapper's model needs
+what the unit does not see, such as the tags of the live jobs in
+``emb_tdt``, the twin checks what the unit does see: no counter wraps, and a
+retiring job's slot is current or replaced. The induction invariants of the
+wrappers, which only tie the RTL state to the model, have no twin.
 
 Run time
 ~~~~~~~~
