@@ -432,7 +432,11 @@ columns x rows. A dash means that the array stays in flops.
 
 The counts were read from Yosys after elaboration with the define, of
 ``emb_top`` and of ``emb_bxp``, ``emb_bwd`` and ``emb_opt`` alone, because
-``emb_top`` does not yet instantiate the backward units.
+``emb_top`` does not yet instantiate the backward units. The stream buffer
+banks were added to the large build's counts by hand, from ``make flops``
+(16 ``fakeregfile_64x64`` in ``emb_idx``). The small build's counts are
+unchanged, because its 8 index banks were already ``fakeregfile_128x64``
+macros and now hold the weights as well.
 
 .. list-table::
    :header-rows: 1
@@ -458,7 +462,7 @@ The counts were read from Yosys after elaboration with the define, of
      - 72
      - 184
    * - ``fakeregfile_64x64``
-     - 2
+     - 18
      - 2
      - 2
      - 2
@@ -468,7 +472,7 @@ The counts were read from Yosys after elaboration with the define, of
      - 20
      - 9
    * - Total
-     - 268
+     - 284
      - 329
      - 106
      - 195
