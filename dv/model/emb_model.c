@@ -1059,7 +1059,8 @@ typedef struct {
   int ctrl_code;
   int first_index_fault_bag, first_row_fault_bag;
   int zero_total;
-  int write_err_bag;
+  int write_errs;
+  uint8_t *write_err; /* per bag, the bag's write fails */
 } jobctx_t;
 
 static int bwd_fwd_any_ok(jobctx_t *x, int b, const uint8_t *got, int got_bytes);
@@ -1261,7 +1262,7 @@ static void check_memory(jobctx_t *x)
   for (b = 0; b < x->nb; b++) {
     uint64_t a = x->out + (uint64_t)b * x->ostride;
     int written_ok = 1;
-    if (b == x->write_err_bag) continue;
+    if (x->write_err[b]) continue;
     mem_read(a, x->bag_bytes, got);
     if (b < j->bags) {
       check_bag(x, b, j->status, got, x->bag_bytes, 0, 0, "memory");
@@ -1310,7 +1311,6 @@ static void check_job(job_t *j)
   x.bad_bag = 0x7FFFFFFF;
   x.first_index_fault_bag = -1;
   x.first_row_fault_bag = -1;
-  x.write_err_bag = -1;
 
   if (j->late_check && !final_phase) {
     j->stream_deferred = 1;
@@ -1380,16 +1380,16 @@ static void check_job(job_t *j)
   }
   if (x.first_index_fault_bag >= 0) allowed |= 1 << ST_INDEX_FAULT;
   if (x.first_row_fault_bag >= 0) allowed |= 1 << ST_ROW_FAULT;
+  x.write_err = (uint8_t *)calloc((size_t)x.nb + 1, 1);
   if (x.mem) {
     for (b = 0; b < x.nb; b++) {
       uint64_t a = x.out + (uint64_t)b * x.ostride;
-      int r = rule_resp(a, a + (uint64_t)x.bag_bytes, 1);
-      if (r >= 2 && x.write_err_bag < 0) {
-        x.write_err_bag = b;
-        allowed |= 1 << ST_WRITE_ERROR;
-        add_event(j, 6, b, 0, 0, 1);
+      if (rule_resp(a, a + (uint64_t)x.bag_bytes, 1) >= 2) {
+        x.write_err[b] = 1;
+        x.write_errs++;
       }
     }
+    if (x.write_errs) allowed |= 1 << ST_WRITE_ERROR;
   }
   if (!(allowed & ~(1 << ST_WRITE_ERROR))) allowed |= 1 << ST_OK;
   if (allowed & (1 << ST_WRITE_ERROR)) allowed &= ~(1 << ST_OK);
@@ -1400,15 +1400,16 @@ static void check_job(job_t *j)
     failf("ring %d cmd %d: status %d (%s), allowed mask 0x%x", j->ring, j->k, j->status,
           j->status <= 9 ? status_name[j->status] : "?", allowed);
   }
+  /* every bag that was output and whose write failed logs one record */
+  if (x.mem) {
+    for (b = 0; b < x.nb && b < j->bags; b++)
+      if (x.write_err[b]) add_event(j, 6, b, 0, 1, 1);
+    if (x.write_errs && j->bags > 0 && j->status == ST_WRITE_ERROR) j->need_fault_code = 6;
+  }
   if (j->status == ST_OK || j->status == ST_WRITE_ERROR) {
-    int i;
     if (j->bags != x.nb) failf("ring %d cmd %d: %d bags output, expected %d", j->ring, j->k, j->bags, x.nb);
     if (j->zrows != x.zero_total)
       failf("ring %d cmd %d: %d zero rows in the record, expected %d", j->ring, j->k, j->zrows, x.zero_total);
-    for (i = 0; i < j->nev; i++) {
-      if (j->ev[i].code == 6 && j->status == ST_WRITE_ERROR) j->ev[i].must = 1;
-      if (j->ev[i].code == 6 && j->status == ST_WRITE_ERROR) j->need_fault_code = 6;
-    }
   } else {
     int i;
     if (j->bags > x.nb) failf("ring %d cmd %d: %d bags output, the job has %d", j->ring, j->k, j->bags, x.nb);
@@ -1421,7 +1422,8 @@ static void check_job(job_t *j)
     if (j->status == ST_ROW_FAULT && j->bags < x.first_row_fault_bag + 1)
       failf("ring %d cmd %d: ROW_FAULT from bag %d, but only %d bags output", j->ring, j->k,
             x.first_row_fault_bag, j->bags);
-    for (i = 0; i < j->nev; i++) j->ev[i].must = 0;
+    for (i = 0; i < j->nev; i++)
+      if (j->ev[i].code != 6) j->ev[i].must = 0;
     if (j->status == ST_INDEX_FAULT) j->need_fault_code = 1;
     if (j->status == ST_ROW_FAULT) j->need_fault_code = 2;
     if (j->status == ST_CTRL_ERROR) j->need_fault_code = x.ctrl_code;
@@ -1432,12 +1434,9 @@ static void check_job(job_t *j)
     check_memory(&x);
   } else {
     check_stream(&x);
-    if (j->stream_deferred) {
-      free(x.o);
-      return;
-    }
   }
   free(x.o);
+  free(x.write_err);
 }
 
 /* Deferred stream checks keep only what check_job needs */
@@ -1660,7 +1659,8 @@ static void match_records(void)
       int exact = code == 1 || code == 2 || code == 3 || code == 6;
       if (ev->matched || ev->code != code) continue;
       if (exact && ((ev->bag >= 0 && ev->bag != (int)recs[i].d[2]) ||
-                    (code != 6 && ev->pos != (int)recs[i].d[3])))
+                    (code != 6 && ev->pos != (int)recs[i].d[3]) ||
+                    (code == 6 && j->cmd[0] == 1 && recs[i].d[3] != 0)))
         continue;
       if (fault && !ev->fault) continue;
       ev->matched = 1;

@@ -525,6 +525,7 @@ module emb_tb;
       "fwd_wsum_int64": test_fwd_wsum_int64();
       "fwd_oor_pair": test_fwd_oor_pair();
       "fwd_abort_pair": test_fwd_abort_pair();
+      "fwd_cut_write_errors": test_fwd_cut_write_errors();
       "latency": test_latency();
       "rc_hot": test_rc_hot();
       "rc_merge": test_rc_merge();

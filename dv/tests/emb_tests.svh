@@ -1250,6 +1250,120 @@
     end
   endtask
 
+  // CUT JOBS WITH WRITE ERRORS
+  // Memory jobs on rings 0 and 1 alternate, each faulted by a row read error in bag 0 and with the
+  // writes of every fourth bag failing. Write responses are slow, so one job's failed bags are still
+  // waiting for their responses while the next job's bags are written. Every bag that was output
+  // and failed must give one record with its own bag number within the job.
+  int  cut_jobs;
+  int  cut_ring[12];
+  int  cut_cmd[12];
+  longint cut_out[12];
+  longint cut_first_aw[12];
+  longint cut_last_b[12];
+  bit  cut_watch_run;
+
+  function automatic int cut_job_of(input longint addr);
+    for (int i = 0; i < cut_jobs; i++)
+      if (addr >= cut_out[i] && addr < cut_out[i] + 4096 * 48) return i;
+    return -1;
+  endfunction
+
+  // The failed bags of each job, from their AW to their last B
+  task automatic cut_watch();
+    longint aw_addr[NUM_PORTS][$], aw_cycle[NUM_PORTS][$];
+    while (cut_watch_run) begin
+      @(posedge clk);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (m_axi_bvalid[p] && m_axi_bready[p] && m_axi_bid[p*AXI_ID_W+:AXI_ID_W] == 0 &&
+            aw_addr[p].size() != 0) begin
+          int job = cut_job_of(aw_addr[p][0]);
+          if (job >= 0 && m_axi_bresp[p*2+:2] >= 2) begin
+            if (cut_first_aw[job] < 0 || aw_cycle[p][0] < cut_first_aw[job])
+              cut_first_aw[job] = aw_cycle[p][0];
+            if (cycle > cut_last_b[job]) cut_last_b[job] = cycle;
+          end
+          void'(aw_addr[p].pop_front());
+          void'(aw_cycle[p].pop_front());
+        end
+        if (m_axi_awvalid[p] && m_axi_awready[p] && m_axi_awid[p*AXI_ID_W+:AXI_ID_W] == 0) begin
+          aw_addr[p].push_back(longint'(m_axi_awaddr[p*ADDR_W+:ADDR_W]));
+          aw_cycle[p].push_back(cycle);
+        end
+      end
+    end
+  endtask
+
+  task automatic test_fwd_cut_write_errors();
+    int k, overlaps = 0;
+    longint bad_row[2];
+    set_fast();
+    table_cfg(1, FMT_FP32, 64, 2000, 0, 0, 1, 0);
+    table_cfg(2, FMT_FP16, 128, 2000, 0, 0, 1, 0);
+    ring_cfg(0, 6, 1);
+    ring_cfg(1, 6, 1);
+    commit();
+    for (int r = 0; r < 2; r++) begin
+      bad_row[r] = emb_row_addr(1 + r, 1950);
+      emb_mem_err_rule(bad_row[r], bad_row[r] + 256, r == 0 ? 2 : 3, 0);
+    end
+
+    cut_jobs = 0;
+    for (int round = 0; round < 6; round++) begin
+      int r = round % 2;
+      js_basic(1 + r, 48, 2, 6);
+      emb_js_set("mem", 1);
+      emb_js_set("wflag", 1);
+      emb_js_set("idx_hi", 1900);
+      emb_js_set("pool", emb_rand(3));
+      emb_js_set("ofmt", emb_rand(3));
+      emb_js_force(1, 1950);
+      submit_only(r, k);
+      cut_ring[cut_jobs] = r;
+      cut_cmd[cut_jobs] = k;
+      cut_out[cut_jobs] = emb_job_field(r, k, "out");
+      cut_first_aw[cut_jobs] = -1;
+      cut_last_b[cut_jobs] = -1;
+      emb_mem_wlat_rule(cut_out[cut_jobs], cut_out[cut_jobs] + 4096 * 48, 300, 500);
+
+      // at most eight records per job, so the log cannot overflow between drains
+      for (int b = 1; b < 32; b += 4)
+        emb_mem_err_rule(cut_out[cut_jobs] + 4096 * b, cut_out[cut_jobs] + 4096 * b + 64, 2, 1);
+      cut_jobs++;
+    end
+    cut_watch_run = 1'b1;
+    fork
+      cut_watch();
+    join_none
+    doorbell(0);
+    doorbell(1);
+    wait_done(200000);
+    cut_watch_run = 1'b0;
+
+    // every job cut, and failed bags of jobs of both rings in flight together
+    for (int i = 0; i < cut_jobs; i++) begin
+      longint status = emb_rec_field(cut_ring[i], cut_cmd[i], "status");
+      longint bags = emb_rec_field(cut_ring[i], cut_cmd[i], "bags");
+      $display("ring %0d cmd %0d: status %0d, %0d bags, failed writes from cycle %0d to %0d",
+               cut_ring[i], cut_cmd[i], status, bags, cut_first_aw[i], cut_last_b[i]);
+      if (status != 2 || bags >= 48)
+        fail($sformatf("ring %0d cmd %0d: status %0d with %0d of 48 bags, the job was not cut by its row fault",
+                       cut_ring[i], cut_cmd[i], status, bags));
+      if (cut_first_aw[i] < 0)
+        fail($sformatf("ring %0d cmd %0d: no bag write failed, the case was not reached", cut_ring[i], cut_cmd[i]));
+    end
+    for (int i = 0; i < cut_jobs; i++)
+      for (int j = i + 1; j < cut_jobs; j++)
+        if (cut_ring[i] != cut_ring[j] && cut_first_aw[i] >= 0 && cut_first_aw[j] >= 0 &&
+            cut_first_aw[j] < cut_last_b[i] && cut_first_aw[i] < cut_last_b[j])
+          overlaps++;
+    $display("METRIC cut_write_error_job_overlaps %0d none", overlaps);
+    if (overlaps == 0)
+      fail("no two jobs of different rings had failed bag writes in flight together, the case was not reached");
+    emb_mem_err_clear();
+    emb_mem_lat_clear();
+  endtask
+
   // LATENCY
   // A bag of eight FP16 rows of dimension 64 whose INT32 indices sit in one R beat, on a quiet
   // engine with TREADY high. The rows are read first by warm-up jobs, and the measured run must hit
