@@ -27,8 +27,10 @@ exist yet is marked as not yet written.
        backward generation stamped on the MSHR). Misses on a version with a
        backward job in flight neither allocate nor merge.
      - ``bwd_fwd_barrier`` (cached rows updated while forward misses on
-       them are issued and the write beats land one every eight cycles,
-       then a barrier job that must read the updated rows),
+       them are issued, the write beats land one every eight cycles and
+       the write responses take 1,500 to 2,000 cycles, with the counters
+       read throughout the update, then a barrier job that must read the
+       updated rows),
        ``bwd_r1_slow_write`` (forward misses looked up while the update
        is in flight must not allocate, with the counters read throughout
        the update, then a barrier job and two later jobs read the updated
@@ -184,13 +186,14 @@ exist yet is marked as not yet written.
      - A miss merges only when the MSHR's stamped backward generation equals
        the version's current generation. Otherwise it is issued as a
        separate non-allocating read.
-     - ``bwd_fwd_barrier`` (a forward miss whose fill is delayed past the
-       update's write response, then a barrier job on the same rows) and
-       ``bwd_b2_slow_fill`` (the same with the timing checked: the update
-       retires and the barrier job looks the rows up before the slow fills
-       can return, and none of its lookups merges). On the large build the
-       update retires only after the slow fills, so the case is not
-       reached there and the run is listed as a known issue
+     - ``bwd_fwd_barrier`` and ``bwd_b2_slow_fill`` (a slow forward
+       miss, an update of its rows, then a barrier job on the same rows
+       that must look them up while a read issued before the update is
+       still outstanding, and none of whose lookups merges). The row fence
+       holds every backward write until the forward rows that passed it
+       earlier have been delivered, so on both builds the update retires
+       only after the slow fills and the case is not reached. Both tests
+       are listed as known issues
    * - B3
      - Finished forward jobs queued behind a long backward job of the same
        ring keep their tags until its completion record is written, so all

@@ -525,6 +525,16 @@ void emb_watch(long long lo, long long hi, long long from_cycle)
   watch_from = from_cycle;
 }
 
+/* Read bursts in [lo, hi) issued before a cycle and not yet returned */
+int emb_reads_before(long long lo, long long hi, long long before)
+{
+  int i, n = 0;
+  for (i = 0; i < burst_count; i++)
+    if (bursts[i].addr >= (uint64_t)lo && bursts[i].addr < (uint64_t)hi && bursts[i].valid_cycle < before)
+      n++;
+  return n;
+}
+
 /* Bursts outstanding in the watched range */
 int emb_watch_violations(void)
 {

@@ -40,6 +40,7 @@ void emb_mem_ar(int port, int id, long long addr, int len, long long valid_cycle
 void emb_mem_rdone(int port, int id, long long addr);
 void emb_watch(long long lo, long long hi, long long from_cycle);
 int emb_watch_violations(void);
+int emb_reads_before(long long lo, long long hi, long long before);
 
 /* TABLES, RINGS AND JOBS */
 long long emb_tbl_prepare(int table, int fmt, int dim, int rows, int stride, int scale, int policy,

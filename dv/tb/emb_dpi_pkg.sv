@@ -39,6 +39,8 @@ package emb_dpi_pkg;
   import "DPI-C" function void emb_watch(input longint lo, input longint hi,
                                          input longint from_cycle);
   import "DPI-C" function int emb_watch_violations();
+  import "DPI-C" function int emb_reads_before(input longint lo, input longint hi,
+                                               input longint cycle_limit);
 
   // TABLES, RINGS, JOBS
   import "DPI-C" function longint emb_tbl_prepare(input int tbl, input int fmt, input int dim,

@@ -501,10 +501,10 @@
 
   task automatic test_bwd_fwd_barrier();
     int kf, kb, kw;
-    longint base;
+    longint early[4];
     emb_bwd_enable(1);
     set_fast();
-    base = emb_tbl_prepare(0, FMT_FP32, 64, 1024, 0, 0, 0, 0, 0);
+    void'(emb_tbl_prepare(0, FMT_FP32, 64, 1024, 0, 0, 0, 0, 0));
     table_write(0);
     ring_cfg(0, 5, 1);
     ring_cfg(1, 5, 1);
@@ -512,16 +512,7 @@
 
     // B2: a slow forward miss, an update, then a barrier job that must not merge into the old fill.
     // Bags leave in sequence order, so the barrier job completes after the slow one in any case.
-    emb_mem_lat_rule(base, base + 32 * 256, 3000, 3500);
-    fwd_rows(1, 0, 0, 32, 0, 1, kw);
-    repeat (400) @(posedge clk);
-    emb_mem_lat_clear();
-    js_bwd(0, 8, 4, 4, 0);
-    emb_js_set("idx_hi", 32);
-    submit_k(0, kb);
-    fwd_rows(0, 0, 0, 32, 1, 0, kf);
-    wait_job(0, kf, 100000);
-    wait_job(1, kw, 100000);
+    b2_case(0, 0);
     fwd_rows(0, 0, 0, 32, 1, 0, kf);
     wait_job(0, kf, 50000);
 
@@ -531,17 +522,25 @@
     fwd_rows(0, 0, 64, 32, 0, 0, kf);
     wait_job(0, kf, 50000);
     cfg_wr_apply_gap = 8;
+    emb_mem_wlat_rule(emb_row_addr(0, 64), emb_row_addr(0, 96), 1500, 2000);
     js_bwd(0, 8, 4, 4, 1);
     emb_js_set("idx_lo", 64);
     emb_js_set("idx_hi", 96);
     submit_k(0, kb);
-    for (int i = 0; i < 6; i++) begin
-      fwd_rows(1, 0, 64, 32, 0, 1, kw);
-      repeat (300) @(posedge clk);
-    end
+    wait_ci(0, kb + 1);
+    rc_mark_now();
+    fork
+      for (int i = 0; i < 6; i++) begin
+        fwd_rows(1, 0, 64, 32, 0, 1, kw);
+        repeat (300) @(posedge clk);
+      end
+      r1_sample(0, kb, early);
+    join
+    r1_judge(0, early);
     fwd_rows(0, 0, 64, 32, 1, 0, kf);
     wait_done(200000);
     cfg_wr_apply_gap = 0;
+    emb_mem_lat_clear();
     fwd_rows(0, 0, 64, 32, 1, 0, kf);
     wait_done(50000);
   endtask
@@ -803,13 +802,60 @@
   endtask
 
   // B2 WITH THE TIMING CHECKED
-  // A forward job reads 32 rows with 3,000 to 3,500 cycles of latency, a backward job updates them
-  // and retires, and a barrier job then looks the rows up while the first job's fills are still in
-  // memory. Its lookups must not merge into those fills. Only part of them may come that early,
-  // because the slow job holds reorder buffer space.
+  // A forward job reads 32 rows with a long latency, a backward job updates them and retires, and
+  // a barrier job then looks the rows up. The case is reached when the barrier job makes lookups
+  // while a read of those rows issued before the update is still outstanding, and none of its
+  // lookups may merge into such a fill.
+  task automatic b2_case(input int lo, input int opt);
+    int kf, kb, kw, met = 0;
+    int lat_min = plusarg_int("b2_lat_min", 3000);
+    int lat_max = plusarg_int("b2_lat_max", 3500);
+    int rows = plusarg_int("b2_rows", 32);
+    int bwd_bags = plusarg_int("b2_bwd_bags", 8);
+    int gap = plusarg_int("b2_gap", 400);
+    longint start, update_from, delta[4], looked, looked_prev, update_at, lo_addr, hi_addr;
+    lo_addr = emb_row_addr(0, lo);
+    hi_addr = emb_row_addr(0, lo + rows);
+    emb_mem_lat_rule(lo_addr, hi_addr, lat_min, lat_max);
+    start = cycle;
+    fwd_rows(1, 0, lo, rows, 0, 1, kw);
+    repeat (gap) @(posedge clk);
+    emb_mem_lat_clear();
+    rc_mark_now();
+    update_from = cycle;
+    js_bwd(0, bwd_bags, 4, 4, opt);
+    emb_js_set("idx_lo", lo);
+    emb_js_set("idx_hi", lo + rows);
+    submit_k(0, kb);
+    fwd_rows(0, 0, lo, rows, 1, 0, kf);
+    wait_job(0, kb, 20000);
+    update_at = cycle - start;
+
+    // lookups made while a fill older than the update is outstanding
+    looked_prev = 0;
+    do begin
+      int old = emb_reads_before(lo_addr, hi_addr, update_from);
+      rc_delta(delta);
+      looked = delta[0] + delta[1] + delta[2] + delta[3];
+      if (looked > looked_prev && old > 0) met++;
+      looked_prev = looked;
+      if (old == 0) break;
+      repeat (16) @(posedge clk);
+    end while (looked < rows && cycle - start < 20000);
+    $display("B2 opt %0d: update record %0d cycles after the slow job, %0d sampling intervals with lookups beside an older fill; %0d hits, %0d misses, %0d merges, %0d bypass by %0d cycles",
+             opt, update_at, met, delta[0], delta[1], delta[2], delta[3], cycle - start);
+    $display("METRIC b2_lookups_beside_older_fill_opt%0d %0d none", opt, met);
+    if (met == 0)
+      fail("no lookup of the barrier job was made while a fill older than the update was outstanding, the case was not reached");
+    wait_job(0, kf, 50000);
+    wait_job(1, kw, 50000);
+    rc_delta(delta);
+    $display("METRIC b2_barrier_merges_opt%0d %0d 0", opt, delta[2]);
+    if (delta[2] != 0)
+      fail($sformatf("%0d lookups of the barrier job merged into fills issued before the update", delta[2]));
+  endtask
+
   task automatic test_bwd_b2_slow_fill();
-    int kf, kb, kw;
-    longint start, delta[4], looked;
     emb_bwd_enable(1);
     set_fast();
     void'(emb_tbl_prepare(0, FMT_FP32, 64, 1024, 0, 0, 0, 0, 0));
@@ -817,39 +863,7 @@
     ring_cfg(0, 5, 1);
     ring_cfg(1, 5, 1);
     commit();
-    for (int opt = 0; opt < 2; opt++) begin
-      int lo = 200 * opt;
-      emb_mem_lat_rule(emb_row_addr(0, lo), emb_row_addr(0, lo + 32), 3000, 3500);
-      start = cycle;
-      fwd_rows(1, 0, lo, 32, 0, 1, kw);
-      repeat (400) @(posedge clk);
-      emb_mem_lat_clear();
-      rc_mark_now();
-      js_bwd(0, 8, 4, 4, opt);
-      emb_js_set("idx_lo", lo);
-      emb_js_set("idx_hi", lo + 32);
-      submit_k(0, kb);
-      fwd_rows(0, 0, lo, 32, 1, 0, kf);
-      wait_job(0, kb, 20000);
-      $display("update record seen %0d cycles after the slow job was submitted", cycle - start);
-      if (job_done(1, kw)) fail("the slow forward job finished before the update retired, the case was not reached");
-
-      do begin
-        rc_delta(delta);
-        looked = delta[0] + delta[1] + delta[2] + delta[3];
-      end while (looked < 32 && cycle - start < 3000);
-      $display("barrier job, opt %0d: %0d hits, %0d misses, %0d merges, %0d bypass, %0d cycles after the slow reads",
-               opt, delta[0], delta[1], delta[2], delta[3], cycle - start);
-      $display("METRIC b2_barrier_lookups_before_fills_opt%0d %0d none", opt, looked);
-      if (looked == 0)
-        fail("barrier job looked up no row before the slow fills could return, the case was not reached");
-      wait_job(0, kf, 50000);
-      wait_job(1, kw, 50000);
-      rc_delta(delta);
-      $display("METRIC b2_barrier_merges_opt%0d %0d 0", opt, delta[2]);
-      if (delta[2] != 0)
-        fail($sformatf("%0d lookups of the barrier job merged into fills issued before the update", delta[2]));
-    end
+    for (int opt = 0; opt < 2; opt++) b2_case(200 * opt, opt);
     wait_done(50000);
   endtask
 
@@ -868,6 +882,39 @@
       if (pending < 2) fwd_rows(1, 0, lo, 32, 0, 1, k);
       repeat (40) @(posedge clk);
     end
+  endtask
+
+  // Cache counters sampled until job k of ring r completes. A record reaches the testbench some
+  // cycles after its job retires, so only the counts read 300 cycles or more before the record was
+  // seen are taken as inside the update.
+  task automatic r1_sample(input int r, input int k, output longint early[4]);
+    longint delta[4], first_at, done_at;
+    longint seen_at[$], seen_hit[$], seen_miss[$], seen_merge[$], seen_bypass[$];
+    first_at = cycle;
+    while (!job_done(r, k) && seen_at.size() < 2000) begin
+      rc_delta(delta);
+      seen_at.push_back(cycle);
+      seen_hit.push_back(delta[0]);
+      seen_miss.push_back(delta[1]);
+      seen_merge.push_back(delta[2]);
+      seen_bypass.push_back(delta[3]);
+      repeat (50) @(posedge clk);
+    end
+    done_at = cycle;
+    early = '{0, 0, 0, 0};
+    foreach (seen_at[i])
+      if (seen_at[i] + 300 <= done_at) early = '{seen_hit[i], seen_miss[i], seen_merge[i], seen_bypass[i]};
+    $display("R1: update sampled for %0d cycles up to its record; lookups inside it: %0d hits, %0d misses, %0d merges, %0d bypass",
+             done_at - first_at, early[0], early[1], early[2], early[3]);
+  endtask
+
+  task automatic r1_judge(input int opt, input longint early[4]);
+    $display("METRIC r1_missed_lookups_inside_update_opt%0d %0d none", opt, early[1] + early[2] + early[3]);
+    if (early[1] != 0)
+      fail($sformatf("%0d forward misses allocated while a backward job on their version was in flight",
+                     early[1]));
+    if (early[1] + early[2] + early[3] == 0)
+      fail("no forward lookup missed inside the update, the case was not reached");
   endtask
 
   task automatic test_bwd_r1_slow_write();
