@@ -35,13 +35,13 @@ tag status, and connects one instance of each module below.
    * - ``emb_opt_upd``
      - update datapath, write beats and output queue
 
-``emb_opt_haz`` is the part that carries the one-update-per-row rule, and
-it can be checked on its own. A read-modify-write starts in a
-cycle with ``start_valid`` high, for ``start_entry``, and ends when that
-entry is released, which is seen one cycle later as ``wfn_clr_valid`` with
-``wfn_clr_entry``. The rest of the unit raises ``upd_done_valid`` and
-``opt_b_final`` only for an entry whose read-modify-write has started, so
-a proof of the module alone must assume that.
+``emb_opt_haz`` carries the one-update-per-row rule and can be checked on
+its own. A read-modify-write starts in a cycle with ``start_valid`` high,
+for ``start_entry``, and ends when that entry is released, which is seen
+one cycle later as ``wfn_clr_valid`` with ``wfn_clr_entry``. The rest of
+the unit raises ``upd_done_valid`` and ``opt_b_final`` only for an entry
+whose read-modify-write has started, so a proof of the module alone must
+assume that.
 
 Admission and the hazard table
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

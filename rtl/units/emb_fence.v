@@ -32,26 +32,27 @@ module emb_fence (
   input wire [ADDR_W-1:0] fnc_check_addr;
   output wire fnc_stall;
 
-  reg     [       ENTRIES-1:0] fence_valid_q;
-  reg     [ENTRIES*ADDR_W-1:0] fence_addr_q;
-  wire    [       ENTRIES-1:0] fence_match;
+  reg [ENTRIES-1:0] fence_valid_q;
+  reg [ENTRIES*ADDR_W-1:0] fence_addr_q;
+  wire [ENTRIES-1:0] fence_match;
 
   // ENTRIES
   // The address flops of an entry load only on its set, so they need no reset.
-  integer                      i;
+  // A set wins over a clear of the same entry.
+  wire [ENTRIES-1:0] fence_set = wfn_set_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << wfn_set_entry)
+      : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] fence_clear = wfn_clr_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << wfn_clr_entry)
+      : {ENTRIES{1'b0}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fence_valid_q <= {ENTRIES{1'b0}};
     end else begin
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (wfn_set_valid && (wfn_set_entry == i[ENTRY_W-1:0])) begin
-          fence_valid_q[i] <= 1'b1;
-        end else if (wfn_clr_valid && (wfn_clr_entry == i[ENTRY_W-1:0])) begin
-          fence_valid_q[i] <= 1'b0;
-        end
-      end
+      fence_valid_q <= (fence_valid_q & ~fence_clear) | fence_set;
     end
   end
+
+  integer i;
 
   always @(posedge clk) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin

@@ -423,6 +423,8 @@ module emb_idx (
   wire ix_fault_taken = ix_req && ix_fault && ix_grant;
   reg [JOBS-1:0] self_fault;
   reg [JOBS-1:0] cancel_hit;
+  reg [JOBS-1:0] cut_start;
+  reg [JOBS-1:0] cut_abort;
 
   always @(*) begin
     for (c = 0; c < JOBS; c = c + 1) begin
@@ -430,6 +432,8 @@ module emb_idx (
       self_fault[c] = (ctrl_accept && (err_ctx == c[JOB_W-1:0])) ||
           ((ex_ctx == c[JOB_W-1:0]) && ex_run && bo_fault) ||
           (ix_fault_taken && (ix_ctx == c[JOB_W-1:0]));
+      cut_start[c] = !job_cut[c] && (cancel_hit[c] || self_fault[c]);
+      cut_abort[c] = cancel_hit[c] && cq_cancel_abort[job_tag[c*TAG_W+:TAG_W]] && !self_fault[c];
     end
   end
 
@@ -531,12 +535,8 @@ module emb_idx (
       end
 
       // cuts, the first cause decides the bag flag
-      for (c = 0; c < JOBS; c = c + 1) begin
-        if (!job_cut[c] && (cancel_hit[c] || self_fault[c])) begin
-          job_cut[c] <= 1'b1;
-          job_abort[c] <= cancel_hit[c] && cq_cancel_abort[job_tag[c*TAG_W+:TAG_W]] && !self_fault[c];
-        end
-      end
+      job_cut   <= job_cut | cut_start;
+      job_abort <= (job_abort & ~cut_start) | (cut_abort & cut_start);
 
       // control read errors wait for the event port
       if (ctrl_accept) begin

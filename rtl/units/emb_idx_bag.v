@@ -608,6 +608,18 @@ module emb_idx_bag (
     end
   end
 
+  // Round-robin pointers after this cycle's lanes, the last lane of a slice winning
+  reg [NUM_PORTS*ENTRY_W-1:0] rr_next;
+
+  always @(*) begin
+    for (s = 0; s < NUM_PORTS; s = s + 1) rr_next[s*ENTRY_W+:ENTRY_W] = rr_ptr[s];
+    for (l = 0; l < LANES_I; l = l + 1) begin
+      if (s0_valid[l] && (s0_kind[l*2+:2] != S0_CLOSE)) begin
+        rr_next[s0_slice[l*PORT_W+:PORT_W]*ENTRY_W+:ENTRY_W] = s0_entry[l*ENTRY_W+:ENTRY_W] + 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ent_valid   <= {ENTRIES{1'b0}};
@@ -635,11 +647,7 @@ module emb_idx_bag (
       end
     end else begin
       if (lane_ok[0] && (NUM_PORTS > 1)) slice_ptr <= lane_slice[PORT_W-1:0] + 1'b1;
-      for (l = 0; l < LANES_I; l = l + 1) begin
-        if (s0_valid[l] && (s0_kind[l*2+:2] != S0_CLOSE)) begin
-          rr_ptr[s0_slice[l*PORT_W+:PORT_W]] <= s0_entry[l*ENTRY_W+:ENTRY_W] + 1'b1;
-        end
-      end
+      for (s = 0; s < NUM_PORTS; s = s + 1) rr_ptr[s] <= rr_next[s*ENTRY_W+:ENTRY_W];
 
       // A bag with a close token in flight is finished by that token only, so the entry is
       // never freed while one of its tokens is still on its way.

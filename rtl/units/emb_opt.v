@@ -249,19 +249,20 @@ module emb_opt (
 
   assign {recip_valid, recip_tag} = recip_line[(RECIP_LATENCY-1)*(TAG_W+1)+:TAG_W+1];
 
+  // A dispatch clears the ready bit of its tag even if a 1 / dim result for
+  // that tag arrives in the same cycle.
+  wire [NUM_TAGS-1:0] snoop_hot = snoop ? ({{(NUM_TAGS - 1) {1'b0}}, 1'b1} << bdsp_tag)
+      : {NUM_TAGS{1'b0}};
+  wire [NUM_TAGS-1:0] recip_hot = recip_valid ? ({{(NUM_TAGS - 1) {1'b0}}, 1'b1} << recip_tag)
+      : {NUM_TAGS{1'b0}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recip_line  <= {(RECIP_LATENCY * (TAG_W + 1)) {1'b0}};
       job_ready_q <= {NUM_TAGS{1'b0}};
     end else begin
-      recip_line <= {recip_line[(RECIP_LATENCY-1)*(TAG_W+1)-1:0], snoop, bdsp_tag};
-      for (i = 0; i < NUM_TAGS; i = i + 1) begin
-        if (snoop && (bdsp_tag == i[TAG_W-1:0])) begin
-          job_ready_q[i] <= 1'b0;
-        end else if (recip_valid && (recip_tag == i[TAG_W-1:0])) begin
-          job_ready_q[i] <= 1'b1;
-        end
-      end
+      recip_line  <= {recip_line[(RECIP_LATENCY-1)*(TAG_W+1)-1:0], snoop, bdsp_tag};
+      job_ready_q <= (job_ready_q | recip_hot) & ~snoop_hot;
     end
   end
 
@@ -632,32 +633,28 @@ module emb_opt (
 
   // TAG BUSY
   // Rows count from admission to release, and records until they leave.
-  reg [NUM_TAGS*COUNT_W-1:0] busy_rows_q;
-  reg [NUM_TAGS*3-1:0] busy_events_q;
   wire bop_take = bop_valid && bop_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_rows_q   <= {(NUM_TAGS * COUNT_W) {1'b0}};
-      busy_events_q <= {(NUM_TAGS * 3) {1'b0}};
-    end else begin
-      for (i = 0; i < NUM_TAGS; i = i + 1) begin
-        busy_rows_q[i*COUNT_W+:COUNT_W] <= busy_rows_q[i*COUNT_W+:COUNT_W]
-            + {{(COUNT_W - 1) {1'b0}}, admit && (hdr_tag_q == i[TAG_W-1:0])}
-            - {{(COUNT_W - 1) {1'b0}}, rel_valid_q && (rel_tag_q == i[TAG_W-1:0])};
-        busy_events_q[i*3+:3] <= busy_events_q[i*3+:3]
-            + {2'b00, rel_event && (rel_tag_q == i[TAG_W-1:0])}
-            - {2'b00, ev_valid && ev_ready && (ev_tag == i[TAG_W-1:0])};
-      end
-    end
-  end
 
   generate
     for (t = 0; t < NUM_TAGS; t = t + 1) begin : g_busy
+      reg [COUNT_W-1:0] rows_q;
+      reg [2:0] events_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rows_q   <= {COUNT_W{1'b0}};
+          events_q <= 3'd0;
+        end else begin
+          rows_q <= rows_q + {{(COUNT_W - 1) {1'b0}}, admit && (hdr_tag_q == t[TAG_W-1:0])}
+              - {{(COUNT_W - 1) {1'b0}}, rel_valid_q && (rel_tag_q == t[TAG_W-1:0])};
+          events_q <= events_q + {2'b00, rel_event && (rel_tag_q == t[TAG_W-1:0])}
+              - {2'b00, ev_valid && ev_ready && (ev_tag == t[TAG_W-1:0])};
+        end
+      end
+
       assign opt_tag_busy[t] = (bop_take && (bop_tag == t[TAG_W-1:0]))
           || (hdr_valid_q && (hdr_tag_q == t[TAG_W-1:0]))
-          || (drop_q && (drop_tag_q == t[TAG_W-1:0]))
-          || (|busy_rows_q[t*COUNT_W+:COUNT_W]) || (|busy_events_q[t*3+:3]);
+          || (drop_q && (drop_tag_q == t[TAG_W-1:0])) || (|rows_q) || (|events_q);
     end
   endgenerate
 

@@ -289,17 +289,23 @@ module emb_opt_addr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dl_valid_q <= {NUM_PORTS{1'b0}};
-      dl_count_q <= {(NUM_PORTS * BUF_ADDR_W) {1'b0}};
     end else begin
       dl_valid_q <= odl_valid;
-      for (i = 0; i < NUM_PORTS; i = i + 1) begin
-        if (dl_valid_q[i] && !dl_state_q[i]) begin
-          dl_count_q[i*BUF_ADDR_W+:BUF_ADDR_W] <= dl_first_q[i] ? {{(BUF_ADDR_W - 1) {1'b0}}, 1'b1}
-              : dl_count_q[i*BUF_ADDR_W+:BUF_ADDR_W] + 1'b1;
+    end
+  end
+
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_count
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dl_count_q[p*BUF_ADDR_W+:BUF_ADDR_W] <= {BUF_ADDR_W{1'b0}};
+        end else if (dl_valid_q[p] && !dl_state_q[p]) begin
+          dl_count_q[p*BUF_ADDR_W+:BUF_ADDR_W] <= dl_first_q[p] ? {{(BUF_ADDR_W - 1) {1'b0}}, 1'b1}
+              : dl_count_q[p*BUF_ADDR_W+:BUF_ADDR_W] + 1'b1;
         end
       end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     dl_data_q   <= odl_data;

@@ -191,7 +191,8 @@ module emb_opt_haz (
   output reg [ENTRY_W-1:0] wfn_clr_entry;
 
   genvar p;
-  integer                       i;
+  genvar i;
+  integer                       n;
   integer                       k;
 
   // HAZARD TABLE
@@ -252,9 +253,9 @@ module emb_opt_haz (
   always @(*) begin
     free_entry = {ENTRY_W{1'b0}};
     hdr_prev   = {ENTRY_W{1'b0}};
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (!ent_valid_q[i]) free_entry = i[ENTRY_W-1:0];
-      if (hdr_match[i]) hdr_prev = i[ENTRY_W-1:0];
+    for (n = ENTRIES - 1; n >= 0; n = n - 1) begin
+      if (!ent_valid_q[n]) free_entry = n[ENTRY_W-1:0];
+      if (hdr_match[n]) hdr_prev = n[ENTRY_W-1:0];
     end
   end
 
@@ -297,8 +298,8 @@ module emb_opt_haz (
 
   always @(*) begin
     launch_entry = {ENTRY_W{1'b0}};
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (ent_launch_q[i]) launch_entry = i[ENTRY_W-1:0];
+    for (n = ENTRIES - 1; n >= 0; n = n - 1) begin
+      if (ent_launch_q[n]) launch_entry = n[ENTRY_W-1:0];
     end
   end
 
@@ -429,8 +430,8 @@ module emb_opt_haz (
   always @(*) begin
     rel_any   = |ent_done_q;
     rel_entry = {ENTRY_W{1'b0}};
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (ent_done_q[i]) rel_entry = i[ENTRY_W-1:0];
+    for (n = ENTRIES - 1; n >= 0; n = n - 1) begin
+      if (ent_done_q[n]) rel_entry = n[ENTRY_W-1:0];
     end
   end
 
@@ -454,32 +455,79 @@ module emb_opt_haz (
     end
   end
 
+  // PORT EVENTS
+  // Deliveries and write responses are decoded per entry. Of two failed reads
+  // in one cycle, the higher port gives the response code.
+  reg [  ENTRIES-1:0] dl_state_hit;
+  reg [  ENTRIES-1:0] dl_row_hit;  // last row beat
+  reg [  ENTRIES-1:0] dl_cut_hit;
+  reg [  ENTRIES-1:0] dl_err_hit;
+  reg [ENTRIES*2-1:0] dl_err_resp;
+  reg [  ENTRIES-1:0] b_err_hit;
+  reg [  ENTRIES-1:0] b_final_hit;
+
+  always @(*) begin
+    dl_state_hit = {ENTRIES{1'b0}};
+    dl_row_hit   = {ENTRIES{1'b0}};
+    dl_cut_hit   = {ENTRIES{1'b0}};
+    dl_err_hit   = {ENTRIES{1'b0}};
+    dl_err_resp  = {(ENTRIES * 2) {1'b0}};
+    b_err_hit    = {ENTRIES{1'b0}};
+    b_final_hit  = {ENTRIES{1'b0}};
+    for (n = 0; n < ENTRIES; n = n + 1) begin
+      for (k = 0; k < NUM_PORTS; k = k + 1) begin
+        if (dl_valid_q[k] && (dl_entry_q[k*ENTRY_W+:ENTRY_W] == n[ENTRY_W-1:0])) begin
+          if (dl_state_q[k]) begin
+            dl_state_hit[n] = 1'b1;
+          end else if (dl_last_q[k]) begin
+            dl_row_hit[n] = 1'b1;
+          end
+          if (dl_cut_q[k]) begin
+            dl_cut_hit[n] = 1'b1;
+          end else if ((dl_resp_q[k*2+:2] != RESP_OKAY) && (dl_resp_q[k*2+:2] != RESP_EXOKAY)) begin
+            dl_err_hit[n]       = 1'b1;
+            dl_err_resp[n*2+:2] = dl_resp_q[k*2+:2];
+          end
+        end
+        if (opt_b_valid[k] && (opt_b_entry[k*ENTRY_W+:ENTRY_W] == n[ENTRY_W-1:0])) begin
+          if (opt_b_err[k]) begin
+            b_err_hit[n] = 1'b1;
+          end
+          if (opt_b_final[k]) begin
+            b_final_hit[n] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // ENTRY STATE
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ent_valid_q     <= {ENTRIES{1'b0}};
-      ent_grad_q      <= {ENTRIES{1'b0}};
-      ent_row_q       <= {ENTRIES{1'b0}};
-      ent_step_pend_q <= {ENTRIES{1'b0}};
-      ent_step_q      <= {ENTRIES{1'b0}};
-      ent_rerr_q      <= {ENTRIES{1'b0}};
-      ent_resp_q      <= {(ENTRIES * 2) {1'b0}};
-      ent_cut_q       <= {ENTRIES{1'b0}};
-      ent_inv_q       <= {ENTRIES{1'b0}};
-      ent_drained_q   <= {ENTRIES{1'b0}};
-      ent_done_q      <= {ENTRIES{1'b0}};
-      ent_log_q       <= {ENTRIES{1'b0}};
-      ent_werr_q      <= {ENTRIES{1'b0}};
-      ent_key_q       <= {(ENTRIES * KEY_W) {1'b0}};
-      ent_tag_q       <= {(ENTRIES * TAG_W) {1'b0}};
-      ent_base_q      <= {(ENTRIES * BUF_ADDR_W) {1'b0}};
-      ent_tail_q      <= {ENTRIES{1'b0}};
-      ent_chain_q     <= {ENTRIES{1'b0}};
-      ent_next_q      <= {(ENTRIES * ENTRY_W) {1'b0}};
-      ent_launch_q    <= {ENTRIES{1'b0}};
-      ent_slot_q      <= {(ENTRIES * SLOT_W) {1'b0}};
-    end else begin
-      for (i = 0; i < ENTRIES; i = i + 1) begin
+  // Later statements win, so the port events come last.
+  for (i = 0; i < ENTRIES; i = i + 1) begin : g_entry
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ent_valid_q[i]                       <= 1'b0;
+        ent_grad_q[i]                        <= 1'b0;
+        ent_row_q[i]                         <= 1'b0;
+        ent_step_pend_q[i]                   <= 1'b0;
+        ent_step_q[i]                        <= 1'b0;
+        ent_rerr_q[i]                        <= 1'b0;
+        ent_resp_q[i*2+:2]                   <= 2'b00;
+        ent_cut_q[i]                         <= 1'b0;
+        ent_inv_q[i]                         <= 1'b0;
+        ent_drained_q[i]                     <= 1'b0;
+        ent_done_q[i]                        <= 1'b0;
+        ent_log_q[i]                         <= 1'b0;
+        ent_werr_q[i]                        <= 1'b0;
+        ent_key_q[i*KEY_W+:KEY_W]            <= {KEY_W{1'b0}};
+        ent_tag_q[i*TAG_W+:TAG_W]            <= {TAG_W{1'b0}};
+        ent_base_q[i*BUF_ADDR_W+:BUF_ADDR_W] <= {BUF_ADDR_W{1'b0}};
+        ent_tail_q[i]                        <= 1'b0;
+        ent_chain_q[i]                       <= 1'b0;
+        ent_next_q[i*ENTRY_W+:ENTRY_W]       <= {ENTRY_W{1'b0}};
+        ent_launch_q[i]                      <= 1'b0;
+        ent_slot_q[i*SLOT_W+:SLOT_W]         <= {SLOT_W{1'b0}};
+      end else begin
         if (admit && (free_entry == i[ENTRY_W-1:0])) begin
           ent_valid_q[i]                       <= 1'b1;
           ent_key_q[i*KEY_W+:KEY_W]            <= hdr_key;
@@ -551,29 +599,29 @@ module emb_opt_haz (
           ent_done_q[i] <= 1'b1;
         end
 
-        for (k = 0; k < NUM_PORTS; k = k + 1) begin
-          if (dl_valid_q[k] && (dl_entry_q[k*ENTRY_W+:ENTRY_W] == i[ENTRY_W-1:0])) begin
-            if (dl_state_q[k]) begin
-              ent_step_pend_q[i] <= 1'b1;
-            end else if (dl_last_q[k]) begin
-              ent_row_q[i] <= 1'b1;
-            end
-            if (dl_cut_q[k]) begin
-              ent_cut_q[i] <= 1'b1;
-            end else if ((dl_resp_q[k*2+:2] != RESP_OKAY) && (dl_resp_q[k*2+:2] != RESP_EXOKAY)
-                         && !ent_rerr_q[i]) begin
-              ent_rerr_q[i]      <= 1'b1;
-              ent_resp_q[i*2+:2] <= dl_resp_q[k*2+:2];
-            end
-          end
-          if (opt_b_valid[k] && (opt_b_entry[k*ENTRY_W+:ENTRY_W] == i[ENTRY_W-1:0])) begin
-            if (opt_b_err[k]) begin
-              ent_werr_q[i] <= 1'b1;
-            end
-            if (opt_b_final[k]) begin
-              ent_done_q[i] <= 1'b1;
-            end
-          end
+        if (dl_state_hit[i]) begin
+          ent_step_pend_q[i] <= 1'b1;
+        end
+
+        if (dl_row_hit[i]) begin
+          ent_row_q[i] <= 1'b1;
+        end
+
+        if (dl_cut_hit[i]) begin
+          ent_cut_q[i] <= 1'b1;
+        end
+
+        if (dl_err_hit[i] && !ent_rerr_q[i]) begin
+          ent_rerr_q[i]      <= 1'b1;
+          ent_resp_q[i*2+:2] <= dl_err_resp[i*2+:2];
+        end
+
+        if (b_err_hit[i]) begin
+          ent_werr_q[i] <= 1'b1;
+        end
+
+        if (b_final_hit[i]) begin
+          ent_done_q[i] <= 1'b1;
         end
       end
     end

@@ -111,24 +111,29 @@ module emb_opt_upd (
 
   genvar p;
   genvar lane;
-  integer              i;
 
   // SLOTS
   // Rows wait in issue order for the beat path. A slot is ready one cycle
   // after its write, so that the slot RAM read sees the new fields.
-  reg     [  SLOT_W:0] slot_tail_q;
-  reg     [  SLOT_W:0] slot_head_q;
-  reg     [ SLOTS-1:0] slot_ready_q;
-  reg                  slot_written_q;
-  reg     [SLOT_W-1:0] slot_written_slot_q;
-  wire    [  SLOT_W:0] slot_count = slot_tail_q - slot_head_q;
-  wire    [SLOT_W-1:0] slot_head = slot_head_q[SLOT_W-1:0];
-  wire                 slot_issue = iss_valid;
-  wire                 slot_pop;
+  reg  [  SLOT_W:0] slot_tail_q;
+  reg  [  SLOT_W:0] slot_head_q;
+  reg  [ SLOTS-1:0] slot_ready_q;
+  reg               slot_written_q;
+  reg  [SLOT_W-1:0] slot_written_slot_q;
+  wire [  SLOT_W:0] slot_count = slot_tail_q - slot_head_q;
+  wire [SLOT_W-1:0] slot_head = slot_head_q[SLOT_W-1:0];
+  wire              slot_issue = iss_valid;
+  wire              slot_pop;
 
   // A row is picked only with room for itself and for the row being issued,
   // so an issue always finds a free slot.
   assign iss_room = (slot_count < SLOTS - 2);
+
+  // A slot written and popped in one cycle stays ready.
+  wire [SLOTS-1:0] slot_written_hot = slot_written_q
+      ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << slot_written_slot_q) : {SLOTS{1'b0}};
+  wire [SLOTS-1:0] slot_pop_hot = slot_pop ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << slot_head)
+      : {SLOTS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,13 +151,7 @@ module emb_opt_upd (
       if (slot_pop) begin
         slot_head_q <= slot_head_q + 1'b1;
       end
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        if (slot_written_q && (slot_written_slot_q == i[SLOT_W-1:0])) begin
-          slot_ready_q[i] <= 1'b1;
-        end else if (slot_pop && (slot_head == i[SLOT_W-1:0])) begin
-          slot_ready_q[i] <= 1'b0;
-        end
-      end
+      slot_ready_q <= (slot_ready_q & ~slot_pop_hot) | slot_written_hot;
     end
   end
 

@@ -443,6 +443,19 @@ module emb_rc (
   wire ret_valid;
   wire [RC_SET_W-1:0] ret_set;
   wire [RC_WAY_W-1:0] ret_way;
+  reg [RC_LINES*RC_SECTORS-1:0] ls_clear;  // swept or invalidated
+
+  always @(*) begin
+    ls_clear = {(RC_LINES * RC_SECTORS) {1'b0}};
+    for (w = 0; w < CACHE_WAYS; w = w + 1) begin
+      if (sw_kill[w]) begin
+        ls_clear[({sw_set_q, w[RC_WAY_W-1:0]})*RC_SECTORS+:RC_SECTORS] = {RC_SECTORS{1'b1}};
+      end
+      if (c_inv_ways[w]) begin
+        ls_clear[({c_set, w[RC_WAY_W-1:0]})*RC_SECTORS+:RC_SECTORS] = {RC_SECTORS{1'b1}};
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -452,14 +465,7 @@ module emb_rc (
       ls_version_q <= {(RC_LINES * VER_W) {1'b0}};
       rp_ptr_q     <= {(RC_SETS * RC_WAY_W) {1'b0}};
     end else begin
-      for (w = 0; w < CACHE_WAYS; w = w + 1) begin
-        if (sw_kill[w]) begin
-          ls_valid_q[({sw_set_q, w[RC_WAY_W-1:0]})*RC_SECTORS+:RC_SECTORS] <= {RC_SECTORS{1'b0}};
-        end
-        if (c_inv_ways[w]) begin
-          ls_valid_q[({c_set, w[RC_WAY_W-1:0]})*RC_SECTORS+:RC_SECTORS] <= {RC_SECTORS{1'b0}};
-        end
-      end
+      ls_valid_q <= ls_valid_q & ~ls_clear;
       if (ret_valid) begin
         ls_pend_q[{ret_set, ret_way}] <= 1'b0;
       end

@@ -334,47 +334,51 @@ module emb_red (
   wire red_recip_start = red_dispatch && red_hd_opening && (red_hd_pool == POOL_MEAN);
   wire [BAG_SLOTS-1:0] red_recip_done = red_recip_pipe_valid[RECIP_LATENCY-1];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      red_slot_open_q        <= {BAG_SLOTS{1'b0}};
-      red_slot_first_row_q   <= {BAG_SLOTS{1'b0}};
-      red_slot_has_data_q    <= {BAG_SLOTS{1'b0}};
-      red_slot_cut_q         <= {BAG_SLOTS{1'b0}};
-      red_slot_flags_q       <= {(BAG_SLOTS * BFLAG_W) {1'b0}};
-      red_slot_mean_q        <= {BAG_SLOTS{1'b0}};
-      red_slot_dim_q         <= {(BAG_SLOTS * DIM_W) {1'b0}};
-      red_slot_ofmt_q        <= {(BAG_SLOTS * OFMT_W) {1'b0}};
-      red_slot_out_addr_q    <= {(BAG_SLOTS * OUT_ADDR_W) {1'b0}};
-      red_slot_recip_ready_q <= {BAG_SLOTS{1'b0}};
-    end else begin
-      for (slot = 0; slot < BAG_SLOTS; slot = slot + 1) begin
-        if (red_dispatch && red_hd_slot_hot[slot]) begin
-          red_slot_open_q[slot] <= !red_hd_end;
-          red_slot_first_row_q[slot] <= red_hd_first && !red_hd_row_last;
-          if (red_hd_opening) begin
-            red_slot_has_data_q[slot] <= red_hd_writer;
-            red_slot_cut_q[slot] <= red_hd_cut;
-            red_slot_flags_q[slot*BFLAG_W+:BFLAG_W] <= red_hd_flags;
-            red_slot_recip_ready_q[slot] <= 1'b0;
-          end else begin
-            red_slot_has_data_q[slot] <= red_slot_has_data_q[slot] || red_hd_writer;
-            red_slot_cut_q[slot] <= red_slot_cut_q[slot] || red_hd_cut;
-            red_slot_flags_q[slot*BFLAG_W+:BFLAG_W] <=
-                red_slot_flags_q[slot*BFLAG_W+:BFLAG_W] | red_hd_flags;
+  genvar bag_slot;
+
+  generate
+    for (bag_slot = 0; bag_slot < BAG_SLOTS; bag_slot = bag_slot + 1) begin : g_slot
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          red_slot_open_q[bag_slot]                            <= 1'b0;
+          red_slot_first_row_q[bag_slot]                       <= 1'b0;
+          red_slot_has_data_q[bag_slot]                        <= 1'b0;
+          red_slot_cut_q[bag_slot]                             <= 1'b0;
+          red_slot_flags_q[bag_slot*BFLAG_W+:BFLAG_W]          <= {BFLAG_W{1'b0}};
+          red_slot_mean_q[bag_slot]                            <= 1'b0;
+          red_slot_dim_q[bag_slot*DIM_W+:DIM_W]                <= {DIM_W{1'b0}};
+          red_slot_ofmt_q[bag_slot*OFMT_W+:OFMT_W]             <= {OFMT_W{1'b0}};
+          red_slot_out_addr_q[bag_slot*OUT_ADDR_W+:OUT_ADDR_W] <= {OUT_ADDR_W{1'b0}};
+          red_slot_recip_ready_q[bag_slot]                     <= 1'b0;
+        end else begin
+          if (red_dispatch && red_hd_slot_hot[bag_slot]) begin
+            red_slot_open_q[bag_slot] <= !red_hd_end;
+            red_slot_first_row_q[bag_slot] <= red_hd_first && !red_hd_row_last;
+            if (red_hd_opening) begin
+              red_slot_has_data_q[bag_slot] <= red_hd_writer;
+              red_slot_cut_q[bag_slot] <= red_hd_cut;
+              red_slot_flags_q[bag_slot*BFLAG_W+:BFLAG_W] <= red_hd_flags;
+              red_slot_recip_ready_q[bag_slot] <= 1'b0;
+            end else begin
+              red_slot_has_data_q[bag_slot] <= red_slot_has_data_q[bag_slot] || red_hd_writer;
+              red_slot_cut_q[bag_slot] <= red_slot_cut_q[bag_slot] || red_hd_cut;
+              red_slot_flags_q[bag_slot*BFLAG_W+:BFLAG_W] <=
+                  red_slot_flags_q[bag_slot*BFLAG_W+:BFLAG_W] | red_hd_flags;
+            end
+            if (red_hd_end) begin
+              red_slot_mean_q[bag_slot] <= (red_hd_pool == POOL_MEAN);
+              red_slot_dim_q[bag_slot*DIM_W+:DIM_W] <= red_hd_dim;
+              red_slot_ofmt_q[bag_slot*OFMT_W+:OFMT_W] <= red_hd_ofmt;
+              red_slot_out_addr_q[bag_slot*OUT_ADDR_W+:OUT_ADDR_W] <= red_hd_out_addr;
+            end
           end
-          if (red_hd_end) begin
-            red_slot_mean_q[slot] <= (red_hd_pool == POOL_MEAN);
-            red_slot_dim_q[slot*DIM_W+:DIM_W] <= red_hd_dim;
-            red_slot_ofmt_q[slot*OFMT_W+:OFMT_W] <= red_hd_ofmt;
-            red_slot_out_addr_q[slot*OUT_ADDR_W+:OUT_ADDR_W] <= red_hd_out_addr;
+          if (red_recip_done[bag_slot]) begin
+            red_slot_recip_ready_q[bag_slot] <= 1'b1;
           end
-        end
-        if (red_recip_done[slot]) begin
-          red_slot_recip_ready_q[slot] <= 1'b1;
         end
       end
     end
-  end
+  endgenerate
 
   always @(*) begin
     for (slot = 0; slot < BAG_SLOTS; slot = slot + 1) begin

@@ -109,7 +109,7 @@ module emb_tdt (
   integer i;
 
   // BYTE MERGE AND DESCRIPTOR WORDS
-  function [31:0] merge_bytes;
+  function automatic [31:0] merge_bytes;
     input [31:0] old_value;
     input [31:0] new_value;
     input [3:0] strb;
@@ -122,7 +122,7 @@ module emb_tdt (
     end
   endfunction
 
-  function [31:0] desc_word;
+  function automatic [31:0] desc_word;
     input [DESC_W-1:0] desc;
     input [2:0] word;
     begin
@@ -148,7 +148,7 @@ module emb_tdt (
     end
   endfunction
 
-  function [DESC_W-1:0] desc_put;
+  function automatic [DESC_W-1:0] desc_put;
     input [DESC_W-1:0] desc;
     input [2:0] word;
     input [31:0] value;
@@ -171,7 +171,7 @@ module emb_tdt (
     end
   endfunction
 
-  function desc_ok;
+  function automatic desc_ok;
     input [DESC_W-1:0] desc;
     reg [DIM_W-1:0] dim;
     reg [STRIDE_W-1:0] stride;
@@ -344,6 +344,24 @@ module emb_tdt (
   assign commit_pending = tdt_pending_q;
   assign commit_tables  = tdt_pending_q ? tdt_capt_q : {NUM_TABLES{1'b0}};
 
+  // Captured fields, widened to the width of each field
+  wire [NUM_TABLES*VER_W-1:0] capt_slot_mask;
+  wire [NUM_CLASSES*CACHE_WAYS-1:0] capt_cls_mask;
+  wire [NUM_RINGS*WEIGHT_W-1:0] capt_wt_mask;
+  genvar field;
+
+  generate
+    for (field = 0; field < NUM_TABLES; field = field + 1) begin : g_capt_table
+      assign capt_slot_mask[field*VER_W+:VER_W] = {VER_W{tdt_capt_q[field]}};
+    end
+    for (field = 0; field < NUM_CLASSES; field = field + 1) begin : g_capt_class
+      assign capt_cls_mask[field*CACHE_WAYS+:CACHE_WAYS] = {CACHE_WAYS{cls_capt_q[field]}};
+    end
+    for (field = 0; field < NUM_RINGS; field = field + 1) begin : g_capt_ring
+      assign capt_wt_mask[field*WEIGHT_W+:WEIGHT_W] = {WEIGHT_W{rctl_capt_q[field]}};
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tdt_pending_q     <= 1'b0;
@@ -398,28 +416,16 @@ module emb_tdt (
 
       // apply in one cycle
       if (commit_apply) begin
-        tdt_pending_q <= 1'b0;
-        tdt_capt_q    <= {NUM_TABLES{1'b0}};
-        cls_capt_q    <= {NUM_CLASSES{1'b0}};
-        rctl_capt_q   <= {NUM_RINGS{1'b0}};
-        for (i = 0; i < NUM_TABLES; i = i + 1) begin
-          if (tdt_capt_q[i]) begin
-            tdt_cur_ptr_q[i]               <= !tdt_cur_ptr_q[i];
-            tdt_cur_slot_q[i*VER_W+:VER_W] <= tdt_next_slot_q[i*VER_W+:VER_W];
-            tdt_act_valid_q[i]             <= tdt_stage_valid_q[i];
-          end
-        end
-        for (i = 0; i < NUM_CLASSES; i = i + 1) begin
-          if (cls_capt_q[i]) begin
-            cls_active_q[i*CACHE_WAYS+:CACHE_WAYS] <= cls_shadow_q[i*CACHE_WAYS+:CACHE_WAYS];
-          end
-        end
-        for (i = 0; i < NUM_RINGS; i = i + 1) begin
-          if (rctl_capt_q[i]) begin
-            rctl_en_active_q[i]                    <= rctl_en_shadow_q[i];
-            rctl_wt_active_q[i*WEIGHT_W+:WEIGHT_W] <= rctl_wt_shadow_q[i*WEIGHT_W+:WEIGHT_W];
-          end
-        end
+        tdt_pending_q    <= 1'b0;
+        tdt_capt_q       <= {NUM_TABLES{1'b0}};
+        cls_capt_q       <= {NUM_CLASSES{1'b0}};
+        rctl_capt_q      <= {NUM_RINGS{1'b0}};
+        tdt_cur_ptr_q    <= tdt_cur_ptr_q ^ tdt_capt_q;
+        tdt_cur_slot_q   <= (tdt_cur_slot_q & ~capt_slot_mask) | (tdt_next_slot_q & capt_slot_mask);
+        tdt_act_valid_q  <= (tdt_act_valid_q & ~tdt_capt_q) | (tdt_stage_valid_q & tdt_capt_q);
+        cls_active_q     <= (cls_active_q & ~capt_cls_mask) | (cls_shadow_q & capt_cls_mask);
+        rctl_en_active_q <= (rctl_en_active_q & ~rctl_capt_q) | (rctl_en_shadow_q & rctl_capt_q);
+        rctl_wt_active_q <= (rctl_wt_active_q & ~capt_wt_mask) | (rctl_wt_shadow_q & capt_wt_mask);
       end
     end
   end
@@ -481,63 +487,79 @@ module emb_tdt (
     end
   endgenerate
 
+  // Job counts and slot life of each table version. The replaced flag is set
+  // last, so a commit wins over a retire in the same cycle.
+  genvar version;
+
+  generate
+    for (version = 0; version < VCOUNT_N; version = version + 1) begin : g_version
+      localparam TABLE = version / VERSIONS;
+      wire [COUNT_W-1:0] jobs = tdt_vcount_q[version*COUNT_W+:COUNT_W];
+      wire [COUNT_W-1:0] bwd_jobs = tdt_bcount_q[version*COUNT_W+:COUNT_W];
+      wire replaced = commit_apply && tdt_capt_q[TABLE]
+          && (tdt_cur_slot_q[TABLE*VER_W+:VER_W] == version[VER_W-1:0]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tdt_vcount_q[version*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+          tdt_bcount_q[version*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+          ver_old_q[version]                     <= 1'b0;
+          ver_dead_q[version]                    <= 1'b0;
+          ver_rounds_q[version*2+:2]             <= 2'd0;
+        end else begin
+          case ({
+            vcount_inc[version], vcount_dec[version]
+          })
+            2'b10:   tdt_vcount_q[version*COUNT_W+:COUNT_W] <= jobs + 1'b1;
+            2'b01:   tdt_vcount_q[version*COUNT_W+:COUNT_W] <= jobs - 1'b1;
+            default: ;
+          endcase
+          case ({
+            bcount_inc[version], bcount_dec[version]
+          })
+            2'b10:   tdt_bcount_q[version*COUNT_W+:COUNT_W] <= bwd_jobs + 1'b1;
+            2'b01:   tdt_bcount_q[version*COUNT_W+:COUNT_W] <= bwd_jobs - 1'b1;
+            default: ;
+          endcase
+
+          if (ver_old_q[version] && ver_idle[version]) begin
+            ver_old_q[version]         <= 1'b0;
+            ver_dead_q[version]        <= 1'b1;
+            ver_rounds_q[version*2+:2] <= 2'd0;
+          end
+          if (ver_dead_q[version] && swp_round_end) begin
+            ver_rounds_q[version*2+:2] <= ver_rounds_q[version*2+:2] + 1'b1;
+            if (ver_rounds_q[version*2+:2] == 2'd2) begin
+              ver_dead_q[version] <= 1'b0;
+            end
+          end
+          if (replaced) begin
+            ver_old_q[version] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    for (table_index = 0; table_index < NUM_TABLES; table_index = table_index + 1) begin : g_free
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tdt_has_free_q[table_index]               <= 1'b0;
+          tdt_next_slot_q[table_index*VER_W+:VER_W] <= {VER_W{1'b0}};
+        end else begin
+          tdt_has_free_q[table_index] <= |free_slots[table_index*VERSIONS+:VERSIONS];
+          tdt_next_slot_q[table_index*VER_W+:VER_W] <= free_slots[table_index*VERSIONS] ? 2'd0 :
+              free_slots[table_index*VERSIONS+1] ? 2'd1 : free_slots[table_index*VERSIONS+2] ? 2'd2 : 2'd3;
+        end
+      end
+    end
+  endgenerate
+
+  // sweep rounds
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tdt_vcount_q    <= {VCOUNT_N * COUNT_W{1'b0}};
-      tdt_bcount_q    <= {VCOUNT_N * COUNT_W{1'b0}};
-      tdt_has_free_q  <= {NUM_TABLES{1'b0}};
-      tdt_next_slot_q <= {NUM_TABLES * VER_W{1'b0}};
-      ver_old_q       <= {VCOUNT_N{1'b0}};
-      ver_dead_q      <= {VCOUNT_N{1'b0}};
-      ver_rounds_q    <= {VCOUNT_N * 2{1'b0}};
-      swp_seen_q      <= {NUM_PORTS{1'b0}};
+      swp_seen_q <= {NUM_PORTS{1'b0}};
     end else begin
-      for (i = 0; i < VCOUNT_N; i = i + 1) begin
-        case ({
-          vcount_inc[i], vcount_dec[i]
-        })
-          2'b10:   tdt_vcount_q[i*COUNT_W+:COUNT_W] <= tdt_vcount_q[i*COUNT_W+:COUNT_W] + 1'b1;
-          2'b01:   tdt_vcount_q[i*COUNT_W+:COUNT_W] <= tdt_vcount_q[i*COUNT_W+:COUNT_W] - 1'b1;
-          default: ;
-        endcase
-        case ({
-          bcount_inc[i], bcount_dec[i]
-        })
-          2'b10:   tdt_bcount_q[i*COUNT_W+:COUNT_W] <= tdt_bcount_q[i*COUNT_W+:COUNT_W] + 1'b1;
-          2'b01:   tdt_bcount_q[i*COUNT_W+:COUNT_W] <= tdt_bcount_q[i*COUNT_W+:COUNT_W] - 1'b1;
-          default: ;
-        endcase
-      end
-      for (i = 0; i < NUM_TABLES; i = i + 1) begin
-        tdt_has_free_q[i] <= |free_slots[i*VERSIONS+:VERSIONS];
-        tdt_next_slot_q[i*VER_W+:VER_W] <= free_slots[i*VERSIONS] ? 2'd0 :
-            free_slots[i*VERSIONS+1] ? 2'd1 : free_slots[i*VERSIONS+2] ? 2'd2 : 2'd3;
-      end
-
-      // sweep rounds
       swp_seen_q <= swp_round_end ? {NUM_PORTS{1'b0}} : (swp_seen_q | sweep_wrap);
-
-      // replaced, dead, free
-      for (i = 0; i < VCOUNT_N; i = i + 1) begin
-        if (ver_old_q[i] && ver_idle[i]) begin
-          ver_old_q[i]         <= 1'b0;
-          ver_dead_q[i]        <= 1'b1;
-          ver_rounds_q[i*2+:2] <= 2'd0;
-        end
-        if (ver_dead_q[i] && swp_round_end) begin
-          ver_rounds_q[i*2+:2] <= ver_rounds_q[i*2+:2] + 1'b1;
-          if (ver_rounds_q[i*2+:2] == 2'd2) begin
-            ver_dead_q[i] <= 1'b0;
-          end
-        end
-      end
-      if (commit_apply) begin
-        for (i = 0; i < NUM_TABLES; i = i + 1) begin
-          if (tdt_capt_q[i]) begin
-            ver_old_q[{i[TABLE_W-1:0], tdt_cur_slot_q[i*VER_W+:VER_W]}] <= 1'b1;
-          end
-        end
-      end
     end
   end
 

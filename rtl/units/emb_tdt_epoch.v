@@ -54,22 +54,35 @@ module emb_tdt_epoch (
   end
 
   // COUNTERS
+  genvar counter;
+
+  generate
+    for (counter = 0; counter < EPOCH_COUNTERS; counter = counter + 1) begin : g_count
+      wire [COUNT_W-1:0] jobs = epoch_count_q[counter*COUNT_W+:COUNT_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          epoch_count_q[counter*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+        end else begin
+          case ({
+            inc_valid && (epoch_slot_q == counter[SLOT_W-1:0]),
+            dec_valid && (dec_slot == counter[SLOT_W-1:0])
+          })
+            2'b10:   epoch_count_q[counter*COUNT_W+:COUNT_W] <= jobs + 1'b1;
+            2'b01:   epoch_count_q[counter*COUNT_W+:COUNT_W] <= jobs - 1'b1;
+            default: ;
+          endcase
+        end
+      end
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      epoch_q       <= {EPOCH_W{1'b0}};
-      epoch_slot_q  <= {SLOT_W{1'b0}};
-      epoch_tag_q   <= {EPOCH_COUNTERS * EPOCH_W{1'b0}};
-      epoch_count_q <= {EPOCH_COUNTERS * COUNT_W{1'b0}};
+      epoch_q      <= {EPOCH_W{1'b0}};
+      epoch_slot_q <= {SLOT_W{1'b0}};
+      epoch_tag_q  <= {EPOCH_COUNTERS * EPOCH_W{1'b0}};
     end else begin
-      for (i = 0; i < EPOCH_COUNTERS; i = i + 1) begin
-        case ({
-          inc_valid && (epoch_slot_q == i[SLOT_W-1:0]), dec_valid && (dec_slot == i[SLOT_W-1:0])
-        })
-          2'b10:   epoch_count_q[i*COUNT_W+:COUNT_W] <= epoch_count_q[i*COUNT_W+:COUNT_W] + 1'b1;
-          2'b01:   epoch_count_q[i*COUNT_W+:COUNT_W] <= epoch_count_q[i*COUNT_W+:COUNT_W] - 1'b1;
-          default: ;
-        endcase
-      end
       if (commit_apply) begin
         epoch_q <= epoch_q + 1'b1;
         epoch_slot_q <= epoch_new_slot;
@@ -97,6 +110,7 @@ module emb_tdt_epoch (
     end
   endfunction
 
+  reg [     TREE_N*NODE_W-1:0] old_leaf;
   reg [     TREE_N*NODE_W-1:0] old_leaf_q;
   reg [           EPOCH_W-1:0] old_epoch_s1;
   reg [           EPOCH_W-1:0] old_epoch_s2;
@@ -109,6 +123,18 @@ module emb_tdt_epoch (
   reg [ (TREE_N/8)*NODE_W-1:0] old_l3;
   reg [(TREE_N/16)*NODE_W-1:0] old_l4;
   reg [            NODE_W-1:0] old_l5;
+
+  always @* begin
+    for (i = 0; i < TREE_N; i = i + 1) begin
+      if (i < EPOCH_COUNTERS) begin
+        old_leaf[i*NODE_W+:NODE_W] = {
+          !epoch_zero[i], epoch_q - epoch_tag_q[i*EPOCH_W+:EPOCH_W], epoch_tag_q[i*EPOCH_W+:EPOCH_W]
+        };
+      end else begin
+        old_leaf[i*NODE_W+:NODE_W] = {NODE_W{1'b0}};
+      end
+    end
+  end
 
   always @* begin
     for (i = 0; i < TREE_N / 2; i = i + 1) begin
@@ -140,17 +166,7 @@ module emb_tdt_epoch (
       old_s3       <= {(TREE_N / 16) * NODE_W{1'b0}};
       oldest_q     <= {EPOCH_W{1'b0}};
     end else begin
-      for (i = 0; i < TREE_N; i = i + 1) begin
-        if (i < EPOCH_COUNTERS) begin
-          old_leaf_q[i*NODE_W+:NODE_W] <= {
-            !epoch_zero[i],
-            epoch_q - epoch_tag_q[i*EPOCH_W+:EPOCH_W],
-            epoch_tag_q[i*EPOCH_W+:EPOCH_W]
-          };
-        end else begin
-          old_leaf_q[i*NODE_W+:NODE_W] <= {NODE_W{1'b0}};
-        end
-      end
+      old_leaf_q   <= old_leaf;
       old_epoch_s1 <= epoch_q;
       old_s2       <= old_l2;
       old_epoch_s2 <= old_epoch_s1;
