@@ -157,7 +157,9 @@ the per-row missing beat counts, the free ID list). They are counted among
 the assertions above. For ``rob`` they are not enough yet: k-induction at
 depth 2 with all 37 assertions did not finish within 1,100 s with yices, so
 the ``ci`` row is bounded. The ``release`` set holds the same proof by
-k-induction with boolector (``rob_kind``).
+k-induction with boolector (``rob_kind``). Run with the same files by hand,
+it did not finish within 3,000 s either, so ``make formal-release`` fails
+until the ROB invariants are made cheaper to check.
 
 Each proof was also run once against a deliberate fault in a copy of its
 unit, and none of them passed. The faults and results are:
