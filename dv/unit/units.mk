@@ -24,18 +24,19 @@ RED_SOURCES = $(UNIT_LEAVES) rtl/units/emb_red*.v $(wildcard dv/sva/emb_red_sva.
 	dv/unit/red/red_tb.sv dv/unit/red/red_ref.c dv/model/emb_num.c
 
 ROB_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rd.v rtl/units/emb_rob*.v rtl/units/emb_rc*.v rtl/units/emb_fence.v \
-	$(wildcard dv/sva/emb_rd_sva.sv dv/sva/emb_rob_sva.sv) dv/unit/rob/rob_tb.sv
+	$(wildcard dv/sva/emb_rd_sva.sv dv/sva/emb_rob_sva.sv dv/sva/emb_common_sva.sv) dv/unit/rob/rob_tb.sv
 
 RC_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rc*.v $(wildcard dv/sva/emb_rc_sva.sv) dv/unit/rc/rc_tb.sv
 
 BWD_SOURCES = $(UNIT_LEAVES) rtl/units/emb_crd_arb.v rtl/units/emb_bxp*.v rtl/units/emb_bwd*.v \
-	$(wildcard dv/sva/emb_bxp_sva.sv dv/sva/emb_bwd_sva.sv) dv/unit/bwd/bwd_tb.sv \
+	$(wildcard dv/sva/emb_bxp_sva.sv dv/sva/emb_bwd_sva.sv dv/sva/emb_common_sva.sv) dv/unit/bwd/bwd_tb.sv \
 	dv/unit/bwd/bwd_ref.c dv/model/emb_num.c
 
 CRD_ARB_SOURCES = rtl/common/emb_rr_arb.v rtl/units/emb_crd_arb.v dv/unit/bwd/crd_arb_tb.sv
 
 OPT_SOURCES = $(UNIT_LEAVES) rtl/units/emb_opt*.v rtl/units/emb_out_wr.v rtl/units/emb_fence.v \
-	$(wildcard dv/sva/emb_opt_sva.sv dv/sva/emb_fence_sva.sv) dv/unit/opt/opt_tb.sv dv/model/emb_num.c
+	$(wildcard dv/sva/emb_opt_sva.sv dv/sva/emb_fence_sva.sv dv/sva/emb_opt_haz_sva.sv \
+	dv/sva/emb_common_sva.sv) dv/unit/opt/opt_tb.sv dv/model/emb_num.c
 
 RSQRT_SOURCES = $(UNIT_LEAVES) dv/unit/opt/rsqrt_tb.sv dv/model/emb_num.c
 
