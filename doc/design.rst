@@ -1566,11 +1566,12 @@ come from ``make throughput``.
   SRAM. The largest (``emb_out``'s buffer, ``emb_bwd``'s store,
   ``emb_opt_upd``'s buffers) take 36 to 128 small macros each, where banked
   ``fakeram7_256x256`` would take far fewer.
-* ``emb_bxp`` expands one backward job at a time, so the backward jobs of
-  all rings are expanded one after another, while ``emb_bwd`` and
-  ``emb_opt`` may still hold rows of the previous one. A backward job at the
-  head of its ring is not selected while ``bdsp_ready`` is low, and the
-  ring's later jobs wait behind it.
+* ``emb_bxp`` expands one backward job at a time and reads only the next
+  one ahead, so the backward jobs of all rings are expanded one after
+  another, while ``emb_bwd`` and ``emb_opt`` may still hold rows of the
+  previous one. A backward job at the head of its ring is not selected while
+  ``bdsp_ready`` is low (both job slots taken), and the ring's later jobs
+  wait behind it.
 * The row cache and R beats share the ROB write port, and R beats go first.
   Under a steady stream of R beats, hit and replay beats wait for the
   cycles that R leaves free.

@@ -15,11 +15,11 @@ forward jobs of every ring go on while a backward job runs.
    * - Module
      - Contents
    * - ``emb_bxp``
-     - job registers, offset reader, reciprocal pipeline, bag queue, index
+     - two job slots, offset reader, reciprocal pipeline, bag queue, index
        walker, bounds check, tokens, error events, ``bxp_done``
    * - ``emb_bxp_fetch``
-     - offset, index and weight bursts on control IDs 48 to 55, returns into
-       the stream buffers
+     - offset, index and weight bursts of both slots on control IDs 48 to 55,
+       returns into the stream buffers
    * - ``emb_crd_issue``
      - shared by the two fetchers: request register, lowest free ID, the
        context and next beat position of each ID, and ``emb_crd_ret``, the
@@ -39,22 +39,35 @@ forward jobs of every ring go on while a backward job runs.
 Backward expander
 ^^^^^^^^^^^^^^^^^
 
-The expander holds one job. ``bdsp_ready`` is high when it has none, so a
-second backward job waits in dispatch until ``bxp_done`` of the first. The
-offsets, indices and weights are read in bursts of up to eight beats into
-three ring buffers of 16, 32 and 16 beats. A burst never crosses a 4 KB
-boundary or the free space of its buffer, and index and weight bursts never
-go past the beat that holds the last index of the latest checked offset.
-Every beat is fetched once and read as often as needed, so a beat shared by
-two bags is not read twice. Beats of one ID return in order, and beats of
-different IDs may interleave.
+The expander holds two jobs in two slots: the current job, whose tokens it
+sends, and the next one, whose offsets, indices and weights it reads ahead.
+``bdsp_ready`` is high while a slot is free, except in the cycle of
+``bxp_done``. At ``bxp_done`` the next job becomes current and the freed slot
+takes the job after it. A third backward job waits in dispatch.
+
+The offsets, indices and weights are read in bursts of up to eight beats into
+three ring buffers of 16, 32 and 16 beats per slot. The slot is the top
+address bit of each buffer RAM, so the RAMs hold 32, 64 and 32 beats. A burst
+never crosses a 4 KB boundary or the free space of its buffer, and index and
+weight bursts never go past the beat that holds the last index of the latest
+checked offset of their job. The current job's streams are served first, and
+the next job's streams take the turns they leave, which is whenever the
+current job's buffers are full or its bursts are all issued. Every beat is
+fetched once and read as often as needed, so a beat shared by two bags is not
+read twice. Beats of one ID return in order, and beats of different IDs may
+interleave.
 
 The offset reader takes one offset every two cycles and checks it as the
 forward expander does. Each bag's length goes through ``emb_recip_u32``
 (27 cycles) into a 16-entry bag queue together with the rounded reciprocal.
 The reader stops when the bag queue and the reciprocal pipeline hold 16
 bags. A non-empty bag also leaves a bag item (gradient address, dimension)
-for ``emb_bwd``. The gradient address is a running sum of the stride.
+for ``emb_bwd``. The gradient address is a running sum of the stride, one
+per slot. When the current job's offsets are all read, or the job is cut,
+the reader moves on to the next job. Its bags then enter the queues behind
+those of the current job, each entry marked with its slot, so the next job's
+bag items reach ``emb_bwd`` and its gradients are fetched while the current
+job is still walked.
 
 The walker takes one index every two cycles, which is twice the rate that
 ``emb_bwd`` can use at dimension 128. Its token carries the tag, bag, index
@@ -65,13 +78,31 @@ gradient in order. Under the fault policy it sends none.
 
 A job is cut by ``cq_cancel`` of its tag or by its own fault (index, bad
 offset or control read error). After the cut the expander issues no more
-bursts and no more tokens. It then sends one skip token with the last-of-bag
+bursts and no more tokens for it. It then sends one skip token with the last-of-bag
 flag for every bag item that ``emb_bwd`` took and whose last token was not
 sent, waits for its bursts to return, and sends the end token with
 ``btk_cut``. An ordinary job ends with an end token without ``btk_cut``.
-``bxp_done`` follows the end token once the bursts, the reciprocal pipeline
-and the event queue are empty. ``bxp_tag_busy`` is high from the dispatch
-handshake through the cycle of ``bxp_done``.
+``bxp_done`` follows the end token once the job's bursts and its entries in
+the reciprocal pipeline are gone and the event queue is empty. Entries of a
+cut job left in the bag queue are dropped at ``bxp_done``. ``bxp_tag_busy`` is
+high for both slots' tags, from the dispatch handshake through the cycle of
+``bxp_done``.
+
+The next job's tokens wait for the current job's end token, so ``emb_bwd``
+sees the tokens of one job at a time, in dispatch order, as before. The next
+job can be cut by ``cq_cancel`` while it waits, which stops its bursts and its
+offset reader. A control read error of the next job cuts it at once, and
+its record (code 4 or 5) is held in the slot and logged when the job becomes
+current. The event queue is empty at that point, so the records of the two
+jobs are not mixed and every event carries the current job's tag. A cut next
+job is closed like any cut job once it is current: skip tokens for the bag
+items ``emb_bwd`` already took, then the end token with ``btk_cut``.
+
+``bwd_tb`` runs batches of jobs back to back with index faults, bad offsets,
+cancels at random times, and a read error on the first offset beat of the
+second job. Each batch reports how often the reader started a job ahead, a
+waiting job was cancelled and a waiting job's read failed
+(``bwd_next_job_paths``), and each of these is reached on both builds.
 
 Interface between the two units
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -216,11 +247,9 @@ build and 16/17 on the small. The accept side needs ``K`` cycles per token
 and the expander two, so at dimension 128 with 30% duplicates the store
 fills faster than it drains and the drain sets the rate.
 
-The expander holds one job, and the next job's offsets are fetched only
-after ``bxp_done``. Between two jobs the tokens stop for about two control
-read round trips (offsets, then indices and gradients). The drain of the
-last one or two segments of the previous job covers most of that gap, so
-the cost is a few percent, not a limit.
+Because the next job's offsets, indices and first gradients are read while
+the current job is walked, its first tokens follow the current job's end
+token without a control read round trip.
 
 ``make test-unit-bwd`` measures ``bop`` data beats per cycle with control
 reads returning after 150 to 400 cycles and ``bop_ready`` always high,
@@ -239,17 +268,25 @@ FP32 dimension 128, bags of 32 indices and 30% duplicates (seed 1).
      - 0.860
      - 0.919
    * - four jobs of 2,048 indices back to back, whole run
-     - 0.819
-     - 0.879
+     - 0.822
+     - 0.887
    * - same, first to last data beat
-     - 0.835
-     - 0.898
+     - 0.843
+     - 0.906
 
-From first to last data beat, the back-to-back case loses about 3% (large)
-and 2% (small) against one long job, which is the cost of holding one job at
-a time. Every figure is above the 0.6 that the backward target needs of the
-whole path, so neither the job handling, the gradient fetch nor the scatter
-limits it. The gradient fetch needs a quarter of a beat per index on the
+In the back-to-back case the testbench also counts the cycles without a
+chunk operation from each job's end token to the first operation of the
+next job (``bwd_scatter_idle_between_jobs``). Over the three job boundaries
+they come to 27 cycles on both builds, at most 9 per boundary, which is the
+close of the last segment and the half swap. When the next job was read only
+after ``bxp_done``, the same run gave 1,732 cycles (large) and 1,993 (small),
+up to 696 per boundary. From first to last data beat the back-to-back case
+is still 2% (large) and 1.4% (small) below one long job, which we have not
+broken down further.
+
+Every figure is above the 0.6 that the backward target needs of the whole
+path, so neither the job handling, the gradient fetch nor the scatter limits
+it. The gradient fetch needs a quarter of a beat per index on the
 large build and half a beat on the small one at these sizes, and it has 16
 bags of lead in its queue and buffer.
 
@@ -285,9 +322,11 @@ bursts.
 Limits
 ^^^^^^
 
-* One backward job is expanded at a time, and the next job's offsets are
-  not fetched ahead. This costs about 3% of the scatter rate between jobs
-  of 64 bags, and more for short jobs.
+* Only the next backward job is read ahead. A third job waits in dispatch,
+  so jobs much shorter than a control read round trip still leave gaps.
+* The next job's offsets are fetched at once, but its offset reader, and so
+  its index reads and bag items, advance only as the current job's bags
+  leave the 16-entry bag queue.
 * Bags of one index at dimension 128 need eight gradient beats per token,
   so such a job can take a large part of port 0's read beats while it
   runs. The arbiter bounds the wait of forward requests but not the share

@@ -28,6 +28,7 @@ module emb_bxp_sva (
     input logic        ev_ready,
     input logic [ 7:0] ev_code,
     input logic        job_live,
+    input logic [ 1:0] sl_live,
     input logic        job_ended,
     input logic [ 3:0] job_tag,
     input logic        fetch_busy,
@@ -68,8 +69,8 @@ module emb_bxp_sva (
   assert property (crd_req_valid |-> (crd_req_addr[BEAT_SHIFT-1:0] == '0));
 
   // JOBS
-  a_one_job :
-  assert property (job_live |-> !bdsp_ready);
+  a_two_jobs :
+  assert property (&sl_live |-> !bdsp_ready);
   a_done_idle :
   assert property (bxp_done_valid |-> !fetch_busy && (rc_count == 6'd0) && !btk_valid);
   a_done_tag :

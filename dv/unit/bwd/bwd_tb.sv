@@ -27,6 +27,8 @@ package bwd_tb_pkg;
     int back_to_back;  // dispatch every job as soon as the expander takes it
     int fwd_reads;  // per mille of cycles that raise a forward index read beside the job
     int req_ready_pct;  // control read acceptance per cycle
+    int b2b_cancel_pct;  // back to back: percent of jobs cancelled within cancel_at cycles
+    int b2b_ctrl_error;  // back to back: the second job's first offset beat returns SLVERR
 
     function new(string test_name);
       name = test_name;
@@ -51,6 +53,8 @@ package bwd_tb_pkg;
       back_to_back = 0;
       fwd_reads = 0;
       req_ready_pct = 85;
+      b2b_cancel_pct = 0;
+      b2b_ctrl_error = 0;
     endfunction
   endclass
 
@@ -84,6 +88,9 @@ package bwd_tb_pkg;
     int exp_events[$];  // code, bag, pos, fault per event
     bit cut;  // the job faults or is cancelled
     bit exact;  // rows must match exactly, else a prefix
+    bit ctrl_error;  // one offset beat returns SLVERR
+    int cancel_delay;  // cycles from dispatch to cq_cancel, 0 for none
+    longint dispatched_at;  // -1 until the dispatch handshake
     int got_rows;
     bit got_end;
     bit got_done;
@@ -574,6 +581,8 @@ module bwd_tb;
     int ntok;
     longint recent[$];
     j.tag = tag;
+    j.cancel_delay = 0;
+    j.dispatched_at = -1;
     j.dim = cfg.dims[$urandom_range(0, cfg.dims.size() - 1)];
     j.pool = $urandom_range(0, 2);
     j.idx64 = $urandom_range(0, 1);
@@ -667,9 +676,23 @@ module bwd_tb;
     #1;
     while (!bdsp_ready && cycle - last_progress < STALL_LIMIT) @(negedge clk);
     @(posedge clk);
+    j.dispatched_at = cycle;
     #1;
     bdsp_valid = 0;
   endtask
+
+  // BACK-TO-BACK CANCELS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        bwd_job j;
+        j = jobs_by_tag[t];
+        if (j != null && j.cancel_delay > 0 && j.dispatched_at >= 0 &&
+            cycle >= j.dispatched_at + j.cancel_delay)
+          cq_cancel[t] = 1;
+      end
+    end
+  end
 
   // OUTPUT MONITOR
   bwd_job cur_job;
@@ -772,6 +795,57 @@ module bwd_tb;
     if (u_bwd.close_pending && !u_bwd.other_half_free) prof_close_wait++;
   end
 
+  // SCATTER IDLE BETWEEN JOBS
+  // Counted from the end token of a job to the first chunk operation after a token of the next
+  // job, so the tail of the earlier job's operations is not idle.
+  int gap_armed;
+  int gap_next_seen;
+  int gap_count;
+  int gap_total;
+  int gap_max;
+  int gap_boundaries;
+  int gap_end_tag;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_armed = 0;
+      gap_next_seen = 0;
+    end else begin
+      if (gap_armed != 0 && !u_bwd.is_op) gap_count++;
+      if (gap_armed != 0 && gap_next_seen != 0 && u_bwd.is_op) begin
+        gap_total += gap_count;
+        if (gap_count > gap_max) gap_max = gap_count;
+        gap_boundaries++;
+        gap_armed = 0;
+      end
+      if (btk_valid && btk_ready) begin
+        if (btk_end) begin
+          gap_armed = 1;
+          gap_next_seen = 0;
+          gap_count = 0;
+          gap_end_tag = int'(btk_tag);
+        end else if (gap_armed != 0 && int'(btk_tag) != gap_end_tag && !btk_skip) begin
+          gap_next_seen = 1;
+        end
+      end
+    end
+  end
+
+  // NEXT-JOB PATHS REACHED
+  int next_cuts;
+  int next_read_errors;
+  int next_started;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_bxp.sl_live[!u_bxp.cur] && !u_bxp.sl_cut[!u_bxp.cur] && !u_bxp.sl_init[!u_bxp.cur] &&
+          u_bxp.cq_cancel[u_bxp.sl_tag[!u_bxp.cur]])
+        next_cuts++;
+      if (u_bxp.fe_next_hold) next_read_errors++;
+      if (u_bxp.or_start && u_bxp.or_next_slot != u_bxp.cur) next_started++;
+    end
+  end
+
   // BUSY COVERAGE OF THE HAND-OFF
   always @(posedge clk) begin
     if (rst_n) begin
@@ -847,9 +921,10 @@ module bwd_tb;
                u_bxp.wk_bag, u_bxp.wk_have, u_bxp.bq_level, u_bxp.rc_count, u_bxp.or_active,
                u_bxp.or_elem, u_bxp.fetch_busy);
       $display("  ixhave %0d ixfirst %h ixlast %h ibeat %h wbeat %h ixv %h wtv %h init %b next1 %h next2 %h wtlast %h p0 %0d lim %0d",
-               u_bxp.ix_have_q, u_bxp.ix_first_q, u_bxp.ix_last_q, u_bxp.wk_ibeat, u_bxp.wk_wbeat,
-               u_bxp.ix_valid, u_bxp.wt_valid, u_bxp.u_fetch.fch_init, u_bxp.u_fetch.fch_next[1],
-               u_bxp.u_fetch.fch_next[2], u_bxp.wt_last_q, u_bxp.or_p0, u_bxp.or_limit);
+               u_bxp.ix_have_q, u_bxp.ix_first_q[u_bxp.cur], u_bxp.ix_last_q[u_bxp.cur],
+               u_bxp.wk_ibeat, u_bxp.wk_wbeat, u_bxp.ix_valid, u_bxp.wt_valid,
+               u_bxp.u_fetch.fch_init, u_bxp.u_fetch.fch_next[1], u_bxp.u_fetch.fch_next[2],
+               u_bxp.wt_last_q[u_bxp.cur], u_bxp.sl_p0[u_bxp.cur], u_bxp.sl_limit[u_bxp.cur]);
       $fflush();
     end
     bop_ready = ($urandom_range(0, 99) < cfg.ready_pct);
@@ -912,6 +987,17 @@ module bwd_tb;
       place_job(j);
       reference(j);
       j.exact = 1;
+      j.ctrl_error = 0;
+      if (cfg.b2b_ctrl_error != 0 && n == 1 && j.nbags > 0) begin
+        err_beat_addr = j.off_addr & ~longint'(BEAT_BYTES - 1);
+        err_beat_pending = 1;
+        j.ctrl_error = 1;
+        j.exact = 0;
+      end
+      if ($urandom_range(0, 99) < cfg.b2b_cancel_pct) begin
+        j.cancel_delay = $urandom_range(1, cfg.cancel_at);
+        j.exact = 0;
+      end
       batch.push_back(j);
     end
     fork
@@ -919,13 +1005,24 @@ module bwd_tb;
     join_none
     foreach (batch[q]) begin
       wait_job(batch[q]);
-      if (batch[q].got_done && batch[q].done_bags != batch[q].exp_bags)
-        fail($sformatf("tag %0d: done bags %0d expected %0d", batch[q].tag, batch[q].done_bags,
-                       batch[q].exp_bags));
-      check_events(batch[q], batch[q].exp_events);
+      if (batch[q].exact) begin
+        if (batch[q].got_done && batch[q].done_bags != batch[q].exp_bags)
+          fail($sformatf("tag %0d: done bags %0d expected %0d", batch[q].tag, batch[q].done_bags,
+                         batch[q].exp_bags));
+        check_events(batch[q], batch[q].exp_events);
+      end
+      if (batch[q].ctrl_error) begin
+        int found = 0;
+        for (int e = 0; e + 4 < ev_seen[0].size(); e += 5)
+          if (ev_seen[0][e+4] == batch[q].tag && ev_seen[0][e] == ERR_CTRL_SLVERR &&
+              ev_seen[0][e+3] == 1)
+            found++;
+        if (found != 1) fail($sformatf("tag %0d: %0d offset read error events", batch[q].tag, found));
+      end
     end
     repeat (3) @(posedge clk);
     if (bxp_tag_busy != 0 || bwd_tag_busy != 0) fail("busy after the jobs ended");
+    cq_cancel = '0;
     foreach (batch[q]) begin
       jobs_by_tag[batch[q].tag] = null;
       all_jobs.push_back(batch[q]);
@@ -939,6 +1036,12 @@ module bwd_tb;
     errors = 0;
     data_beats = 0;
     idx_wait_max = 0;
+    gap_total = 0;
+    next_cuts = 0;
+    next_read_errors = 0;
+    next_started = 0;
+    gap_max = 0;
+    gap_boundaries = 0;
     ev_seen[0].delete();
     ev_seen[1].delete();
     mem.delete();
@@ -1012,6 +1115,12 @@ module bwd_tb;
                build_name, steady);
       if (rate < 0.6) fail($sformatf("row beats per cycle %0.3f below 0.6", rate));
     end
+    if (cfg.check_rate != 0 && cfg.back_to_back != 0)
+      $display("METRIC bwd_scatter_idle_between_jobs test=%s build=%s boundaries=%0d total=%0d max=%0d",
+               cfg.name, build_name, gap_boundaries, gap_total, gap_max);
+    if (cfg.back_to_back != 0)
+      $display("METRIC bwd_next_job_paths test=%s build=%s offsets_ahead=%0d cancels=%0d read_errors=%0d",
+               cfg.name, build_name, next_started, next_cuts, next_read_errors);
     if (cfg.fwd_reads != 0) begin
       $display("METRIC crd_idx_wait_grants test=%s build=%s max=%0d limit=2", cfg.name, build_name,
                idx_wait_max);
@@ -1118,6 +1227,36 @@ module bwd_tb;
     cfg.check_rate = 1;
     cfg.back_to_back = 1;
     cfg.fwd_reads = 60;
+    run_test();
+
+    cfg = new("bwd_b2b_fault_policy");
+    cfg.jobs = 8;
+    cfg.max_bags = 30;
+    cfg.oob_pct = 20;
+    cfg.policy = 1;
+    cfg.back_to_back = 1;
+    run_test();
+
+    cfg = new("bwd_b2b_bad_offsets");
+    cfg.jobs = 8;
+    cfg.max_bags = 30;
+    cfg.bad_offsets = 1;
+    cfg.back_to_back = 1;
+    run_test();
+
+    cfg = new("bwd_b2b_cancel");
+    cfg.jobs = 10;
+    cfg.max_bags = 30;
+    cfg.cancel_at = 600;
+    cfg.b2b_cancel_pct = 50;
+    cfg.back_to_back = 1;
+    run_test();
+
+    cfg = new("bwd_b2b_ctrl_error");
+    cfg.jobs = 4;
+    cfg.max_bags = 30;
+    cfg.back_to_back = 1;
+    cfg.b2b_ctrl_error = 1;
     run_test();
 
     $display("%0d passed, %0d failed, %0d known", tests_passed, tests_failed, tests_known);
