@@ -1085,6 +1085,29 @@ waived.
 tests are not listed, because a top-level build per mutant does not fit the
 CI budget.
 
+A unit row runs only those testbenches of its ``make test-unit-<name>``
+target whose sources contain the mutated file, because the others build and
+run exactly as without the fault. Its testbench is compiled at ``-O0``
+(``MUTANT_UNIT_OPT``), which builds in about half the time of ``-O1``.
+
+``make mutants-top`` runs the rows whose test is top-level. For each unit,
+``dv/mutants/top_tests.tsv`` names the build and the top-level tests that
+run against its mutants, in order. The first test builds the mutated copy,
+and the others run on that build one at a time until one fails. Only one
+mutant build runs at a time, and ``MUTANT_TOP_LOCK`` may name a command
+that each build waits on, such as a machine-wide build lock. The target is
+not part of ``make test`` or CI.
+
+Rows are drawn so that every unit and every leaf file with candidate lines
+has at least four. ``emb_opt_rd``, ``emb_opt_step``, ``emb_opt_upd``,
+``emb_bxp``, ``emb_bxp_fetch``, ``emb_bwd_grad``, ``emb_idx_ret``,
+``emb_idx_sbuf``, ``emb_crd_arb``, ``emb_cq``, ``emb_cq_fetch``,
+``emb_cq_job``, ``emb_out``, ``emb_out_wr`` and the RAM wrappers and tiles
+have fewer so far. ``emb_ctl.v`` and ``emb_slice.v`` contain only instances
+and have no candidate lines. ``emb_bf16_to_fp32.v``, ``emb_fp32_to_bf16.v`` and
+``emb_rst_sync.v`` have fewer than four, and all of them are drawn. The
+generated seed table ``emb_fp32_rsqrt_seed.v`` has none.
+
 .. list-table::
    :header-rows: 1
 
@@ -1101,7 +1124,7 @@ CI budget.
      - ``make test-unit-rob``
      - killed
    * - ``emb_bwd``
-     - M039, M040, M042 to M045
+     - M039, M040, M042, M044, M045
      - ``make test-unit-bwd``
      - M039 waived, the others killed
    * - ``emb_rc``
@@ -1116,6 +1139,75 @@ CI budget.
 The results of ``emb_rc`` and ``emb_opt`` come from runs on the current
 RTL. The rows of the other units were run when they joined the list and
 were not run again with these.
+
+Rows M054 to M193 bring every unit and leaf file to four rows. The table
+gives those that were run with ``dv/mutants/run.sh`` or ``make mutants-top``.
+The other new rows have not been run yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows run
+     - Test
+     - Result
+   * - ``emb_fence``
+     - M085 to M087, M089, M090
+     - ``make test-unit-rob``
+     - killed, M086 by ``fence_reset``
+   * - ``emb_rc`` (``emb_rc_data``)
+     - M103 to M105
+     - ``make test-unit-rc``
+     - killed
+   * - ``emb_rc`` (``emb_rc_intake``)
+     - M106 to M109
+     - ``make test-unit-rob``
+     - killed
+   * - ``emb_rd``
+     - M110 to M112
+     - ``make test-unit-rob``
+     - M110 survived, the others killed
+   * - ``emb_rob``
+     - M119, M120
+     - ``make test-unit-rob``
+     - M120 survived, M119 killed
+   * - ``emb_red``
+     - M113, M114, M116, M117
+     - ``make test-unit-red``
+     - killed
+   * - ``emb_fp32_add``, ``emb_fp32_max``, ``emb_fp32_mul``
+     - M140 to M146, M148 to M150
+     - ``make test-unit-red``
+     - M145 survived, M148 proved, the others killed
+   * - ``emb_csr``
+     - M067
+     - ``make mutants-top``
+     - survived
+
+The survivors are not equivalent and have no test that catches them yet:
+
+- M110 makes the read engine request a control read whenever the
+  initialization is done. Only port 0 serves control reads, and the reorder
+  buffer testbench builds another port with no control requester.
+- M120 sends ones instead of zeros as the data of an item without a read.
+  The testbench does not check the data of those items.
+- M145 misses FP32 NaN operands of the max unit unless their fraction is all
+  ones. The reducer testbench has no NaN operand in its max sweeps.
+- M067 starts the initialization sweep counter at 2,047, so the sweep takes
+  1,025 cycles. No top-level test times the end of the sweep.
+
+M086 sets every fence entry valid at reset. It survived the reorder buffer
+testbench until ``fence_reset`` was added, which sets fence entries while
+the reset is held and then sends rows at their addresses. The address flops
+have no reset and keep those addresses, so with the fault every row stalls
+and the watchdog stops the test. M086 was run against ``fence_reset`` alone.
+M148 changes ``>`` to ``>=`` in a maximum of two values, which gives the
+same result when they are equal.
+
+Rows that slang rejects (a constant index or range out of bounds, or a
+generate loop that does not end) do not build and leave the table, even when
+Verilator builds them with a warning. ``dv/mutants/run.sh`` checks every
+mutant with slang before its test.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1164,6 +1256,10 @@ survivor.
      - ``emb_idx_fetch``, small build, full size
      - ``of_hold`` follows ``of_issue`` every cycle and is read only in the
        run state, which the offset fetcher reaches only cycles after reset
+   * - M148
+     - ``>`` for ``>=`` in ``shift_max`` of ``emb_fp32_mul``
+     - ``emb_fp32_mul``, large build, full size
+     - when the two shifts are equal both choices give the same value
 
 Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
 the 64 of both builds, because the full-size miter was not run. The M047
@@ -1216,6 +1312,38 @@ load (M050, M052 and M053) took up to five times as long and are left out.
 
 At these rates the two units add about 38 minutes at two jobs to
 ``make mutants``. The other units of the list were not timed.
+
+A unit row now builds only the testbenches that contain the mutated file,
+at ``-O0``. We measured the processor time (user and system) of one row on
+the unmodified RTL both ways with ``/usr/bin/time``, on a machine loaded far
+beyond its cores, where the wall time was five to ten times the processor
+time and is not given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Whole ``make test-unit-<name>`` at ``-O1``
+     - Testbenches with the file at ``-O0``
+   * - ``unit-red``
+     - 149 s
+     - 80 s
+   * - ``unit-bwd``, a row in ``emb_bwd*``
+     - 198 s (both testbenches)
+     - 117 s (``bwd_tb``)
+   * - ``unit-rob``
+     - 440 s
+     - 171 s
+   * - ``unit-opt``, a row in ``emb_opt*``
+     - 337 s (``rsqrt_tb`` and ``opt_tb``)
+     - 183 s (``opt_tb``)
+
+``unit-rc`` already builds at ``-O0`` and has one testbench, so its rows
+are unchanged. ``make mutants`` was not timed on two cores.
+
+On the same machine a ``make mutants-top`` row of ``emb_csr`` (M067) took
+2,422 s to build the large testbench and 62 s to run its eight tests, after
+waiting for the machine-wide build lock.
 
 Latency of a cache-hit bag
 --------------------------
