@@ -1168,21 +1168,26 @@ The other new rows have not been run yet.
      - ``make test-unit-rob``
      - M110 survived, the others killed
    * - ``emb_rob``
-     - M119, M120
+     - M119 to M127
      - ``make test-unit-rob``
-     - M120 survived, M119 killed
+     - M120, M121 and M127 survived, the others killed
    * - ``emb_red``
      - M113, M114, M116, M117
      - ``make test-unit-red``
      - killed
-   * - ``emb_fp32_add``, ``emb_fp32_max``, ``emb_fp32_mul``
-     - M140 to M146, M148 to M150
+   * - ``emb_fp32_add``, ``emb_fp32_max``, ``emb_fp32_mul``,
+       ``emb_fp32_to_bf16``, ``emb_fp32_to_fp16``
+     - M140 to M146, M148 to M150, M155 to M160
      - ``make test-unit-red``
-     - M145 survived, M148 proved, the others killed
+     - M145, M155 and M157 survived, M148 proved, the others killed
    * - ``emb_csr``
      - M067
      - ``make mutants-top``
      - survived
+   * - ``emb_deq``
+     - M075
+     - ``make mutants-top``
+     - killed by ``smoke``
 
 The survivors are not equivalent and have no test that catches them yet:
 
@@ -1193,6 +1198,8 @@ The survivors are not equivalent and have no test that catches them yet:
   The testbench does not check the data of those items.
 - M145 misses FP32 NaN operands of the max unit unless their fraction is all
   ones. The reducer testbench has no NaN operand in its max sweeps.
+- M155 does the same in the BF16 output conversion, whose NaN inputs the
+  reducer testbench does not reach either.
 - M067 starts the initialization sweep counter at 2,047, so the sweep takes
   1,025 cycles. No top-level test times the end of the sweep.
 
@@ -1202,7 +1209,13 @@ the reset is held and then sends rows at their addresses. The address flops
 have no reset and keep those addresses, so with the fault every row stalls
 and the watchdog stops the test. M086 was run against ``fence_reset`` alone.
 M148 changes ``>`` to ``>=`` in a maximum of two values, which gives the
-same result when they are equal.
+same result when they are equal. M157 makes the same change in the
+subnormal shift limit of ``emb_fp32_to_fp16``, which also gives the same
+value, but the module has no clock for the miter and a proof on
+``emb_red_fin`` did not finish within 400 s. M121 (reset value of
+``s1_opt_sideband_q``) and M127 (reset value of a row's ``cut_q``) change
+only flops that are loaded before any reader uses them, as we read the RTL,
+but neither is proved.
 
 Rows that slang rejects (a constant index or range out of bounds, or a
 generate loop that does not end) do not build and leave the table, even when
