@@ -1574,3 +1574,49 @@ come from ``make throughput``.
 * The row cache and R beats share the ROB write port, and R beats go first.
   Under a steady stream of R beats, hit and replay beats wait for the
   cycles that R leaves free.
+
+Forward reads beside backward jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench monitor ``dv/tb/emb_beside_mon.sv`` is bound to ``emb_tb`` in
+every top-level build and reports, for the two windows of the
+``bwd_beside_fwd`` test (steady forward traffic, then forward traffic beside
+backward jobs), the R beats accepted per source and port, the mean ROB beats
+held by forward rows and by optimizer reads, and the reason why the forward
+expander did not issue in each cycle. The figures below are R beats per
+cycle of port 0 from ``bwd_beside_fwd_short`` in ``make test`` on the small
+build, seed 1, before any change to the control read arbiter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - forward rows
+     - forward indices
+     - backward offsets and indices
+     - gradients
+     - optimizer reads
+     - forward ROB beats
+   * - steady
+     - 0.738
+     - 0.012
+     - 0
+     - 0
+     - 0
+     - 511.2
+   * - beside
+     - 0.642
+     - 0.008
+     - 0.010
+     - 0.058
+     - 0
+     - 511.4
+
+In both windows the expander waits for slice request room in 81% and 84% of
+the cycles, with the ROB full, and it never waits for a control read or a
+grant. So the forward rows are limited by the ROB, and the loss is the
+longer time a row beat spends in it (511 beats over 0.738 and 0.642 beats
+per cycle, 692 and 796 cycles). The gradient reads of ``emb_bwd`` are the
+new traffic. They are not capped by ``BWD_READ_LIMIT`` and fill port 0's R
+channel, which the forward traffic already keeps 94% busy, so every row
+burst queues longer in the memory.
