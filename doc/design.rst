@@ -1584,39 +1584,56 @@ every top-level build and reports, for the two windows of the
 backward jobs), the R beats accepted per source and port, the mean ROB beats
 held by forward rows and by optimizer reads, and the reason why the forward
 expander did not issue in each cycle. The figures below are R beats per
-cycle of port 0 from ``bwd_beside_fwd_short`` in ``make test`` on the small
-build, seed 1, before any change to the control read arbiter.
+cycle of port 0 on the small build, seed 1, from ``bwd_beside_fwd_short`` in
+``make test`` (4,000-cycle windows) and ``tp_bwd_beside`` in
+``make throughput-bwd`` (20,000-cycle windows).
 
 .. list-table::
    :header-rows: 1
 
-   * - Window
+   * - Run, window
      - forward rows
      - forward indices
      - backward offsets and indices
      - gradients
      - optimizer reads
      - forward ROB beats
-   * - steady
+   * - short, steady
      - 0.738
      - 0.012
      - 0
      - 0
      - 0
      - 511.2
-   * - beside
+   * - short, beside
      - 0.642
      - 0.008
      - 0.010
      - 0.058
      - 0
      - 511.4
+   * - long, steady
+     - 0.714
+     - 0.011
+     - 0
+     - 0
+     - 0
+     - 511.3
+   * - long, beside
+     - 0.671
+     - 0.010
+     - 0.002
+     - 0.016
+     - 0.020
+     - 496.4 (14.9 optimizer)
 
-In both windows the expander waits for slice request room in 81% and 84% of
+In every window the expander waits for slice request room in 81% to 84% of
 the cycles, with the ROB full, and it never waits for a control read or a
 grant. So the forward rows are limited by the ROB, and the loss is the
 longer time a row beat spends in it (511 beats over 0.738 and 0.642 beats
-per cycle, 692 and 796 cycles). The gradient reads of ``emb_bwd`` are the
-new traffic. They are not capped by ``BWD_READ_LIMIT`` and fill port 0's R
-channel, which the forward traffic already keeps 94% busy, so every row
-burst queues longer in the memory.
+per cycle, 692 and 796 cycles). In the short run the gradient reads of
+``emb_bwd`` are most of the new traffic. They are not capped by
+``BWD_READ_LIMIT`` and take 7% of port 0's R beats, which the forward traffic already keeps 94% busy, so every row
+burst queues longer in the memory. In the long run the optimizer reads also
+hold 2.9% of the ROB, and a forward beat stays 740 cycles against 716, so
+the share of the ROB and the longer stay cost about the same.
