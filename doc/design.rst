@@ -1633,7 +1633,8 @@ grant. So the forward rows are limited by the ROB, and the loss is the
 longer time a row beat spends in it (511 beats over 0.738 and 0.642 beats
 per cycle, 692 and 796 cycles). In the short run the gradient reads of
 ``emb_bwd`` are most of the new traffic. They are not capped by
-``BWD_READ_LIMIT`` and take 7% of port 0's R beats, which the forward traffic already keeps 94% busy, so every row
-burst queues longer in the memory. In the long run the optimizer reads also
+``BWD_READ_LIMIT``, and they take 0.058 of the 0.8 R beats per cycle that
+port 0 can return, of which forward traffic already uses 94%. Every row
+burst then queues longer in the memory. In the long run the optimizer reads also
 hold 2.9% of the ROB, and a forward beat stays 740 cycles against 716, so
 the share of the ROB and the longer stay cost about the same.
