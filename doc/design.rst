@@ -644,6 +644,19 @@ the four requesters into ``emb_rd`` of port 0 and returns each beat to the
 owner of its ID. The requester reserves room for
 the whole burst before it asks, so returns have no ready.
 
+The arbiter grants one burst per turn, round-robin, with two rules for the
+backward requesters (``emb_bxp`` and the gradient fetch of ``emb_bwd``):
+
+* While ``emb_cq`` or ``emb_idx`` has a burst waiting, a backward burst waits
+  too, but only for up to ``CRD_YIELD_MAX`` (4) forward grants in a row.
+* The arbiter counts the backward beats in flight (granted, not yet
+  returned). While ``sreq_valid`` of slice 0 was high in the previous cycle,
+  a backward burst is granted only when that count is below
+  ``BWD_READ_LIMIT``, or zero.
+
+With no backward beat in flight a backward burst waits only for the forward
+bursts that it lets go first, so a backward job never starves.
+
 .. list-table::
    :header-rows: 1
 

@@ -309,8 +309,9 @@ Global registers
      - ``BWD_READ_LIMIT``
      - RW
      - [9:0] reorder buffer beats that backward row and state reads may hold
-       in one port while it has forward rows (Backward jobs beside forward
-       jobs). Reset value 16
+       in one port while it has forward rows, and backward control read beats
+       that may be in flight on port 0 while forward rows wait there
+       (Backward jobs beside forward jobs). Reset value 16
    * - 0x080 + 4c
      - ``CLASS_MASK[c]`` shadow
      - RW
@@ -699,6 +700,16 @@ a value of 512 or more never holds a backward read back. A write to
 ``BWD_READ_LIMIT`` acts on the next read to start. The limit changes only
 timing. Backward results, and the versions of a row that a forward job may
 see (Ordering), are the same at every value.
+
+The offset, index, weight and gradient reads of backward jobs share port 0
+with commands and the control reads of forward jobs.
+
+* While forward rows wait to enter port 0, a backward control read starts
+  only when the backward control reads in flight (started, not all beats
+  returned) hold fewer than ``BWD_READ_LIMIT`` beats, or none.
+* Command reads and forward control reads start ahead of backward control
+  reads. A backward control read that is waiting lets at most four of them
+  go first, then takes its turn.
 
 Completion records
 ------------------

@@ -537,6 +537,8 @@ module emb_top (
       .bwd_req_len      (bwd_crd_req_len),
       .bwd_req_id       (bwd_crd_req_id),
       .bwd_ret_valid    (bwd_crd_ret_valid),
+      .fwd_rows         (sreq_valid[0]),
+      .bwd_read_limit   (bwd_read_limit),
       .req_valid        (crd_req_valid),
       .req_ready        (crd_req_ready),
       .req_addr         (crd_req_addr),

@@ -289,6 +289,9 @@ localparam BXP_CTRL_ID_BASE = 48;     // control IDs 48..55, backward expander
 localparam BXP_CTRL_IDS    = 8;
 localparam BWD_CTRL_ID_BASE = 56;     // control IDs 56..63, gradient reads
 localparam BWD_CTRL_IDS    = 8;
+localparam CRD_BWD_BEATS_W = 10;      // backward control beats in flight, 16 IDs x 16 beats
+localparam CRD_YIELD_MAX   = 4;       // forward control bursts ahead of a waiting backward one
+localparam CRD_YIELD_W     = 3;
 localparam STORE_ELEMS     = 16384;   // FP32 elements per combining-store half
 localparam STORE_WORDS     = STORE_ELEMS / LANES;
 localparam STORE_ADDR_W    = (LANES == 32) ? 9 : 10;
