@@ -166,9 +166,10 @@ module emb_beside_mon;
   // REPORT
   final begin
     string line;
+    string label;
     if (active) begin
       for (int w = 0; w < 2; w++) begin
-        string label = (w == 0) ? "steady" : "beside";
+        label = (w == 0) ? "steady" : "beside";
         for (int q = 0; q < NUM_PORTS; q++) begin
           line = $sformatf("METRIC beside_rbeats_%s_p%0d", label, q);
           for (int k = 0; k < SOURCES; k++)
