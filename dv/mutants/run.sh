@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Usage: dv/mutants/run.sh [--all | --top] [--jobs N] [ID...]
-# Without arguments runs the rows of the units in dv/mutants/ci_units.list.
+# Without arguments runs the rows of the units in dv/mutants/ci_units.list, apart from those
+# held out in dv/mutants/ci_pending.list.
 # --top runs every row whose test is top-level.
 set -uo pipefail
 
@@ -10,6 +11,7 @@ table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 proofs=dv/mutants/proofs.tsv
 units_list=dv/mutants/ci_units.list
+pending_list=dv/mutants/ci_pending.list
 top_tests=dv/mutants/top_tests.tsv
 out=build/mutants
 timeout_seconds=${MUTANT_TIMEOUT:-1800}
@@ -69,7 +71,13 @@ else
     echo "mutants: 0 killed, 0 survived"
     exit 0
   fi
-  rows | awk -F'\t' -v want="$units" 'BEGIN { n = split(want, w, " "); for (k = 1; k <= n; k++) keep[w[k]] = 1 } keep[$4]' >"$selected"
+  pending=$([ -f "$pending_list" ] && sed 's/#.*//' "$pending_list" | awk 'NF { print $1 }' | tr '\n' ' ')
+  rows | awk -F'\t' -v want="$units" -v hold="$pending" '
+    BEGIN {
+      n = split(want, w, " "); for (k = 1; k <= n; k++) keep[w[k]] = 1
+      n = split(hold, h, " "); for (k = 1; k <= n; k++) held[h[k]] = 1
+    }
+    keep[$4] && !held[$1]' >"$selected"
   for unit in $units; do
     if ! awk -F'\t' -v u="$unit" '$4 == u { found = 1 } END { exit !found }' "$selected"; then
       echo "run: unit $unit is listed in $units_list but has no rows"
