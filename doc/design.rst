@@ -1639,6 +1639,13 @@ timing finished. Slack is the worst setup slack at the slow corner against
      - 130.5
      - ``u_in_fifo/fifo_rd_ptr`` to ``g_mul[0].u_mul/mul_lo_s1[33]``
      - met
+   * - ``emb_opt`` (RTL of f0ec129)
+     - hierarchical
+     - 474,667
+     - 2 x ``fakeregfile_64x64``, 128 x ``fakeregfile_128x64``, 13 x ``fakeregfile_32x46``
+     - 289.1
+     - ``hdr_row_q[14]`` to ``open_ptr_q[7]``
+     - met
 
 Rows without a commit ran on a2df840.
 
@@ -1689,7 +1696,9 @@ What did not finish or was not run:
 * ``emb_bwd``. Its hierarchical run was stopped after an hour in Yosys's
   fine optimization, before mapping, at a machine load of about 19, to
   free the machine for ``emb_red``. It has not been run flat.
-* ``emb_opt`` was not started.
+* ``emb_opt`` ran on the RTL before it was split into ``emb_opt_haz``,
+  ``emb_opt_addr`` and ``emb_opt_wb``, a split that moves logic between
+  modules without changing it.
 * The small build as a whole (``emb_top``) was not started.
 
 Largest flop structures
@@ -1773,9 +1782,10 @@ synthesis results above.
    * - ``emb_bwd``
      - not finished
      - 43,187
-     - ``cam_row`` (16,384), ``u_drain.u_chunk_fifo`` (4,096)
+     - the row CAM, ``g_cam`` 512 x 32 (16,384), ``u_drain.u_chunk_fifo``
+       (4,096)
    * - ``emb_opt``
-     - not run
+     - 474,667
      - 49,888
      - ``u_log_fields`` and ``u_steps`` (4,096 each), ``u_requests``, 4 x 960
        (3,840), ``ent_key_q`` (2,432), ``end_q``, 4 x 576 (2,304),
@@ -1784,9 +1794,12 @@ synthesis results above.
 
 In every synthesized unit the flop bits are under a fifth of the cells.
 The only flop structure over 4,096 bits is the row CAM
-of ``emb_bwd`` (``cam_row``, 512 rows of 32 bits). Every entry is compared
+of ``emb_bwd`` (``g_cam``, 512 entries of 32 bits). Every entry is compared
 with the incoming row in every cycle, which a register-file macro with one
-read port cannot do, so it stays in flops. Every array of ``emb_out``,
+read port cannot do, so it stays in flops. Each entry decodes its own write
+enable. A variable part-select write of the whole CAM, as first written,
+made synthesis build a 16,384-bit shifter, and its run stopped in technology
+mapping after an hour. Every array of ``emb_out``,
 ``emb_rc`` and ``emb_rob`` above is 4,096 bits or less per instance.
 
 Known limits

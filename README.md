@@ -78,9 +78,19 @@ header.
   errors are handled as the specification says. While a port has forward
   rows, `BWD_READ_LIMIT` caps the reorder buffer space that backward row
   reads take in it, and without forward rows they may take all of it.
+- The backward expander holds a second job and reads its offsets, indices
+  and bag items while the current one expands, so back-to-back backward
+  jobs leave the scatter idle for a few cycles between them.
+- Command and forward control reads on port 0 go ahead of backward offset,
+  index and gradient reads, and a waiting backward read lets at most four
+  of them pass. While slice 0 has forward rows waiting, backward control and
+  gradient reads start only below `BWD_READ_LIMIT` beats in flight, or when
+  none is in flight.
 - Out-of-range indices and row read errors either contribute zeros with an
   error record or fault the job, per table. Errors on control reads, command
-  fetches and writes are reported as the specification says.
+  fetches and writes are reported as the specification says. An error
+  record names its bag by the bag's number within its job, also when jobs
+  are cut or their bags interleave with another job's.
 - An on-chip error log, interrupt status with enables, and an initialization
   sweep after reset during which no port is active.
 
@@ -91,18 +101,23 @@ header.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys (read_slang) elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
 | `make test` | NumPy/ml-dtypes cross-check of the C model's numerics, unit testbenches and top-level tests on both builds |
-| `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.list` |
+| `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.list`, apart from the rows held out in `dv/mutants/ci_pending.list` |
+| `make mutants-top` | the planted faults of the units tested only at the top level, each against its unit's list of top-level tests in `dv/mutants/top_tests.tsv` (not part of CI, every row rebuilds the top-level testbench) |
+| `make formal` | SymbiYosys proofs of the FIFO, round-robin arbiter, control read issue and return modules, `emb_rd`, `emb_tdt`, the reorder buffer and the optimizer's hazard table at reduced sizes (`dv/formal/proofs.tsv`) |
+| `make formal-release` | the reorder buffer proof by k-induction (not part of CI) |
 | `make model` | the Murphi models of the version and line life cycle and of the row cache pipeline in `model/`, checked with rumur, and their planted bugs |
 | `make throughput` | the forward throughput runs against the targets (not part of CI) |
 | `make throughput-bwd` | backward throughput (SGD and Adagrad, FP32, dimension 128, 30% duplicates) against 0.6 of one port's write beats, and forward throughput beside backward jobs against 0.95 of steady state, both builds (not part of CI) |
 | `make latency` | the cache-hit bag latency on both builds, against 48 cycles on the large build (also one run of `make test`) |
 | `make test-macros` | lint, unit testbenches and short top-level tests on both builds with the RAM wrappers mapped to the ASAP7 macros (`EMB_MACROS`, simulation models in `dv/macros`), not part of CI |
+| `make test-macros-short` | one test of each of the rob, red, bwd, opt and cqjob unit testbenches and the tests of `dv/tests/macros_short.list` on both builds with the macro models (not part of CI, see Known issues) |
+| `make flops` | Yosys elaboration of each large-build unit with the macros as black boxes, and its flop bits per register or array (not part of CI) |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow and OpenSTA at 2,500 ps at the slow corner, large build unit by unit, small build whole, then `syn/report.py` (not part of CI, a run takes hours) |
 
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test mutants model
+make lint elab test mutants model formal
 ```
 
 Tests that are known to fail are listed in `dv/tests/known_issues.list`.
