@@ -244,6 +244,11 @@ run_one() {
     else
       echo "survived the test passed" >"$dir/result"
     fi
+  elif grep -Eq '^FAIL [A-Za-z0-9_]+ build=[a-z]+ seed=' "$dir/test.log"; then
+    # A unit testbench's own verdict, from its checks or its cycle watchdog, came before any
+    # wall-clock limit that stopped the rest of the run, so the fault was caught.
+    verdict=$(grep -m 1 -E '^FAIL [A-Za-z0-9_]+ build=[a-z]+ seed=' "$dir/test.log")
+    echo "killed $verdict" >"$dir/result"
   elif [ $rc -eq 124 ]; then
     echo "timeout wall-clock limit of ${timeout_seconds} s, no kill" >"$dir/result"
   elif [ $rc -gt 128 ]; then
