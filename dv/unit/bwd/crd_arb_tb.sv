@@ -51,6 +51,8 @@ module crd_arb_tb;
       .bwd_req_len  (8'd15),
       .bwd_req_id   (6'd60),
       .bwd_ret_valid(ret_routed[3]),
+      .fwd_rows     (1'b0),
+      .bwd_read_limit('0),
       .req_valid    (req_valid),
       .req_ready    (req_ready),
       .req_addr     (req_addr),
@@ -65,7 +67,14 @@ module crd_arb_tb;
   int last_served;
   bit decided_before;  // the burst at the output waited, so it was decided in an earlier cycle
   int waits[REQUESTERS];
-  int wait_max;
+  int wait_max;  // forward requesters
+  int bwd_wait_max;  // backward requesters, which yield to forward bursts
+  int yield_count;  // forward bursts served while a backward burst waited
+  bit bxp_last;  // the last backward burst was emb_bxp's
+
+  // A backward requester waits for at most CRD_YIELD_MAX forward bursts, up to two more in the
+  // round-robin, the other backward requester's turn, and the same again.
+  localparam int BWD_WAIT_LIMIT = 2 * (CRD_YIELD_MAX + 2) + 1;
 
   function automatic int owner_of(int id);
     if (id < CQ_CTRL_IDS) return 0;
@@ -83,19 +92,34 @@ module crd_arb_tb;
     if (rst_n) begin
       if (req_valid && req_ready) begin
         automatic int want = -1;
+        automatic bit fwd_req = req_pending[0] || req_pending[1];
+        automatic bit bwd_req = req_pending[2] || req_pending[3];
+        automatic bit bwd_ok = !fwd_req || (yield_count == CRD_YIELD_MAX);
+        automatic bit [REQUESTERS-1:0] eligible;
+        eligible[0] = req_pending[0];
+        eligible[1] = req_pending[1];
+        eligible[2] = req_pending[2] && bwd_ok && !(req_pending[3] && bxp_last);
+        eligible[3] = req_pending[3] && bwd_ok && !(req_pending[2] && !bxp_last);
         for (int k = 1; k <= REQUESTERS && want < 0; k++) begin
-          if (req_pending[(last_served+k)%REQUESTERS]) want = (last_served + k) % REQUESTERS;
+          if (eligible[(last_served+k)%REQUESTERS]) want = (last_served + k) % REQUESTERS;
         end
         if (!$onehot(req_granted)) fail($sformatf("grant %b is not one-hot", req_granted));
         else if (!decided_before && !req_granted[want])
           fail($sformatf("served %b, the turn after %0d is %0d", req_granted, last_served, want));
+        if (req_granted[2] || req_granted[3]) begin
+          yield_count = 0;
+          bxp_last = req_granted[2];
+        end else if (bwd_req && yield_count < CRD_YIELD_MAX) begin
+          yield_count++;
+        end
         for (int k = 0; k < REQUESTERS; k++) begin
           if (req_granted[k]) begin
             last_served = k;
             waits[k] = 0;
           end else if (req_pending[k]) begin
             waits[k]++;
-            if (waits[k] > wait_max) wait_max = waits[k];
+            if (k < 2 && waits[k] > wait_max) wait_max = waits[k];
+            if (k >= 2 && waits[k] > bwd_wait_max) bwd_wait_max = waits[k];
           end
         end
       end
@@ -129,14 +153,20 @@ module crd_arb_tb;
     last_served = REQUESTERS - 1;
     decided_before = 0;
     wait_max = 0;
+    bwd_wait_max = 0;
+    yield_count = 0;
+    bxp_last = 0;
     foreach (waits[k]) waits[k] = 0;
     rst_n = 0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1;
     repeat (CYCLES) @(posedge clk);
     $display("METRIC crd_arb_wait_grants max=%0d limit=%0d", wait_max, REQUESTERS - 1);
+    $display("METRIC crd_arb_bwd_wait_grants max=%0d limit=%0d", bwd_wait_max, BWD_WAIT_LIMIT);
     if (wait_max > REQUESTERS - 1)
-      fail($sformatf("a requester waited for %0d other bursts", wait_max));
+      fail($sformatf("a forward requester waited for %0d other bursts", wait_max));
+    if (bwd_wait_max > BWD_WAIT_LIMIT)
+      fail($sformatf("a backward requester waited for %0d other bursts", bwd_wait_max));
     if (errors == 0) begin
       $display("PASS crd_arb_rr seed=%0d cycles=%0d", seed, CYCLES);
       $display("1 passed, 0 failed, 0 known");

@@ -132,53 +132,57 @@ cycles (x 0.8 with 20% R stalls), FP16 rows, 32 rows per bag, indices
 uniform over four million rows, bursts returned out of order after 150 to
 400 cycles. Backward throughput is row write beats per cycle of one port,
 FP32 rows of dimension 128, 30% duplicate rows, with the same memory model.
-The figures below come from `make throughput` and `make throughput-bwd`
-(seed 1, and seeds 1 to 4 for the 100,000-cycle run), with the row cache
-and the backward path connected. The large build's figures of 20,000-cycle
-runs were measured on the RTL that the test command checks. The small
-build's figures and the 100,000-cycle runs were measured before the
-`emb_idx` timing fix, which adds a row stage on the large build only, and
-have not been run again since.
+Every figure below was measured on the RTL of commit 47db795, from
+`make throughput` and `make throughput-bwd` (seed 1, and seeds 1 to 4 for
+the 100,000-cycle run) and from `make test`.
 
 | run | target | large | small |
 |---|---|---|---|
 | dimension 128, 20% R stalls | 0.85 | 0.876 | 0.856 |
-| dimension 128, 20% R stalls, 100,000-cycle window (`tp_d128_long`), seeds 1 to 4 | 0.85 | 0.863 to 0.871, mean 0.869 | 0.868 to 0.881, mean 0.876 |
+| dimension 128, 20% R stalls, 100,000-cycle window (`tp_d128_long`), seeds 1 to 4 | 0.85 | 0.863 to 0.871, mean 0.868 | 0.868 to 0.881, mean 0.876 |
 | dimension 128, no R stalls | 0.85 | 0.932 | 0.935 |
 | dimension 128, weighted INT64 jobs, no R stalls | 0.85 | 0.891 | 0.907 |
 | dimension 64, 20% R stalls | reported | 0.838 | 0.862 |
 | dimension 16, 20% R stalls | reported | 0.541 | 0.577 |
 | steady state of the swap run (dimension 128, 20% R stalls) | 0.85 | 0.868 | 0.864 |
 | other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 1.006, every commit applied within 6 cycles | 1.032, every commit applied within 6 cycles |
-| backward SGD, row write beats per cycle | 0.6 | 0.851 | 0.694 |
-| backward row-wise Adagrad, row write beats per cycle | 0.6 | 0.849 | 0.636 |
-| forward throughput of another ring beside back-to-back backward jobs, share of steady state (`BWD_READ_LIMIT` at its reset value) | 0.95 | 0.947 | 0.940 |
-| backward SGD beside that forward traffic, row write beats per cycle | reported | 0.086 | 0.020 |
+| backward SGD, row write beats per cycle | 0.6 | 0.859 | 0.683 |
+| backward row-wise Adagrad, row write beats per cycle | 0.6 | 0.858 | 0.610 |
+| forward throughput of another ring beside back-to-back backward jobs (`tp_bwd_beside`), share of steady state | 0.95 | 0.992 | 0.905 |
+| the same over a 4,000-cycle window (`bwd_beside_fwd_short` in `make test`), seeds 1 to 4 | 0.95 | 0.985 (seed 1) | 0.924, 0.916, 1.031, 0.959 |
 
-The other runs measure a 20,000-cycle window on one seed. That figure
-moves with the seed by several hundredths (0.856 for seed 1 on the small
-build, against 0.868 to 0.881 over 100,000 cycles), so it cannot show a
-change of 0.01 in the design, and changes are compared on `tp_d128_long`.
-The short run of `make test` (3,000-cycle window, dimension 128, 20% R
-stalls) gives 0.879 on the large build and 0.910 on the small one. With
-dimension 128 the large build is limited by the reorder buffers, which stay
-nearly full (see `doc/design.rst`, Known limits).
+The 20,000-cycle window moves with the seed by several hundredths (0.856
+for seed 1 on the small build, against 0.868 to 0.881 over 100,000
+cycles), so it cannot show a change of 0.01 in the design, and changes are
+compared on `tp_d128_long`. The short run of `make test` (3,000-cycle
+window, dimension 128, 20% R stalls) gives 0.879 on the large build and
+0.910 on the small one. With dimension 128 the large build is limited by
+the reorder buffers, which stay nearly full (see `doc/design.rst`, Known
+limits). The forward-beside-backward runs print the R beats of each source
+per port, the reorder buffer beats of forward and optimizer rows, and the
+forward expander's stalls by reason, and `doc/design.rst` (Forward reads
+beside backward jobs) gives the breakdown.
 
 | check | result | target |
 |---|---|---|
 | cache-hit bag latency, `make latency` (also in `make test`) | 48 cycles large, 58 small | 48 (large) |
-| 48 hot rows reused over six passes, `rc_hot` in `make test` | last pass 6.56 hits and 0.25 row reads per bag (large), 6.94 and 0.00 (small), bags of 4 to 12 rows | reported |
+| 48 hot rows reused over six passes, `rc_hot` in `make test` | last pass 6.44 hits and 0.50 row reads per bag (large), 6.94 and 0.00 (small), bags of 4 to 12 rows | reported |
 | `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
 | `make model` | both Murphi models pass and all seven planted bugs are found | all |
 | `make test-unit-opt`, optimizer alone | 0.690 (SGD) and 0.649 (Adagrad) row write beats per cycle (large), 0.790 and 0.795 (small) | 0.6 |
-| backward job of 4 bags beside endless forward traffic with `BWD_READ_LIMIT` at 0, `bwd_least_share` in `make test` | finished in 20,800 cycles (large) and 58,928 (small) | within 262,144 |
-| `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.819 for four jobs back to back (large), 0.873 and 0.879 (small) | 0.6 for the whole backward path |
+| backward job of 4 bags beside endless forward traffic with `BWD_READ_LIMIT` at 0, `bwd_least_share` in `make test` | finished in 23,840 cycles (large) and 61,952 (small) | within 262,144 |
+| `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.822 for four jobs back to back (large), 0.873 and 0.887 (small) | 0.6 for the whole backward path |
+| scatter idle cycles between back-to-back backward jobs, `bwd_throughput_jobs` in `make test-unit-bwd` | 27 over three job boundaries on both builds (1,732 large and 1,993 small when the next job was read only after the current one ended) | reported |
+| `make formal` | all ten proofs pass, six of them full proofs at reduced sizes and two bounded (the reorder buffer to 6 cycles, the hazard table to 12), in 232 s in a CI run on eight cores | all |
 
 `make mutants` runs the planted faults of `emb_red`, `emb_fp32_add`,
 `emb_rd`, `emb_rob`, `emb_bwd`, `emb_rc` and `emb_opt` against their unit
-tests. Every one was killed by its test, proved equivalent (M033, M035, M038
-and M047) or waived (M039) in the runs that `doc/design.rst` (Mutants)
-names, with the proofs, the sizes they hold at, and the run time per unit.
+tests, apart from the 43 rows of those units in `dv/mutants/ci_pending.list`.
+Every row it runs was killed by its test, proved equivalent (M033, M035, M038
+and M047) or waived (M039). The table now has rows in every unit and leaf
+module with lines to mutate. `doc/design.rst` (Mutants) gives the result of
+every row that was run, the proofs and the sizes they hold at, and the run
+time per unit.
 
 Synthesis and timing come from `make synth` (ASAP7 flow synthesis, OpenSTA at
 2,500 ps at the slow corner, no wires yet). The large build is meant to be
@@ -197,18 +201,20 @@ units finished, each on the RTL named beside it:
 | `emb_rd` | a2df840 | flat | 59,284 | 4 x fakeregfile_32x46 | 932.3 | `init_done` to `rd_tag_busy[11]` | met |
 | `emb_rob` | a2df840 | flat | 99,093 | 4 x fakeregfile_128x64, 16 x fakeram7_64x256 | 978.3 | `alc_slot[0]` to a row RAM macro's `wdata_in[4]` | met |
 | `emb_bxp` | 44ca467 | flat | 46,599 | 36 x fakeregfile_32x46 | 386.0 | `or_addr[8]` to `u_fetch.fch_next[121]` | met |
-| `emb_idx` | 7cc5320 | hierarchical | 479,156 | 12 x fakeregfile_32x46 | 52.9 | `job_cut[3]` to `u_bag.ent_left[198]` | met |
+| `emb_idx` | 956f203 | hierarchical | 126,800 | 12 x fakeregfile_32x46, 16 x fakeregfile_64x64 | 52.5 | `job_cut[1]` to `u_bag.ent_left[86]` | met |
 | `emb_rc` | 81f0586 | hierarchical | 179,139 | 8 x fakeram7_256x256 | 216.9 | `c_line_q[4]` to `iss_mshr_valid` | met |
 | `emb_out` | 81f0586 | hierarchical | 190,514 | 44 x fakeregfile_128x64 | 168.5 | `rd_ptr_q[6]` to an output buffer macro's `ren_in` | met |
 | `emb_red` | 6a8b01b | hierarchical | 516,160 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
+| `emb_opt` | f0ec129 | hierarchical | 474,667 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 289.1 | `hdr_row_q[14]` to `open_ptr_q[7]` | met |
 
 Most worst paths of the flat runs start at input ports and use the 500 ps
 port budget of `syn/emb.sdc`. `emb_deq`, synthesized the same way before the
 RAM mapping was merged (it has no arrays), gave 150,744 cells and 705.1 ps.
 `emb_idx` met on its third run, after two pipeline
-fixes that raised the large build's bag latency to 48 cycles. The port slice
-whole, `emb_bwd`, `emb_opt` and the small build did not finish or were not
-started. `doc/design.rst` (Synthesis and timing)
+fixes that raised the large build's bag latency to 48 cycles, and its stream
+buffer banks now sit in register-file macros. `emb_opt` ran before the
+optimizer was split into modules, which moved logic without changing it.
+The port slice whole, `emb_bwd` and the small build did not finish. `doc/design.rst` (Synthesis and timing)
 gives the constraints and the details.
 
 ## Known issues
