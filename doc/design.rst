@@ -1921,3 +1921,78 @@ port 0 can return, of which forward traffic already uses 94%. Every row
 burst then queues longer in the memory. In the long run the optimizer reads also
 hold 2.9% of the ROB, and a forward beat stays 740 cycles against 716, so
 the share of the ROB and the longer stay cost about the same.
+
+Control reads on port 0 now go to the command fetcher and the forward
+expander first, and while slice 0 has forward rows waiting the backward
+control and gradient reads are capped by ``BWD_READ_LIMIT``. The backward
+expander also reads the next job ahead. The same runs on the RTL of commit
+47db795, seed 1, give these R beats per cycle of port 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, run, window
+     - forward rows
+     - forward indices
+     - backward offsets and indices
+     - gradients
+     - optimizer reads
+     - forward ROB beats
+     - share of steady
+   * - small, short, steady
+     - 0.738
+     - 0.012
+     - 0
+     - 0
+     - 0
+     - 511.2
+     -
+   * - small, short, beside
+     - 0.683
+     - 0.010
+     - 0.006
+     - 0.008
+     - 0
+     - 511.3
+     - 0.924
+   * - small, long, steady
+     - 0.714
+     - 0.011
+     - 0
+     - 0
+     - 0
+     - 511.3
+     -
+   * - small, long, beside
+     - 0.647
+     - 0.010
+     - 0.004
+     - 0.021
+     - 0.018
+     - 497.3 (14.0 optimizer)
+     - 0.905
+   * - large, long, steady
+     - 0.659
+     - 0.045
+     - 0
+     - 0
+     - 0
+     - 511.3
+     -
+   * - large, long, beside
+     - 0.655
+     - 0.045
+     - 0.001
+     - 0.009
+     - 0.021
+     - 495.3 (16.0 optimizer)
+     - 0.992
+
+The gradient reads of the short run fell from 0.058 to 0.008 beats per
+cycle, and the small build's short run rose from 0.870 to 0.924. Its forward
+rows still lose 0.055 beats per cycle while the backward reads take 0.014,
+so most of that loss is not their share, and we have not found where it
+goes. In the small build's long run the backward path now runs with fewer
+gaps between jobs, and the optimizer and gradient reads together take
+0.039 beats per cycle, more than before, so that run fell from 0.940 to
+0.905. The large build's long run passes on seeds 1 to 4 (0.964 to 0.992).

@@ -109,11 +109,14 @@ exist yet is marked as not yet written.
      - Separate forward and backward expanders, and the arbiter skips rings
        whose head cannot dispatch. While a port has forward rows,
        ``BWD_READ_LIMIT`` caps the reorder buffer beats that optimizer reads
-       hold in it.
+       hold in it. Command and forward control reads go ahead of backward
+       control and gradient reads on port 0, which the same limit caps
+       while slice 0 has forward rows waiting.
      - ``bwd_beside_fwd_short`` in ``make test`` and ``tp_bwd_beside`` in
-       ``make throughput-bwd``. The short run passes on the large build
-       (0.987 of steady) and fails on the small one (0.870). The long run
-       fails on both (0.947 and 0.940). Both failures are listed.
+       ``make throughput-bwd``. On the large build the long run passes on
+       seeds 1 to 4 (0.964 to 0.992 of steady) and the short run on seed 1
+       (0.985). On the small build both fail on seed 1 (0.924 and 0.905) and
+       are listed.
        ``bwd_least_share`` in ``make test`` runs a backward job beside
        endless forward traffic with the limit at 0 and checks that it
        finishes.

@@ -191,6 +191,15 @@ the status is still ``OK``. Both stay high until the tag is dispatched again.
 ``INT_STATUS`` bit 16 + r is set once after a drain or abort, in the first
 cycle the ring is stopped with no job in flight.
 
+``make test-unit-cqjob`` runs ``emb_cq_job`` alone on both builds. Its
+testbench dispatches jobs on random rings and tags, ends them through
+``idx_done`` and ``bxp_done`` with the busy inputs held for a random time,
+takes records under random ``cpl_ready``, and returns each write response 1
+to 40 cycles after its handshake, in order, with pauses that fill the done
+queue. It checks every record field and address, ``CPL_PI``, ``int_cpl``,
+the write error fields and the queue flags, and it fails when a response
+distance on the bypass or the RAM path is not reached.
+
 Error log
 ^^^^^^^^^
 

@@ -148,7 +148,7 @@ the 100,000-cycle run) and from `make test`.
 | other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 1.006, every commit applied within 6 cycles | 1.032, every commit applied within 6 cycles |
 | backward SGD, row write beats per cycle | 0.6 | 0.859 | 0.683 |
 | backward row-wise Adagrad, row write beats per cycle | 0.6 | 0.858 | 0.610 |
-| forward throughput of another ring beside back-to-back backward jobs (`tp_bwd_beside`), share of steady state | 0.95 | 0.992 | 0.905 |
+| forward throughput of another ring beside back-to-back backward jobs (`tp_bwd_beside`), share of steady state | 0.95 | 0.992, and 0.964, 0.974, 0.981 on seeds 2 to 4 | 0.905 |
 | the same over a 4,000-cycle window (`bwd_beside_fwd_short` in `make test`), seeds 1 to 4 | 0.95 | 0.985 (seed 1) | 0.924, 0.916, 1.031, 0.959 |
 
 The 20,000-cycle window moves with the seed by several hundredths (0.856
@@ -220,74 +220,118 @@ gives the constraints and the details.
 ## Known issues
 
 - Forward throughput of another ring beside back-to-back backward jobs
-  misses 0.95 of its steady state. On the small build it is 0.940
-  (`tp_bwd_beside` in `make throughput-bwd`). `BWD_READ_LIMIT` at its reset
-  value keeps one backward row read at a time in the port, and the backward
-  rows then take 0.026 of the available R beats while forward rows lose
-  0.053, so about half of the loss is not their share. The short `bwd_beside_fwd_short`
-  of `make test` gives 0.870, with no backward row read at all in its
-  4,000-cycle window, so that loss comes from the start of the backward job
-  (expansion, gradient reads or something else), not from the port's read
-  path. We have not found its cause. Single runs vary by a few percent: on
-  this build the long run gives 0.922 with the limit written to 0, which
-  behaves exactly as the reset value with 16-beat rows, and the short run
-  gives 0.956 with the limit written to 0 or 1,023. The large build gave
-  0.977 in the long run before the `emb_idx` timing fix added a row stage,
-  and 0.947 after it, so it misses too. Its short run gives 0.987 and
-  passes. This was the second attempt at the target.
-- `bwd_b2_slow_fill` does not reach its case on the large build: the
-  backward job retires only after the slow forward fills of its rows have
-  returned, so the barrier job never looks a row up while an older fill is
-  in flight. The data and merge checks pass, and the small build reaches
-  the case.
+  misses 0.95 of its steady state on the small build: 0.905 in
+  `tp_bwd_beside` (`make throughput-bwd`, seed 1) and 0.924 and 0.916 in
+  `bwd_beside_fwd_short` (`make test`, seeds 1 and 2, while seeds 3 and 4
+  give 1.031 and 0.959). The large build passes `tp_bwd_beside` on seeds
+  1 to 4 (0.992, 0.964, 0.974 and 0.981) and `bwd_beside_fwd_short` on
+  seed 1 (0.985), the only seed run there. In the small build's long run the forward rows take 0.647 R beats
+  per cycle of port 0 against 0.714 in steady state, while the optimizer,
+  gradient and backward expander reads take 0.018, 0.021 and 0.004 and the
+  optimizer rows hold 14 of the 512 reorder buffer beats. The backward
+  expander now reads the next job ahead, so the backward path runs with
+  fewer gaps and takes a larger share of the window than before (0.940 in
+  this run before the change). The short run's loss of 0.056 forward beats
+  per cycle is four times the backward reads' share, and its cause is not
+  found.
+- `bwd_b2_slow_fill` and `bwd_fwd_barrier` do not reach their B2 case on
+  either build, and both are listed as known issues. The row fence holds a
+  backward write until the forward rows that passed the fence before it are
+  delivered, so the slow forward fills have returned before the barrier job
+  looks the row up, even with latencies of 6,000 cycles. Reaching the case
+  would take a slow forward read of the row issued after the update's fence
+  point, which neither test arranges. `bwd_fwd_barrier`'s data checks and
+  its R1 case pass on both builds. The earlier pass of `bwd_b2_slow_fill` on
+  the small build read its counters after the slow reads had returned, so
+  it never reached the case either. The merge rule is checked by the row
+  cache unit testbench (`make test-unit-rc`).
+- The control read arbiter testbench ties the forward-rows input low, so
+  the cap that `BWD_READ_LIMIT` puts on backward control and gradient reads
+  is run only in the top-level tests.
 - The forward throughput runs at dimension 128 with 20% R stalls pass with
-  little margin (0.866 large, 0.856 small, `tp_d128_stall20`). The 0.888
-  that the small build once gave on that run was measured before the row
-  cache was connected, and most of the difference is the seed spread of
-  the 20,000-cycle window. Over 100,000 cycles (seeds 1 to 4) the small
-  build gave a mean of 0.884 before the row cache was connected, 0.883 with
-  it, and 0.876 now. The loss of 0.007 came in two steps, each smaller than
-  that run's spread between seeds: the command prefetch going back from
-  eight to four commands per ring, and the bag latency and control read
-  return changes that followed. The `tp_d128_long` figures were measured
-  before the backward read limit and the reducer's finish word queue in
-  flops were merged, and have not been run again since.
+  little margin (0.876 large, 0.856 small, `tp_d128_stall20`). Over 100,000
+  cycles (seeds 1 to 4) the means are 0.868 and 0.876.
+- Backward row-wise Adagrad on the small build gives 0.610 row write beats
+  per cycle against 0.6 (`tp_bwd_adagrad`), down from 0.636 before the
+  backward expander read the next job ahead and the control read arbiter
+  changed. Which of the two cost it was not measured.
 - A reducer finish one cycle earlier gave 46 cycles of latency on the large
   build, and it was taken out because it lowered the small build's short
   throughput run from 0.91 to 0.83. The short run's 3,000-cycle window is
   noisier still than the 20,000-cycle one, and the earlier finish has not
   been measured with `tp_d128_long`.
+- Mutant survivors: M110 (`emb_rd`, a control read requested whenever
+  initialization is done, which the unit testbench cannot see because its
+  port has no control reads), M120 (`emb_rob`, data of items without a
+  read), M145 (`emb_fp32_max`, NaN operands in the reducer's max sweeps)
+  and M155 (`emb_fp32_to_bf16`, NaN in BF16 output) survive their unit
+  tests, and M067 (`emb_csr`, an initialization
+  sweep one cycle longer) survives its top-level tests. M121, M127 and
+  M157 are equivalent by reading but not proved. All are among the rows
+  held out of CI in `dv/mutants/ci_pending.list` or not in a CI unit.
+- 43 rows drawn for the units in `dv/mutants/ci_units.list` are held out of
+  `make mutants` in `dv/mutants/ci_pending.list`. Most were run once and
+  killed, the survivors are above, and the CI run time of all 68 rows was
+  estimated at about 7,600 processor seconds, which does not fit the CI
+  budget on two cores.
+- The mutant table has no rows yet on the files that changed most recently:
+  the split optimizer files, `emb_bxp.v`, `emb_bxp_fetch.v`,
+  `emb_bwd_grad.v` (two more), `emb_idx_ret.v`, `emb_idx_sbuf.v`,
+  `emb_crd_arb.v`, `emb_cq.v`, `emb_cq_fetch.v`, `emb_cq_job.v`,
+  `emb_out.v`, `emb_out_wr.v` and the RAM wrappers. `emb_ctl.v` and
+  `emb_slice.v` hold only instances and have no rows. Row M011 no longer
+  matches its line. Of the top-level rows (`make mutants-top`) only M067
+  and M075 have run, and a top-level mutant build took 850 to 2,400 s on
+  the shared machine.
 - The row cache mutants M033, M035 and M038 are proved equivalent on the
   small build with 4 MSHRs and 4 merge entries instead of 64, so the proofs
   do not cover the full size. The proof of M047 compares `orq_row_first`
   only while `orq_valid` is high, and that its one reader in `emb_rd` does
   the same was read in the RTL, not proved.
-- Each mutant builds its unit testbench again, so `make mutants` took
-  1,811 s at four rows at a time in a clean-clone run of `.ci/run`, beside
-  `make test` (1,634 s) and `make model` (928 s).
-- The `emb_idx` mutants do not run in CI, because each needs a top-level
-  build. M005 is proved equivalent the same way as the others, and M008 and
-  M014 have no recorded run against their test.
-- Of the mutants of units whose own tests are the top-level tests, none
-  runs in CI, because a mutant run per top-level suite does not fit the CI
-  budget.
-- `make synth` has not finished a whole pass. The port slice whole
-  (stopped twice in Yosys's coarse optimization, after 53 and 11 minutes),
-  `emb_bwd` (stopped after an hour before mapping), `emb_opt` and the small
-  build whole (neither started) have no timing, so their paths at 2,500 ps
-  are unknown. `emb_idx` meets with 52.9 ps before wires, and its issue
-  stage is likely to need another cut at layout.
-- Only the three RAM instances that set `HOLD` keep their read word in
-  flops when mapped to macros. That the other units take the word in the
-  cycle after the read was found by reading each one, and `make
-  test-macros`, whose macro models return random data after a cycle without
-  a read, is the only run that would show a unit relying on the hold.
-- `emb_bxp` expands one backward job at a time for all rings, and the next
-  job's offsets are not fetched ahead.
-- `coverage`, `formal` and `pnr` targets do not exist yet.
+- `make formal` bounds the reorder buffer proof to 6 cycles after reset and
+  the hazard table proof to 12 (two rows, two tags, the read, step and
+  invalidation events tied low). The reorder buffer proof by k-induction
+  (`make formal-release`) did not finish in 3,000 s, so that target fails.
+  `emb_rd` is proved on a port without control reads, and `emb_tdt` with 4
+  tags and 2 tables, assuming that dispatch stamps the current version,
+  which a bound checker asserts in simulation. The hazard table proof
+  assumes one completion per started entry. A completion in an entry's
+  release cycle would mark the next update in that slot as done, and no
+  check yet asserts that completions name a live entry.
+- `make test-macros-short`, meant for CI, took 2,362 s for its unit part
+  alone on two cores of the shared machine, and its top-level part has not
+  run, so it is not in CI. Arrays of 4,096 bits or less stay in flops with
+  the macros too, so a unit that relies on their read hold would not be
+  shown by it or by `make test-macros`.
+- CI on a two-core machine has not been measured as a whole. On two cores
+  `make lint` took 63 s and `make elab` 241 s. A `.ci/run` on eight cores
+  in which the small build's top-level suite did not run used about 9,200
+  processor seconds, so the whole would take over 75 minutes on two cores.
+- `make synth` has not finished a whole pass. `emb_bwd` and the small build
+  whole ran for over 90 minutes in ABC's mapping of the flattened `emb_bwd`
+  module (after its CAM write was rewritten, which got them through
+  technology mapping) and had not finished, and the port slice whole has
+  not started. Their paths at 2,500 ps are unknown. `emb_idx` meets with
+  52.5 ps before wires, and its issue stage is likely to need another cut
+  at layout. The per-tag bag counters of `emb_out`, the backward expander's
+  second job and the control read arbiter's new rule have not been
+  synthesized.
+- `emb_bxp.v` holds about 760 lines of logic, over the team's split size,
+  and its stream buffers doubled to hold the second job.
+- `emb_bxp` reads only the next backward job ahead, and a third backward
+  job waits in dispatch.
+- The per-tag bag numbering of `emb_out` has never met two jobs whose
+  reservations interleave, because the forward expander does not
+  interleave them. `fwd_cut_write_errors` runs cut jobs of two rings with
+  failed writes in flight together and checks every bag number.
+- The stream buffer stores a flagged index as all ones, so a valid INT64
+  index of exactly 2^32 - 1 reads back flagged. It is out of range in every
+  table either way, so the result is the same.
+- `coverage` and `pnr` targets do not exist yet.
 - The Murphi models run at small sizes (one slice in the life-cycle model,
   one set of two ways in the pipeline model). `doc/design/model.rst` lists
   what each leaves out.
-- Yosys warns about loop indices and function locals assigned inside
-  clocked blocks with asynchronous reset (no state is inferred, and `make
-  elab` passes).
+- `make elab` prints five Yosys warnings ("asynchronous load value
+  missing") for loop indices written in clocked blocks with asynchronous
+  reset in `emb_cq.v`, `emb_cq_fetch.v` and `emb_cq_job.v`. No state is
+  inferred for an index, and `make elab` passes.
