@@ -171,7 +171,7 @@ beside backward jobs) gives the breakdown.
 | `make model` | both Murphi models pass and all seven planted bugs are found | all |
 | `make test-unit-opt`, optimizer alone | 0.690 (SGD) and 0.649 (Adagrad) row write beats per cycle (large), 0.790 and 0.795 (small) | 0.6 |
 | backward job of 4 bags beside endless forward traffic with `BWD_READ_LIMIT` at 0, `bwd_least_share` in `make test` | finished in 23,840 cycles (large) and 61,952 (small) | within 262,144 |
-| `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.822 for four jobs back to back (large), 0.873 and 0.887 (small) | 0.6 for the whole backward path |
+| `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.811 for four jobs back to back (large), 0.873 and 0.884 (small) | 0.6 for the whole backward path |
 | scatter idle cycles between back-to-back backward jobs, `bwd_throughput_jobs` in `make test-unit-bwd` | 27 over three job boundaries on both builds (1,732 large and 1,993 small when the next job was read only after the current one ended) | reported |
 | `make formal` | all ten proofs pass, six of them full proofs at reduced sizes and two bounded (the reorder buffer to 6 cycles, the hazard table to 12), in 232 s in a CI run on eight cores | all |
 
