@@ -304,9 +304,10 @@ gives the constraints and the details.
   the macros too, so a unit that relies on their read hold would not be
   shown by it or by `make test-macros`.
 - CI on a two-core machine has not been measured as a whole. On two cores
-  `make lint` took 63 s and `make elab` 241 s. A `.ci/run` on eight cores
-  in which the small build's top-level suite did not run used about 9,200
-  processor seconds, so the whole would take over 75 minutes on two cores.
+  `make lint` took 63 s and `make elab` 241 s. A whole `.ci/run` on eight
+  cores of the shared machine took 31 minutes and used about 10,500
+  processor seconds, so on two cores it would take at least 88 minutes,
+  close to the 90 the CI budget allows.
 - `make synth` has not finished a whole pass. `emb_bwd` and the small build
   whole ran for over 90 minutes in ABC's mapping of the flattened `emb_bwd`
   module (after its CAM write was rewritten, which got them through
