@@ -25,6 +25,8 @@ rtl/units/emb_cq.v
 rtl/units/emb_cq_fetch.v
 rtl/units/emb_cq_job.v
 rtl/units/emb_bwd.v
+rtl/units/emb_bwd_cam.v
+rtl/units/emb_bwd_cam_bank.v
 rtl/units/emb_bwd_comb.v
 rtl/units/emb_bwd_drain.v
 rtl/units/emb_bwd_grad.v

@@ -218,7 +218,6 @@ module emb_bwd (
   wire drain_busy;
 
   // TAG CAM OF THE OPEN SEGMENT
-  reg [SEGCAP_MAX-1:0] cam_valid;
   wire [SEGCAP_MAX-1:0] cam_match;
   integer i;
 
@@ -534,7 +533,6 @@ module emb_bwd (
       cl_last       <= 1'b0;
       cl_drop       <= 1'b0;
       drain_half    <= 1'b0;
-      cam_valid     <= {SEGCAP_MAX{1'b0}};
     end else begin
       if (tok_go && !tok_skip) begin
         fill_tag    <= btk_tag;
@@ -542,7 +540,6 @@ module emb_bwd (
         fill_dim    <= acc_dim;
       end
       if (tok_alloc) begin
-        cam_valid[fill_count[SEG_SLOT_W-1:0]] <= 1'b1;
         fill_count <= fill_count + 1'b1;
       end
       if (tok_overflow) begin
@@ -567,7 +564,6 @@ module emb_bwd (
         fill_half     <= !fill_half;
         fill_count    <= {SEG_ROWS_W{1'b0}};
         close_pending <= 1'b0;
-        cam_valid     <= {SEGCAP_MAX{1'b0}};
       end
       if (dr_start) begin
         cl_valid   <= 1'b0;
@@ -577,23 +573,15 @@ module emb_bwd (
   end
 
   // CAM ENTRIES
-  // Each entry decodes its own write enable, so the row word is never written through a
-  // variable part-select of the whole CAM.
-  genvar cam_entry;
-  generate
-    for (cam_entry = 0; cam_entry < SEGCAP_MAX; cam_entry = cam_entry + 1) begin : g_cam
-      localparam [SEG_SLOT_W-1:0] SLOT = cam_entry;
-      reg [31:0] entry_row;  // flops, compared every cycle
-
-      always @(posedge clk) begin
-        if (tok_alloc && (fill_count[SEG_SLOT_W-1:0] == SLOT)) begin
-          entry_row <= btk_row;
-        end
-      end
-
-      assign cam_match[cam_entry] = cam_valid[cam_entry] && (entry_row == btk_row);
-    end
-  endgenerate
+  emb_bwd_cam u_cam (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (close_go),
+      .alloc     (tok_alloc),
+      .alloc_slot(fill_count[SEG_SLOT_W-1:0]),
+      .key       (btk_row),
+      .match     (cam_match)
+  );
 
   // DRAIN
   wire ev_pending;
