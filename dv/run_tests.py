@@ -20,6 +20,8 @@ TB_FILES = [
 ]
 C_FILES = ["dv/model/emb_model.c", "dv/model/emb_num.c"]
 RUN_TIMEOUT = 1800
+OUTPUT_GROUPS = 8
+OPT_MAKEFILE = "emb_opt.mk"
 
 
 def read_list(path):
@@ -79,37 +81,69 @@ def file_list(build, flist_override=None, sva=True):
     return args
 
 
-def build(build_name, jobs, flist_override=None, sva=True):
-    obj = os.path.join(ROOT, "build", build_name, "obj")
+def build(build_name, jobs, flist_override=None, sva=True, folder=None, opt="-O1"):
+    obj = os.path.join(ROOT, "build", folder or build_name, "obj")
     os.makedirs(obj, exist_ok=True)
     cmd = [
-        "verilator", "--binary", "--timing", "--assert", "--top-module", "emb_tb",
+        "verilator", "--main", "--exe", "--timing", "--assert", "--top-module", "emb_tb",
         "--x-assign", "unique", "--x-initial", "unique",
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
         "--output-split", "10000", "--output-split-cfuncs", "1000",
+        # a fixed number of compile units, so that the build splits the same way on any core count
+        "--output-groups", str(OUTPUT_GROUPS),
         "-j", str(jobs), "-Mdir", obj, "-o", "Vemb_tb",
         "-CFLAGS", f"-I{ROOT}/dv/model",
-        # -O1 on the evaluation code builds in about 60% of the -O2 time and runs about 7% slower
-        "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
         "+incdir+dv/tb", "+incdir+dv/tests", "+incdir+dv/model",
     ]
     cmd += file_list(build_name, flist_override, sva) + TB_FILES + C_FILES
-    log = os.path.join(ROOT, "build", build_name, "build.log")
+    log = os.path.join(ROOT, "build", folder or build_name, "build.log")
     start = time.time()
     with open(log, "w") as f:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
-    print(f"build {build_name}: {'ok' if result.returncode == 0 else 'FAILED'} "
-          f"({time.time() - start:.0f} s, log {os.path.relpath(log, ROOT)})", flush=True)
-    return result.returncode == 0
+        ok = subprocess.run(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT).returncode == 0
+        verilated = time.time()
+        if ok:
+            write_opt_makefile(obj, opt)
+            make = ["make", "-C", obj, "-f", "Vemb_tb.mk", "-f", OPT_MAKEFILE, "-j", str(jobs), "Vemb_tb"]
+            f.write(" ".join(make) + "\n")
+            f.flush()
+            ok = subprocess.run(make, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT).returncode == 0
+    print(f"build {folder or build_name}: {'ok' if ok else 'FAILED'} "
+          f"(verilate {verilated - start:.0f} s, compile {time.time() - verilated:.0f} s, "
+          f"log {os.path.relpath(log, ROOT)})", flush=True)
+    return ok
 
 
-def run_one(name, build_name, seed, extra):
-    binary = os.path.join(ROOT, "build", build_name, "obj", "Vemb_tb")
+def write_opt_makefile(obj, opt):
+    # The file that holds the initial block of emb_tb (the sequences of every test, one
+    # coroutine of about 200,000 lines) is compiled without optimization, because it takes far
+    # longer to build than to run. The rest is compiled at the design's level.
+    prefix = "Vemb_tb_emb_tb__0"
+    targets = []
+    for path in sorted(glob.glob(os.path.join(obj, "Vemb_tb*.cpp"))):
+        name = os.path.basename(path)[:-4]
+        if name == prefix:
+            targets.append(name)
+        elif name.startswith("Vemb_tb_vm_classes_"):
+            with open(path) as f:
+                if f'#include "{prefix}.cpp"' in f.read():
+                    targets.append(name)
+    # It takes the precompiled header of the slow-path code, which is built at -O0 too.
+    lines = [f"OPT_FAST = {opt}", "OPT_SLOW = -O0", "OPT_GLOBAL = -O0"]
+    for target in targets:
+        lines += [f"{target}.o: Vemb_tb__pch.h.slow.gch",
+                  f"{target}.o: private OPT_FAST = $(OPT_SLOW)",
+                  f"{target}.o: private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)"]
+    with open(os.path.join(obj, OPT_MAKEFILE), "w") as f:
+        f.write("\n".join(lines) + "\n")
+
+
+def run_one(name, build_name, seed, extra, folder=None):
+    binary = os.path.join(ROOT, "build", folder or build_name, "obj", "Vemb_tb")
     args = [binary, f"+test={name}", f"+seed={seed}", "+verilator+rand+reset+2",
             f"+verilator+seed+{seed}"] + extra
     if any(a.startswith("+test=") for a in extra):
         args = [a for a in args if a != f"+test={name}"]
-    logdir = os.path.join(ROOT, "build", build_name, "logs")
+    logdir = os.path.join(ROOT, "build", folder or build_name, "logs")
     os.makedirs(logdir, exist_ok=True)
     log = os.path.join(logdir, f"{name}_{seed}.log")
     start = time.time()
@@ -148,7 +182,9 @@ def main():
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--no-sva", action="store_true", help="leave out the bound unit checkers")
     parser.add_argument("--flist", default=None, help="file list instead of rtl/emb_<build>.f, {build} expands")
-    parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--dir", default="{build}", help="build folder under build/, {build} expands")
+    parser.add_argument("--opt", default="-O1", help="C++ optimization of the design's evaluation code")
+    parser.add_argument("-j", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
 
     runs = read_list(os.path.join(ROOT, args.list))
@@ -164,11 +200,15 @@ def main():
     if args.seed is not None:
         runs = [r for r in runs if r[2] == args.seed]
 
+    def folder(build_name):
+        return args.dir.replace("{build}", build_name)
+
     failed_builds = set()
     if not args.no_build:
         with concurrent.futures.ThreadPoolExecutor(len(builds)) as pool:
             per_build = max(1, args.j // len(builds))
-            results = dict(zip(builds, pool.map(lambda b: build(b, per_build, args.flist, not args.no_sva), builds)))
+            results = dict(zip(builds, pool.map(
+                lambda b: build(b, per_build, args.flist, not args.no_sva, folder(b), args.opt), builds)))
         failed_builds = {b for b, ok in results.items() if not ok}
 
     passed = failed = 0
@@ -179,7 +219,7 @@ def main():
             outcomes.append((name, build_name, seed, False, "build failed", [], 0.0, ""))
     todo = [r for r in runs if r[1] not in failed_builds]
     with concurrent.futures.ThreadPoolExecutor(max(1, args.j)) as pool:
-        futures = [pool.submit(run_one, *r) for r in todo]
+        futures = [pool.submit(run_one, *r, folder(r[1])) for r in todo]
         for future in concurrent.futures.as_completed(futures):
             outcome = future.result()
             outcomes.append(outcome)

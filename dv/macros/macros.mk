@@ -48,8 +48,6 @@ test-macros-unit-%: UNIT_DIR := $(MACRO_UNIT_DIR)
 test-macros-unit-rob:
 	$(call unit_test,rob,rob_tb,$(ROB_SOURCES))
 
-# Built without C++ optimization, as test-unit-rc is.
-test-macros-unit-rc: UNIT_OPT = -O0
 test-macros-unit-rc:
 	$(call unit_test,rc,rc_tb,$(RC_SOURCES))
 
@@ -65,10 +63,10 @@ test-macros-unit-opt:
 test-macros-unit-cqjob:
 	$(call unit_test,cqjob,cqjob_tb,$(CQJOB_SOURCES))
 
-# Rebuilds build/<build>/obj, the same folder as test-top-large and test-top-small.
+# Builds in build/<build>-macros, beside the folders of test-top-large and test-top-small.
 test-macros-top:
 	$(PYTHON) dv/run_tests.py --build both --list dv/tests/macros.list \
-	  --flist 'dv/macros/emb_{build}.f' $(DV_ARGS)
+	  --flist 'dv/macros/emb_{build}.f' --dir '{build}-macros' $(DV_ARGS)
 
 test-macros: test-unit-ram lint-macros $(addprefix test-macros-unit-,$(MACRO_UNITS)) test-macros-top
 
@@ -88,10 +86,11 @@ test-macros-unit-bwd: UNIT_PLUSARGS = $(if $(MACRO_SHORT),+test=bwd_segments)
 test-macros-unit-opt: UNIT_PLUSARGS = $(if $(MACRO_SHORT),+test=adagrad)
 test-macros-unit-cqjob: UNIT_PLUSARGS = $(if $(MACRO_SHORT),+test=cqjob_held)
 
-# Rebuilds build/<build>/obj, as test-macros-top does.
+# Uses the folders of test-macros-top. Its few short tests run for less time than the
+# design's code takes to optimize, so that code is compiled at -O0.
 test-macros-short-top:
 	$(PYTHON) dv/run_tests.py --build both --list dv/tests/macros_short.list \
-	  --flist 'dv/macros/emb_{build}.f' $(DV_ARGS)
+	  --flist 'dv/macros/emb_{build}.f' --dir '{build}-macros' --opt -O0 $(DV_ARGS)
 
 # FLOP STRUCTURES
 # Each unit of the large build alone, as make synth takes it, with the macros as black boxes.
