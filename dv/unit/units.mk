@@ -6,13 +6,18 @@ UNITS_GOAL := $(.DEFAULT_GOAL)
 UNIT_DIR    := build/unit
 UNIT_BUILDS := large small
 UNIT_SEED   ?= 1
-UNIT_JOBS   ?= 4
+UNIT_JOBS   ?= $(shell nproc)
 UNIT_TIMEOUT ?= 600
 
-UNIT_OPT ?= -O1
+# Every unit testbench builds for longer than it runs, so testbench and design are
+# compiled without optimization.
+UNIT_OPT ?= -O0
 UNIT_PLUSARGS ?=
 
-UNIT_VERILATE = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# A mutant run puts its object reuse script in front of Verilator here.
+UNIT_VERILATOR ?= verilator
+
+UNIT_VERILATE = $(UNIT_VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-TIMESCALEMOD --x-assign unique --x-initial unique -j $(UNIT_JOBS) \
 	-CFLAGS $(UNIT_OPT) -CFLAGS -I$(CURDIR)/dv/model \
 	-MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)" +incdir+rtl/include
@@ -74,9 +79,6 @@ test-unit-red:
 test-unit-rob:
 	$(call unit_test,rob,rob_tb,$(ROB_SOURCES))
 
-# The row cache testbench compiles to one very large C++ function, which takes
-# over ten minutes at -O1, so it is built without optimization.
-test-unit-rc: UNIT_OPT = -O0
 test-unit-rc:
 	$(call unit_test,rc,rc_tb,$(RC_SOURCES))
 test-unit-bwd:
