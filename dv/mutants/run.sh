@@ -106,9 +106,27 @@ unit_benches() {
     sed -n 's/.*\$(call unit_test,\([a-z0-9_]*\),\([A-Za-z0-9_]*\),\$(\([A-Z0-9_]*\))).*/\1 \2 \3/p'
 }
 
+# OBJECT REUSE
+# Each testbench is built once without a fault under build/mutants/reference, and a row's
+# build takes from there the objects of every generated file that the fault left unchanged.
+# The reference's own run is cut off at once (UNIT_TIMEOUT=1), because only its objects serve.
+reference=$root/$out/reference
+reuse="$root/dv/mutants/reuse.sh $reference verilator"
+
+make_reference() {
+  local bench=$1 tb=$2 variable=$3 build=$4
+  (
+    flock 9
+    [ -x "$reference/build/unit/$bench-$build/V$tb" ] && exit 0
+    make --no-print-directory -C "$reference" -f dv/mutants/bench.mk mutant-bench \
+      MUTANT_BENCH="$bench" MUTANT_TOP="$tb" MUTANT_SOURCES="$variable" UNIT_BUILDS="$build" \
+      UNIT_OPT="$unit_opt" UNIT_TIMEOUT=1 UNIT_VERILATOR="$reuse" >/dev/null 2>&1
+  ) 9>"$reference/$bench-$tb-$build.lock"
+}
+
 run_unit() {
   local dir=$1 file=$2 name=$3 build=$4
-  local start=$SECONDS bench tb variable sources source used=0 left rc
+  local start=$SECONDS bench tb variable sources source used=0 left rc begin
 
   while read -r bench tb variable; do
     sources=$(cd "$dir" && make -s --no-print-directory -f dv/mutants/bench.mk mutant-sources \
@@ -118,11 +136,15 @@ run_unit() {
     done
     [ "$source" = "$file" ] || continue
     used=$((used + 1))
+    # the wall-clock limit leaves out the reference build and the wait for it
+    begin=$SECONDS
+    make_reference "$bench" "$tb" "$variable" "$build"
+    start=$((start + SECONDS - begin))
     left=$((timeout_seconds - (SECONDS - start)))
     [ $left -gt 0 ] || return 124
     timeout "$left" make --no-print-directory -C "$dir" -f dv/mutants/bench.mk mutant-bench \
       MUTANT_BENCH="$bench" MUTANT_TOP="$tb" MUTANT_SOURCES="$variable" UNIT_BUILDS="$build" \
-      UNIT_OPT="$unit_opt" >>"$dir/test.log" 2>&1
+      UNIT_OPT="$unit_opt" UNIT_VERILATOR="$reuse" >>"$dir/test.log" 2>&1
     rc=$?
     [ $rc -eq 0 ] || return $rc
   done < <(unit_benches "$name")
@@ -165,12 +187,9 @@ run_top() {
   return 0
 }
 
-# ONE MUTANT
-# Writes build/mutants/<id>/result as a status word and a detail.
-run_one() {
-  local id=$1 file=$2 line=$3 unit=$4 old=$5 new=$6 test=$7
-  local dir=$out/$id entry module build rc text verdict
-
+# A copy of rtl/ beside links to everything else but build/
+make_tree() {
+  local dir=$1 entry
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
@@ -180,6 +199,15 @@ run_one() {
       *) ln -s "$root/$entry" "$dir/$entry" ;;
     esac
   done
+}
+
+# ONE MUTANT
+# Writes build/mutants/<id>/result as a status word and a detail.
+run_one() {
+  local id=$1 file=$2 line=$3 unit=$4 old=$5 new=$6 test=$7
+  local dir=$out/$id module build rc text verdict
+
+  make_tree "$dir"
 
   # apply the fault, checking that the line is still the drawn one
   # Edits above a drawn line move it, so a line that moved is found again by
@@ -278,6 +306,7 @@ tidy_one() {
 }
 
 # RUN
+make_tree "$out/reference"
 running=0
 while IFS=$'\t' read -r id file line unit class old new test; do
   (

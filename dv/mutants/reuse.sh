@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# Usage: reuse.sh REFERENCE_ROOT verilator --binary ARGS...
+# Verilates as the arguments say, then compiles only the generated files that differ from
+# those of the same build under REFERENCE_ROOT and takes the other objects from there.
+set -uo pipefail
+
+reference=$1
+shift
+tool=$1
+shift
+
+args=()
+dir=""
+top=""
+jobs=1
+makeflags=""
+while [ $# -gt 0 ]; do
+  case $1 in
+    --binary) args+=(--main --exe --timing) ;;
+    -Mdir)
+      dir=$2
+      args+=("$1" "$2")
+      shift
+      ;;
+    --top-module)
+      top=$2
+      args+=("$1" "$2")
+      shift
+      ;;
+    -j)
+      jobs=$2
+      args+=("$1" "$2")
+      shift
+      ;;
+    -MAKEFLAGS)
+      makeflags=$2
+      shift
+      ;;
+    *) args+=("$1") ;;
+  esac
+  shift
+done
+
+if [ -z "$dir" ] || [ -z "$top" ]; then
+  echo "reuse: -Mdir and --top-module are needed" >&2
+  exit 2
+fi
+
+# one object per generated file, so that a fault recompiles as little as it can
+"$tool" "${args[@]}" --output-groups 0 || exit $?
+
+# REUSE
+# Make compares times, so a generated file equal to the reference's gets a time before the
+# reference objects, and those get a time before every file that differs.
+# The makefiles differ only in the folder that -CFLAGS names.
+ref=$reference/$dir
+if [ -x "$ref/V$top" ] && [ "$ref" != "$PWD/$dir" ] &&
+  sed "s#$reference#$PWD#g" "$ref/V$top.mk" | cmp -s - "$dir/V$top.mk"; then
+  now=$(date +%s)
+  touch -d "@$((now - 20))" "$dir/V$top.mk"
+  for file in "$dir"/*; do
+    name=${file##*/}
+    if [ -f "$ref/$name" ] && cmp -s "$file" "$ref/$name"; then
+      touch -d "@$((now - 20))" "$file"
+    fi
+  done
+  for file in "$ref"/*.o "$ref"/*.d "$ref"/*.gch; do
+    [ -f "$file" ] || continue
+    cp "$file" "$dir/"
+    touch -d "@$((now - 10))" "$dir/${file##*/}"
+  done
+fi
+
+# shellcheck disable=SC2086
+make -C "$dir" -f "V$top.mk" -j "$jobs" $makeflags "V$top"
