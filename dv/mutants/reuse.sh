@@ -46,8 +46,7 @@ if [ -z "$dir" ] || [ -z "$top" ]; then
   exit 2
 fi
 
-# one object per generated file, so that a fault recompiles as little as it can
-"$tool" "${args[@]}" --output-groups 0 || exit $?
+"$tool" "${args[@]}" || exit $?
 
 # REUSE
 # Make compares times, so a generated file equal to the reference's gets a time before the

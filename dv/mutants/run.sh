@@ -110,7 +110,9 @@ unit_benches() {
 # Each testbench is built once without a fault under build/mutants/reference, and a row's
 # build takes from there the objects of every generated file that the fault left unchanged.
 # The reference's own run is cut off at once (UNIT_TIMEOUT=1), because only its objects serve.
-reference=$root/$out/reference
+# MUTANT_REFERENCE may name a tree whose build/unit holds finished builds at the same
+# options, such as the checkout after make test, and nothing may rebuild them meanwhile.
+reference=${MUTANT_REFERENCE:-$root/$out/reference}
 reuse="$root/dv/mutants/reuse.sh $reference verilator"
 
 make_reference() {
@@ -121,7 +123,7 @@ make_reference() {
     make --no-print-directory -C "$reference" -f dv/mutants/bench.mk mutant-bench \
       MUTANT_BENCH="$bench" MUTANT_TOP="$tb" MUTANT_SOURCES="$variable" UNIT_BUILDS="$build" \
       UNIT_OPT="$unit_opt" UNIT_TIMEOUT=1 UNIT_VERILATOR="$reuse" >/dev/null 2>&1
-  ) 9>"$reference/$bench-$tb-$build.lock"
+  ) 9>"$root/$out/$bench-$tb-$build.lock"
 }
 
 run_unit() {
@@ -306,7 +308,7 @@ tidy_one() {
 }
 
 # RUN
-make_tree "$out/reference"
+[ -n "${MUTANT_REFERENCE:-}" ] || make_tree "$out/reference"
 running=0
 while IFS=$'\t' read -r id file line unit class old new test; do
   (

@@ -17,8 +17,9 @@ UNIT_PLUSARGS ?=
 # A mutant run puts its object reuse script in front of Verilator here.
 UNIT_VERILATOR ?= verilator
 
+# One object per generated file, so that a mutant build can take most of them from here
 UNIT_VERILATE = $(UNIT_VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	-Wno-TIMESCALEMOD --x-assign unique --x-initial unique -j $(UNIT_JOBS) \
+	-Wno-TIMESCALEMOD --x-assign unique --x-initial unique -j $(UNIT_JOBS) --output-groups 0 \
 	-CFLAGS $(UNIT_OPT) -CFLAGS -I$(CURDIR)/dv/model \
 	-MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)" +incdir+rtl/include
 
