@@ -72,12 +72,18 @@ test-macros: test-unit-ram lint-macros $(addprefix test-macros-unit-,$(MACRO_UNI
 
 # SHORT RUN WITH THE MACROS
 # One test of each unit testbench below and the tests of dv/tests/macros_short.list, on both
-# builds. The models return random data after a cycle without a read, so a unit that takes its
+# builds unless MACRO_SHORT_BUILD names one. The models return random data after a cycle without a read, so a unit that takes its
 # read word later than the cycle after the read fails here. The emb_rc testbench runs in
 # test-macros only, to keep this run short.
 MACRO_SHORT_UNITS := rob red bwd opt cqjob
 
+# CI runs the large build only (MACRO_SHORT_BUILD=large). Every array that the small build
+# takes from macros is taken from macros on the large build too, and the small build's share
+# would add a top-level build and five unit builds.
+MACRO_SHORT_BUILD ?= both
+
 test-macros-short: MACRO_SHORT = 1
+test-macros-short: UNIT_BUILDS = $(if $(filter both,$(MACRO_SHORT_BUILD)),large small,$(MACRO_SHORT_BUILD))
 test-macros-short: $(addprefix test-macros-unit-,$(MACRO_SHORT_UNITS)) test-macros-short-top
 
 test-macros-unit-rob: UNIT_PLUSARGS = $(if $(MACRO_SHORT),+test=random_mix)
@@ -89,7 +95,7 @@ test-macros-unit-cqjob: UNIT_PLUSARGS = $(if $(MACRO_SHORT),+test=cqjob_held)
 # Uses the folders of test-macros-top. Its few short tests run for less time than the
 # design's code takes to optimize, so that code is compiled at -O0.
 test-macros-short-top:
-	$(PYTHON) dv/run_tests.py --build both --list dv/tests/macros_short.list \
+	$(PYTHON) dv/run_tests.py --build $(MACRO_SHORT_BUILD) --list dv/tests/macros_short.list \
 	  --flist 'dv/macros/emb_{build}.f' --dir '{build}-macros' --opt -O0 $(DV_ARGS)
 
 # FLOP STRUCTURES
