@@ -6,7 +6,7 @@ UNITS_GOAL := $(.DEFAULT_GOAL)
 UNIT_DIR    := build/unit
 UNIT_BUILDS := large small
 UNIT_SEED   ?= 1
-UNIT_JOBS   ?= $(shell nproc)
+UNIT_JOBS   ?= 4
 UNIT_TIMEOUT ?= 600
 
 # Every unit testbench builds for longer than it runs, so testbench and design are
