@@ -51,10 +51,12 @@ fi
 # REUSE
 # Make compares times, so a generated file equal to the reference's gets a time before the
 # reference objects, and those get a time before every file that differs.
-# The makefiles differ only in the folder that -CFLAGS names.
+# The makefiles may differ only in the folder that -CFLAGS names and in the relative paths
+# of the C sources, which Verilator takes from their real paths behind the links.
 ref=$reference/$dir
 if [ -x "$ref/V$top" ] && [ "$ref" != "$PWD/$dir" ] &&
-  sed "s#$reference#$PWD#g" "$ref/V$top.mk" | cmp -s - "$dir/V$top.mk"; then
+  cmp -s <(sed -e "s#$reference#$PWD#g" -e '/^  \(\.\.\/\)\+/d' "$ref/V$top.mk") \
+    <(sed -e '/^  \(\.\.\/\)\+/d' "$dir/V$top.mk"); then
   now=$(date +%s)
   touch -d "@$((now - 20))" "$dir/V$top.mk"
   for file in "$dir"/*; do
