@@ -1384,6 +1384,79 @@ On the same machine a ``make mutants-top`` row of ``emb_csr`` (M067) took
 2,422 s to build the large testbench and 62 s to run its eight tests, after
 waiting for the machine-wide build lock.
 
+Continuous integration
+----------------------
+
+``.ci/run`` installs what the checks use and runs ``make lint`` and
+``make elab``. It then runs three lanes side by side: ``make test`` and then
+``make mutants``, ``make test-macros-short`` on the large build, and
+``make model`` and then ``make formal``. Every target gets as many make jobs
+as the machine has cores, and the run prints the wall time and the processor
+time (user and system) of each. CI stops a run at 120 minutes, and we keep a
+run under 90 minutes on a machine with two cores.
+
+Most of the processor time goes to compiling the C++ that Verilator writes,
+so the builds compile as little as they can:
+
+* Each top-level configuration is verilated and compiled once per target,
+  and all of its tests run on that binary. ``make test`` builds in
+  ``build/large`` and ``build/small``, and the macro targets build in
+  ``build/large-macros`` and ``build/small-macros``, so that they can run
+  beside ``make test``.
+* The top-level C++ is split into eight compile units on any machine
+  (``--output-groups 8``). By default Verilator takes the number of build
+  jobs, which on two cores gives one compile unit of about 70 MB per build.
+* The design's evaluation code of ``make test`` stays at ``-O1``.
+  ``make test-macros-short`` runs four short tests per build, so its design
+  code is compiled at ``-O0``. Slow-path code is compiled at ``-O0``
+  everywhere.
+* The file that holds the initial block of ``emb_tb`` is compiled at
+  ``-O0`` in every build. It is one coroutine of about 200,000 lines with
+  the sequences of all tests.
+* Unit testbenches are compiled at ``-O0``, because each one takes longer to
+  build than to run, and with one object per generated file.
+* A mutant row verilates its copy and compiles only the generated files that
+  differ from those of the same testbench built without the fault
+  (``dv/mutants/reuse.sh``). The other objects are copied from that
+  reference, which is the build of ``make test`` in CI and otherwise a build
+  that ``make mutants`` makes once per testbench under
+  ``build/mutants/reference``. In the rows we ran, the fault changed one or
+  two files.
+
+We measured the processor time (user and system) of the parts on the shared
+eight-core machine, loaded far beyond its cores, so wall times are not
+given. The top-level figures of the earlier flow come from the eight-core CI
+run of commit 7f95c8c, Verilator's own reports included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Processor time
+   * - Verilating the large and the small build (``emb_tb``)
+     - 146 s and 68 s
+   * - Compiling the ``emb_tb`` initial block file of the large build
+     - 474 s at ``-O1``, 54 s at ``-O0``
+   * - Compiling one of the eight design compile units of the large build at
+       ``-O0``, and its precompiled header
+     - 19 s and 11 s
+   * - 51 top-level tests at ``-O1``, large and small build
+     - 326 s and 195 s
+   * - ``make test-unit-cqjob``, ``-red`` and ``-bwd`` at ``-O0``, both builds
+     - 82 s, 159 s and 330 s
+   * - One unit testbench run at ``-O0``
+     - 1 to 40 s
+   * - Mutant row with a full ``-O0`` build (25 rows of the eight-core run)
+     - 94 to 400 s, 4,030 s in all
+   * - Mutant row with reused objects (M016, M029, M032, M044)
+     - 27 to 51 s, against 94 to 138 s before
+   * - ``make model``
+     - 316 s
+
+The initial block file at ``-O0`` saves about 420 s per top-level build.
+Its effect on the run time of the tests was not measured, and neither were
+the tests with the design code at ``-O0``.
+
 Latency of a cache-hit bag
 --------------------------
 
