@@ -358,7 +358,7 @@ columns x rows. A dash means that the array stays in flops.
      - 16
      - 8
    * - ``emb_bxp``
-     - ``u_ix_ram``
+     - ``u_walk.u_ix_ram``
      - 1R1W
      - 512 x 32 (256 x 32)
      - ``fakeregfile_32x46``
@@ -366,7 +366,7 @@ columns x rows. A dash means that the array stays in flops.
      - 12
      - 6
    * - ``emb_bxp``
-     - ``u_of_ram``, ``u_wt_ram``
+     - ``u_offs.u_of_ram``, ``u_walk.u_wt_ram``
      - 1R1W
      - 512 x 16 (256 x 16)
      - ``fakeregfile_32x46`` (\-)
@@ -483,7 +483,7 @@ instances set ``HOLD``:
 * ``emb_cq_job`` ``u_done_ram``, whose read word is the head of the queue of
   records waiting for their write response (64 flops, large build only,
   because the small build's queue stays in flops);
-* ``emb_bxp`` ``u_ix_ram`` and ``u_wt_ram``, because the walker keeps its
+* ``emb_bxp`` ``u_walk.u_ix_ram`` and ``u_walk.u_wt_ram``, because the walker keeps its
   index and weight words while an out-of-range index waits for room in the
   error queue (1,024 flops in the large build, 256 in the small one, whose
   weight buffer stays in flops).

@@ -33,6 +33,8 @@ rtl/units/emb_bwd_grad.v
 rtl/units/emb_bwd_sumsq.v
 rtl/units/emb_bxp.v
 rtl/units/emb_bxp_fetch.v
+rtl/units/emb_bxp_offs.v
+rtl/units/emb_bxp_walk.v
 rtl/units/emb_crd_arb.v
 rtl/units/emb_csr.v
 rtl/units/emb_csr_log.v

@@ -15,11 +15,17 @@ forward jobs of every ring go on while a backward job runs.
    * - Module
      - Contents
    * - ``emb_bxp``
-     - two job slots, offset reader, reciprocal pipeline, bag queue, index
-       walker, bounds check, tokens, error events, ``bxp_done``
+     - two job slots, index and weight limits, reciprocal pipeline, bag
+       queue and bag items, error events, ``bxp_done``
    * - ``emb_bxp_fetch``
      - offset, index and weight bursts of both slots on control IDs 48 to 55,
        returns into the stream buffers
+   * - ``emb_bxp_offs``
+     - offset buffer and offset reader, first offset and index limit of each
+       slot
+   * - ``emb_bxp_walk``
+     - index and weight buffers, index walker, bounds check, token register,
+       skip tokens of a cut job, end token
    * - ``emb_crd_issue``
      - shared by the two fetchers: request register, lowest free ID, the
        context and next beat position of each ID, and ``emb_crd_ret``, the

@@ -65,9 +65,6 @@ module emb_bxp (
 
   localparam BADDR_W = ADDR_W - BEAT_SHIFT;
   localparam JOBS = 2;  // job being expanded and the next one
-  localparam OF_BEATS = 16;
-  localparam IX_BEATS = 32;
-  localparam WT_BEATS = 16;
   localparam RECIP_LAT = 27;  // emb_recip_u32 latency
   localparam BQ_DEPTH = 16;
   localparam BQ_W = 4;
@@ -126,17 +123,17 @@ module emb_bxp (
   output wire [TID_W-1:0] bbg_ring;
   output wire [ADDR_W-1:0] bbg_addr;
   output wire [DIM_W-1:0] bbg_dim;
-  output reg btk_valid;
+  output wire btk_valid;
   input wire btk_ready;
   output wire [TAG_W-1:0] btk_tag;
-  output reg [BAG_W-1:0] btk_bag;
-  output reg [POS_W-1:0] btk_pos;
-  output reg [31:0] btk_row;
-  output reg [31:0] btk_scale;
-  output reg btk_skip;
-  output reg btk_bag_last;
-  output reg btk_end;
-  output reg btk_cut;
+  output wire [BAG_W-1:0] btk_bag;
+  output wire [POS_W-1:0] btk_pos;
+  output wire [31:0] btk_row;
+  output wire [31:0] btk_scale;
+  output wire btk_skip;
+  output wire btk_bag_last;
+  output wire btk_end;
+  output wire btk_cut;
 
   // ERROR EVENTS
   output wire ev_valid;
@@ -155,13 +152,11 @@ module emb_bxp (
   reg [JOBS-1:0] sl_live;
   reg [JOBS-1:0] sl_init;  // cycle after dispatch, beat limits computed
   reg [JOBS-1:0] sl_cut;
-  reg [JOBS-1:0] sl_or_wait;  // offsets not yet taken by the reader
   reg [JOBS-1:0] sl_err;  // read error of a job not yet expanded
   reg [JOBS-1:0] sl_idx64;
   reg [JOBS-1:0] sl_weighted;
   reg [JOBS-1:0] sl_mean;
   reg [JOBS-1:0] sl_policy;
-  reg [JOBS-1:0] sl_p0_valid;
   reg [ERR_CODE_W-1:0] sl_err_code[0:JOBS-1];
   reg [TAG_W-1:0] sl_tag[0:JOBS-1];
   reg [RING_W-1:0] sl_ring[0:JOBS-1];
@@ -174,12 +169,9 @@ module emb_bxp (
   reg [ROWS_W-1:0] sl_rows[0:JOBS-1];
   reg [DIM_W-1:0] sl_dim[0:JOBS-1];
   reg [BADDR_W-1:0] sl_of_last[0:JOBS-1];
-  reg [31:0] sl_p0[0:JOBS-1];
-  reg [31:0] sl_limit[0:JOBS-1];
   integer s;
 
   // CURRENT JOB
-  reg job_ended;  // end token sent
   wire job_live = sl_live[cur];
   wire job_init = sl_init[cur];
   wire job_cut = sl_cut[cur];
@@ -191,7 +183,6 @@ module emb_bxp (
   wire job_mean = sl_mean[cur];
   wire job_policy = sl_policy[cur];
   wire [ROWS_W-1:0] job_rows = sl_rows[cur];
-  wire [ADDR_W-1:0] job_isize = job_idx64 ? 48'd8 : 48'd4;
 
   // DISPATCH
   wire bdsp_fire = bdsp_valid && bdsp_ready;
@@ -201,44 +192,38 @@ module emb_bxp (
 
   assign bdsp_ready = init_done && !(&sl_live) && !bxp_done_valid;
 
-  // OFFSET READER STATE
-  reg or_slot;
-  reg or_active;
-  reg or_rd_q;
-  reg [BAG_W:0] or_elem;
-  reg [ADDR_W-1:0] or_addr;
-  reg [31:0] or_prev;
-  reg [JOBS*OF_BEATS-1:0] of_valid;
-  wire or_idx64 = sl_idx64[or_slot];
-  wire [ADDR_W-1:0] or_isize = or_idx64 ? 48'd8 : 48'd4;
+  // OFFSET READER OUTPUTS
+  wire or_slot;
+  wire or_rd_q;
+  wire or_push;
+  wire or_push_bad;
+  wire or_push_slot;
+  wire [31:0] or_push_n;
+  wire [BADDR_W-1:0] or_beat;
+  wire [JOBS-1:0] sl_or_wait;  // offsets not yet taken by the reader
+  wire [JOBS-1:0] sl_p0_valid;
+  wire [JOBS*32-1:0] or_p0;
+  wire [JOBS*32-1:0] or_limit;
+  wire [31:0] sl_p0[0:JOBS-1];
+  wire [31:0] sl_limit[0:JOBS-1];
 
-  // INDEX AND WEIGHT BUFFER STATE
-  reg [JOBS*IX_BEATS-1:0] ix_valid;
-  reg [JOBS*WT_BEATS-1:0] wt_valid;
+  // INDEX AND WEIGHT LIMITS STATE
   reg [JOBS-1:0] ix_have_q;
   reg [BADDR_W-1:0] ix_first_q[0:JOBS-1];
   reg [BADDR_W-1:0] ix_last_q[0:JOBS-1];
   reg [BADDR_W-1:0] wt_first_q[0:JOBS-1];
   reg [BADDR_W-1:0] wt_last_q[0:JOBS-1];
 
-  // WALKER STATE
-  reg wk_have;
-  reg wk_rd_q;
-  reg [31:0] wk_left;
-  reg [BAG_W-1:0] wk_bag;
-  reg [POS_W-1:0] wk_pos;
-  reg [31:0] wk_recip;
-  reg [ADDR_W-1:0] wk_iaddr;
-  reg [ADDR_W-1:0] wk_waddr;
-  reg wk_addr_init;
-  reg [BAG_W-1:0] bbg_sent[0:JOBS-1];
-  reg [BAG_W-1:0] bag_closed;
-  reg fl_active;  // flush of bags that emb_bwd holds for a cut job
-  reg [BAG_W-1:0] fl_left;
-
-  wire [BADDR_W-1:0] or_beat = or_addr[ADDR_W-1:BEAT_SHIFT];
-  wire [BADDR_W-1:0] wk_ibeat = wk_iaddr[ADDR_W-1:BEAT_SHIFT];
-  wire [BADDR_W-1:0] wk_wbeat = wk_waddr[ADDR_W-1:BEAT_SHIFT];
+  // WALKER OUTPUTS
+  wire wk_pop;
+  wire wk_step;
+  wire wk_oob;
+  wire [BAG_W-1:0] wk_bag;
+  wire [POS_W-1:0] wk_pos;
+  wire wk_addr_init;
+  wire [BADDR_W-1:0] wk_ibeat;
+  wire [BADDR_W-1:0] wk_wbeat;
+  wire job_ended;  // end token sent
 
   // FETCH
   wire [2:0] fw_en;
@@ -315,60 +300,6 @@ module emb_bxp (
       .fetch_busy   (fetch_busy_job)
   );
 
-  // STREAM BUFFERS
-  // Each buffer has one half per job slot, and the slot is the top address bit.
-  wire or_rd_en;
-  wire wk_rd_en;
-  wire [DATA_W-1:0] of_rd_data;
-  wire [DATA_W-1:0] ix_rd_data;
-  wire [DATA_W-1:0] wt_rd_data;
-
-  emb_ram_1r1w #(
-      .WIDTH (DATA_W),
-      .DEPTH (JOBS * OF_BEATS),
-      .ADDR_W(5)
-  ) u_of_ram (
-      .clk    (clk),
-      .wr_en  (fw_en[0]),
-      .wr_addr({fw_slot[5], fw_slot[3:0]}),
-      .wr_data(fw_data),
-      .rd_en  (or_rd_en),
-      .rd_addr({or_slot, or_beat[3:0]}),
-      .rd_data(of_rd_data)
-  );
-
-  // The walker keeps using the index and weight words while an out-of-range index waits for
-  // room in the error queue, so these two RAMs hold their read word.
-  emb_ram_1r1w #(
-      .WIDTH (DATA_W),
-      .DEPTH (JOBS * IX_BEATS),
-      .ADDR_W(6),
-      .HOLD  (1)
-  ) u_ix_ram (
-      .clk    (clk),
-      .wr_en  (fw_en[1]),
-      .wr_addr(fw_slot),
-      .wr_data(fw_data),
-      .rd_en  (wk_rd_en),
-      .rd_addr({cur, wk_ibeat[4:0]}),
-      .rd_data(ix_rd_data)
-  );
-
-  emb_ram_1r1w #(
-      .WIDTH (DATA_W),
-      .DEPTH (JOBS * WT_BEATS),
-      .ADDR_W(5),
-      .HOLD  (1)
-  ) u_wt_ram (
-      .clk    (clk),
-      .wr_en  (fw_en[2]),
-      .wr_addr({fw_slot[5], fw_slot[3:0]}),
-      .wr_data(fw_data),
-      .rd_en  (wk_rd_en && job_weighted),
-      .rd_addr({cur, wk_wbeat[3:0]}),
-      .rd_data(wt_rd_data)
-  );
-
   // ERROR EVENT QUEUE
   /* verilator lint_off UNUSEDSIGNAL */
   // Pushes are limited by the level, so the queue never refuses one.
@@ -411,10 +342,6 @@ module emb_bxp (
   wire ev_walker_room = !ev_fe_push && (ev_level < 3'd3);
 
   // RECIPROCAL PIPELINE
-  reg or_push;
-  reg or_push_bad;
-  reg or_push_slot;
-  reg [31:0] or_push_n;
   reg [RECIP_LAT-1:0] rc_valid;
   reg [RECIP_LAT-1:0] rc_bad;
   reg [RECIP_LAT-1:0] rc_slot;
@@ -472,7 +399,8 @@ module emb_bxp (
   reg [BQ_W:0] bb_level;
   reg [BQ_W:0] bb_cnt[0:JOBS-1];
   reg [ADDR_W-1:0] bg_addr[0:JOBS-1];
-  wire bq_pop;
+  reg [BAG_W-1:0] bbg_sent[0:JOBS-1];
+  wire bq_pop = wk_pop;
   wire rc_keep = rc_out && !sl_cut[rc_out_slot];
   wire bb_push = rc_keep && !rc_out_bad && (rc_out_n != 32'd0);
   wire [BQ_ENTRY_W:0] bq_head = bq_mem[bq_rd];
@@ -556,109 +484,47 @@ module emb_bxp (
   end
 
   // OFFSET READER
-  // The reader moves on to the next job once the current one's offsets are read or it is cut.
-  reg [BEAT_SHIFT-1:2] or_lane_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Byte addresses of which only the beat number is used.
-  wire [ADDR_W-1:0] or_next_addr = or_addr + or_isize;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [BADDR_W-1:0] or_next_beat = or_next_addr[ADDR_W-1:BEAT_SHIFT];
-  wire [4:0] or_vbeat = {or_slot, or_beat[3:0]};
-  wire or_go = or_active && !or_rd_q && !sl_cut[or_slot] && of_valid[or_vbeat] && bq_room;
-  wire [31:0] or_lo = of_rd_data[{or_lane_q[BEAT_SHIFT-1:2], 5'd0}+:32];
-  wire [31:0] or_hi = of_rd_data[{or_lane_q[BEAT_SHIFT-1:3], 6'd32}+:32];
-  wire or_bad = or_idx64 ? (or_hi != 32'd0) : or_lo[31];
-  wire or_first = (or_elem == {(BAG_W + 1) {1'b0}});
-  wire or_last_elem = (or_elem == {1'b0, sl_nbags[or_slot]});
-  wire or_free = !or_rd_q && (!or_active || sl_cut[or_slot] || !sl_live[or_slot]);
-  wire or_next_slot = sl_or_wait[cur] ? cur : ~cur;
-  wire or_start = or_free && sl_or_wait[or_next_slot] && sl_live[or_next_slot];
+  wire [ JOBS*BAG_W-1:0] or_slot_nbags;
+  wire [JOBS*ADDR_W-1:0] or_slot_off_base;
 
-  assign or_rd_en = or_go;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      or_slot      <= 1'b0;
-      or_active    <= 1'b0;
-      or_rd_q      <= 1'b0;
-      or_elem      <= {(BAG_W + 1) {1'b0}};
-      or_addr      <= {ADDR_W{1'b0}};
-      or_lane_q    <= {(BEAT_SHIFT - 2) {1'b0}};
-      or_prev      <= 32'd0;
-      of_valid     <= {(JOBS * OF_BEATS) {1'b0}};
-      or_push      <= 1'b0;
-      or_push_bad  <= 1'b0;
-      or_push_slot <= 1'b0;
-      or_push_n    <= 32'd0;
-      sl_p0_valid  <= {JOBS{1'b0}};
-      sl_or_wait   <= {JOBS{1'b0}};
-      for (s = 0; s < JOBS; s = s + 1) begin
-        sl_p0[s]    <= 32'd0;
-        sl_limit[s] <= 32'd0;
-      end
-    end else begin
-      or_push     <= 1'b0;
-      or_push_bad <= 1'b0;
-
-      // The finished job's half is cleared first, so that beats and reads of the other job in
-      // the same cycle keep their own updates.
-      if (bxp_done_valid) begin
-        of_valid <= of_valid & (cur ? {{OF_BEATS{1'b0}}, {OF_BEATS{1'b1}}} :
-                                      {{OF_BEATS{1'b1}}, {OF_BEATS{1'b0}}});
-      end
-      if (fw_en[0]) begin
-        of_valid[{fw_slot[5], fw_slot[3:0]}] <= 1'b1;
-      end
-      if (or_go) begin
-        or_rd_q   <= 1'b1;
-        or_lane_q <= or_addr[BEAT_SHIFT-1:2];
-      end
-      if (or_rd_q) begin
-        or_rd_q      <= 1'b0;
-        or_elem      <= or_elem + 1'b1;
-        or_addr      <= or_addr + or_isize;
-        or_push_slot <= or_slot;
-        if (or_last_elem || (or_next_beat != or_beat)) begin
-          of_valid[or_vbeat] <= 1'b0;
-        end
-        if (or_last_elem || or_bad || (!or_first && (or_lo < or_prev))) begin
-          or_active <= 1'b0;
-        end
-        if (or_bad || (!or_first && (or_lo < or_prev))) begin
-          or_push     <= 1'b1;
-          or_push_bad <= 1'b1;
-        end else if (or_first) begin
-          sl_p0[or_slot]       <= or_lo;
-          sl_p0_valid[or_slot] <= 1'b1;
-          sl_limit[or_slot]    <= or_lo;
-          or_prev              <= or_lo;
-        end else begin
-          or_push           <= 1'b1;
-          or_push_n         <= or_lo - or_prev;
-          or_prev           <= or_lo;
-          sl_limit[or_slot] <= or_lo;
-        end
-      end
-      if (bdsp_fire) begin
-        sl_or_wait[bdsp_slot]  <= 1'b1;
-        sl_p0_valid[bdsp_slot] <= 1'b0;
-      end
-      if (bxp_done_valid) begin
-        sl_p0_valid[cur] <= 1'b0;
-        sl_or_wait[cur]  <= 1'b0;
-        if (or_slot == cur) begin
-          or_active <= 1'b0;
-        end
-      end
-      if (or_start) begin
-        or_slot                  <= or_next_slot;
-        or_active                <= (sl_nbags[or_next_slot] != {BAG_W{1'b0}});
-        or_elem                  <= {(BAG_W + 1) {1'b0}};
-        or_addr                  <= sl_off_base[or_next_slot];
-        sl_or_wait[or_next_slot] <= 1'b0;
-      end
+  genvar g;
+  generate
+    for (g = 0; g < JOBS; g = g + 1) begin : g_offs
+      assign or_slot_nbags[g*BAG_W+:BAG_W] = sl_nbags[g];
+      assign or_slot_off_base[g*ADDR_W+:ADDR_W] = sl_off_base[g];
+      assign sl_p0[g] = or_p0[g*32+:32];
+      assign sl_limit[g] = or_limit[g*32+:32];
     end
-  end
+  endgenerate
+
+  emb_bxp_offs u_offs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cur_slot     (cur),
+      .job_done     (bxp_done_valid),
+      .bdsp_fire    (bdsp_fire),
+      .bdsp_slot    (bdsp_slot),
+      .slot_live    (sl_live),
+      .slot_cut     (sl_cut),
+      .slot_idx64   (sl_idx64),
+      .slot_nbags   (or_slot_nbags),
+      .slot_off_base(or_slot_off_base),
+      .of_wr_en     (fw_en[0]),
+      .of_wr_addr   ({fw_slot[5], fw_slot[3:0]}),
+      .wr_data      (fw_data),
+      .bq_room      (bq_room),
+      .or_slot      (or_slot),
+      .or_beat      (or_beat),
+      .or_wait      (sl_or_wait),
+      .or_rd_q      (or_rd_q),
+      .or_push      (or_push),
+      .or_push_bad  (or_push_bad),
+      .or_push_slot (or_push_slot),
+      .or_push_n    (or_push_n),
+      .p0_valid     (sl_p0_valid),
+      .p0           (or_p0),
+      .limit        (or_limit)
+  );
 
   // INDEX AND WEIGHT LIMITS
   /* verilator lint_off UNUSEDSIGNAL */
@@ -669,7 +535,6 @@ module emb_bxp (
   wire [ADDR_W-1:0] first_wbyte[0:JOBS-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  genvar g;
   generate
     for (g = 0; g < JOBS; g = g + 1) begin : g_limit
       wire [2:0] ishift = sl_idx64[g] ? 3'd3 : 3'd2;
@@ -700,199 +565,64 @@ module emb_bxp (
     end
   end
 
-  // WALKER
-  wire [5:0] wk_ivbeat = {cur, wk_ibeat[4:0]};
-  wire [4:0] wk_wvbeat = {cur, wk_wbeat[3:0]};
-  wire wk_beats_ready = ix_valid[wk_ivbeat] && (!job_weighted || wt_valid[wk_wvbeat]);
-  wire btk_free = !btk_valid || btk_ready;
-  wire wk_all_bags = (wk_bag == job_nbags);
-  wire wk_go = wk_have && !wk_rd_q && !job_cut && wk_addr_init && wk_beats_ready && btk_free;
-  reg [BEAT_SHIFT-1:2] wk_ilane_q;
-  reg [BEAT_SHIFT-1:2] wk_wlane_q;
-  wire [31:0] wk_lo = ix_rd_data[{wk_ilane_q[BEAT_SHIFT-1:2], 5'd0}+:32];
-  wire [31:0] wk_hi = ix_rd_data[{wk_ilane_q[BEAT_SHIFT-1:3], 6'd32}+:32];
-  wire [31:0] wk_weight = wt_rd_data[{wk_wlane_q[BEAT_SHIFT-1:2], 5'd0}+:32];
-  wire wk_neg = job_idx64 ? wk_hi[31] : wk_lo[31];
-  wire wk_oob = wk_neg || (job_idx64 && (wk_hi != 32'd0)) || (wk_lo >= job_rows);
-  wire [ADDR_W-1:0] wk_iaddr_next = wk_iaddr + job_isize;
-  wire [ADDR_W-1:0] wk_waddr_next = wk_waddr + 48'd4;
-  wire wk_ev_ok = ev_walker_room;
-  wire wk_step = wk_rd_q && !job_cut && (!wk_oob || wk_ev_ok);
-  wire wk_pop = job_live && !wk_have && !wk_rd_q && !job_cut && !wk_all_bags &&
-                (bq_level != {(BQ_W + 1) {1'b0}}) && (bq_head_slot == cur) &&
-                (bq_head_bad ? ev_walker_room : wk_addr_init);
-
-  assign wk_rd_en = wk_go;
-  assign bq_pop   = wk_pop;
-
-  // TOKEN REGISTER AND WALK
-  wire [BAG_W-1:0] bbg_sent_cur = bbg_sent[cur];
-  wire end_go = job_live && !job_init && !job_ended && !btk_valid && !wk_rd_q && !fl_active &&
-                ((!job_cut && wk_all_bags && !wk_have && wk_addr_init) ||
-                 (job_cut && (bb_cnt[cur] == {(BQ_W + 1) {1'b0}}) && (bbg_sent_cur == bag_closed) &&
-                  !fetch_busy && (rc_count == 6'd0)));
+  // WALKER AND TOKENS
   wire next_live = sl_live[~cur];
+  wire cut_drained = (bb_cnt[cur] == {(BQ_W + 1) {1'b0}}) && !fetch_busy && (rc_count == 6'd0);
 
   assign btk_tag = job_tag;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wk_have      <= 1'b0;
-      wk_rd_q      <= 1'b0;
-      wk_left      <= 32'd0;
-      wk_bag       <= {BAG_W{1'b0}};
-      wk_pos       <= {POS_W{1'b0}};
-      wk_recip     <= 32'd0;
-      wk_iaddr     <= {ADDR_W{1'b0}};
-      wk_waddr     <= {ADDR_W{1'b0}};
-      wk_ilane_q   <= {(BEAT_SHIFT - 2) {1'b0}};
-      wk_wlane_q   <= {(BEAT_SHIFT - 2) {1'b0}};
-      wk_addr_init <= 1'b0;
-      ix_valid     <= {(JOBS * IX_BEATS) {1'b0}};
-      wt_valid     <= {(JOBS * WT_BEATS) {1'b0}};
-      btk_valid    <= 1'b0;
-      btk_bag      <= {BAG_W{1'b0}};
-      btk_pos      <= {POS_W{1'b0}};
-      btk_row      <= 32'd0;
-      btk_scale    <= 32'd0;
-      btk_skip     <= 1'b0;
-      btk_bag_last <= 1'b0;
-      btk_end      <= 1'b0;
-      btk_cut      <= 1'b0;
-      bag_closed   <= {BAG_W{1'b0}};
-      fl_active    <= 1'b0;
-      fl_left      <= {BAG_W{1'b0}};
-      job_ended    <= 1'b0;
-    end else begin
-      // finished job's half first, as for the offsets
-      if (bxp_done_valid) begin
-        ix_valid <= ix_valid & (cur ? {{IX_BEATS{1'b0}}, {IX_BEATS{1'b1}}} :
-                                      {{IX_BEATS{1'b1}}, {IX_BEATS{1'b0}}});
-        wt_valid <= wt_valid & (cur ? {{WT_BEATS{1'b0}}, {WT_BEATS{1'b1}}} :
-                                      {{WT_BEATS{1'b1}}, {WT_BEATS{1'b0}}});
-      end
-      if (fw_en[1]) begin
-        ix_valid[fw_slot] <= 1'b1;
-      end
-      if (fw_en[2]) begin
-        wt_valid[{fw_slot[5], fw_slot[3:0]}] <= 1'b1;
-      end
-      if (btk_valid && btk_ready) begin
-        btk_valid <= 1'b0;
-        if (btk_bag_last) begin
-          bag_closed <= bag_closed + 1'b1;
-        end
-        if (btk_end) begin
-          job_ended <= 1'b1;
-        end
-      end
-
-      // addresses of the first index, once offsets[0] is known
-      if (!wk_addr_init && job_live && sl_p0_valid[cur] && !job_init) begin
-        wk_addr_init <= 1'b1;
-        wk_iaddr     <= first_ibyte[cur];
-        wk_waddr     <= first_wbyte[cur];
-        wk_pos       <= sl_p0[cur];
-      end
-
-      // next bag
-      if (wk_pop) begin
-        if (!bq_head_bad) begin
-          if (bq_head_n == 32'd0) begin
-            wk_bag <= wk_bag + 1'b1;
-          end else begin
-            wk_have  <= 1'b1;
-            wk_left  <= bq_head_n;
-            wk_recip <= bq_head_recip;
-          end
-        end
-      end
-
-      // index read
-      if (wk_go) begin
-        wk_rd_q    <= 1'b1;
-        wk_ilane_q <= wk_iaddr[BEAT_SHIFT-1:2];
-        wk_wlane_q <= wk_waddr[BEAT_SHIFT-1:2];
-      end
-      if (wk_rd_q && job_cut) begin
-        wk_rd_q <= 1'b0;
-      end
-      if (wk_step) begin
-        wk_rd_q  <= 1'b0;
-        wk_pos   <= wk_pos + 1'b1;
-        wk_left  <= wk_left - 32'd1;
-        wk_iaddr <= wk_iaddr_next;
-        wk_waddr <= wk_waddr_next;
-        if (wk_iaddr_next[ADDR_W-1:BEAT_SHIFT] != wk_ibeat) begin
-          ix_valid[wk_ivbeat] <= 1'b0;
-        end
-        if (job_weighted && (wk_waddr_next[ADDR_W-1:BEAT_SHIFT] != wk_wbeat)) begin
-          wt_valid[wk_wvbeat] <= 1'b0;
-        end
-        if ((wk_left == 32'd1) && !(wk_oob && (job_policy == POLICY_FAULT))) begin
-          wk_have <= 1'b0;
-          wk_bag  <= wk_bag + 1'b1;
-        end
-        if (!wk_oob || (job_policy == POLICY_ZERO)) begin
-          btk_valid    <= 1'b1;
-          btk_bag      <= wk_bag;
-          btk_pos      <= wk_pos;
-          btk_row      <= wk_lo;
-          btk_scale    <= job_weighted ? wk_weight : job_mean ? wk_recip : BWD_SCALE_ONE;
-          btk_skip     <= wk_oob;
-          btk_bag_last <= (wk_left == 32'd1);
-          btk_end      <= 1'b0;
-          btk_cut      <= 1'b0;
-        end
-      end
-
-      // bags that emb_bwd holds for a cut job are closed by skip tokens
-      if (job_live && job_cut && !fl_active && !wk_rd_q && !job_ended &&
-          (fl_left == {BAG_W{1'b0}}) &&
-          (bbg_sent_cur != bag_closed) && !btk_valid) begin
-        fl_active <= 1'b1;
-        fl_left   <= bbg_sent_cur - bag_closed;
-      end
-      if (fl_active && btk_free) begin
-        btk_valid    <= 1'b1;
-        btk_skip     <= 1'b1;
-        btk_bag_last <= 1'b1;
-        btk_end      <= 1'b0;
-        btk_cut      <= 1'b0;
-        fl_left      <= fl_left - 1'b1;
-        if (fl_left == {{(BAG_W - 1) {1'b0}}, 1'b1}) begin
-          fl_active <= 1'b0;
-        end
-      end
-
-      // job end marker
-      if (end_go) begin
-        btk_valid    <= 1'b1;
-        btk_skip     <= 1'b0;
-        btk_bag_last <= 1'b0;
-        btk_end      <= 1'b1;
-        btk_cut      <= job_cut;
-      end
-
-      // a job dispatched while none is live starts here
-      if (job_init) begin
-        wk_have      <= 1'b0;
-        wk_bag       <= {BAG_W{1'b0}};
-        wk_addr_init <= (job_nbags == {BAG_W{1'b0}});
-        bag_closed   <= {BAG_W{1'b0}};
-      end
-
-      // job end, and the next job takes the walker
-      if (bxp_done_valid) begin
-        job_ended    <= 1'b0;
-        wk_have      <= 1'b0;
-        wk_bag       <= {BAG_W{1'b0}};
-        bag_closed   <= {BAG_W{1'b0}};
-        wk_addr_init <= next_live && (sl_nbags[~cur] == {BAG_W{1'b0}});
-      end
-    end
-  end
-
+  emb_bxp_walk u_walk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cur_slot     (cur),
+      .job_live     (job_live),
+      .job_init     (job_init),
+      .job_cut      (job_cut),
+      .job_done     (bxp_done_valid),
+      .job_nbags    (job_nbags),
+      .job_idx64    (job_idx64),
+      .job_weighted (job_weighted),
+      .job_mean     (job_mean),
+      .job_policy   (job_policy),
+      .job_rows     (job_rows),
+      .first_valid  (sl_p0_valid[cur]),
+      .first_pos    (sl_p0[cur]),
+      .first_iaddr  (first_ibyte[cur]),
+      .first_waddr  (first_wbyte[cur]),
+      .next_live    (next_live),
+      .next_nbags   (sl_nbags[~cur]),
+      .ix_wr_en     (fw_en[1]),
+      .wt_wr_en     (fw_en[2]),
+      .wr_slot      (fw_slot),
+      .wr_data      (fw_data),
+      .bq_valid     (bq_level != {(BQ_W + 1) {1'b0}}),
+      .bq_head_slot (bq_head_slot),
+      .bq_head_bad  (bq_head_bad),
+      .bq_head_n    (bq_head_n),
+      .bq_head_recip(bq_head_recip),
+      .ev_room      (ev_walker_room),
+      .bags_sent    (bbg_sent[cur]),
+      .cut_drained  (cut_drained),
+      .wk_pop       (wk_pop),
+      .wk_step      (wk_step),
+      .wk_oob       (wk_oob),
+      .wk_bag       (wk_bag),
+      .wk_pos       (wk_pos),
+      .wk_addr_init (wk_addr_init),
+      .wk_ibeat     (wk_ibeat),
+      .wk_wbeat     (wk_wbeat),
+      .job_ended    (job_ended),
+      .btk_valid    (btk_valid),
+      .btk_ready    (btk_ready),
+      .btk_bag      (btk_bag),
+      .btk_pos      (btk_pos),
+      .btk_row      (btk_row),
+      .btk_scale    (btk_scale),
+      .btk_skip     (btk_skip),
+      .btk_bag_last (btk_bag_last),
+      .btk_end      (btk_end),
+      .btk_cut      (btk_cut)
+  );
   // EVENTS
   always @(*) begin
     ev_push = 1'b0;

@@ -781,8 +781,9 @@ module bwd_tb;
 
   always @(posedge clk) begin
     if (verbose && u_bxp.or_rd_q)
-      $display("offset elem %0d lo %h hi %h bad %0d lane %0d beat %h", u_bxp.or_elem, u_bxp.or_lo,
-               u_bxp.or_hi, u_bxp.or_bad, u_bxp.or_lane_q, u_bxp.or_beat);
+      $display("offset elem %0d lo %h hi %h bad %0d lane %0d beat %h", u_bxp.u_offs.or_elem,
+               u_bxp.u_offs.or_lo, u_bxp.u_offs.or_hi, u_bxp.u_offs.or_bad, u_bxp.u_offs.or_lane_q,
+               u_bxp.or_beat);
     if (verbose && u_bxp.fw_en != 0)
       $display("write stream %b slot %0d", u_bxp.fw_en, u_bxp.fw_slot);
   end
@@ -844,7 +845,7 @@ module bwd_tb;
           u_bxp.cq_cancel[u_bxp.sl_tag[!u_bxp.cur]])
         next_cuts++;
       if (u_bxp.fe_next_hold) next_read_errors++;
-      if (u_bxp.or_start && u_bxp.or_next_slot != u_bxp.cur) next_started++;
+      if (u_bxp.u_offs.or_start && u_bxp.u_offs.or_next_slot != u_bxp.cur) next_started++;
     end
   end
 
@@ -936,11 +937,11 @@ module bwd_tb;
       $display("cycle %0d bdsp %0d/%0d live %0d cut %0d ended %0d btk %0d/%0d end %0d bbg %0d/%0d bop %0d/%0d wkbag %0d have %0d bq %0d rc %0d oract %0d ore %0d fb %0d",
                cycle, bdsp_valid, bdsp_ready, u_bxp.job_live, u_bxp.job_cut, u_bxp.job_ended,
                btk_valid, btk_ready, btk_end, bbg_valid, bbg_ready, bop_valid, bop_ready,
-               u_bxp.wk_bag, u_bxp.wk_have, u_bxp.bq_level, u_bxp.rc_count, u_bxp.or_active,
-               u_bxp.or_elem, u_bxp.fetch_busy);
+               u_bxp.wk_bag, u_bxp.u_walk.wk_have, u_bxp.bq_level, u_bxp.rc_count,
+               u_bxp.u_offs.or_active, u_bxp.u_offs.or_elem, u_bxp.fetch_busy);
       $display("  ixhave %0d ixfirst %h ixlast %h ibeat %h wbeat %h ixv %h wtv %h init %b next1 %h next2 %h wtlast %h p0 %0d lim %0d",
                u_bxp.ix_have_q, u_bxp.ix_first_q[u_bxp.cur], u_bxp.ix_last_q[u_bxp.cur],
-               u_bxp.wk_ibeat, u_bxp.wk_wbeat, u_bxp.ix_valid, u_bxp.wt_valid,
+               u_bxp.wk_ibeat, u_bxp.wk_wbeat, u_bxp.u_walk.ix_valid, u_bxp.u_walk.wt_valid,
                u_bxp.u_fetch.fch_init, u_bxp.u_fetch.fch_next[1], u_bxp.u_fetch.fch_next[2],
                u_bxp.wt_last_q[u_bxp.cur], u_bxp.sl_p0[u_bxp.cur], u_bxp.sl_limit[u_bxp.cur]);
       $fflush();
