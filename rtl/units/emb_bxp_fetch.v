@@ -222,9 +222,11 @@ module emb_bxp_fetch (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fch_init <= {STREAMS{1'b0}};
       for (s = 0; s < STREAMS; s = s + 1) begin
         fch_next[s] <= {BADDR_W{1'b0}};
+      end
+      for (j = 0; j < JOBS; j = j + 1) begin
+        fch_init[j*KINDS+:KINDS] <= {KINDS{1'b0}};
       end
     end else begin
       if (fch_take) begin

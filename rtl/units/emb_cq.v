@@ -349,9 +349,13 @@ module emb_cq (
       ring_size_q     <= {NUM_RINGS * SIZE_W{1'b0}};
       ring_pi_q       <= {NUM_RINGS * RING_IDX_W{1'b0}};
       ring_ci_q       <= {NUM_RINGS * RING_IDX_W{1'b0}};
-      ring_stopped_q  <= {NUM_RINGS{1'b0}};
-      ring_ferr_q     <= {NUM_RINGS{1'b0}};
-      ring_arm_q      <= {NUM_RINGS{1'b0}};
+      // Flags that the ring loop below updates are reset by the same loop, so that its index
+      // also has a reset value and elaboration infers no register for it.
+      for (r = 0; r < NUM_RINGS; r = r + 1) begin
+        ring_stopped_q[r] <= 1'b0;
+        ring_ferr_q[r]    <= 1'b0;
+        ring_arm_q[r]     <= 1'b0;
+      end
     end else begin
       if (wr_ok) begin
         case (dec_reg)
@@ -739,8 +743,10 @@ module emb_cq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_pend_q  <= {NUM_RINGS{1'b0}};
-      fe_index_q <= {NUM_RINGS * RING_IDX_W{1'b0}};
+      for (r = 0; r < NUM_RINGS; r = r + 1) begin
+        fe_pend_q[r]                         <= 1'b0;
+        fe_index_q[r*RING_IDX_W+:RING_IDX_W] <= {RING_IDX_W{1'b0}};
+      end
     end else begin
       fe_pend_q <= fe_pend_q & ~fe_clear;
       for (r = 0; r < NUM_RINGS; r = r + 1) begin

@@ -284,19 +284,24 @@ module emb_cq_fetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fch_ptr_q      <= {NUM_RINGS * RING_IDX_W{1'b0}};
-      fch_resync_q   <= {NUM_RINGS{1'b0}};
       fch_inflight_q <= {NUM_RINGS * CNT_W{1'b0}};
       fch_discard_q  <= {NUM_RINGS * CNT_W{1'b0}};
       fch_filled_q   <= {NUM_RINGS * CNT_W{1'b0}};
       fch_head_q     <= {NUM_RINGS * SLOT_W{1'b0}};
       fch_wr_q       <= {NUM_RINGS * SLOT_W{1'b0}};
-      fch_beat_q     <= {NUM_RINGS{1'b0}};
-      fch_err_q      <= {NUM_RINGS{1'b0}};
-      fch_halt_q     <= {NUM_RINGS{1'b0}};
       fch_bad_q      <= {BUF_DEPTH{1'b0}};
       fch_barrier_q  <= {BUF_DEPTH{1'b0}};
       fch_bwd_q      <= {BUF_DEPTH{1'b0}};
       fch_table_q    <= {BUF_DEPTH * 8{1'b0}};
+
+      // Flags that the ring loop below updates are reset by the same loop, so that its index
+      // also has a reset value and elaboration infers no register for it.
+      for (r = 0; r < NUM_RINGS; r = r + 1) begin
+        fch_resync_q[r] <= 1'b0;
+        fch_beat_q[r]   <= 1'b0;
+        fch_err_q[r]    <= 1'b0;
+        fch_halt_q[r]   <= 1'b0;
+      end
     end else begin
       // side fields of the first beat
       if (ret_fill) begin

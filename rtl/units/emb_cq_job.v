@@ -321,7 +321,6 @@ module emb_cq_job (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_busy_q    <= {NUM_TAGS{1'b0}};
       job_ring_q    <= {NUM_TAGS * RING_W{1'b0}};
       job_index_q   <= {NUM_TAGS * RING_IDX_W{1'b0}};
       job_table_q   <= {NUM_TAGS * 8{1'b0}};
@@ -333,17 +332,23 @@ module emb_cq_job (
       job_zeros_q   <= {NUM_TAGS * 32{1'b0}};
       job_bags_q    <= {NUM_TAGS * BAG_W{1'b0}};
       job_cq_slot_q <= {NUM_TAGS * CQ_SLOT_W{1'b0}};
-      job_fwd_q     <= {NUM_TAGS{1'b0}};
-      job_bwd_q     <= {NUM_TAGS{1'b0}};
-      job_out_mem_q <= {NUM_TAGS{1'b0}};
-      job_irq_q     <= {NUM_TAGS{1'b0}};
-      job_done_q    <= {NUM_TAGS{1'b0}};
-      job_settled_q <= {NUM_TAGS{1'b0}};
-      job_cancel_q  <= {NUM_TAGS{1'b0}};
-      job_abort_q   <= {NUM_TAGS{1'b0}};
       job_active_q  <= {NUM_TAGS{1'b0}};
       ret_valid_q   <= 1'b0;
       ret_tag_q     <= {TAG_W{1'b0}};
+
+      // Flags that the tag loop below updates are reset by the same loop, so that its index
+      // also has a reset value and elaboration infers no register for it.
+      for (t = 0; t < NUM_TAGS; t = t + 1) begin
+        job_busy_q[t]    <= 1'b0;
+        job_fwd_q[t]     <= 1'b0;
+        job_bwd_q[t]     <= 1'b0;
+        job_out_mem_q[t] <= 1'b0;
+        job_irq_q[t]     <= 1'b0;
+        job_done_q[t]    <= 1'b0;
+        job_settled_q[t] <= 1'b0;
+        job_cancel_q[t]  <= 1'b0;
+        job_abort_q[t]   <= 1'b0;
+      end
     end else begin
       job_active_q <= idx_tag_busy | out_tag_busy | rd_busy_any | bxp_tag_busy | bwd_tag_busy |
           opt_tag_busy;
@@ -618,12 +623,14 @@ module emb_cq_job (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cq_alloc_q  <= {NUM_RINGS * CQ_SLOT_W{1'b0}};
       cq_send_q   <= {NUM_RINGS * CQ_SLOT_W{1'b0}};
-      cq_count_q  <= {NUM_RINGS * CQ_CNT_W{1'b0}};
       cq_filled_q <= {NUM_RINGS * CPL_QUEUE{1'b0}};
-      cq_jobs_q   <= {NUM_RINGS * JOBS_W{1'b0}};
-      cq_cpl_pi_q <= {NUM_RINGS * RING_IDX_W{1'b0}};
+      for (r = 0; r < NUM_RINGS; r = r + 1) begin
+        cq_alloc_q[r*CQ_SLOT_W+:CQ_SLOT_W]    <= {CQ_SLOT_W{1'b0}};
+        cq_count_q[r*CQ_CNT_W+:CQ_CNT_W]      <= {CQ_CNT_W{1'b0}};
+        cq_jobs_q[r*JOBS_W+:JOBS_W]           <= {JOBS_W{1'b0}};
+        cq_cpl_pi_q[r*RING_IDX_W+:RING_IDX_W] <= {RING_IDX_W{1'b0}};
+      end
     end else begin
       if (ret_valid_q) begin
         cq_filled_q[rt_ring*CPL_QUEUE+rt_slot] <= 1'b1;
