@@ -880,42 +880,24 @@ module bwd_tb;
     end
   end
 
-  // Order of the arbiter: a fresh decision serves the first eligible requester after the one
-  // served last. A waiting backward burst is eligible once no forward burst waits or after
-  // CRD_YIELD_MAX forward bursts, and the two backward requesters take turns. A burst that
-  // waited for ready was decided in an earlier cycle.
-  int arb_last;
+  `include "dv/unit/bwd/crd_arb_order.svh"
+
+  // A burst that waited for ready was decided in an earlier cycle.
   bit arb_waited;
-  int arb_yield_count;
-  bit arb_bxp_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      arb_last = 3;
+      arb_order_reset();
       arb_waited = 0;
-      arb_yield_count = 0;
-      arb_bxp_last = 0;
     end else if (req_valid) begin
       automatic bit [3:0] waiting = {bwd_req_valid, bxp_req_valid, idx_req_valid, 1'b0};
       automatic bit [3:0] served = {bwd_req_ready, bxp_req_ready, idx_req_ready, cq_req_ready};
       if (req_ready) begin
-        automatic int want = -1;
-        automatic bit bwd_ok = !(waiting[0] || waiting[1]) || (arb_yield_count == CRD_YIELD_MAX);
-        automatic bit [3:0] eligible = waiting;
-        eligible[2] = waiting[2] && bwd_ok && !(waiting[3] && arb_bxp_last);
-        eligible[3] = waiting[3] && bwd_ok && !(waiting[2] && !arb_bxp_last);
-        for (int k = 1; k <= 4 && want < 0; k++)
-          if (eligible[(arb_last+k)%4]) want = (arb_last + k) % 4;
+        automatic int want = arb_order_want(waiting);
         if (!arb_waited && !served[want])
           fail($sformatf("arbiter served %b, the order after %0d gives %0d", served, arb_last,
                          want));
-        if (served[2] || served[3]) begin
-          arb_yield_count = 0;
-          arb_bxp_last = served[2];
-        end else if ((waiting[2] || waiting[3]) && arb_yield_count < CRD_YIELD_MAX) begin
-          arb_yield_count++;
-        end
-        for (int k = 0; k < 4; k++) if (served[k]) arb_last = k;
+        arb_order_serve(waiting, served);
       end
       arb_waited = !req_ready;
     end

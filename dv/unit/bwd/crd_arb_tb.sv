@@ -64,13 +64,10 @@ module crd_arb_tb;
 
   // CHECKS
   int errors;
-  int last_served;
   bit decided_before;  // the burst at the output waited, so it was decided in an earlier cycle
   int waits[REQUESTERS];
   int wait_max;  // forward requesters
   int bwd_wait_max;  // backward requesters, which yield to forward bursts
-  int yield_count;  // forward bursts served while a backward burst waited
-  bit bxp_last;  // the last backward burst was emb_bxp's
 
   // A backward requester waits for at most CRD_YIELD_MAX forward bursts, up to two more in the
   // round-robin, the other backward requester's turn, and the same again.
@@ -88,33 +85,18 @@ module crd_arb_tb;
     if (errors <= 10) $display("ERROR crd_arb: %s (time %0t)", msg, $time);
   endtask
 
+  `include "dv/unit/bwd/crd_arb_order.svh"
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (req_valid && req_ready) begin
-        automatic int want = -1;
-        automatic bit fwd_req = req_pending[0] || req_pending[1];
-        automatic bit bwd_req = req_pending[2] || req_pending[3];
-        automatic bit bwd_ok = !fwd_req || (yield_count == CRD_YIELD_MAX);
-        automatic bit [REQUESTERS-1:0] eligible;
-        eligible[0] = req_pending[0];
-        eligible[1] = req_pending[1];
-        eligible[2] = req_pending[2] && bwd_ok && !(req_pending[3] && bxp_last);
-        eligible[3] = req_pending[3] && bwd_ok && !(req_pending[2] && !bxp_last);
-        for (int k = 1; k <= REQUESTERS && want < 0; k++) begin
-          if (eligible[(last_served+k)%REQUESTERS]) want = (last_served + k) % REQUESTERS;
-        end
+        automatic int want = arb_order_want(req_pending);
         if (!$onehot(req_granted)) fail($sformatf("grant %b is not one-hot", req_granted));
         else if (!decided_before && !req_granted[want])
-          fail($sformatf("served %b, the turn after %0d is %0d", req_granted, last_served, want));
-        if (req_granted[2] || req_granted[3]) begin
-          yield_count = 0;
-          bxp_last = req_granted[2];
-        end else if (bwd_req && yield_count < CRD_YIELD_MAX) begin
-          yield_count++;
-        end
+          fail($sformatf("served %b, the turn after %0d is %0d", req_granted, arb_last, want));
+        arb_order_serve(req_pending, req_granted);
         for (int k = 0; k < REQUESTERS; k++) begin
           if (req_granted[k]) begin
-            last_served = k;
             waits[k] = 0;
           end else if (req_pending[k]) begin
             waits[k]++;
@@ -150,12 +132,10 @@ module crd_arb_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
-    last_served = REQUESTERS - 1;
+    arb_order_reset();
     decided_before = 0;
     wait_max = 0;
     bwd_wait_max = 0;
-    yield_count = 0;
-    bxp_last = 0;
     foreach (waits[k]) waits[k] = 0;
     rst_n = 0;
     repeat (3) @(posedge clk);
