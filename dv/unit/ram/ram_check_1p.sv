@@ -44,6 +44,7 @@ module ram_check_1p #(
       .done   (done),
       .wr_en  (en && we),
       .wr_addr(addr),
+      .wr_mask('1),
       .wr_data(wdata),
       .rd_en  (en && !we),
       .rd_addr(addr),

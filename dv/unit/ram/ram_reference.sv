@@ -22,6 +22,7 @@ module ram_reference #(
     input  logic              done,
     input  logic              wr_en,
     input  logic [ADDR_W-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_mask,
     input  logic [ WIDTH-1:0] wr_data,
     input  logic              rd_en,
     input  logic [ADDR_W-1:0] rd_addr,
@@ -44,7 +45,7 @@ module ram_reference #(
 
   always_ff @(posedge clk) begin
     if (wr_en) begin
-      ref_mem[wr_addr] <= wr_data;
+      ref_mem[wr_addr] <= (ref_mem[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
     end
     ref_fresh <= rd_en;
     if (rd_en) begin

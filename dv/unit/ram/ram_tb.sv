@@ -95,6 +95,14 @@ module ram_tb;
       7
   };
 
+  // The masked wrapper on the stream buffer banks of the two builds, the same shape left in
+  // flops, and a shape that takes two macro columns and two rows.
+  localparam int NUM_MASK = 4;
+  localparam int WIDTH_MASK[NUM_MASK] = '{64, 64, 64, 100};
+  localparam int DEPTH_MASK[NUM_MASK] = '{64, 128, 64, 200};
+  localparam int ADDR_W_MASK[NUM_MASK] = '{6, 7, 6, 8};
+  localparam int FLOP_BITS_MASK[NUM_MASK] = '{0, 4096, 4096, 4096};
+
   logic clk = 1'b0;
   logic start = 1'b0;
   int   seed;
@@ -109,6 +117,10 @@ module ram_tb;
   int errors_1r1w[2][NUM_1R1W];
   int reads_1r1w[2][NUM_1R1W];
   int collisions_1r1w[2][NUM_1R1W];
+  logic [NUM_MASK-1:0] done_mask[2];
+  int errors_mask[2][NUM_MASK];
+  int reads_mask[2][NUM_MASK];
+  int partial_mask[2][NUM_MASK];
 
   for (genvar hold = 0; hold < 2; hold++) begin : g_hold
     for (genvar shape = 0; shape < NUM_1P; shape++) begin : g_1p
@@ -133,12 +145,32 @@ module ram_tb;
           .ADDR_W(ADDR_W_1R1W[shape]),
           .HOLD  (hold)
       ) u_check (
-          .clk       (clk),
-          .start     (start),
-          .done      (done_1r1w[hold][shape]),
-          .errors    (errors_1r1w[hold][shape]),
-          .reads     (reads_1r1w[hold][shape]),
-          .collisions(collisions_1r1w[hold][shape])
+          .clk           (clk),
+          .start         (start),
+          .done          (done_1r1w[hold][shape]),
+          .errors        (errors_1r1w[hold][shape]),
+          .reads         (reads_1r1w[hold][shape]),
+          .collisions    (collisions_1r1w[hold][shape]),
+          .partial_writes()
+      );
+    end
+
+    for (genvar shape = 0; shape < NUM_MASK; shape++) begin : g_mask
+      ram_check_1r1w #(
+          .WIDTH    (WIDTH_MASK[shape]),
+          .DEPTH    (DEPTH_MASK[shape]),
+          .ADDR_W   (ADDR_W_MASK[shape]),
+          .HOLD     (hold),
+          .MASK     (1),
+          .FLOP_BITS(FLOP_BITS_MASK[shape])
+      ) u_check (
+          .clk           (clk),
+          .start         (start),
+          .done          (done_mask[hold][shape]),
+          .errors        (errors_mask[hold][shape]),
+          .reads         (reads_mask[hold][shape]),
+          .collisions    (),
+          .partial_writes(partial_mask[hold][shape])
       );
     end
   end
@@ -155,7 +187,8 @@ module ram_tb;
     start = 1'b1;
 
     fork
-      wait (&done_1p[0] && &done_1p[1] && &done_1r1w[0] && &done_1r1w[1]);
+      wait (&done_1p[0] && &done_1p[1] && &done_1r1w[0] && &done_1r1w[1] && &done_mask[0] &&
+            &done_mask[1]);
       begin
         repeat (2_000_000) @(posedge clk);
         $display("FAIL ram watchdog: traffic did not finish");
@@ -184,8 +217,19 @@ module ram_tb;
                  ok ? "PASS" : "FAIL", WIDTH_1R1W[shape], DEPTH_1R1W[shape], hold,
                  reads_1r1w[hold][shape], collisions_1r1w[hold][shape], errors_1r1w[hold][shape]);
       end
+      for (int shape = 0; shape < NUM_MASK; shape++) begin
+        ok = (errors_mask[hold][shape] == 0) && (reads_mask[hold][shape] > 0)
+            && (partial_mask[hold][shape] > 0);
+        if (!ok) begin
+          failed++;
+        end
+        $display(
+            "%s ram_1r1w_mask %0dx%0d flop_bits=%0d hold=%0d reads=%0d partial=%0d errors=%0d",
+            ok ? "PASS" : "FAIL", WIDTH_MASK[shape], DEPTH_MASK[shape], FLOP_BITS_MASK[shape],
+            hold, reads_mask[hold][shape], partial_mask[hold][shape], errors_mask[hold][shape]);
+      end
     end
-    $display("%0d passed, %0d failed", 2 * (NUM_1P + NUM_1R1W) - failed, failed);
+    $display("%0d passed, %0d failed", 2 * (NUM_1P + NUM_1R1W + NUM_MASK) - failed, failed);
     if (failed != 0) begin
       $fatal(1, "ram: %0d shapes failed", failed);
     end
