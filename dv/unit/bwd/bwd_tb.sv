@@ -345,14 +345,8 @@ module bwd_tb;
   // RUN STATE
   int seed;
   string build_name;
-  int tests_passed;
-  int tests_failed;
-  int tests_known;
-  string known_tests;
-  string known_text;
   int errors;
   int verbose;
-  string only_test;
   bwd_cfg cfg;
   bwd_job jobs_by_tag[NUM_TAGS];
   bwd_job all_jobs[$];
@@ -362,14 +356,7 @@ module bwd_tb;
   int err_beat_pending;  // gradient beat address (beats) that returns SLVERR, -1 for none
   longint err_beat_addr;
 
-  function automatic bit is_known(string name);
-    string list = {",", known_tests, ","};
-    string item = {",", name, ","};
-    for (int i = 0; i + item.len() <= list.len(); i++) begin
-      if (list.substr(i, i + item.len() - 1) == item) return 1;
-    end
-    return 0;
-  endfunction
+  `include "dv/unit/unit_verdict.svh"
 
   task automatic fail(string msg);
     errors++;
@@ -1033,7 +1020,7 @@ module bwd_tb;
   task automatic run_test();
     longint start_cycle;
     int next_tag = 0;
-    if (only_test != "" && only_test != cfg.name) return;
+    if (!test_selected(cfg.name)) return;
     errors = 0;
     data_beats = 0;
     idx_wait_max = 0;
@@ -1127,29 +1114,15 @@ module bwd_tb;
                idx_wait_max);
       if (idx_wait_max > 2) fail($sformatf("forward read waited for %0d other bursts", idx_wait_max));
     end
-    if (errors == 0) begin
-      tests_passed++;
-      $display("PASS %s build=%s seed=%0d cycles=%0d", cfg.name, build_name, seed,
-               cycle - start_cycle);
-    end else if (is_known(cfg.name)) begin
-      tests_known++;
-      known_text = {known_text, " ", cfg.name};
-      $display("KNOWN %s build=%s seed=%0d errors=%0d (listed known issue)", cfg.name, build_name,
-               seed, errors);
-    end else begin
-      tests_failed++;
-      $display("FAIL %s build=%s seed=%0d errors=%0d", cfg.name, build_name, seed, errors);
-    end
+    test_verdict(cfg.name, build_name, seed, errors, $sformatf("cycles=%0d", cycle - start_cycle));
   endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("known=%s", known_tests)) known_tests = "";
+    read_test_args();
     verbose = $test$plusargs("verbose");
-    if (!$value$plusargs("test=%s", only_test)) only_test = "";
     void'($urandom(seed));
     build_name = (LANES == 32) ? "large" : "small";
-    known_text = "";
     cfg = new("init");
     rst_n = 0;
     bdsp_valid = 0;

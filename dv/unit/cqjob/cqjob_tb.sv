@@ -206,11 +206,6 @@ module cqjob_tb;
   // RUN STATE
   int seed;
   string build_name;
-  int tests_passed;
-  int tests_failed;
-  int tests_known;
-  string known_tests;  // comma-separated names of listed known issues
-  string known_text;
   int errors;
   int details;
   longint cycle;
@@ -231,15 +226,9 @@ module cqjob_tb;
   int bypass_with_pop;  // a record took the bypass in the cycle the head was answered
   int depth_max;
 
-  // HELPERS
-  function automatic bit is_known(string name);
-    string list = {",", known_tests, ","};
-    string key = {",", name, ","};
-    for (int k = 0; k + key.len() <= list.len(); k++)
-    if (list.substr(k, k + key.len() - 1) == key) return 1;
-    return 0;
-  endfunction
+  `include "dv/unit/unit_verdict.svh"
 
+  // HELPERS
   function automatic bit chance(int percent);
     return $urandom_range(99) < percent;
   endfunction
@@ -650,40 +639,21 @@ module cqjob_tb;
     if (errors == 0 && depth_max < cfg.depth_min)
       error($sformatf("at most %0d records waited, %0d needed", depth_max, cfg.depth_min));
 
-    if (errors == 0) begin
-      tests_passed++;
-      $display("PASS %s build=%s seed=%0d jobs=%0d cycles=%0d", cfg.name, build_name, seed, made,
-               cycle);
-    end else if (is_known(cfg.name)) begin
-      tests_known++;
-      known_text = {known_text, " ", cfg.name};
-      $display("KNOWN %s build=%s seed=%0d errors=%0d (listed known issue)", cfg.name, build_name,
-               seed, errors);
-    end else begin
-      tests_failed++;
-      $display("FAIL %s build=%s seed=%0d errors=%0d", cfg.name, build_name, seed, errors);
-    end
+    test_verdict(cfg.name, build_name, seed, errors, $sformatf("jobs=%0d cycles=%0d", made, cycle));
   endtask
 
   // TEST LIST
-  string only_test;
-
   task automatic run_selected(cq_cfg cfg);
-    if (only_test == "" || only_test == cfg.name) run_test(cfg);
+    if (test_selected(cfg.name)) run_test(cfg);
   endtask
 
   initial begin
     cq_cfg cfg;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", only_test)) only_test = "";
-    if (!$value$plusargs("known=%s", known_tests)) known_tests = "";
+    read_test_args();
     void'($urandom(seed));
     build_name = (EMB_BUILD_SMALL != 0) ? "small" : "large";
-    known_text = "";
-    tests_known = 0;
-    tests_passed = 0;
-    tests_failed = 0;
 
     // Every response distance on both queue paths, with backpressure.
     cfg = new("cqjob_delays");

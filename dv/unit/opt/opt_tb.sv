@@ -1018,7 +1018,8 @@ module opt_tb;
 
   byte unsigned mem_orig[longint];
   int debug_row = -1;
-  bit known[string];
+
+  `include "dv/unit/unit_verdict.svh"
 
   // Expected error records
   task automatic check_events(occ_t all[$]);
@@ -1264,7 +1265,7 @@ module opt_tb;
     // State writes are not row beats.
     rate = real'(write_beats - (adagrad ? 600 : 0)) / real'(last_write_cycle - first_write_cycle + 1);
     $display("METRIC %s row_write_beats_per_cycle=%0.3f target=0.600", test_name, rate);
-    if (rate < 0.6 && known.exists(test_name)) $display("KNOWN %s below target", test_name);
+    if (rate < 0.6 && is_known(test_name)) $display("KNOWN %s below target", test_name);
     else if (rate < 0.6) begin
       errors++;
       $display("FAIL %s below target", test_name);
@@ -1274,24 +1275,10 @@ module opt_tb;
   endtask
 
   initial begin
-    string only;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    if (!$value$plusargs("test=%s", only)) only = "";
+    read_test_args();
     void'($value$plusargs("trace=%h", trace_addr));
-    begin
-      string list;
-      string name;
-      if ($value$plusargs("known=%s", list)) begin
-        name = "";
-        for (int c = 0; c <= list.len(); c++) begin
-          if (c == list.len() || list[c] == ",") begin
-            if (name != "") known[name] = 1;
-            name = "";
-          end else name = {name, string'(list[c])};
-        end
-      end
-    end
     lat_min = 20;
     lat_max = 120;
     blat_min = 10;
@@ -1305,7 +1292,7 @@ module opt_tb;
     inv_max = 6;
     err_resp = RESP_SLVERR;
 
-    if (only == "" || only == "sgd") begin
+    if (test_selected("sgd")) begin
       run_test("sgd_fp32", FMT_FP32, 128, 300, 2, 80, 30, 30, 0, 0, -1);
       run_test("sgd_fp32", FMT_FP32, 100, 300, 1, 60, 20, 30, 0, 0, -1);
       run_test("sgd_fp32", FMT_FP32, 4, 300, 1, 60, 20, 30, 0, 0, -1);
@@ -1315,7 +1302,7 @@ module opt_tb;
       run_test("sgd_bf16", FMT_BF16, 128, 300, 1, 60, 20, 30, 0, 0, -1);
       run_test("sgd_bf16", FMT_BF16, 8, 300, 1, 60, 20, 30, 0, 0, -1);
     end
-    if (only == "" || only == "adagrad") begin
+    if (test_selected("adagrad")) begin
       run_test("adagrad_fp32", FMT_FP32, 128, 300, 2, 80, 30, 30, 1, 0, -1);
       run_test("adagrad_fp32", FMT_FP32, 100, 300, 1, 60, 20, 30, 1, 0, -1);
       run_test("adagrad_fp32", FMT_FP32, 1024, 100, 1, 30, 10, 30, 1, 0, -1);
@@ -1323,13 +1310,13 @@ module opt_tb;
       run_test("adagrad_bf16", FMT_BF16, 4, 300, 1, 60, 20, 30, 1, 0, -1);
       run_test("mixed_jobs", FMT_FP32, 16, 100, 2, 80, 20, 50, 2, 1, -1);
     end
-    if (only == "" || only == "hazard") begin
+    if (test_selected("hazard")) begin
       run_test("hazard", FMT_FP32, 64, 12, 1, 120, 6, 90, 1, 0, -1);
       run_test("hazard", FMT_FP16, 4, 8, 2, 100, 4, 90, 0, 1, -1);
     end
     // Invalidations and forward rows slower than the row reads, so the
     // write waits for them.
-    if (only == "" || only == "order") begin
+    if (test_selected("order")) begin
       inv_max = 600;
       run_test("slow_invalidation", FMT_FP32, 128, 300, 1, 60, 20, 30, 1, 0, -1);
       inv_max = 6;
@@ -1339,7 +1326,7 @@ module opt_tb;
       fwd_max = 200;
       fwd_rate = 10;
     end
-    if (only == "" || only == "errors") begin
+    if (test_selected("errors")) begin
       run_test("read_error_row", FMT_FP32, 128, 300, 1, 60, 20, 0, 1, 0, -1);
       err_resp = RESP_DECERR;
       run_test("read_error_state", FMT_FP32, 100, 300, 1, 60, 20, 0, 1, 0, -1);
@@ -1348,7 +1335,7 @@ module opt_tb;
       run_test("read_error_fault", FMT_FP32, 128, 300, 1, 60, 20, 0, 1, 0, -1);
       run_test("write_error", FMT_FP32, 128, 300, 1, 60, 20, 0, 1, 0, -1);
     end
-    if (only == "" || only == "abort") begin
+    if (test_selected("abort")) begin
       lat_min = 150;
       lat_max = 400;
       run_abort(0);
@@ -1357,7 +1344,7 @@ module opt_tb;
       lat_min = 20;
       lat_max = 120;
     end
-    if (only == "" || only == "throughput") begin
+    if (test_selected("throughput")) begin
       lat_min = 150;
       lat_max = 400;
       blat_min = 150;

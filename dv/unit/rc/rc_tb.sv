@@ -1043,19 +1043,7 @@ module rc_tb;
   endtask
 
   // RUNNER
-  int passed;
-  int failed;
-  int known_count;
-  string known_tests;
-
-  function automatic bit is_known(string name);
-    string list = {",", known_tests, ","};
-    string key = {",", name, ","};
-    for (int i = 0; i + key.len() <= list.len(); i++) begin
-      if (list.substr(i, i + key.len() - 1) == key) return 1;
-    end
-    return 0;
-  endfunction
+  `include "dv/unit/unit_verdict.svh"
 
   // CYCLE WATCHDOG
   // Some tests wait without a bound, so a stalled cache is stopped by cycles here rather than by
@@ -1095,33 +1083,24 @@ module rc_tb;
       end
     endcase
     if (name != "rc_random") check_counter_sum();
-    if (errors == err_before) begin
-      $display("PASS %s build=%s seed=%0d pieces=%0d hits=%0d misses=%0d merges=%0d bypass=%0d cycles=%0d",
-               name, build_name, seed, piece_count, rc_hits, rc_misses, rc_merges, rc_bypass, cycle);
-      passed++;
-    end else if (is_known(name)) begin
-      $display("KNOWN %s build=%s seed=%0d errors=%0d (listed known issue)", name, build_name, seed,
-               errors - err_before);
-      known_count++;
-      errors = err_before;
-    end else begin
-      $display("FAIL %s build=%s seed=%0d errors=%0d", name, build_name, seed, errors - err_before);
-      failed++;
-    end
+    test_verdict(name, build_name, seed, errors - err_before,
+                 $sformatf("pieces=%0d hits=%0d misses=%0d merges=%0d bypass=%0d cycles=%0d",
+                           piece_count, rc_hits, rc_misses, rc_merges, rc_bypass, cycle));
+    // The errors of a listed known issue do not count against the tests after it.
+    if (is_known(name)) errors = err_before;
   endtask
 
   initial begin
-    string only;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("known=%s", known_tests)) known_tests = "";
+    read_test_args();
     void'($urandom(seed));
     build_name = EMB_BUILD_SMALL ? "small" : "large";
     errors = 0;
     cycle = 0;
     running = 0;
     rst_n = 1'b0;
-    if ($value$plusargs("only=%s", only)) begin
-      run(only);
+    if (only_test != "") begin
+      run(only_test);
     end else begin
       run("rc_hits");
       run("rc_merges");
@@ -1136,8 +1115,8 @@ module rc_tb;
       run("rc_nocache");
       run("rc_opt_invalidate");
     end
-    $display("%0d passed, %0d failed, %0d known", passed, failed, known_count);
-    if (failed > 0 || passed + known_count == 0) $fatal(1, "emb_rc unit test failed");
+    $display("%0d passed, %0d failed, %0d known", tests_passed, tests_failed, tests_known);
+    if (tests_failed > 0 || tests_passed + tests_known == 0) $fatal(1, "emb_rc unit test failed");
     $finish;
   end
 

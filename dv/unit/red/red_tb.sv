@@ -194,11 +194,6 @@ module red_tb;
   // RUN STATE
   int seed;
   string build_name;
-  int tests_passed;
-  int tests_failed;
-  int tests_known;
-  string known_tests;  // comma-separated names of listed known issues
-  string known_text;
   int errors;
   int details;
   longint cycle;
@@ -213,15 +208,9 @@ module red_tb;
   int chunks_accepted;
   int words_seen;
 
-  // HELPERS
-  function automatic bit is_known(string name);
-    string list = {",", known_tests, ","};
-    string key = {",", name, ","};
-    for (int k = 0; k + key.len() <= list.len(); k++)
-    if (list.substr(k, k + key.len() - 1) == key) return 1;
-    return 0;
-  endfunction
+  `include "dv/unit/unit_verdict.svh"
 
+  // HELPERS
   function automatic int pick(int values[$]);
     return values[$urandom_range(values.size()-1)];
   endfunction
@@ -691,21 +680,9 @@ module red_tb;
         error("ow_valid or red_slot_free after every bag finished");
     end
 
-    if (errors == 0) begin
-      tests_passed++;
-      $display("PASS %s build=%s seed=%0d bags=%0d chunks=%0d words=%0d cycles=%0d", cfg.name,
-               build_name, seed, total, chunks_accepted, words_seen, cycle - start);
-    end else begin
-      if (is_known(cfg.name)) begin
-        tests_known++;
-        known_text = {known_text, " ", cfg.name};
-        $display("KNOWN %s build=%s seed=%0d errors=%0d (listed known issue)", cfg.name,
-                 build_name, seed, errors);
-      end else begin
-        tests_failed++;
-        $display("FAIL %s build=%s seed=%0d errors=%0d", cfg.name, build_name, seed, errors);
-      end
-    end
+    test_verdict(cfg.name, build_name, seed, errors,
+                 $sformatf("bags=%0d chunks=%0d words=%0d cycles=%0d", total, chunks_accepted,
+                           words_seen, cycle - start));
 
     foreach (live[k]) red_bag_free(live[k].id);
     live.delete();
@@ -715,18 +692,12 @@ module red_tb;
   // TEST LIST
   initial begin
     red_cfg cfg;
-    string  only;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", only)) only = "";
-    if (!$value$plusargs("known=%s", known_tests)) known_tests = "";
-    known_text  = "";
-    tests_known = 0;
-    build_name  = LANES == 32 ? "large" : "small";
+    read_test_args();
+    build_name = LANES == 32 ? "large" : "small";
     void'($urandom(seed));
     red_init(seed);
-    tests_passed = 0;
-    tests_failed = 0;
     cycle = 0;
     rst_n = 1'b0;
     ow_ready = 1'b0;
@@ -738,7 +709,7 @@ module red_tb;
       cfg.sweep = 1;
       cfg.pools = '{pool};
       cfg.ofmts = '{ofmt};
-      if (only == "" || only == cfg.name) run_test(cfg);
+      if (test_selected(cfg.name)) run_test(cfg);
     end
 
     cfg = new("zero_rows");
@@ -747,21 +718,21 @@ module red_tb;
     cfg.zero_pct = 40;
     cfg.weight_special = 400;
     cfg.nbags = 80;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    if (test_selected(cfg.name)) run_test(cfg);
 
     cfg = new("cut_bags");
     cfg.dims = '{4, 17, 64, 128};
     cfg.lens = '{1, 2, 8, 33};
     cfg.cut_pct = 100;
     cfg.nbags = 60;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    if (test_selected(cfg.name)) run_test(cfg);
 
     cfg = new("cut_mixed");
     cfg.lens = '{0, 1, 2, 8, 33};
     cfg.cut_pct = 35;
     cfg.nbags = 80;
     cfg.dims = '{4, 17, 64, 128};
-    if (only == "" || only == cfg.name) run_test(cfg);
+    if (test_selected(cfg.name)) run_test(cfg);
 
     cfg = new("interleave_full_rate");
     cfg.dims = '{4, 17, 64};
@@ -769,7 +740,7 @@ module red_tb;
     cfg.gap_pct = 0;
     cfg.stall_pct = 0;
     cfg.nbags = 200;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    if (test_selected(cfg.name)) run_test(cfg);
 
     cfg = new("special_values");
     cfg.dims = '{4, 17, 64};
@@ -778,19 +749,19 @@ module red_tb;
     cfg.weight_special = 250;
     cfg.cancel = 150;
     cfg.nbags = 150;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    if (test_selected(cfg.name)) run_test(cfg);
 
     cfg = new("backpressure");
     cfg.dims = '{4, 17, 64, 128};
     cfg.gap_pct = 50;
     cfg.stall_pct = 75;
     cfg.nbags = 60;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    if (test_selected(cfg.name)) run_test(cfg);
 
     cfg = new("one_slot");
     cfg.slots = 1;
     cfg.nbags = 40;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    if (test_selected(cfg.name)) run_test(cfg);
 
     cfg = new("random_mix");
     cfg.random_dim = 40;
@@ -798,7 +769,7 @@ module red_tb;
     cfg.cut_pct = 10;
     cfg.special = 20;
     cfg.nbags = 150;
-    if (only == "" || only == cfg.name) run_test(cfg);
+    if (test_selected(cfg.name)) run_test(cfg);
 
     if (tests_known > 0) $display("known issues failing:%s", known_text);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);

@@ -707,11 +707,6 @@ module rob_tb;
   // RUN STATE
   int seed;
   string build_name;
-  int tests_passed;
-  int tests_failed;
-  int tests_known;
-  string known_tests;  // comma-separated names of listed known issues
-  string known_text;
   int errors;
   int details;
   longint cycle;
@@ -750,15 +745,9 @@ module rob_tb;
   int fences_unstalled;  // fences cleared before their row reached the check
   int fence_stall_cycles;
 
-  // HELPERS
-  function automatic bit is_known(string name);
-    string list = {",", known_tests, ","};
-    string key = {",", name, ","};
-    for (int k = 0; k + key.len() <= list.len(); k++)
-    if (list.substr(k, k + key.len() - 1) == key) return 1;
-    return 0;
-  endfunction
+  `include "dv/unit/unit_verdict.svh"
 
+  // HELPERS
   function automatic int pick(int values[$]);
     return values[$urandom_range(values.size()-1)];
   endfunction
@@ -1922,47 +1911,29 @@ module rob_tb;
               "sustained rate below 0.85 beats per cycle (R %.3f, delivery %.3f)", r_rate, d_rate));
     end
 
-    if (errors == 0) begin
-      tests_passed++;
-      $display(
-          "PASS %s build=%s seed=%0d rows=%0d r_beats=%0d meta=%0d errored=%0d events=%0d cut=%0d opt=%0d opt_errored=%0d opt_cut=%0d fences=%0d fence_stall_cycles=%0d cycles=%0d",
-          cfg.name, build_name, seed, rows_made, total_r_beats, meta_items, rows_errored,
-          events_seen, rows_cut, opt_groups_seen, opt_errored_seen, opt_cut_seen, fences_made,
-          fence_stall_cycles, cycle - start);
-    end else begin
-      if (is_known(cfg.name)) begin
-        tests_known++;
-        known_text = {known_text, " ", cfg.name};
-        $display("KNOWN %s build=%s seed=%0d errors=%0d (listed known issue)", cfg.name,
-                 build_name, seed, errors);
-      end else begin
-        tests_failed++;
-        $display("FAIL %s build=%s seed=%0d errors=%0d", cfg.name, build_name, seed, errors);
-      end
-    end
+    test_verdict(
+        cfg.name, build_name, seed, errors,
+        $sformatf(
+            "rows=%0d r_beats=%0d meta=%0d errored=%0d events=%0d cut=%0d opt=%0d opt_errored=%0d opt_cut=%0d fences=%0d fence_stall_cycles=%0d cycles=%0d",
+            rows_made, total_r_beats, meta_items, rows_errored, events_seen, rows_cut,
+            opt_groups_seen, opt_errored_seen, opt_cut_seen, fences_made, fence_stall_cycles,
+            cycle - start));
   endtask
 
   // TEST LIST
-  string only_test;
-
   task automatic run_selected(rob_cfg cfg);
-    if (only_test == "" || only_test == cfg.name) run_test(cfg);
+    if (test_selected(cfg.name)) run_test(cfg);
   endtask
 
   initial begin
     rob_cfg cfg;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", only_test)) only_test = "";
-    if (!$value$plusargs("known=%s", known_tests)) known_tests = "";
+    read_test_args();
     if (!$value$plusargs("bwd_read_limit=%d", limit_override)) limit_override = -1;
     bwd_read_limit = BWD_LIMIT_RESET[BWD_LIMIT_W-1:0];
-    known_text  = "";
-    tests_known = 0;
-    build_name  = EMB_BUILD_SMALL ? "small" : "large";
+    build_name = EMB_BUILD_SMALL ? "small" : "large";
     void'($urandom(seed));
-    tests_passed = 0;
-    tests_failed = 0;
     cycle = 0;
     rst_n = 1'b0;
     init_done = 1'b0;
