@@ -1,5 +1,7 @@
 // Formal wrapper of emb_opt_haz: one read-modify-write per row in flight, chains in admission order.
-module emb_opt_haz_formal (
+module emb_opt_haz_formal #(
+    parameter LIVE_MAX = 64
+) (
     clk,
     rst_n,
     bop_valid,
@@ -31,7 +33,7 @@ module emb_opt_haz_formal (
   localparam KEY_W = TABLE_W + 32;
   localparam REQ_ADDR_W = 3;
   localparam INV_ADDR_W = 3;
-  localparam SEQ_W = 6;
+  localparam RANK_W = 7;
 
   input wire clk;
   input wire rst_n;
@@ -164,37 +166,52 @@ module emb_opt_haz_formal (
   wire [KEY_W-1:0] rel_key = ent_key[rel_entry*KEY_W+:KEY_W];
 
   // ENTRY MODEL
-  // An entry is in flight from the start of its read until it is done, and
-  // carries the number of its admission.
+  // An entry is in flight from the start of its read until it is released.
+  // Its rank is the number of live updates of its row admitted before it, so
+  // admission order within a row holds without a wrapping sequence number.
   reg [ENTRIES-1:0] flight_q;
-  reg [SEQ_W-1:0] seq_q[0:ENTRIES-1];
-  reg [SEQ_W-1:0] admit_count_q;
+  reg [RANK_W-1:0] rank_q[0:ENTRIES-1];
+  reg [RANK_W-1:0] row_live_q[0:1];  // live updates per row
+  wire hdr_bit = u_haz.hdr_row_q[0];
+  wire rel_bit = rel_key[0];
+  wire rel_same = rel_take && (rel_bit == hdr_bit);
   integer e;
+  integer f;
   integer p;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flight_q      <= 0;
-      admit_count_q <= 0;
+      row_live_q[0] <= 0;
+      row_live_q[1] <= 0;
     end else begin
       if (rel_take) begin
         flight_q[rel_entry] <= 1'b0;
+        for (e = 0; e < ENTRIES; e = e + 1) begin
+          if (ent_valid[e] && (ent_key[e*KEY_W] == rel_bit) && (rank_q[e] > rank_q[rel_entry])) begin
+            rank_q[e] <= rank_q[e] - 1'b1;
+          end
+        end
       end
       if (start_valid) begin
         flight_q[start_entry] <= 1'b1;
       end
       if (admit) begin
-        seq_q[free_entry] <= admit_count_q;
-        admit_count_q     <= admit_count_q + 1'b1;
+        rank_q[free_entry] <= row_live_q[hdr_bit] - rel_same;
       end
+      row_live_q[0] <= row_live_q[0] + (admit && !hdr_bit) - (rel_take && !rel_bit);
+      row_live_q[1] <= row_live_q[1] + (admit && hdr_bit) - (rel_take && rel_bit);
     end
   end
 
-  // Each started update finishes exactly once. A second completion in the
-  // release cycle would mark a new entry in the same place as done.
+  // Each started update finishes exactly once. A reduced LIVE_MAX holds
+  // admission while that many entries are live, which leaves the higher
+  // entries unused.
   always @(*) begin
     if (rst_n && !init_q) begin
-      assume (admit_count_q != {SEQ_W{1'b1}});
+      if (LIVE_MAX < ENTRIES) begin
+        assume (!(admit && (&ent_valid[LIVE_MAX-1:0])));
+      end
       if (upd_done_valid) begin
         assume (flight_q[upd_done_entry] && !ent_done[upd_done_entry]);
       end
@@ -202,6 +219,24 @@ module emb_opt_haz_formal (
         if (opt_b_valid[p]) begin
           assume (flight_q[opt_b_entry[p*ENTRY_W+:ENTRY_W]] && !ent_done[opt_b_entry[p*ENTRY_W+:ENTRY_W]]);
           assume (!upd_done_valid || (upd_done_entry != opt_b_entry[p*ENTRY_W+:ENTRY_W]));
+        end
+      end
+    end
+  end
+
+  // COMPLETIONS
+  // The table takes a completion as the end of the named entry's update. One
+  // that named an entry leaving in the same cycle would mark the next update
+  // admitted there done, so every completion must name a live entry not yet done.
+  always @(*) begin
+    if (rst_n && !init_q) begin
+      if (upd_done_valid) begin
+        assert (ent_valid[upd_done_entry] && !ent_done[upd_done_entry] && !(rel_take && (rel_entry == upd_done_entry)));
+      end
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        if (opt_b_valid[p] && opt_b_final[p]) begin
+          assert (ent_valid[opt_b_entry[p*ENTRY_W+:ENTRY_W]] && !ent_done[opt_b_entry[p*ENTRY_W+:ENTRY_W]]
+                  && !(rel_take && (rel_entry == opt_b_entry[p*ENTRY_W+:ENTRY_W])));
         end
       end
     end
@@ -216,16 +251,73 @@ module emb_opt_haz_formal (
         end
         if (start_valid && (e != start_entry) && ent_valid[e] && (ent_key[e*KEY_W+:KEY_W] == start_key)) begin
           assert (!flight_q[e] || ent_done[e]);
-          if (!admit) begin
-            assert (seq_q[e] > seq_q[start_entry]);
-          end
-        end
-        if (rel_take && (e != rel_entry) && ent_valid[e] && (ent_key[e*KEY_W+:KEY_W] == rel_key)) begin
-          assert (seq_q[e] > seq_q[rel_entry]);
         end
       end
       if (start_valid && !admit) begin
-        assert (!flight_q[start_entry]);
+        assert (!flight_q[start_entry] && (rank_q[start_entry] == 0));
+      end
+      if (rel_take) begin
+        assert (rank_q[rel_entry] == 0);
+      end
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // These tie the chains of the table to the ranks: the oldest live update of
+  // a row is the only one in flight or about to launch, each chained entry
+  // points at the next younger one, and the youngest is the tail.
+  reg [1:0] row_tail;
+  reg [RANK_W-1:0] live_count;
+
+  always @(*) begin
+    row_tail   = 2'b00;
+    live_count = 0;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      live_count = live_count + ent_valid[e];
+      if (ent_valid[e] && u_haz.ent_tail_q[e] && (rank_q[e] == row_live_q[ent_key[e*KEY_W]] - 1'b1)) begin
+        row_tail[ent_key[e*KEY_W]] = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && !init_q) begin
+      assert (u_haz.hdr_row_q[31:1] == 0);
+      assert ({1'b0, row_live_q[0]} + row_live_q[1] == live_count);
+      assert ((row_live_q[0] == 0) || row_tail[0]);
+      assert ((row_live_q[1] == 0) || row_tail[1]);
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (ent_valid[e]) begin
+          assert (ent_key[e*KEY_W+1+:KEY_W-1] == 0);
+          assert (rank_q[e] < row_live_q[ent_key[e*KEY_W]]);
+          assert (u_haz.ent_tail_q[e] != u_haz.ent_chain_q[e]);
+          if (u_haz.ent_tail_q[e]) begin
+            assert (rank_q[e] == row_live_q[ent_key[e*KEY_W]] - 1'b1);
+          end
+          if (u_haz.ent_chain_q[e]) begin
+            assert (u_haz.ent_next_q[e*ENTRY_W+:ENTRY_W] != e);
+            assert (ent_valid[u_haz.ent_next_q[e*ENTRY_W+:ENTRY_W]]);
+            assert (ent_key[u_haz.ent_next_q[e*ENTRY_W+:ENTRY_W]*KEY_W] == ent_key[e*KEY_W]);
+            assert (rank_q[u_haz.ent_next_q[e*ENTRY_W+:ENTRY_W]] == rank_q[e] + 1'b1);
+          end
+          if (flight_q[e] || u_haz.ent_launch_q[e]) begin
+            assert (rank_q[e] == 0);
+          end
+          assert (!(flight_q[e] && u_haz.ent_launch_q[e]));
+          if (ent_done[e]) begin
+            assert (flight_q[e]);
+          end
+          for (f = e + 1; f < LIVE_MAX; f = f + 1) begin
+            if (ent_valid[f] && (ent_key[f*KEY_W] == ent_key[e*KEY_W])) begin
+              assert (rank_q[e] != rank_q[f]);
+            end
+          end
+        end else begin
+          assert (!flight_q[e] && !ent_done[e] && !u_haz.ent_launch_q[e]);
+        end
+        if (e >= LIVE_MAX) begin
+          assert (!ent_valid[e]);
+        end
       end
     end
   end

@@ -377,7 +377,6 @@ module emb_rob_formal #(
   reg [ROW_BEATS_W:0] missing[0:ROWS-1];
   reg [ROWS-1:0] any_cut;
   integer r;
-  integer m;
 
   // Row fields as the row queue stores them
   function automatic rq_match;
@@ -405,23 +404,26 @@ module emb_rob_formal #(
     end
   endfunction
 
+  // Beats are counted by their own row labels, so that no row range is
+  // indexed through a computed address.
   always @(*) begin
     used_sum = 0;
-    live_beat = 0;
     any_cut = 0;
+    for (b = 0; b < ROB_BEATS; b = b + 1) begin
+      live_beat[b] = ((b - head_q) & (ROB_BEATS - 1)) < used_q;
+    end
     for (r = 0; r < ROWS; r = r + 1) begin
       missing[r] = 0;
       if (((r - pop_row_q) & (ROWS - 1)) < rows_q) begin
         used_sum = used_sum + row_beats_q[r];
-        for (m = 0; m < (1 << ROW_BEATS_W); m = m + 1) begin
-          if (m < row_beats_q[r]) begin
-            live_beat[(row_start_q[r] + m) & (ROB_BEATS - 1)] = 1'b1;
-            if (!written_q[(row_start_q[r] + m) & (ROB_BEATS - 1)] && !cut_q[(row_start_q[r] + m) & (ROB_BEATS - 1)]) begin
-              missing[r] = missing[r] + 1;
-            end
-            if (cut_q[(row_start_q[r] + m) & (ROB_BEATS - 1)]) begin
-              any_cut[r] = 1'b1;
-            end
+      end
+      for (b = 0; b < ROB_BEATS; b = b + 1) begin
+        if (live_beat[b] && (beat_row_q[b] == r)) begin
+          if (!written_q[b] && !cut_q[b]) begin
+            missing[r] = missing[r] + 1;
+          end
+          if (cut_q[b]) begin
+            any_cut[r] = 1'b1;
           end
         end
       end
@@ -437,6 +439,7 @@ module emb_rob_formal #(
       wire track_done = u_rob.u_track.g_row[g].done_q;
       wire track_cut = u_rob.u_track.g_row[g].cut_q;
       wire [RQ_W-1:0] ram_word = u_rob.u_row_ram.g_array.mem[g];
+      integer beat;
 
       always @(*) begin
         if (rst_n && !init_q) begin
@@ -458,6 +461,11 @@ module emb_rob_formal #(
             end
             if ((age >= fetched) && (age < closed)) begin
               assert (rq_match(ram_word, g));
+            end
+            for (beat = 0; beat < ROB_BEATS; beat = beat + 1) begin
+              if (((beat - row_start_q[g]) & (ROB_BEATS - 1)) < row_beats_q[g]) begin
+                assert (live_beat[beat] && beat_row_q[beat] == g);
+              end
             end
           end else begin
             assert (track_missing == 0);
@@ -483,7 +491,7 @@ module emb_rob_formal #(
     if (rst_n && !init_q) begin
       assert (rows_q <= ROWS && used_q <= ROB_BEATS && used_sum == used_q);
       assert (u_rob.rob_closed_q == closed_count && fetched <= closed);
-      assert (fetched == head_level + u_rob.rq_inflight_q);
+      assert (head_level <= 4 && fetched == head_level + u_rob.rq_inflight_q);
       assert (u_rob.u_head_fifo.fifo_wr_ptr == u_rob.u_head_fifo.fifo_rd_ptr + head_level[1:0]);
       assert (alc_start == tail);
       if (open_q) begin

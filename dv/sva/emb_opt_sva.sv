@@ -337,6 +337,12 @@ module emb_opt_sva (
   a_discard_done :
   assert property (upd_done_valid |-> taken_q[upd_done_entry] && discard_q[upd_done_entry]);
 
+  // A completion for an entry that is leaving would set the done bit of the
+  // next update admitted to that entry, so it must name a live entry not yet done.
+  a_done_names_live :
+  assert property (upd_done_valid |-> live_q[upd_done_entry] && !done_q[upd_done_entry]
+      && !final_q[upd_done_entry] && !(rel_take && (rel_entry == upd_done_entry)));
+
   generate
     for (genvar e = 0; e < ENTRIES; e++) begin : g_age
       a_entry_progress :
@@ -357,6 +363,9 @@ module emb_opt_sva (
       assert property (odl_valid[p] |-> live_q[dl_entry] && read_q[dl_entry] && !taken_q[dl_entry]);
       a_response_written :
       assert property (opt_b_valid[p] |-> live_q[b_entry] && aw_q[b_entry] && !final_q[b_entry]);
+      a_final_names_live :
+      assert property (opt_b_valid[p] && opt_b_final[p] |-> live_q[b_entry] && !done_q[b_entry]
+          && !(rel_take && (rel_entry == b_entry)));
       a_aw_room :
       assert property (opt_aw_push[p] |-> opt_aw_room[p]);
       a_w_room :
