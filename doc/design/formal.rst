@@ -6,7 +6,8 @@ drives its inputs under assumptions that stand for its neighbours, and
 checks immediate assertions in every cycle after the first. Yosys reads the
 wrappers and the RTL with ``read_slang``, whose proofs take immediate
 assertions only, so each wrapper keeps its own reference model (a queue of
-ROB rows, per-ID beat counts, a tag table of live jobs) in plain registers.
+ROB rows, per-ID beat counts, a tag table of live jobs, the rank of each
+live hazard entry within its row) in plain registers.
 Reset is assumed in the first cycle, and nothing else is assumed about the
 start state.
 
@@ -97,18 +98,19 @@ Results
      - the oldest-epoch tree, register reads and descriptor contents
    * - ``rob``
      - ``emb_rob``
-     - 37
+     - 38
      - bmc
      - 6
      - 32 beats, 4 rows, pieces of up to 4 beats, rows of up to 15 beats
      - every cycle past the sixth, beat data and the delivery queue contents
    * - ``haz``
      - ``emb_opt_haz``
-     - 5
-     - bmc
-     - 12
-     - full size (64 entries), small build, two rows and two tags
-     - every cycle past the twelfth, and the read, step and invalidation
+     - 24
+     - kind
+     - 1
+     - 64 entries with at most 4 live (``LIVE_MAX``), small build, two rows
+       and two tags
+     - more than 4 live updates, and the read, step and invalidation
        events, which are tied low
 
 The properties of each proof are:
@@ -141,7 +143,10 @@ The properties of each proof are:
   and only inside its row.
 * ``haz``: a read-modify-write starts only when no other update of the row
   is in flight, a waiting update is launched only after every older update
-  of its row has left, and entries leave in admission order within a row.
+  of its row has left, entries leave in admission order within a row, and
+  every completion (the done signal of a discarded update or a final write
+  response) names a live entry that is not done and does not leave in that
+  cycle.
 
 The assumptions follow the neighbours' contracts. ``emb_rob`` gets
 allocations that fit the free counts, writes only to allocated beats not
@@ -149,17 +154,50 @@ yet written or cancelled, and cancels only whole unwritten pieces. The read
 slaves of ``crd_issue`` and ``rd`` return the beats of accepted bursts only,
 with ``rlast`` on the last. ``tdt`` gets dispatches stamped with the current
 version of their table, and retirements of live tags only.
-``haz`` gets exactly one completion for each started update.
+``haz`` gets exactly one completion for each started update, and its
+wrapper limits admission to ``LIVE_MAX`` live entries. Because the table
+takes the lowest free entry, the entries above the limit stay unused.
 
-The ``rob`` and ``rd`` wrappers also assert the induction invariants that tie
-the RTL state to the model (pointers, the row queue and head queue contents,
-the per-row missing beat counts, the free ID list). They are counted among
-the assertions above. For ``rob`` they are not enough yet: k-induction at
-depth 2 with all 37 assertions did not finish within 1,100 s with yices, so
-the ``ci`` row is bounded. The ``release`` set holds the same proof by
-k-induction with boolector (``rob_kind``). Run with the same files by hand,
-it did not finish within 3,000 s either, so ``make formal-release`` fails
-until the ROB invariants are made cheaper to check.
+The ``rob``, ``rd`` and ``haz`` wrappers also assert the induction
+invariants that tie the RTL state to the model. They are counted among the
+assertions above.
+
+* ``haz``: the live count of each row equals its valid entries, and every
+  live entry has a rank below that count and different from the ranks of
+  the other entries of its row. A chained entry points at a live entry of
+  the same row whose rank is one higher, the tail of a row holds its
+  highest rank, and only an entry of rank 0 is in flight or about to
+  launch. A done entry is in flight, and a free entry is neither in flight,
+  done nor about to launch.
+* ``rd``: the free ID list.
+* ``rob``: the pointers, the row queue and head queue contents, the head
+  queue level, which never exceeds the queue depth, and the per-row missing
+  beat counts. Missing beats are counted over the beats that carry the
+  row's label, and every beat inside a live row's range carries it.
+
+With them the hazard table proof closes by k-induction at depth 1 when at
+most 4 entries are live. The wrapper used to number admissions with a
+6-bit count and assumed that it never wrapped, which held the proof to 62
+admissions after reset. Ranks within a row need no such assumption. With
+at most 8 entries live, and with no limit, depth 1 did not finish within
+HZ_TIME s.
+
+The reorder buffer does not close yet. At the ``ci`` sizes, k-induction at
+depth 2 did not finish within 1,100 s with yices. At reduced sizes (16
+beats, 2 rows, pieces of up to 2 beats, rows of up to 7 beats, 2 tags and 2
+bag slots), depth 1 found a head queue level of 7, which the wrapped row
+counts did not exclude, and gave the level invariant above. After that,
+depth 1 did not finish within 900 s with yices nor within 1,200 s with
+bitwuzla, and abc ``pdr`` PDR_RESULT. So the ``ci`` row stays bounded at
+depth 6, and the ``release`` row ``rob_kind`` holds the k-induction at the
+reduced sizes, so ``make formal-release`` fails until the ROB invariants
+are made cheaper to check. The ``release`` row ``rob_small`` is a bounded
+proof at the reduced sizes to depth 10 (571 s), which reaches more wraps of
+the 16 beats than the ``ci`` row reaches of 32. At the ``ci`` sizes the
+seventh cycle did not finish within 900 s.
+
+These times were measured while the machine ran two syntheses and several
+simulation builds (load average 33 to 43 on 8 cores).
 
 Each proof was also run once against a deliberate fault in a copy of its
 unit, and none of them passed. The faults and results are:
@@ -190,7 +228,7 @@ unit, and none of them passed. The faults and results are:
      - FAIL
    * - ``haz``
      - an update of a row in flight is started at admission
-     - FAIL
+     - UNKNOWN (induction fails)
 
 Concurrent checkers
 ~~~~~~~~~~~~~~~~~~~
@@ -199,19 +237,24 @@ Every proved property also has a concurrent SVA twin in a bound checker,
 which runs at full size: ``emb_rob_sva.sv``, ``emb_rd_sva.sv``,
 ``emb_tdt_sva.sv``, ``emb_opt_haz_sva.sv`` and ``emb_common_sva.sv``
 (``emb_fifo``, ``emb_rr_arb``, ``emb_crd_issue`` and ``emb_crd_ret``). The
-top-level tests compile every checker in ``dv/sva``, and the ROB unit test
-compiles the ROB and read engine checkers. Where a wrapper's model needs
+top-level tests compile every checker in ``dv/sva``, the ROB unit test
+compiles the ROB and read engine checkers, and the optimizer unit test
+compiles the optimizer and hazard table checkers. Where a wrapper's model needs
 what the unit does not see, such as the tags of the live jobs in
 ``emb_tdt``, the twin checks what the unit does see: no counter wraps, and a
-retiring job's slot is current or replaced. The induction invariants of the
-wrappers, which only tie the RTL state to the model, have no twin.
+retiring job's slot is current or replaced. The completion check of ``haz``
+has its twin in ``emb_opt_sva.sv`` (``a_done_names_live`` and
+``a_final_names_live``), bound to ``emb_opt``, where the completions come
+from the real update path and write responses. The induction invariants of
+the wrappers, which only tie the RTL state to the model, have no twin.
 
 Run time
 ~~~~~~~~
 
-``make formal`` took 630 s of wall time under ``taskset -c 0,1``, two proofs
-at a time, on a machine shared with two syntheses and several simulation
-builds (load average about 34 on 8 cores). The ``rob``, ``tdt``, ``rd`` and
-``haz`` rows took 263 to 353 s each, and the rows of the common modules
-under 10 s each. That is above the few minutes we aim at for CI, and the
-target has not been timed on an idle machine.
+``make formal`` took 598 s of wall time, two proofs at a time, on a
+machine shared with two syntheses, several simulation builds and three
+other proofs of ours (load average about 35 on 8 cores). The ``rob``,
+``tdt``, ``rd`` and ``haz`` rows took 271, 119, 403 and 317 s, and the rows
+of the common modules under 10 s each. The ``haz`` row took about as long
+as its bounded run to depth 12 did before. That is above the few minutes
+we aim at for CI, and the target has not been timed on an idle machine.
