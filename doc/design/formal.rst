@@ -245,7 +245,9 @@ what the unit does not see, such as the tags of the live jobs in
 retiring job's slot is current or replaced. The completion check of ``haz``
 has its twin in ``emb_opt_sva.sv`` (``a_done_names_live`` and
 ``a_final_names_live``), bound to ``emb_opt``, where the completions come
-from the real update path and write responses. The induction invariants of
+from the real update path and write responses. In the proof the check
+follows from the assumption on completions, so only the twin tests it
+against the neighbours. The induction invariants of
 the wrappers, which only tie the RTL state to the model, have no twin.
 
 Run time
@@ -253,8 +255,7 @@ Run time
 
 ``make formal`` took 598 s of wall time, two proofs at a time, on a
 machine shared with two syntheses, several simulation builds and three
-other proofs of ours (load average about 35 on 8 cores). The ``rob``,
+other proof runs (load average about 35 on 8 cores). The ``rob``,
 ``tdt``, ``rd`` and ``haz`` rows took 271, 119, 403 and 317 s, and the rows
-of the common modules under 10 s each. The ``haz`` row took about as long
-as its bounded run to depth 12 did before. That is above the few minutes
+of the common modules under 10 s each. That is above the few minutes
 we aim at for CI, and the target has not been timed on an idle machine.
