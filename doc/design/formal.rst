@@ -176,25 +176,26 @@ assertions above.
   row's label, and every beat inside a live row's range carries it.
 
 With them the hazard table proof closes by k-induction at depth 1 when at
-most 4 entries are live. The wrapper used to number admissions with a
-6-bit count and assumed that it never wrapped, which held the proof to 62
-admissions after reset. Ranks within a row need no such assumption. With
-at most 8 entries live, and with no limit, depth 1 did not finish within
-HZ_TIME s.
+most 4 entries are live. The order within a row is kept as ranks rather
+than as admission numbers, because a count of admissions wraps and would
+need an assumption that bounds the admissions after reset. With at most 8
+entries live, and with no limit, depth 1 did not finish within 2,400 s.
 
 The reorder buffer does not close yet. At the ``ci`` sizes, k-induction at
-depth 2 did not finish within 1,100 s with yices. At reduced sizes (16
-beats, 2 rows, pieces of up to 2 beats, rows of up to 7 beats, 2 tags and 2
-bag slots), depth 1 found a head queue level of 7, which the wrapped row
-counts did not exclude, and gave the level invariant above. After that,
-depth 1 did not finish within 900 s with yices nor within 1,200 s with
-bitwuzla, and abc ``pdr`` PDR_RESULT. So the ``ci`` row stays bounded at
-depth 6, and the ``release`` row ``rob_kind`` holds the k-induction at the
-reduced sizes, so ``make formal-release`` fails until the ROB invariants
-are made cheaper to check. The ``release`` row ``rob_small`` is a bounded
-proof at the reduced sizes to depth 10 (571 s), which reaches more wraps of
-the 16 beats than the ``ci`` row reaches of 32. At the ``ci`` sizes the
-seventh cycle did not finish within 900 s.
+depth 2 did not finish within 1,100 s with yices, before the head queue
+level and the labelled beat counts were added. At reduced sizes (16 beats,
+2 rows, pieces of up to 2 beats, rows of up to 7 beats, 2 tags, 2 bag slots
+and 2-bit bag and position fields), depth 1 found a head queue level of 7,
+which the wrapped row counts did not exclude, and gave the level invariant
+above. After that, depth 1 did not finish within 900 s with yices nor
+within 1,200 s with bitwuzla, and abc ``pdr`` did not finish within
+3,000 s. So the ``ci`` row stays bounded at depth 6, and the ``release``
+row ``rob_kind`` holds the k-induction at the reduced sizes, so ``make
+formal-release`` fails until the ROB invariants are made cheaper to check.
+The ``release`` row ``rob_small`` is a bounded proof at the reduced sizes
+to depth 10 (571 s). In 10 cycles the allocation can fill all 16 beats,
+while in 6 cycles at the ``ci`` sizes it reaches at most 20 of the 32. At
+the ``ci`` sizes the seventh cycle did not finish within 900 s.
 
 These times were measured while the machine ran two syntheses and several
 simulation builds (load average 33 to 43 on 8 cores).
