@@ -190,8 +190,9 @@ which the wrapped row counts did not exclude, and gave the level invariant
 above. After that, depth 1 did not finish within 900 s with yices nor
 within 1,200 s with bitwuzla, and abc ``pdr`` did not finish within
 3,000 s. So the ``ci`` row stays bounded at depth 6, and the ``release``
-row ``rob_kind`` holds the k-induction at the reduced sizes, so ``make
-formal-release`` fails until the ROB invariants are made cheaper to check.
+row ``rob_kind`` holds the k-induction at the reduced sizes, so
+``make formal-release`` fails until the ROB invariants are made cheaper to
+check.
 The ``release`` row ``rob_small`` is a bounded proof at the reduced sizes
 to depth 10 (571 s). In 10 cycles the allocation can fill all 16 beats,
 while in 6 cycles at the ``ci`` sizes it reaches at most 20 of the 32. At
