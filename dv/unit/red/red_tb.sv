@@ -689,6 +689,98 @@ module red_tb;
     plan.delete();
   endtask
 
+  // LEAF CHECKS
+  // The reducer only ever sees the canonical NaN, which the NaN tests of emb_fp32_max and
+  // emb_fp32_to_bf16 cannot tell from other NaNs, so the leaves are also driven on their own.
+  import "DPI-C" function int unsigned emb_f32_max(
+    input int unsigned a,
+    input int unsigned b
+  );
+  import "DPI-C" function shortint unsigned emb_f32_to_bf16(input int unsigned f);
+  import "DPI-C" function shortint unsigned emb_f32_to_f16(input int unsigned f);
+
+  logic [31:0] leaf_a;
+  logic [31:0] leaf_b;
+  wire [31:0] leaf_max;
+  wire [15:0] leaf_bf16;
+  wire [15:0] leaf_fp16;
+
+  emb_fp32_max u_leaf_max (
+      .a  (leaf_a),
+      .b  (leaf_b),
+      .max(leaf_max)
+  );
+
+  emb_fp32_to_bf16 u_leaf_bf16 (
+      .in (leaf_a),
+      .out(leaf_bf16)
+  );
+
+  emb_fp32_to_fp16 u_leaf_fp16 (
+      .in (leaf_a),
+      .out(leaf_fp16)
+  );
+
+  // NaNs of both signs, quiet and signaling, with low, high and single fraction bits
+  function automatic void leaf_values(ref int unsigned values[$]);
+    int unsigned fixed[] = '{
+        32'h7F80_0001, 32'h7F80_0100, 32'h7FBF_FFFF, 32'h7FC0_0000, 32'h7FC0_0001, 32'h7FFF_FFFF,
+        32'h7FA0_0000, 32'hFF80_0001, 32'hFFBF_FFFF, 32'hFFC0_0000, 32'hFFFF_FFFF, 32'hFFE0_8000,
+        32'h7F80_0000, 32'hFF80_0000, 32'h0000_0000, 32'h8000_0000, 32'h0000_0001, 32'h8000_0001,
+        32'h007F_FFFF, 32'h807F_FFFF, 32'h0080_0000, 32'h7F7F_FFFF, 32'hFF7F_FFFF, 32'h3F80_0000,
+        32'hBF80_0000, 32'h3F80_8000, 32'h3F81_8000, 32'h477F_F000, 32'h3880_0000, 32'h3380_0000
+    };
+    values.delete();
+    foreach (fixed[k]) values.push_back(fixed[k]);
+    for (int k = 0; k < 200; k++) begin
+      int unsigned fraction = $urandom() & 32'h007F_FFFF;
+      values.push_back({1'($urandom_range(1)), 8'hFF, 23'(fraction == 0 ? 1 : fraction)});
+      values.push_back($urandom());
+    end
+  endfunction
+
+  task automatic run_leaf_special(string name);
+    int unsigned values[$];
+    int checked = 0;
+
+    errors  = 0;
+    details = 0;
+    leaf_values(values);
+
+    foreach (values[i]) begin
+      shortint unsigned bf16_expected = emb_f32_to_bf16(values[i]);
+      shortint unsigned fp16_expected = emb_f32_to_f16(values[i]);
+      foreach (values[j]) begin
+        int unsigned max_expected = emb_f32_max(values[i], values[j]);
+        leaf_a = values[i];
+        leaf_b = values[j];
+        #1;
+        if (leaf_max !== max_expected)
+          error($sformatf("max(%08x, %08x) = %08x, expected %08x", values[i], values[j], leaf_max,
+                          max_expected));
+        checked++;
+      end
+      if (leaf_bf16 !== bf16_expected)
+        error($sformatf("BF16 of %08x = %04x, expected %04x", values[i], leaf_bf16, bf16_expected));
+      if (leaf_fp16 !== fp16_expected)
+        error($sformatf("FP16 of %08x = %04x, expected %04x", values[i], leaf_fp16, fp16_expected));
+    end
+
+    if (errors == 0) begin
+      tests_passed++;
+      $display("PASS %s build=%s seed=%0d values=%0d pairs=%0d", name, build_name, seed,
+               values.size(), checked);
+    end else if (is_known(name)) begin
+      tests_known++;
+      known_text = {known_text, " ", name};
+      $display("KNOWN %s build=%s seed=%0d errors=%0d (listed known issue)", name, build_name, seed,
+               errors);
+    end else begin
+      tests_failed++;
+      $display("FAIL %s build=%s seed=%0d errors=%0d", name, build_name, seed, errors);
+    end
+  endtask
+
   // TEST LIST
   initial begin
     red_cfg cfg;
@@ -770,6 +862,8 @@ module red_tb;
     cfg.special = 20;
     cfg.nbags = 150;
     if (test_selected(cfg.name)) run_test(cfg);
+
+    if (only == "" || only == "leaf_special") run_leaf_special("leaf_special");
 
     if (tests_known > 0) $display("known issues failing:%s", known_text);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
