@@ -123,8 +123,12 @@ def main():
     shape = lambda ports: {k: (v["direction"], len(v["bits"])) for k, v in ports.items()}
     if shape(gold_ports) != shape(gate_ports):
         fail("the two sides have different ports")
-    if gold_ports.get("clk", {}).get("direction") != "input":
+    # A module without registers, such as a format conversion, is compared as it is, and the
+    # miter's own clock only counts its steps.
+    clocked = bool(gold_regs)
+    if clocked and gold_ports.get("clk", {}).get("direction") != "input":
         fail("the unit has no clock input clk")
+    has_reset = gold_ports.get("rst_n", {}).get("direction") == "input"
 
     relaxed = {}
     if relax != "-":
@@ -237,8 +241,9 @@ def main():
               "  always @(posedge clk) begin",
               "    if (step != 3'd7) step <= step + 3'd1;",
               "  end", "",
-              "  always @* begin",
-              "    if (step < 3'd2) assume (!rst_n);"]
+              "  always @* begin"]
+    if has_reset:
+        lines.append("    if (step < 3'd2) assume (!rst_n);")
     lines += checks
     lines += ["    cover (step == 3'd6);", "  end", "", "endmodule", ""]
     with open(f"{out_dir}/proof_top.sv", "w") as f:
