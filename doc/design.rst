@@ -1262,8 +1262,9 @@ per copy and must agree wherever the row's guard is false. Outputs are
 compared in every cycle, unless the row names an output with the condition
 under which it is compared. SymbiYosys proves the miter by k-induction with
 yices, and a cover task shows that the reset assumption leaves traces to
-check. A proof that fails or does not finish within 1,200 s counts as a
-survivor.
+check. A module without registers, such as a format conversion, is compared
+as it is, with no clock or reset of its own. A proof that fails or does not
+finish within 1,200 s counts as a survivor.
 
 .. list-table::
    :header-rows: 1
@@ -1299,6 +1300,22 @@ survivor.
      - ``>`` for ``>=`` in ``shift_max`` of ``emb_fp32_mul``
      - ``emb_fp32_mul``, large build, full size
      - when the two shifts are equal both choices give the same value
+   * - M157
+     - ``>`` for ``>=`` in the subnormal shift limit of
+       ``emb_fp32_to_fp16``
+     - ``emb_fp32_to_fp16``, large build
+     - at a shift of exactly 25 both choices give 25
+   * - M196
+     - one more leading zero in the constant of the set decode of
+       ``emb_fence``
+     - ``emb_fence``, large build, full size
+     - the extra bit lies above the entries and is cut off
+   * - M121
+     - reset value of ``s1_opt_sideband_q`` in ``emb_rob``
+     - ``emb_rob``, large build, full size, the ``odl_*`` fields compared
+       while ``odl_valid`` is high
+     - the register loads with every optimizer item, so the reset value
+       shows only on the ``odl_*`` fields while ``odl_valid`` is low
 
 Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
 the 64 of both builds, because the full-size miter was not run. The M047
@@ -1309,7 +1326,12 @@ prove.
 
 The M047 proof was also run against two controls, and both fail as they
 must: the same row without its output condition, and a fault that clears
-``seq_first_q`` at the pop.
+``seq_first_q`` at the pop. The M121 proof fails without its output
+conditions, and the flow fails on M155 and M159, which change the result of
+a conversion, as it must. ``emb_opt_addr`` registers the ``odl_*`` fields
+in every cycle, and the hazard table and the row buffer write use the
+registered fields only where the registered ``odl_valid`` is high, which we
+read in the RTL but did not prove.
 
 Waivers
 ~~~~~~~
