@@ -1125,14 +1125,26 @@ that each build waits on, such as a machine-wide build lock. The target is
 not part of ``make test`` or CI.
 
 Rows are drawn so that every unit and every leaf file with candidate lines
-has at least four. ``emb_opt_rd``, ``emb_opt_step``, ``emb_opt_upd``,
-``emb_bxp``, ``emb_bxp_fetch``, ``emb_bwd_grad``, ``emb_idx_ret``,
-``emb_idx_sbuf``, ``emb_crd_arb``, ``emb_cq``, ``emb_cq_fetch``,
-``emb_cq_job``, ``emb_out``, ``emb_out_wr`` and the RAM wrappers and tiles
-have fewer so far. ``emb_ctl.v`` and ``emb_slice.v`` contain only instances
-and have no candidate lines. ``emb_bf16_to_fp32.v``, ``emb_fp32_to_bf16.v`` and
-``emb_rst_sync.v`` have fewer than four, and all of them are drawn. The
-generated seed table ``emb_fp32_rsqrt_seed.v`` has none.
+has at least four. Files with fewer candidate lines have all of them drawn:
+``emb_bf16_to_fp32.v``, ``emb_fp32_to_bf16.v``, ``emb_rst_sync.v``,
+``emb_bwd_cam.v`` (two lines, one of which slang rejects) and the RAM
+wrappers ``emb_ram_1p.v``, ``emb_ram_1r1w.v`` and ``emb_ram_1r1w_mask.v``.
+``emb_ctl.v`` and ``emb_slice.v`` contain only instances and have no
+candidate lines, and the generated seed table ``emb_fp32_rsqrt_seed.v`` has
+none. ``emb_bxp.v`` has no rows until it is split. The macro tiles
+(``emb_ram_1p_tiles.v``, ``emb_ram_1r1w_tiles.v`` and
+``emb_ram_tile_read.v``) are compiled only with ``EMB_MACROS``, which no
+test that ``dv/mutants/run.sh`` runs sets, so they have no rows either.
+
+A row names the testbench that instantiates its file where one exists, even
+when its unit is otherwise tested at the top level. The rows of
+``emb_cq_job`` run against the job table testbench, those of ``emb_out_wr``
+against the optimizer testbench, those of ``emb_rc_intake`` against the
+reorder buffer testbench, and those of the RAM wrappers against the reducer
+(``emb_ram_1r1w``) and reorder buffer (``emb_ram_1p``) testbenches. M110
+runs on the small build of the reorder buffer testbench, whose port is
+port 0 with the control read path. M026 stays at the top level, because the
+job table testbench ties the completion index load low.
 
 .. list-table::
    :header-rows: 1
@@ -1168,7 +1180,9 @@ were not run again with these.
 
 Rows M054 to M193 bring every unit and leaf file to four rows. The table
 gives those that were run with ``dv/mutants/run.sh`` or ``make mutants-top``.
-The other new rows have not been run yet.
+M085, M087, M113 and M114 were run and killed before their lines were
+rewritten or reformatted, and they have left the table, as have M011 and
+M185, whose lines went the same way before they were run.
 
 .. list-table::
    :header-rows: 1
@@ -1178,7 +1192,7 @@ The other new rows have not been run yet.
      - Test
      - Result
    * - ``emb_fence``
-     - M085 to M087, M089, M090
+     - M086, M089, M090
      - ``make test-unit-rob``
      - killed, M086 by ``fence_reset``
    * - ``emb_rc`` (``emb_rc_data``)
@@ -1192,20 +1206,21 @@ The other new rows have not been run yet.
    * - ``emb_rd``
      - M110 to M112
      - ``make test-unit-rob``
-     - M110 survived, the others killed
+     - killed, M110 on the small build by ``plain_rows``
    * - ``emb_rob``
      - M119 to M127
      - ``make test-unit-rob``
-     - M120, M121 and M127 survived, the others killed
+     - M121 proved, M120 and M127 survived, the others killed
    * - ``emb_red``
-     - M113, M114, M116, M117
+     - M116, M117
      - ``make test-unit-red``
      - killed
    * - ``emb_fp32_add``, ``emb_fp32_max``, ``emb_fp32_mul``,
        ``emb_fp32_to_bf16``, ``emb_fp32_to_fp16``
      - M140 to M146, M148 to M150, M155 to M160
      - ``make test-unit-red``
-     - M145, M155 and M157 survived, M148 proved, the others killed
+     - M145 and M155 killed by ``leaf_special``, M148 and M157 proved, the
+       others killed
    * - ``emb_csr``
      - M067
      - ``make mutants-top``
@@ -1316,6 +1331,17 @@ finish within 1,200 s counts as a survivor.
        while ``odl_valid`` is high
      - the register loads with every optimizer item, so the reset value
        shows only on the ``odl_*`` fields while ``odl_valid`` is low
+   * - M055
+     - reset value of ``a1_match`` in ``emb_bwd``
+     - ``emb_bwd``, large build, segment capacity 128 rows instead of 512
+     - the register loads with ``a1_valid`` and is read only while
+       ``a1_valid`` is high
+   * - M061
+     - reset value of ``bop_head`` in ``emb_bwd_drain``
+     - ``emb_bwd_drain``, large build, full size, ``bop_head`` compared
+       while ``bop_valid`` is high
+     - every cycle that raises ``bop_valid`` also loads ``bop_head``, so the
+       reset value shows only while ``bop_valid`` is low
 
 Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
 the 64 of both builds, because the full-size miter was not run. The M047
@@ -1328,7 +1354,10 @@ The M047 proof was also run against two controls, and both fail as they
 must: the same row without its output condition, and a fault that clears
 ``seq_first_q`` at the pop. The M121 proof fails without its output
 conditions, and the flow fails on M155 and M159, which change the result of
-a conversion, as it must. ``emb_opt_addr`` registers the ``odl_*`` fields
+a conversion, as it must, and so does the M061 proof without its output
+condition. The M055 proof holds for a segment capacity of 128 rows, not the
+512 of both builds. ``emb_opt_haz`` takes ``bop_head`` only with a
+``bop_valid`` handshake. ``emb_opt_addr`` registers the ``odl_*`` fields
 in every cycle, and the hazard table and the row buffer write use the
 registered fields only where the registered ``odl_valid`` is high, which we
 read in the RTL but did not prove.
