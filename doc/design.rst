@@ -1230,19 +1230,15 @@ M185, whose lines went the same way before they were run.
      - ``make mutants-top``
      - killed by ``smoke``
 
-The survivors are not equivalent and have no test that catches them yet:
-
-- M110 makes the read engine request a control read whenever the
-  initialization is done. Only port 0 serves control reads, and the reorder
-  buffer testbench builds another port with no control requester.
-- M120 sends ones instead of zeros as the data of an item without a read.
-  The testbench does not check the data of those items.
-- M145 misses FP32 NaN operands of the max unit unless their fraction is all
-  ones. The reducer testbench has no NaN operand in its max sweeps.
-- M155 does the same in the BF16 output conversion, whose NaN inputs the
-  reducer testbench does not reach either.
-- M067 starts the initialization sweep counter at 2,047, so the sweep takes
-  1,025 cycles. No top-level test times the end of the sweep.
+M110, M145 and M155 survived until this pass. M110 (a control read requested
+whenever the initialization is done) is seen only on port 0, which the
+reorder buffer testbench builds on the small build, where ``plain_rows``
+stops on the first unrequested AR. M145 and M155 miss NaN operands of
+``emb_fp32_max`` and ``emb_fp32_to_bf16`` unless their fraction is all
+ones. Inside the reducer every NaN is already the canonical one, for which
+both faults give the right result, so ``leaf_special`` in the reducer
+testbench drives the two leaves and ``emb_fp32_to_fp16`` on their own, with
+NaNs of both signs and every kind of fraction, against the C model.
 
 M086 sets every fence entry valid at reset. It survived the reorder buffer
 testbench until ``fence_reset`` was added, which sets fence entries while
@@ -1250,13 +1246,47 @@ the reset is held and then sends rows at their addresses. The address flops
 have no reset and keep those addresses, so with the fault every row stalls
 and the watchdog stops the test. M086 was run against ``fence_reset`` alone.
 M148 changes ``>`` to ``>=`` in a maximum of two values, which gives the
-same result when they are equal. M157 makes the same change in the
-subnormal shift limit of ``emb_fp32_to_fp16``, which also gives the same
-value, but the module has no clock for the miter and a proof on
-``emb_red_fin`` did not finish within 400 s. M121 (reset value of
-``s1_opt_sideband_q``) and M127 (reset value of a row's ``cut_q``) change
-only flops that are loaded before any reader uses them, as we read the RTL,
-but neither is proved.
+same result when they are equal, and M157 makes the same change in the
+subnormal shift limit of ``emb_fp32_to_fp16``. Both are proved (see
+Equivalence proofs), as is M121.
+
+The survivors below have no test that catches them and no proof. We read
+each of them as equivalent in the engine, for the reason given, but none of
+these arguments is proved:
+
+- M120 (``emb_rob``) sends ones instead of zeros as the data of an item
+  without a read. Such an item is a ZERO or END item, whose data the
+  delivery interface leaves undefined, and ``emb_deq`` reads ``dlv_data``
+  only for ROW items. The miter relaxes whole registers, and the output
+  queue entry holds the data together with the item fields, so the proof
+  flow cannot state this.
+- M127 (``emb_rob_track``) sets a row's ``cut_q`` at reset. A row is cleared
+  at its first allocation, before it can reach the head. A proof that
+  compares ``cut_q`` only for the rows in use failed its induction step
+  from pointer states that reset cannot reach.
+- M194 (``emb_cq_job``) marks every job done at allocation. The job still
+  retires only when every busy vector is clear, and a unit holds the tag
+  busy from the dispatch handshake until after its done, so the record
+  cannot come early. The job table testbench keeps that rule, and a test
+  that broke it would test a design that does not exist.
+- M057 and M058 (``emb_bwd_comb``) set the valid and half bits of the
+  combine pipe at reset. M057 sends a few empty operations that write
+  address 0 of the store before any row, and a row's first operation
+  overwrites its words. M058 changes only the half bits of empty stages,
+  which are read with their valid bits.
+- M065 (``emb_bwd_sumsq``) sets the slot bits of the sum-of-squares loop at
+  reset, and they are read only with their valid bits. The proof flow
+  relaxes a register as a whole, not bit by bit, so it cannot state this
+  for M058 or M065.
+- M060 (``emb_bwd_drain``) starts the drain with three read credits instead
+  of four. Only the number of reads in flight changes, and no test measures
+  the drain's read rate closely enough to see it.
+- M228 (``emb_bxp_fetch``) raises the error pulse in the first cycle after
+  reset, and the expander takes the pulse only for a live job, which no job
+  is in that cycle.
+- M234 (``emb_crd_arb``) gives the first backward turn after reset to the
+  gradient fetch instead of the expander. The arbiter takes the two
+  backward requesters in turn, and nothing fixes which of them goes first.
 
 Rows that slang rejects (a constant index or range out of bounds, or a
 generate loop that does not end) do not build and leave the table, even when
