@@ -1,0 +1,48 @@
+  // INITIALIZATION SWEEP LENGTH
+  // The first rising edge of clk with rst_n high is cycle 0. The internal reset is released two
+  // edges later, the sweep takes the next 1,024 cycles, and an access waiting in it completes in
+  // the cycle after the sweep, which is the cycle that SWEEP_FIRST_ACCESS counts.
+  localparam int SWEEP_FIRST_ACCESS = 1027;
+
+  task automatic sweep_access(input string label, input int first_access);
+    int status;
+    longint done;
+    errlog_poll = 1'b0;
+    drain_errlog();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    emb_model_reset();
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = cycle;
+
+    // STATUS read posted in the cycle of the release
+    rd('h008, status);
+    done = cycle - release_cycle;
+    $display("METRIC %s_first_access_cycle %0d %0d", label, done, first_access);
+    if (done != first_access)
+      fail($sformatf("%s: an access started in the sweep completed in cycle %0d, not %0d", label,
+                     done, first_access));
+    if (!status[0]) fail($sformatf("%s: STATUS.init_done clear in the first access", label));
+    errlog_poll = 1'b1;
+  endtask
+
+  task automatic test_reset_sweep();
+    int saved_gap, saved_gap_max;
+    saved_gap = apb.gap;
+    saved_gap_max = apb.gap_max;
+    apb.gap = 0;
+    apb.gap_max = 0;
+
+    sweep_access("reset_sweep", SWEEP_FIRST_ACCESS);
+
+    // the same after a reset that falls in the sweep of the one before
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (300) @(posedge clk);
+    sweep_access("reset_sweep_again", SWEEP_FIRST_ACCESS);
+
+    apb.gap = saved_gap;
+    apb.gap_max = saved_gap_max;
+  endtask
