@@ -1230,6 +1230,66 @@ M185, whose lines went the same way before they were run.
      - ``make mutants-top``
      - killed by ``smoke``
 
+Rows M194 to M266 replace the rows whose lines are gone and cover the files
+rewritten since the previous draw. With them, the rows held out of CI in
+``dv/mutants/ci_pending.list`` were run again with ``dv/mutants/run.sh``,
+and M067 with ``make mutants-top``. The table gives the rows of this pass
+that finished, apart from M110, M145 and M155, which are in the table above.
+The other rows have not been run yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows run
+     - Test
+     - Result
+   * - ``emb_fence``
+     - M195 to M197
+     - ``make test-unit-rob``
+     - M196 proved, the others killed by ``fence_opt``
+   * - ``emb_red``
+     - M198, M199
+     - ``make test-unit-red``
+     - killed by ``a_ow_consecutive``
+   * - ``emb_bwd`` (``emb_bwd_cam``, ``emb_bwd_cam_bank``)
+     - M200, M202 to M205
+     - ``make test-unit-bwd``
+     - killed
+   * - ``emb_cq`` (``emb_cq_job``)
+     - M019, M194, M238
+     - ``make test-unit-cqjob``
+     - M194 survived, the others killed
+   * - ``emb_csr``
+     - M067
+     - ``make mutants-top``, small build
+     - killed by ``reset_sweep``
+   * - ``emb_opt``
+     - M206, M207
+     - ``make test-unit-opt``
+     - killed
+   * - ``emb_bxp`` (``emb_bxp_fetch``)
+     - M228
+     - ``make test-unit-bwd``
+     - survived
+   * - ``emb_crd_arb``
+     - M234
+     - ``make test-unit-bwd``
+     - survived
+   * - ``emb_ram_1p``, ``emb_ram_1r1w``
+     - M242, M244
+     - ``make test-unit-rob``, ``make test-unit-red``
+     - killed
+   * - ``emb_bwd`` (held rows)
+     - M054, M055, M057 to M065
+     - ``make test-unit-bwd``
+     - M055 and M061 proved, M057, M058, M060 and M065 survived, the others
+       killed
+   * - ``emb_rc`` (held rows)
+     - M103 to M109
+     - ``make test-unit-rc``, ``make test-unit-rob``
+     - killed
+
 M110, M145 and M155 survived until this pass. M110 (a control read requested
 whenever the initialization is done) is seen only on port 0, which the
 reorder buffer testbench builds on the small build, where ``plain_rows``
