@@ -1221,10 +1221,6 @@ M185, whose lines went the same way before they were run.
      - ``make test-unit-red``
      - M145 and M155 killed by ``leaf_special``, M148 and M157 proved, the
        others killed
-   * - ``emb_csr``
-     - M067
-     - ``make mutants-top``
-     - survived
    * - ``emb_deq``
      - M075
      - ``make mutants-top``
