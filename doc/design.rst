@@ -1296,6 +1296,14 @@ both faults give the right result, so ``leaf_special`` in the reducer
 testbench drives the two leaves and ``emb_fp32_to_fp16`` on their own, with
 NaNs of both signs and every kind of fraction, against the C model.
 
+M067 starts the initialization sweep counter at 2,047, so the sweep takes
+1,025 cycles. The top-level test ``reset_sweep`` posts a ``STATUS`` read in
+the cycle of the reset release and requires it to complete in exactly cycle
+1,027 (two cycles of the reset synchronizer and the 1,024 cycles of the
+sweep), once after a reset from idle and once after a reset that falls in
+the sweep of the one before. The small build gives 1,027, and 1,028 with
+the fault.
+
 M086 sets every fence entry valid at reset. It survived the reorder buffer
 testbench until ``fence_reset`` was added, which sets fence entries while
 the reset is held and then sends rows at their addresses. The address flops
