@@ -1272,6 +1272,10 @@ The other rows have not been run yet.
      - M234
      - ``make test-unit-bwd``
      - survived
+   * - ``emb_out`` (``emb_out_wr``)
+     - M239
+     - ``make test-unit-opt``
+     - survived
    * - ``emb_ram_1p``, ``emb_ram_1r1w``
      - M242, M244
      - ``make test-unit-rob``, ``make test-unit-red``
@@ -1345,6 +1349,12 @@ these arguments is proved:
 - M060 (``emb_bwd_drain``) starts the drain with three read credits instead
   of four. Only the number of reads in flight changes, and no test measures
   the drain's read rate closely enough to see it.
+- M239 (``emb_out_wr``) compares the count of records in flight with all
+  ones instead of zero when a record's write response returns. A record's
+  response comes only while the record is in flight, so the count is never
+  zero then, and it never reaches all ones. A proof would need the memory
+  to answer only the writes that were issued, which the miter cannot
+  assume.
 - M228 (``emb_bxp_fetch``) raises the error pulse in the first cycle after
   reset, and the expander takes the pulse only for a live job, which no job
   is in that cycle.
