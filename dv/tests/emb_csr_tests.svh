@@ -1,7 +1,7 @@
   // INITIALIZATION SWEEP LENGTH
-  // The first rising edge of clk with rst_n high is cycle 0. The internal reset is released two
-  // edges later, the sweep takes the next 1,024 cycles, and an access waiting in it completes in
-  // the cycle after the sweep, which is the cycle that SWEEP_FIRST_ACCESS counts.
+  // Cycle 0 is the rising edge of clk after which rst_n is high. The synchronizer releases the
+  // internal reset at edge 2, the sweep runs to edge 1,026, and an access that waited in it
+  // completes at edge 1,027.
   localparam int SWEEP_FIRST_ACCESS = 1027;
 
   task automatic sweep_access(input string label, input int first_access);
