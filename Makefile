@@ -50,5 +50,6 @@ include syn/synth.mk
 include dv/macros/macros.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
+include dv/coverage.mk
 
 test: crosscheck test-unit-ram test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-unit-cqjob test-top-large test-top-small

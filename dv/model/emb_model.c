@@ -1075,6 +1075,7 @@ typedef struct {
 
 static int bwd_fwd_any_ok(jobctx_t *x, int b, const uint8_t *got, int got_bytes);
 static int fwd_any_seen[4];
+static void cov_job_add(const job_t *j);
 
 static void add_event(job_t *j, int code, int bag, int pos, int must, int fault)
 {
@@ -1449,6 +1450,58 @@ static void check_job(job_t *j)
   free(x.write_err);
 }
 
+/* COVERAGE SAMPLES */
+enum {
+  COV_OP, COV_STATUS, COV_FMT, COV_DIM, COV_POOL, COV_OFMT, COV_IDX64, COV_WFLAG, COV_STRIDE,
+  COV_SCALE, COV_POLICY, COV_OPT, COV_MEM, COV_ROW_BYTES, COV_VALID, COV_FIELDS
+};
+
+static int (*cov_jobs)[COV_FIELDS];
+static int cov_job_count, cov_job_cap;
+
+static void cov_job_add(const job_t *j)
+{
+  int *f, table = j->cmd[2];
+  desc_t d;
+  memset(&d, 0, sizeof(d));
+  if (j->epoch >= 0 && j->epoch < epoch_count && table < num_tables) d = epochs[j->epoch][table];
+  if (cov_job_count == cov_job_cap) {
+    cov_job_cap = cov_job_cap ? 2 * cov_job_cap : 256;
+    cov_jobs = (int (*)[COV_FIELDS])realloc(cov_jobs, sizeof(*cov_jobs) * cov_job_cap);
+  }
+  f = cov_jobs[cov_job_count++];
+  f[COV_OP] = j->cmd[0];
+  f[COV_STATUS] = j->status;
+  f[COV_FMT] = d.fmt;
+  f[COV_DIM] = d.dim;
+  f[COV_POOL] = j->cmd[3] & 3;
+  f[COV_OFMT] = (j->cmd[3] >> 2) & 3;
+  f[COV_IDX64] = (j->cmd[1] >> 1) & 1;
+  f[COV_WFLAG] = (j->cmd[1] >> 2) & 1;
+  f[COV_STRIDE] = d.stride;
+  f[COV_SCALE] = d.scale;
+  f[COV_POLICY] = d.policy;
+  f[COV_OPT] = (j->cmd[3] >> 4) & 1;
+  f[COV_MEM] = (j->cmd[1] >> 3) & 1;
+  f[COV_ROW_BYTES] = d.row_bytes;
+  f[COV_VALID] = d.valid;
+}
+
+int emb_cov_jobs(void) { return cov_job_count; }
+
+int emb_cov_job_field(int i, int field)
+{
+  if (i < 0 || i >= cov_job_count || field < 0 || field >= COV_FIELDS) return -1;
+  return cov_jobs[i][field];
+}
+
+/* Policy of a table as last committed, -1 outside the build */
+int emb_cov_table_policy(int table)
+{
+  if (table < 0 || table >= num_tables || epoch_count == 0) return -1;
+  return epochs[epoch_count - 1][table].policy;
+}
+
 /* Deferred stream checks keep only what check_job needs */
 static void recheck_job(job_t *j) { check_job(j); }
 
@@ -1481,6 +1534,7 @@ static void process_record(int ring, const uint8_t *rec)
   if (rec[0x1B] > 3) failf("ring %d cmd %d: version slot %d", ring, k, rec[0x1B]);
   if (cmd_get(rec, 0x1C, 4) != 0) failf("ring %d cmd %d: reserved word not zero", ring, k);
   check_job(j);
+  cov_job_add(j);
 }
 
 /* MEMORY BEATS */

@@ -80,6 +80,11 @@ void emb_wcount_range(long long lo, long long hi);
 long long emb_wcount_beats(void);
 int emb_fwd_any_seen(int which);
 
+/* COVERAGE SAMPLES */
+int emb_cov_jobs(void);
+int emb_cov_job_field(int i, int field);
+int emb_cov_table_policy(int table);
+
 /* RESULTS */
 int emb_jobs_pending(void);
 int emb_jobs_done(void);

@@ -87,6 +87,11 @@ package emb_dpi_pkg;
   import "DPI-C" function longint emb_wcount_beats();
   import "DPI-C" function int emb_fwd_any_seen(input int which);
 
+  // COVERAGE SAMPLES
+  import "DPI-C" function int emb_cov_jobs();
+  import "DPI-C" function int emb_cov_job_field(input int i, input int field);
+  import "DPI-C" function int emb_cov_table_policy(input int tbl);
+
   // RESULTS
   import "DPI-C" function int emb_jobs_pending();
   import "DPI-C" function int emb_jobs_done();

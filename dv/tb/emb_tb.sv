@@ -461,6 +461,9 @@ module emb_tb;
 `include "emb_tests.svh"
 `include "emb_bwd_tests.svh"
 `include "emb_rc_tests.svh"
+`ifdef EMB_COVERAGE
+`include "emb_cov.svh"
+`endif
 
   // TEST SELECTION
   initial begin

@@ -1,0 +1,4 @@
+.PHONY: coverage
+
+coverage:
+	$(PYTHON) dv/coverage.py --build both $(DV_ARGS)
