@@ -3,14 +3,17 @@
   localparam int COV_IDX64 = 6, COV_WFLAG = 7, COV_STRIDE = 8, COV_SCALE = 9, COV_POLICY = 10;
   localparam int COV_OPT = 11, COV_MEM = 12, COV_ROW_BYTES = 13, COV_VALID = 14;
 
+  localparam int COV_HIT = 0, COV_MISS = 1, COV_MERGE = 2, COV_BYPASS = 3, COV_FILL_ERROR = 4;
+  localparam int COV_LINE_BEATS = 256 * 8 / DATA_W;
+
   int cov_op, cov_status, cov_fmt, cov_pool, cov_ofmt, cov_idx64, cov_wflag;
   int cov_scale, cov_opt, cov_mem;
   int cov_dim_class;  // 0 dim 4, 1 under one beat, 2 not a multiple of LANES, 3 dim 1,024
   int cov_stride_kind;  // 0 8 bytes, 1 16, 2 32, 3 row size in 64-byte steps, 4 padded past it
   int cov_err_code, cov_err_policy;
-  int cov_int_cause;
   int cov_taken;
 
+  // JOBS
   covergroup cg_fwd_job;
     cp_fmt: coverpoint cov_fmt {
       bins fp32 = {0}; bins fp16 = {1}; bins bf16 = {2}; bins int8 = {3}; bins int4 = {4};
@@ -63,6 +66,7 @@
     x_opt_fmt_pool: cross cp_opt, cp_fmt, cp_pool;
   endgroup
 
+  // ERRORS AND INTERRUPTS
   covergroup cg_error;
     cp_code: coverpoint cov_err_code {
       bins index_range = {1}; bins row_slverr = {2}; bins row_decerr = {3}; bins ctrl_slverr = {4};
@@ -72,22 +76,80 @@
     x_code_policy: cross cp_code, cp_policy;
   endgroup
 
-  covergroup cg_interrupt;
-    cp_cause: coverpoint cov_int_cause {
+  covergroup cg_interrupt with function sample(int cause);
+    cp_cause: coverpoint cause {
       bins completion = {0}; bins fetch_error = {1}; bins ring_stopped = {2}; bins log_added = {3};
       bins log_dropped = {4}; bins commit_applied = {5};
     }
   endgroup
 
-  cg_fwd_job   cov_fwd_job = new;
-  cg_job_index cov_job_index = new;
-  cg_table     cov_table = new;
-  cg_stride    cov_stride = new;
-  cg_scale     cov_scale_cg = new;
-  cg_status    cov_status_cg = new;
-  cg_bwd_job   cov_bwd_job = new;
-  cg_error     cov_error = new;
-  cg_interrupt cov_interrupt = new;
+  // ROW CACHE AND READ LIMITS
+  covergroup cg_cache with function sample(int outcome, int cls);
+    cp_outcome: coverpoint outcome {
+      bins hit = {COV_HIT}; bins miss = {COV_MISS}; bins merge = {COV_MERGE}; bins bypass = {COV_BYPASS};
+      bins fill_error = {COV_FILL_ERROR};
+    }
+    cp_class: coverpoint cls {
+      bins class_0 = {0}; bins class_1 = {1}; bins class_2 = {2}; bins class_3 = {3};
+      bins class_4 = {4}; bins class_5 = {5}; bins class_6 = {6}; bins class_7 = {7};
+    }
+    x_outcome_class: cross cp_outcome, cp_class;
+  endgroup
+
+  covergroup cg_limits with function sample(int limit);
+    cp_limit: coverpoint limit {bins mshr_full = {0}; bins rob_full = {1}; bins read_ids_exhausted = {2};}
+  endgroup
+
+  // COMMITS AND VERSION SLOTS
+  covergroup cg_commit with function sample(int event_kind);
+    cp_event: coverpoint event_kind {
+      bins commit_idle = {0}; bins commit_under_traffic = {1}; bins commit_waits_slot = {2};
+      bins slot_replaced_with_jobs = {3}; bins slot_swept = {4}; bins slot_freed = {5};
+      bins slot_reused = {6};
+    }
+  endgroup
+
+  // DRAIN AND ABORT
+  covergroup cg_ring_stop with function sample(int stop_kind, int phase);
+    cp_stop: coverpoint stop_kind {bins drain = {0}; bins abort = {1};}
+    cp_phase: coverpoint phase {
+      bins command_fetch = {0}; bins expansion = {1}; bins rows_in_flight = {2}; bins output_writes = {3};
+    }
+    x_stop_phase: cross cp_stop, cp_phase;
+  endgroup
+
+  // BACKWARD PATH
+  covergroup cg_bwd_segments with function sample(int segments);
+    cp_segments: coverpoint segments {bins one = {1}; bins two = {2}; bins three_or_more = {[3:$]};}
+  endgroup
+
+  covergroup cg_bwd_hazard with function sample(int in_flight);
+    cp_chain: coverpoint in_flight {bins row_twice = {2}; bins row_three_times = {[3:$]};}
+  endgroup
+
+  covergroup cg_bwd_fence with function sample(int fence);
+    cp_fence: coverpoint fence {
+      bins backward_waits_commit = {0}; bins commit_waits_backward = {1}; bins forward_row_fenced = {2};
+      bins barrier_waits = {3};
+    }
+  endgroup
+
+  cg_fwd_job      cov_fwd_job = new;
+  cg_job_index    cov_job_index = new;
+  cg_table        cov_table = new;
+  cg_stride       cov_stride = new;
+  cg_scale        cov_scale_cg = new;
+  cg_status       cov_status_cg = new;
+  cg_bwd_job      cov_bwd_job = new;
+  cg_error        cov_error = new;
+  cg_interrupt    cov_interrupt = new;
+  cg_cache        cov_cache = new;
+  cg_limits       cov_limits = new;
+  cg_commit       cov_commit = new;
+  cg_ring_stop    cov_ring_stop = new;
+  cg_bwd_segments cov_bwd_segments = new;
+  cg_bwd_hazard   cov_bwd_hazard = new;
+  cg_bwd_fence    cov_bwd_fence = new;
 
   // COMPLETED JOBS
   task automatic cov_sample_job(input int i);
@@ -135,32 +197,13 @@
     cov_stride.sample();
   endtask
 
-  // REGISTER READS
-  // Error records and interrupt causes are taken from the reads that the tests make.
+  // ERROR RECORDS
+  // Records are taken from the testbench's reads of ERR_DATA0.
   task automatic cov_apb_read(input int addr, input int data);
     if (addr == 'h028 && data != 0) begin
       cov_err_code = data & 'hFF;
       cov_err_policy = emb_cov_table_policy((data >> 16) & 'hFF);
       cov_error.sample();
-    end
-    if (addr == 'h018) begin
-      if (data & 'hFF) begin
-        cov_int_cause = 0;
-        cov_interrupt.sample();
-      end
-      if (data & 'hFF00) begin
-        cov_int_cause = 1;
-        cov_interrupt.sample();
-      end
-      if (data & 'hFF0000) begin
-        cov_int_cause = 2;
-        cov_interrupt.sample();
-      end
-      for (int b = 24; b <= 26; b++)
-        if (data[b]) begin
-          cov_int_cause = b - 21;
-          cov_interrupt.sample();
-        end
     end
   endtask
 
@@ -175,5 +218,153 @@
       if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1 && apb.pwrite === 1'b0 &&
           apb.pslverr === 1'b0)
         cov_apb_read(int'(apb.paddr), int'(apb.prdata));
+    end
+  end
+
+  // INTERRUPT CAUSES
+  // A cause is counted when it sets its INT_STATUS bit, whether or not it is enabled.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (|dut.u_ctl.u_csr.int_cpl) cov_interrupt.sample(0);
+      if (|dut.u_ctl.u_csr.int_fetch) cov_interrupt.sample(1);
+      if (|dut.u_ctl.u_csr.int_stop) cov_interrupt.sample(2);
+      if (dut.u_ctl.u_csr.log_added) cov_interrupt.sample(3);
+      if (dut.u_ctl.u_csr.log_dropped) cov_interrupt.sample(4);
+      if (dut.u_ctl.u_csr.commit_apply) cov_interrupt.sample(5);
+    end
+  end
+
+  // SLICE EVENTS
+  // Lookups are taken at the row cache's decision stage. An errored fill is
+  // counted once per MSHR fill, with the class of the lookup that allocated it.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cov_slice
+    int mshr_class[MSHRS];
+    bit mshr_err_seen[MSHRS];
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (dut.g_slice[p].u_slice.u_rc.o_hit) cov_cache.sample(COV_HIT, dut.g_slice[p].u_slice.u_rc.c_class_q);
+        if (dut.g_slice[p].u_slice.u_rc.o_alloc)
+          cov_cache.sample(COV_MISS, dut.g_slice[p].u_slice.u_rc.c_class_q);
+        if (dut.g_slice[p].u_slice.u_rc.o_merge)
+          cov_cache.sample(COV_MERGE, dut.g_slice[p].u_slice.u_rc.c_class_q);
+        if (dut.g_slice[p].u_slice.u_rc.o_bypass && !dut.g_slice[p].u_slice.u_rc.c_nocache_q)
+          cov_cache.sample(COV_BYPASS, dut.g_slice[p].u_slice.u_rc.c_class_q);
+        if (dut.g_slice[p].u_slice.u_rc.o_alloc) begin
+          mshr_class[dut.g_slice[p].u_slice.u_rc.free_idx] = dut.g_slice[p].u_slice.u_rc.c_class_q;
+          mshr_err_seen[dut.g_slice[p].u_slice.u_rc.free_idx] = 1'b0;
+        end
+        if (dut.g_slice[p].u_slice.u_rc.fil_valid && dut.g_slice[p].u_slice.u_rc.fil_resp != 2'b00 &&
+            !mshr_err_seen[dut.g_slice[p].u_slice.u_rc.fil_mshr]) begin
+          mshr_err_seen[dut.g_slice[p].u_slice.u_rc.fil_mshr] = 1'b1;
+          cov_cache.sample(COV_FILL_ERROR, mshr_class[dut.g_slice[p].u_slice.u_rc.fil_mshr]);
+        end
+
+        // a miss that could allocate but found every MSHR taken
+        if (dut.g_slice[p].u_slice.u_rc.c_cached && !dut.g_slice[p].u_slice.u_rc.c_hit &&
+            !dut.g_slice[p].u_slice.u_rc.live_match && !dut.g_slice[p].u_slice.u_rc.bwd_blocked &&
+            (|dut.g_slice[p].u_slice.u_rc.c_whole) && !dut.g_slice[p].u_slice.u_rc.free_any)
+          cov_limits.sample(0);
+        if (dut.g_slice[p].u_slice.u_rob.rob_free_beats < COV_LINE_BEATS) cov_limits.sample(1);
+        if (dut.g_slice[p].u_slice.u_rd.init_done && !dut.g_slice[p].u_slice.u_rd.rd_fill_active &&
+            dut.g_slice[p].u_slice.u_rd.iss_valid && !dut.g_slice[p].u_slice.u_rd.iss_cancel &&
+            !dut.g_slice[p].u_slice.u_rd.fid_valid)
+          cov_limits.sample(2);
+        if (dut.g_slice[p].u_slice.u_fence.fnc_stall) cov_bwd_fence.sample(2);
+      end
+    end
+  end
+
+  // VERSION SLOTS
+  bit cov_slot_used[NUM_TABLES*4];
+  bit cov_old_had_jobs[NUM_TABLES*4];
+
+  initial for (int t = 0; t < NUM_TABLES; t++) cov_slot_used[t*4] = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_ctl.u_tdt.commit_apply) begin
+        cov_commit.sample(dut.u_ctl.u_cq.status_idle ? 0 : 1);
+        for (int t = 0; t < NUM_TABLES; t++)
+          if (dut.u_ctl.u_tdt.tdt_capt_q[t]) begin
+            int slot = t * 4 + int'(dut.u_ctl.u_tdt.tdt_next_slot_q[t*VER_W+:VER_W]);
+            if (cov_slot_used[slot]) cov_commit.sample(6);
+            cov_slot_used[slot] = 1'b1;
+          end
+      end
+      if (dut.u_ctl.u_tdt.tdt_pending_q && |(dut.u_ctl.u_tdt.tdt_capt_q & ~dut.u_ctl.u_tdt.tdt_has_free_q))
+        cov_commit.sample(2);
+      for (int v = 0; v < NUM_TABLES * 4; v++) begin
+        if (dut.u_ctl.u_tdt.ver_old_q[v] && !dut.u_ctl.u_tdt.ver_idle[v]) cov_old_had_jobs[v] = 1'b1;
+        if (dut.u_ctl.u_tdt.ver_old_q[v] && dut.u_ctl.u_tdt.ver_idle[v]) begin
+          if (cov_old_had_jobs[v]) cov_commit.sample(3);
+          cov_old_had_jobs[v] = 1'b0;
+          cov_commit.sample(4);
+        end
+        if (dut.u_ctl.u_tdt.ver_dead_q[v] && dut.u_ctl.u_tdt.swp_round_end &&
+            dut.u_ctl.u_tdt.ver_rounds_q[v*2+:2] == 2'd2)
+          cov_commit.sample(5);
+      end
+    end else begin
+      for (int v = 0; v < NUM_TABLES * 4; v++) begin
+        cov_slot_used[v] = (v % 4) == 0;
+        cov_old_had_jobs[v] = 1'b0;
+      end
+    end
+  end
+
+  // DRAIN AND ABORT PHASES
+  // Each phase that one of the ring's jobs is in when the command is written is counted.
+  always @(posedge clk) begin
+    if (rst_n && (dut.u_ctl.u_cq.cmd_drain || dut.u_ctl.u_cq.cmd_abort)) begin
+      int ring = int'(dut.u_ctl.u_cq.dec_ring);
+      int stop = dut.u_ctl.u_cq.cmd_abort ? 1 : 0;
+      bit fetch = 1'b0, expand = 1'b0, rows = 1'b0, outputs = 1'b0;
+      if (!dut.u_ctl.u_cq.fetch_idle[ring] || dut.u_ctl.u_cq.head_valid[ring]) fetch = 1'b1;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        bit reads = 1'b0;
+        if (!dut.u_ctl.u_cq.u_job.job_busy_q[t] ||
+            int'(dut.u_ctl.u_cq.u_job.job_ring_q[t*RING_W+:RING_W]) != ring)
+          continue;
+        for (int p = 0; p < NUM_PORTS; p++) reads |= dut.u_ctl.u_cq.rd_tag_busy[p*NUM_TAGS+t];
+        reads |= dut.u_ctl.u_cq.bwd_tag_busy[t] | dut.u_ctl.u_cq.opt_tag_busy[t];
+        if (dut.u_ctl.u_cq.idx_tag_busy[t] || dut.u_ctl.u_cq.bxp_tag_busy[t]) expand = 1'b1;
+        else if (reads) rows = 1'b1;
+        else if (dut.u_ctl.u_cq.out_tag_busy[t]) outputs = 1'b1;
+      end
+      if (fetch) cov_ring_stop.sample(stop, 0);
+      if (expand) cov_ring_stop.sample(stop, 1);
+      if (rows) cov_ring_stop.sample(stop, 2);
+      if (outputs) cov_ring_stop.sample(stop, 3);
+    end
+  end
+
+  // BACKWARD SEGMENTS, HAZARDS AND FENCES
+  int cov_seg_full;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cov_seg_full = 0;
+    end else begin
+      if (dut.u_bwd.tok_overflow) cov_seg_full++;
+      if (dut.u_bwd.btk_valid && dut.u_bwd.btk_end && dut.u_bwd.btk_ready) begin
+        cov_bwd_segments.sample(cov_seg_full + 1);
+        cov_seg_full = 0;
+      end
+      if (dut.u_opt.u_haz.admit && dut.u_opt.u_haz.hdr_park) begin
+        int in_flight = 1;
+        for (int e = 0; e < 64; e++)
+          if (dut.u_opt.u_haz.ent_valid_q[e] &&
+              dut.u_opt.u_haz.ent_key_q[e*(TABLE_W+32)+:(TABLE_W+32)] == dut.u_opt.u_haz.hdr_key)
+            in_flight++;
+        cov_bwd_hazard.sample(in_flight);
+      end
+      if (dut.u_ctl.u_cq.d2_valid_q && dut.u_ctl.u_cq.d2_bwd_q &&
+          dut.u_ctl.u_cq.commit_tables[dut.u_ctl.u_cq.d2_table])
+        cov_bwd_fence.sample(0);
+      if (dut.u_ctl.u_tdt.tdt_pending_q && |(dut.u_ctl.u_tdt.tdt_capt_q & dut.u_ctl.u_tdt.tdt_bwd_live))
+        cov_bwd_fence.sample(1);
+      if (|(dut.u_ctl.u_cq.head_valid & dut.u_ctl.u_cq.head_barrier & ~dut.u_ctl.u_cq.ring_jobs_idle))
+        cov_bwd_fence.sample(3);
     end
   end
