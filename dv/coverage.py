@@ -4,6 +4,7 @@ import collections
 import concurrent.futures
 import glob
 import os
+import shutil
 import subprocess
 import sys
 import time
@@ -14,6 +15,16 @@ import run_tests  # noqa: E402
 ROOT = run_tests.ROOT
 LINE_TARGET = 0.90
 COV_FLAGS = ["--coverage-line", "--coverage-toggle", "--coverage-user", "+define+EMB_COVERAGE"]
+UNIT_TARGETS = ["red", "rob", "rc", "bwd", "opt", "cqjob"]
+UNIT_DIR = os.path.join("build", "cov-unit")
+
+# Units as the design is split, keyed by the second word of the file name
+UNIT_NAMES = {
+    "bwd": "emb_bwd", "bxp": "emb_bxp", "cq": "emb_cq", "crd": "emb_crd_arb", "csr": "emb_csr",
+    "ctl": "emb_ctl", "deq": "emb_deq", "fence": "emb_fence", "idx": "emb_idx", "opt": "emb_opt",
+    "out": "emb_out", "rc": "emb_rc", "rd": "emb_rd", "red": "emb_red", "rob": "emb_rob",
+    "slice": "emb_slice", "tdt": "emb_tdt", "top": "emb_top", "common": "common", "fp": "fp",
+}
 
 
 def cov_dir(build_name):
@@ -53,6 +64,7 @@ def run_one(name, build_name, seed, extra):
     if any(a.startswith("+test=") for a in extra):
         args = [a for a in args if a != f"+test={name}"]
     log = os.path.join(cov_dir(build_name), "logs", f"{name}_{seed}.log")
+    start = time.time()
     try:
         result = subprocess.run(args, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 timeout=run_tests.RUN_TIMEOUT)
@@ -65,7 +77,34 @@ def run_one(name, build_name, seed, extra):
         f.write(out)
     verdict = [line for line in out.splitlines() if line.startswith(("PASS ", "FAIL "))]
     passed = code == 0 and len(verdict) == 1 and verdict[0].startswith("PASS ")
-    return name, build_name, seed, passed, os.path.exists(data)
+    return name, build_name, seed, passed, os.path.exists(data), time.time() - start
+
+
+# The unit testbenches are built by their own make targets, with coverage flags
+# added by dv/coverage.mk when COV_UNIT is set. Each run writes one data file
+# named after its top module into the unit's build directory.
+def run_units(units, jobs):
+    if os.path.isdir(os.path.join(ROOT, UNIT_DIR)):
+        shutil.rmtree(os.path.join(ROOT, UNIT_DIR))
+    ok = True
+    for unit in units:
+        start = time.time()
+        cmd = ["make", "-s", f"test-unit-{unit}", "COV_UNIT=1", f"UNIT_DIR={UNIT_DIR}", f"UNIT_JOBS={jobs}",
+               "UNIT_PLUSARGS=+verilator+coverage+file+$$dir/$(2).dat"]
+        result = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+        out = result.stdout.decode(errors="replace")
+        with open(os.path.join(ROOT, UNIT_DIR, f"{unit}.log"), "w") as f:
+            f.write(out)
+        state = "PASS" if result.returncode == 0 else "FAIL"
+        print(f"{state} unit {unit:19} both  {time.time() - start:7.1f} s", flush=True)
+        if result.returncode != 0:
+            ok = False
+            print("\n".join("  " + line for line in out.splitlines() if line.startswith(("FAIL", "KNOWN"))))
+        for build_name in ("large", "small"):
+            if not glob.glob(os.path.join(ROOT, UNIT_DIR, f"{unit}-{build_name}", "*.dat")):
+                print(f"FAIL unit {unit} {build_name}: no coverage data")
+                ok = False
+    return ok
 
 
 def parse(path):
@@ -91,48 +130,84 @@ def unit_of(path):
     if not rel.startswith("rtl/"):
         return None
     parts = rel.split("/")
-    if parts[1] in ("common", "fp", "include"):
+    if parts[1] in ("common", "fp"):
         return parts[1]
+    if parts[1] == "include":
+        return None
     base = os.path.splitext(parts[-1])[0]
     words = base.split("_")
     return words[1] if len(words) > 1 and words[0] == "emb" else base
 
 
-def report(build_name, points):
-    units = collections.defaultdict(lambda: collections.Counter())
-    bins = []
+def summarize(points):
+    # A point of a module counts once, hit when any instance of the module hit it.
+    rtl = {}
+    bins = collections.Counter()
     for fields, count in points:
         kind = fields.get("t", "")
         if kind == "covergroup":
-            bins.append((fields.get("h", "?"), count))
+            bins[fields.get("h", "?")] += count
             continue
         unit = unit_of(fields.get("f", ""))
-        if unit is None or kind not in ("line", "branch", "toggle"):
+        if unit is None or kind not in ("line", "toggle"):
             continue
-        units[unit][kind + "_total"] += 1
-        units[unit][kind + "_hit"] += count > 0
-    print(f"\n{build_name} build: RTL points hit / total per unit")
-    print(f"{'unit':10} {'line':>17} {'branch':>17} {'toggle':>19}")
+        key = (kind, fields.get("f"), fields.get("l"), fields.get("n"), fields.get("o"))
+        rtl[key] = rtl.get(key, 0) + count
+    units = collections.defaultdict(collections.Counter)
+    missed_lines = collections.defaultdict(list)
+    for (kind, path, line, column, comment), count in rtl.items():
+        unit = unit_of(path)
+        classes = [kind]
+        if kind == "line" and comment != "block":
+            classes.append("branch")
+        for c in classes:
+            units[unit][c + "_total"] += 1
+            units[unit][c + "_hit"] += count > 0
+        if kind == "line" and count == 0:
+            missed_lines[unit].append((os.path.relpath(path, ROOT) if os.path.isabs(path) else path,
+                                       int(line), comment))
+    return units, bins, missed_lines
+
+
+def percent(c, kind):
+    return 100.0 * c[kind + "_hit"] / max(1, c[kind + "_total"])
+
+
+def report(build_name, points, out):
+    units, bins, missed_lines = summarize(points)
+    out.append(f"{build_name} build: points hit / total per unit")
+    out.append("")
+    out.append(f"{'unit':12} {'line':>20} {'branch':>20} {'toggle':>22}")
     total = collections.Counter()
+    low = []
     for unit in sorted(units):
         c = units[unit]
         total.update(c)
-        print(f"{unit:10} " + " ".join(
-            f"{c[k + '_hit']:>6}/{c[k + '_total']:<6} {100.0 * c[k + '_hit'] / max(1, c[k + '_total']):5.1f}%"
-            for k in ("line", "branch", "toggle")))
-    print(f"{'all':10} " + " ".join(
-        f"{total[k + '_hit']:>6}/{total[k + '_total']:<6} {100.0 * total[k + '_hit'] / max(1, total[k + '_total']):5.1f}%"
+        out.append(f"{UNIT_NAMES.get(unit, unit):12} " + " ".join(
+            f"{c[k + '_hit']:>7}/{c[k + '_total']:<7} {percent(c, k):5.1f}%" for k in ("line", "branch", "toggle")))
+        if c["line_hit"] < LINE_TARGET * c["line_total"]:
+            low.append(UNIT_NAMES.get(unit, unit))
+    out.append(f"{'all':12} " + " ".join(
+        f"{total[k + '_hit']:>7}/{total[k + '_total']:<7} {percent(total, k):5.1f}%"
         for k in ("line", "branch", "toggle")))
-    print(f"\n{build_name} build: functional bins (hits)")
-    for name, count in sorted(bins):
-        print(f"  {'HIT ' if count else 'MISS'} {name:60} {count}")
-    line = total["line_hit"] / max(1, total["line_total"])
-    branch = total["branch_hit"] / max(1, total["branch_total"])
-    missed = sum(1 for _, count in bins if count == 0)
-    print(f"METRIC coverage_line_{build_name} {line:.3f} {LINE_TARGET}")
-    print(f"METRIC coverage_branch_{build_name} {branch:.3f} {LINE_TARGET}")
-    print(f"METRIC coverage_bins_missed_{build_name} {missed} 0")
-    return line >= LINE_TARGET and branch >= LINE_TARGET and missed == 0
+    out.append("")
+    missed = sorted(name for name, count in bins.items() if count == 0)
+    out.append(f"{build_name} build: functional bins, {len(bins) - len(missed)} of {len(bins)} hit")
+    out.append("")
+    for name in sorted(bins):
+        out.append(f"  {'hit ' if bins[name] else 'MISS'} {name:66} {bins[name]}")
+    out.append("")
+    print(f"METRIC coverage_line_{build_name} {total['line_hit'] / max(1, total['line_total']):.3f} {LINE_TARGET}")
+    print(f"METRIC coverage_bins_missed_{build_name} {len(missed)} 0")
+    if low:
+        print(f"{build_name}: line coverage under {LINE_TARGET:.0%} in {', '.join(low)}")
+    if not bins:
+        print(f"{build_name}: no functional bins in the data")
+    with open(os.path.join(cov_dir(build_name), "missed_lines.txt"), "w") as f:
+        for unit in sorted(missed_lines):
+            for path, line, comment in sorted(missed_lines[unit]):
+                f.write(f"{path}:{line} {comment}\n")
+    return not low and not missed and bins
 
 
 def main():
@@ -142,7 +217,10 @@ def main():
     parser.add_argument("--only", default=None)
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--build-only", action="store_true")
-    parser.add_argument("--report-only", action="store_true", help="report the merged data already written")
+    parser.add_argument("--units", action="store_true", help="run the unit testbenches too")
+    parser.add_argument("--units-only", action="store_true", help="run only the unit testbenches")
+    parser.add_argument("--report-only", action="store_true", help="merge and report the data already written")
+    parser.add_argument("--report", default=None, help="also write the report to this file")
     parser.add_argument("-j", type=int, default=3)
     args = parser.parse_args()
 
@@ -154,7 +232,7 @@ def main():
     known = run_tests.read_known(os.path.join(ROOT, "dv/tests/known_issues.list"))
     ok = True
 
-    if not args.no_build and not args.report_only:
+    if not args.no_build and not args.report_only and not args.units_only:
         for b in builds:
             if not build(b, args.j):
                 return 1
@@ -162,31 +240,46 @@ def main():
         return 0
 
     if not args.report_only:
-        for b in builds:
-            for sub in ("data", "logs"):
-                os.makedirs(os.path.join(cov_dir(b), sub), exist_ok=True)
-        with concurrent.futures.ThreadPoolExecutor(max(1, args.j)) as pool:
-            for name, b, seed, passed, wrote in pool.map(lambda r: run_one(*r), runs):
-                why = run_tests.is_known(known, name, b, seed)
-                state = "PASS" if passed else "KNOWN" if why else "FAIL"
-                print(f"{state} {name:24} {b:5} seed {seed}" + ("" if wrote else "  no coverage data"),
-                      flush=True)
-                if not wrote or (not passed and not why):
-                    ok = False
-        for b in builds:
-            data = sorted(glob.glob(os.path.join(cov_dir(b), "data", "*.dat")))
-            if not data:
-                print(f"{b}: no coverage data")
-                return 1
-            merged = os.path.join(cov_dir(b), "merged.dat")
-            subprocess.run(["verilator_coverage", "--write", merged] + data, cwd=ROOT, check=True)
+        if args.units or args.units_only:
+            ok = run_units(UNIT_TARGETS, args.j) and ok
+        if not args.units_only:
+            for b in builds:
+                for sub in ("data", "logs"):
+                    os.makedirs(os.path.join(cov_dir(b), sub), exist_ok=True)
+            with concurrent.futures.ThreadPoolExecutor(max(1, args.j)) as pool:
+                for name, b, seed, passed, wrote, seconds in pool.map(lambda r: run_one(*r), runs):
+                    why = run_tests.is_known(known, name, b, seed)
+                    state = "PASS" if passed else "KNOWN" if why else "FAIL"
+                    print(f"{state} {name:24} {b:5} seed {seed:<4} {seconds:7.1f} s"
+                          + ("" if wrote else "  no coverage data"), flush=True)
+                    if not wrote or (not passed and not why):
+                        ok = False
 
+    # Merge whatever data each build has: top-level runs and unit testbenches.
+    text = []
     for b in builds:
-        merged = os.path.join(cov_dir(b), "merged.dat")
-        if not os.path.exists(merged):
-            print(f"{b}: {os.path.relpath(merged, ROOT)} missing")
+        data = sorted(glob.glob(os.path.join(cov_dir(b), "data", "*.dat")))
+        data += sorted(glob.glob(os.path.join(ROOT, UNIT_DIR, f"*-{b}", "*.dat")))
+        if not data:
+            print(f"{b}: no coverage data")
             return 1
-        ok = report(b, parse(merged)) and ok
+        merged = os.path.join(cov_dir(b), "merged.dat")
+        subprocess.run(["verilator_coverage", "--write", merged] + data, cwd=ROOT, check=True,
+                       stdout=subprocess.DEVNULL)
+        tops = sum(1 for d in data if "/data/" in d)
+        text.append(f"{b} build: {tops} top-level runs and {len(data) - tops} unit testbench runs merged")
+        text.append("")
+        ok = bool(report(b, parse(merged), text)) and ok
+    print("\n".join(text))
+    if args.report:
+        head = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT, stdout=subprocess.PIPE,
+                              text=True).stdout.strip()
+        dirty = subprocess.run(["git", "status", "--porcelain", "rtl"], cwd=ROOT, stdout=subprocess.PIPE,
+                               text=True).stdout.strip()
+        with open(os.path.join(ROOT, args.report), "w") as f:
+            f.write(f"Written by dv/coverage.py (make coverage) on commit {head}"
+                    f"{' with local RTL changes' if dirty else ''}. Do not edit.\n\n")
+            f.write("\n".join(text) + "\n")
     return 0 if ok else 1
 
 

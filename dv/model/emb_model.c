@@ -1684,6 +1684,11 @@ static int logged_row_error(const job_t *j, int bag, int pos)
   return 0;
 }
 
+/* Records that ERR_OVF counted as dropped, each excusing one missing record */
+static int errlog_dropped;
+
+void emb_errlog_dropped(int count) { errlog_dropped += count; }
+
 static void match_records(void)
 {
   int i, r, k;
@@ -1745,7 +1750,9 @@ static void match_records(void)
       int e;
       if (!j || j->state != 2) continue;
       for (e = 0; e < j->nev; e++)
-        if (j->ev[e].must && !j->ev[e].matched)
+        if (j->ev[e].must && !j->ev[e].matched && errlog_dropped > 0)
+          errlog_dropped--;
+        else if (j->ev[e].must && !j->ev[e].matched)
           failf("ring %d cmd %d: missing error record code %d bag %d pos %d", r, k, j->ev[e].code,
                 j->ev[e].bag, j->ev[e].pos);
       if (j->need_fault_code && !j->fault_seen)
@@ -1755,6 +1762,9 @@ static void match_records(void)
   }
   for (i = 0; i < expect_count; i++)
     if (!expects[i].matched) failf("missing error record code %d ring %d", expects[i].code, expects[i].ring);
+  if (errlog_dropped != 0)
+    failf("ERR_OVF counted %d more dropped records than were missing from the log", errlog_dropped);
+  errlog_dropped = 0;
   rec_count = 0;
   expect_count = 0;
 }

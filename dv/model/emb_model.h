@@ -84,6 +84,7 @@ int emb_fwd_any_seen(int which);
 int emb_cov_jobs(void);
 int emb_cov_job_field(int i, int field);
 int emb_cov_table_policy(int table);
+void emb_errlog_dropped(int count);
 
 /* RESULTS */
 int emb_jobs_pending(void);

@@ -91,6 +91,7 @@ package emb_dpi_pkg;
   import "DPI-C" function int emb_cov_jobs();
   import "DPI-C" function int emb_cov_job_field(input int i, input int field);
   import "DPI-C" function int emb_cov_table_policy(input int tbl);
+  import "DPI-C" function void emb_errlog_dropped(input int count);
 
   // RESULTS
   import "DPI-C" function int emb_jobs_pending();

@@ -461,6 +461,7 @@ module emb_tb;
 `include "emb_tests.svh"
 `include "emb_bwd_tests.svh"
 `include "emb_rc_tests.svh"
+`include "emb_cov_tests.svh"
 `ifdef EMB_COVERAGE
 `include "emb_cov.svh"
 `endif
@@ -536,6 +537,10 @@ module emb_tb;
       "rc_swap": test_rc_swap();
       "rc_read_error": test_rc_read_error();
       "rc_abort_reuse": test_rc_abort_reuse();
+      "cov_fault_errors": test_cov_fault_errors();
+      "cov_classes": test_cov_classes();
+      "cov_ring_stops": test_cov_ring_stops();
+      "cov_errlog_overflow": test_cov_errlog_overflow();
       default: fail({"unknown test ", test_name});
     endcase
     errlog_poll = 1'b0;
