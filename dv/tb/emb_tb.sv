@@ -541,6 +541,7 @@ module emb_tb;
       "cov_classes": test_cov_classes();
       "cov_ring_stops": test_cov_ring_stops();
       "cov_errlog_overflow": test_cov_errlog_overflow();
+      "cov_bwd_chains": test_cov_bwd_chains();
       default: fail({"unknown test ", test_name});
     endcase
     errlog_poll = 1'b0;

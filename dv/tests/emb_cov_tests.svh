@@ -191,3 +191,35 @@
     drain_errlog();
     errlog_poll = 1'b1;
   endtask
+
+  // HAZARD CHAINS
+  // Rows 0 to 14 sit in three consecutive segments of a dimension-1,024 table, whose segments
+  // hold 16 rows, and the table's writes are slow, so each row's second and third updates are
+  // admitted while the first is still in flight.
+  task automatic test_cov_bwd_chains();
+    int k, segs;
+    longint base;
+    emb_bwd_enable(1);
+    set_fast();
+    base = emb_tbl_prepare(3, FMT_FP32, 1024, 64, 0, 0, 0, 0, 0);
+    table_write(3);
+    ring_cfg(0, 5, 1);
+    commit();
+    emb_mem_wlat_rule(base, base + 64 * 4096 + 4096, 300, 400);
+    for (int opt = 0; opt < 2; opt++) begin
+      js_basic(3, 12, 4, 4);
+      emb_js_set("op", 2);
+      emb_js_set("opt", opt);
+      for (int i = 0; i < 16; i++) emb_js_force(i, i);
+      emb_js_force(16, 40);
+      for (int i = 0; i < 15; i++) emb_js_force(17 + i, i);
+      emb_js_force(32, 50);
+      for (int i = 0; i < 15; i++) emb_js_force(33 + i, i);
+      submit_only(0, k);
+      doorbell(0);
+      wait_done(200000);
+      segs = emb_bwd_segments(0, k);
+      if (segs != 3) fail($sformatf("chain job planned as %0d segments, 3 expected", segs));
+    end
+    emb_mem_lat_clear();
+  endtask
