@@ -47,6 +47,7 @@ include dv/unit/units.mk
 include dv/dv.mk
 include model/model.mk
 include syn/synth.mk
+include syn/pnr.mk
 include dv/macros/macros.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk

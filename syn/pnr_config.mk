@@ -1,0 +1,17 @@
+# CONSTRAINTS
+export SDC_FILE = $(EMB_ROOT)/syn/pnr.sdc
+
+# FLOORPLAN
+# The core is sized from the synthesized area, macros included, so one setting serves every unit.
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+
+# PLACEMENT
+# Global placement aims just above the lowest density that fits, which leaves room for the
+# buffers of timing repair and for routing.
+export PLACE_DENSITY_LB_ADDON = 0.20
+
+# RUN
+# Three threads, so that a layout can share the machine with simulation.
+export NUM_CORES ?= 3

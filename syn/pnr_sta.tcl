@@ -1,0 +1,70 @@
+# SETUP
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set block [ord::get_db_block]
+set lines [list "unit $::env(DESIGN_NAME)"]
+
+# AREA
+# Fill and decap cells are left out of the cell count and the utilization.
+set skipped [concat [find_physical_only_masters] $::env(FILL_CELLS)]
+set cells 0
+set cell_area 0
+set macros [dict create]
+foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    set name [$master getName]
+    if {[$master isBlock]} {
+        dict lappend macros $name [$inst getPlacementStatus]
+    } elseif {[lsearch -exact $skipped $name] >= 0} {
+        continue
+    } else {
+        incr cells
+    }
+    set cell_area [expr {$cell_area + [ord::dbu_to_microns [$master getWidth]] \
+        * [ord::dbu_to_microns [$master getHeight]]}]
+}
+
+set core [$block getCoreArea]
+set core_area [expr {[ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]]}]
+lappend lines "cells $cells"
+lappend lines [format "core_area %.1f" $core_area]
+lappend lines [format "utilization %.1f" [expr {100.0 * $cell_area / $core_area}]]
+
+# MACROS
+dict for {name states} $macros {
+    set placed 0
+    foreach state $states {
+        if {$state in {PLACED LOCKED FIRM COVER}} {
+            incr placed
+        }
+    }
+    lappend lines "macro $name [llength $states] $placed"
+}
+
+# TIMING
+# Setup and hold at both corners. A corner without a constrained path gives no slack.
+foreach corner $::env(CORNERS) {
+    foreach min_max {max min} {
+        set paths [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 1]
+        if {[llength $paths] == 0} {
+            lappend lines "slack $corner $min_max none"
+            continue
+        }
+        set path [lindex $paths 0]
+        set wns [sta::worst_slack -corner $corner -$min_max]
+        set tns [sta::total_negative_slack -corner $corner -$min_max]
+        lappend lines [format "slack %s %s %.1f %.1f %s %s" $corner $min_max $wns $tns \
+            [get_full_name [get_property $path startpoint]] \
+            [get_full_name [get_property $path endpoint]]]
+    }
+}
+
+# SUMMARY
+# Written whole at the end, so a run that stops early leaves no summary.
+set fh [open $::env(EMB_SUMMARY).tmp w]
+puts $fh [join $lines "\n"]
+close $fh
+file rename -force $::env(EMB_SUMMARY).tmp $::env(EMB_SUMMARY)
