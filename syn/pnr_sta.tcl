@@ -45,20 +45,22 @@ dict for {name states} $macros {
 }
 
 # TIMING
-# Setup and hold at both corners. A corner without a constrained path gives no slack.
+# Setup and hold at both corners. A corner without a constrained path gives no slack. The path's
+# end points are read before the slack commands, which update the search and free the path.
 foreach corner $::env(CORNERS) {
     foreach min_max {max min} {
-        set paths [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 1]
+        set paths [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 1 \
+            -sort_by_slack]
         if {[llength $paths] == 0} {
             lappend lines "slack $corner $min_max none"
             continue
         }
         set path [lindex $paths 0]
+        set start [get_full_name [get_property $path startpoint]]
+        set end [get_full_name [get_property $path endpoint]]
         set wns [sta::worst_slack -corner $corner -$min_max]
         set tns [sta::total_negative_slack -corner $corner -$min_max]
-        lappend lines [format "slack %s %s %.1f %.1f %s %s" $corner $min_max $wns $tns \
-            [get_full_name [get_property $path startpoint]] \
-            [get_full_name [get_property $path endpoint]]]
+        lappend lines [format "slack %s %s %.1f %.1f %s %s" $corner $min_max $wns $tns $start $end]
     }
 }
 
