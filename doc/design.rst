@@ -2030,6 +2030,75 @@ made synthesis build a 16,384-bit shifter, and its run stopped in technology
 mapping after an hour. Every array of ``emb_out``,
 ``emb_rc`` and ``emb_rob`` above is 4,096 bits or less per instance.
 
+Layout
+------
+
+``make pnr`` takes units of the large build through the OpenROAD flow
+scripts on ASAP7, from synthesis through detailed routing and the flow's
+final report, which extracts the routed parasitics. The large build is far
+past what routes on a 24 GB machine (about 60,000 cells at most), so each
+unit is laid out alone as the top of its own netlist, from one flow config
+and one SDC. The units are ``emb_csr``, ``emb_tdt``, ``emb_cq``, ``emb_bxp``
+and ``emb_rd``, laid out one at a time in that order, because one layout of
+60,000 cells takes about 18 GB. Each run works in ``build/pnr/<unit>`` from a
+clean folder and records the commit of ``rtl`` and ``syn``, marked ``-dirty``
+if either has local changes.
+
+Flow settings:
+
+* The synthesis settings of ``syn/config.mk`` (Synthesis and timing, above),
+  which also give the macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``,
+  the corners (``CORNERS = WC BC``, each with the macro libraries),
+  ``MACRO_PLACE_HALO = 2 2`` and ``GDS_ALLOW_EMPTY = fake.*``, because the
+  fakeram and fakeregfile macros have no GDS.
+* ``syn/pnr_config.mk`` adds the layout settings. The core is sized for 40%
+  utilization of the synthesized area, macros included, with an aspect
+  ratio of 1 and a 2 um margin, so one setting serves every unit. Global
+  placement aims at its lowest feasible density plus a fifth of the rest
+  (``PLACE_DENSITY_LB_ADDON = 0.20``), which leaves room for the buffers of
+  timing repair and for routing. OpenROAD runs with three threads.
+* Everything else is the flow's default: automatic macro placement, the
+  platform's power grid with its macro grids, clock tree synthesis, timing
+  repair at both corners at every step up to global routing, and up to 64
+  detailed routing iterations.
+
+Constraints (``syn/pnr.sdc``):
+
+* ``clk`` has a period of 2,500 ps and is propagated from clock tree
+  synthesis on.
+* The port budget is that of synthesis. Every input other than ``clk`` has
+  an input delay of 500 ps (maximum) and 50 ps (minimum), driven by a
+  ``BUFx2`` cell, and every output has an output delay of 500 ps (maximum)
+  and 50 ps (minimum) into 3.9 fF.
+* The reset is timed like every other input. The synthesis SDC cuts the
+  paths from ``rst_n`` and to the asynchronous pins, because the reset net
+  is not buffered before placement. The flow buffers it in layout, and a
+  unit's ``rst_n`` comes from the reset synchronizer of ``emb_top``, so the
+  recovery and removal checks of every flop are met against the port budget.
+  That is the only difference from the synthesis SDC, and it is why layout
+  has its own SDC.
+
+``syn/pnr_sta.tcl`` loads each routed design with its extracted parasitics in
+the flow's environment and writes a summary: the worst setup and hold slack
+and the total negative slack at each corner apart (the flow's own reports
+give the worst over both corners), the core area, the utilization (cell and
+macro area over the core area, with fill and decap cells left out), and each
+macro with how many of it are placed. ``syn/pnr_report.py`` reads that
+summary and the detailed router's DRC report, whose count must agree with
+the router's last count in its log. It fails on a missing report, an
+unparsed line, negative setup or hold slack at either corner, a corner
+without a constrained path, an unplaced macro or any DRC violation, and
+prints the table. It is not part of CI, because one pass of ``make pnr``
+takes hours.
+
+Results
+~~~~~~~
+
+No layout has been run yet. The flow files were written while two
+syntheses held both of the machine's flow slots, and neither finished in
+the time we had, so ``make pnr`` has not been started on any unit. The
+table will come from ``syn/pnr_report.py`` once the runs are made.
+
 Known limits
 ------------
 
