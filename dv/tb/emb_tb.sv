@@ -462,6 +462,7 @@ module emb_tb;
 `include "emb_bwd_tests.svh"
 `include "emb_rc_tests.svh"
 `include "emb_cov_tests.svh"
+`include "emb_csr_tests.svh"
 `ifdef EMB_COVERAGE
 `include "emb_cov.svh"
 `endif
@@ -542,6 +543,7 @@ module emb_tb;
       "cov_ring_stops": test_cov_ring_stops();
       "cov_errlog_overflow": test_cov_errlog_overflow();
       "cov_bwd_chains": test_cov_bwd_chains();
+      "reset_sweep": test_reset_sweep();
       default: fail({"unknown test ", test_name});
     endcase
     errlog_poll = 1'b0;
