@@ -112,6 +112,265 @@ module emb_beside_mon;
     end
   endgenerate
 
+  // BURST TIMES
+  // Every row entry of the ROB is followed from allocation to release, and every burst from its
+  // AR handshake to its last R beat. A row is counted in the window it is released in, and a
+  // control burst in the window of its last beat. The due cycle of a burst is the memory model's
+  // own, so due to first beat is the wait for the R channel.
+  localparam TIMES = 8;
+  localparam TM_ALLOC_HEAD = 0;  // allocation to the head of the issue queue
+  localparam TM_HEAD_AR = 1;  // issue queue head to AR handshake
+  localparam TM_AR_DUE = 2;  // latency drawn by the memory model
+  localparam TM_DUE_FIRST = 3;  // due to first R beat
+  localparam TM_FIRST_LAST = 4;
+  localparam TM_LAST_REL = 5;  // last R beat to release by the ROB
+  localparam TM_RESIDENCE = 6;  // allocation to release, per beat
+  localparam TM_AR_FIRST = 7;
+
+  localparam HEAD_STATES = 6;
+  localparam HD_IDLE = 0;
+  localparam HD_TAKE = 1;
+  localparam HD_NO_ID = 2;
+  localparam HD_CTRL_WON = 3;
+  localparam HD_AR_BUSY = 4;
+  localparam HD_OTHER = 5;
+
+  localparam ROB_STATES = 7;
+  localparam RB_EMPTY = 0;
+  localparam RB_WAIT_FWD = 1;
+  localparam RB_WAIT_OPT = 2;
+  localparam RB_OUT_FULL = 3;
+  localparam RB_DEQ_BLOCK = 4;
+  localparam RB_DELIVER = 5;
+  localparam RB_OTHER = 6;
+
+  string time_name[TIMES] = '{"alloc_head", "head_ar", "ar_due", "due_first", "first_last",
+                              "last_rel", "residence", "ar_first"};
+  string head_name[HEAD_STATES] = '{"idle", "take", "no_id", "ctrl_won", "ar_busy", "other"};
+  string rob_name[ROB_STATES] = '{"empty", "wait_fwd", "wait_opt", "out_full", "deq_block",
+                                  "deliver", "other"};
+
+  longint burst_count[2][NUM_PORTS][SOURCES];
+  longint burst_beats[2][NUM_PORTS][SOURCES];
+  longint row_hits[2][NUM_PORTS][SOURCES];
+  longint time_sum[2][NUM_PORTS][SOURCES][TIMES];
+  longint head_cycles[2][NUM_PORTS][2][HEAD_STATES];
+  longint rob_cycles[2][NUM_PORTS][ROB_STATES];
+  longint due_bursts_sum[2][NUM_PORTS];
+  longint due_beats_sum[2][NUM_PORTS];
+  longint due_fwd_beats_sum[2][NUM_PORTS];
+  longint flight_fwd_sum[2][NUM_PORTS];
+  longint flight_other_sum[2][NUM_PORTS];
+  longint ctrl_wait[2][5];
+
+  generate
+    for (p = 0; p < NUM_PORTS; p++) begin : g_burst
+      localparam ENTRIES = 512;
+      longint row_alloc[ENTRIES];
+      int row_src[ENTRIES];
+      longint row_head[ENTRIES];
+      longint row_ar[ENTRIES];
+      longint row_due[ENTRIES];
+      longint row_first[ENTRIES];
+      longint row_last[ENTRIES];
+      int id_row[NUM_IDS];
+      longint id_ar[NUM_IDS];
+      longint id_due[NUM_IDS];
+      longint id_first[NUM_IDS];
+      longint due_next[NUM_IDS];
+      int due_bursts, due_beats, due_fwd_beats;
+
+      wire alloc = emb_tb.dut.g_slice[p].u_slice.u_rd.alc_valid &&
+          emb_tb.dut.g_slice[p].u_slice.u_rd.alc_first;
+      wire alloc_row_kind = emb_tb.dut.g_slice[p].u_slice.u_rd.alc_opt ||
+          (emb_tb.dut.g_slice[p].u_slice.u_rd.alc_kind == KIND_ROW);
+      wire alloc_opt = emb_tb.dut.g_slice[p].u_slice.u_rd.alc_opt;
+      wire [15:0] alloc_row = 16'(emb_tb.dut.g_slice[p].u_slice.u_rd.alc_row);
+      wire iss_head = emb_tb.dut.g_slice[p].u_slice.u_rd.iss_valid &&
+          !emb_tb.dut.g_slice[p].u_slice.u_rd.iss_cancel;
+      wire [15:0] iss_row = 16'(emb_tb.dut.g_slice[p].u_slice.u_rd.iss_row);
+      wire row_take = emb_tb.dut.g_slice[p].u_slice.u_rd.row_take;
+      wire crd_take = emb_tb.dut.g_slice[p].u_slice.u_rd.crd_take;
+      wire fid_valid = emb_tb.dut.g_slice[p].u_slice.u_rd.fid_valid;
+      wire ar_free = emb_tb.dut.g_slice[p].u_slice.u_rd.ar_free;
+      wire [AXI_ID_W-1:0] fid_head = emb_tb.dut.g_slice[p].u_slice.u_rd.fid_head;
+      wire ar_take = emb_tb.dut.m_axi_arvalid[p] && emb_tb.dut.m_axi_arready[p];
+      wire [AXI_ID_W-1:0] ar_id = emb_tb.dut.m_axi_arid[p*AXI_ID_W+:AXI_ID_W];
+      wire r_take = emb_tb.dut.m_axi_rvalid[p] && emb_tb.dut.m_axi_rready[p];
+      wire r_last = emb_tb.dut.m_axi_rlast[p];
+      wire [AXI_ID_W-1:0] r_id = emb_tb.dut.m_axi_rid[p*AXI_ID_W+:AXI_ID_W];
+      wire release_row = emb_tb.dut.g_slice[p].u_slice.u_rob.rob_pop;
+      wire release_data = emb_tb.dut.g_slice[p].u_slice.u_rob.rel_row ||
+          emb_tb.dut.g_slice[p].u_slice.u_rob.rel_opt;
+      wire [15:0] release_entry = 16'(emb_tb.dut.g_slice[p].u_slice.u_rob.head_row);
+      wire [15:0] release_beats = 16'(emb_tb.dut.g_slice[p].u_slice.u_rob.rel_beats);
+      wire rob_head_valid = emb_tb.dut.g_slice[p].u_slice.u_rob.head_valid;
+      wire rob_head_row = emb_tb.dut.g_slice[p].u_slice.u_rob.head_is_row;
+      wire rob_head_done = emb_tb.dut.g_slice[p].u_slice.u_rob.head_done;
+      wire rob_head_opt = emb_tb.dut.g_slice[p].u_slice.u_rob.head_opt;
+      wire rob_seq_space = emb_tb.dut.g_slice[p].u_slice.u_rob.seq_space;
+      wire rob_rd_block = emb_tb.dut.g_slice[p].u_slice.u_rob.rd_block;
+      wire rob_emit = emb_tb.dut.g_slice[p].u_slice.u_rob.emit_read ||
+          emb_tb.dut.g_slice[p].u_slice.u_rob.emit_token;
+
+      function automatic bit is_ctrl(input int id);
+        return p == 0 && id >= CTRL_ID_BASE;
+      endfunction
+
+      // The beat on the R channel is the memory model's current slot from the cycle it is
+      // presented, so its due cycle is sampled between clock edges.
+      always @(negedge emb_tb.clk) begin
+        int s;
+        s = emb_tb.g_mem[p].u_mem.current;
+        if (emb_tb.dut.m_axi_rvalid[p] && s >= 0 && emb_tb.g_mem[p].u_mem.slot_beat[s] == 0)
+          due_next[r_id] = emb_tb.g_mem[p].u_mem.slot_due[s];
+        due_bursts = 0;
+        due_beats = 0;
+        due_fwd_beats = 0;
+        if (phase >= 0) begin
+          for (int i = 0; i < emb_tb.g_mem[p].u_mem.busy_count; i++) begin
+            int b, left, id;
+            b = emb_tb.g_mem[p].u_mem.busy_list[i];
+            id = int'(emb_tb.g_mem[p].u_mem.slot_id[b]);
+            if (emb_tb.g_mem[p].u_mem.slot_due[b] <= emb_tb.cycle) begin
+              left = int'(emb_tb.g_mem[p].u_mem.slot_len[b]) + 1 -
+                     int'(emb_tb.g_mem[p].u_mem.slot_beat[b]);
+              due_bursts++;
+              due_beats += left;
+              if (!is_ctrl(id) && id_source[p][id] == SRC_FWD_ROW) due_fwd_beats += left;
+            end else if (!is_ctrl(id) && id_source[p][id] == SRC_FWD_ROW) begin
+              flight_fwd_sum[phase][p]++;
+            end else begin
+              flight_other_sum[phase][p]++;
+            end
+          end
+          due_bursts_sum[phase][p] += due_bursts;
+          due_beats_sum[phase][p] += due_beats;
+          due_fwd_beats_sum[phase][p] += due_fwd_beats;
+        end
+      end
+
+      initial begin
+        for (int i = 0; i < ENTRIES; i++) row_alloc[i] = -1;
+        for (int i = 0; i < NUM_IDS; i++) id_ar[i] = -1;
+      end
+
+      always @(posedge emb_tb.clk) begin
+        longint now;
+        now = emb_tb.cycle;
+
+        // release
+        if (release_row) begin
+          int e, k;
+          e = int'(release_entry);
+          k = row_src[e];
+          if (phase >= 0 && release_data && row_alloc[e] >= 0) begin
+            if (row_ar[e] >= 0 && row_last[e] >= 0) begin
+              burst_count[phase][p][k]++;
+              time_sum[phase][p][k][TM_ALLOC_HEAD] += row_head[e] - row_alloc[e];
+              time_sum[phase][p][k][TM_HEAD_AR] += row_ar[e] - row_head[e];
+              time_sum[phase][p][k][TM_AR_DUE] += row_due[e] - row_ar[e];
+              time_sum[phase][p][k][TM_DUE_FIRST] += row_first[e] - row_due[e];
+              time_sum[phase][p][k][TM_AR_FIRST] += row_first[e] - row_ar[e];
+              time_sum[phase][p][k][TM_FIRST_LAST] += row_last[e] - row_first[e];
+              time_sum[phase][p][k][TM_LAST_REL] += now - row_last[e];
+            end else begin
+              row_hits[phase][p][k]++;
+            end
+            burst_beats[phase][p][k] += release_beats;
+            time_sum[phase][p][k][TM_RESIDENCE] += longint'(release_beats) * (now - row_alloc[e]);
+          end
+          row_alloc[e] = -1;
+        end
+
+        // allocation
+        if (alloc) begin
+          int e;
+          e = int'(alloc_row);
+          row_alloc[e] = alloc_row_kind ? now : -1;
+          row_src[e] = alloc_opt ? SRC_OPT : SRC_FWD_ROW;
+          row_head[e] = -1;
+          row_ar[e] = -1;
+          row_due[e] = -1;
+          row_first[e] = -1;
+          row_last[e] = -1;
+        end
+
+        // issue queue head
+        if (iss_head && row_head[iss_row] < 0) row_head[iss_row] = now;
+        if (phase >= 0) begin
+          int state, k;
+          k = (iss_head && row_src[iss_row] == SRC_OPT) ? 1 : 0;
+          if (!iss_head) state = HD_IDLE;
+          else if (row_take) state = HD_TAKE;
+          else if (!fid_valid) state = HD_NO_ID;
+          else if (!ar_free) state = HD_AR_BUSY;
+          else if (crd_take) state = HD_CTRL_WON;
+          else state = HD_OTHER;
+          head_cycles[phase][p][k][state]++;
+        end
+        if (row_take) id_row[fid_head] = int'(iss_row);
+
+        // AR handshake
+        if (ar_take) begin
+          id_ar[ar_id] = now;
+          if (!is_ctrl(ar_id) && row_ar[id_row[ar_id]] < 0) row_ar[id_row[ar_id]] = now;
+        end
+
+        // R beats
+        if (r_take) begin
+          if (id_first[r_id] < id_ar[r_id]) begin
+            id_first[r_id] = now;
+            id_due[r_id] = due_next[r_id];
+          end
+          if (is_ctrl(r_id)) begin
+            if (r_last && phase >= 0 && id_ar[r_id] >= 0) begin
+              int k;
+              k = control_source(r_id);
+              burst_count[phase][p][k]++;
+              time_sum[phase][p][k][TM_AR_DUE] += id_due[r_id] - id_ar[r_id];
+              time_sum[phase][p][k][TM_DUE_FIRST] += id_first[r_id] - id_due[r_id];
+              time_sum[phase][p][k][TM_AR_FIRST] += id_first[r_id] - id_ar[r_id];
+              time_sum[phase][p][k][TM_FIRST_LAST] += now - id_first[r_id];
+            end
+          end else begin
+            int e;
+            e = id_row[r_id];
+            if (row_first[e] < 0) begin
+              row_first[e] = now;
+              row_due[e] = due_next[r_id];
+            end
+            if (r_last) row_last[e] = now;
+          end
+          if (r_last) id_ar[r_id] = -1;
+        end
+
+        // ROB head
+        if (phase >= 0) begin
+          int state;
+          if (!rob_head_valid) state = RB_EMPTY;
+          else if (rob_emit) state = RB_DELIVER;
+          else if (rob_head_row && !rob_head_done) state = rob_head_opt ? RB_WAIT_OPT : RB_WAIT_FWD;
+          else if (!rob_seq_space) state = RB_OUT_FULL;
+          else if (rob_rd_block) state = RB_DEQ_BLOCK;
+          else state = RB_OTHER;
+          rob_cycles[phase][p][state]++;
+        end
+      end
+    end
+  endgenerate
+
+  // CONTROL READ REQUESTS WAITING FOR A GRANT
+  always @(posedge emb_tb.clk) begin
+    if (phase >= 0) begin
+      if (emb_tb.dut.cq_crd_req_valid && !emb_tb.dut.cq_crd_req_ready) ctrl_wait[phase][0]++;
+      if (emb_tb.dut.idx_crd_req_valid && !emb_tb.dut.idx_crd_req_ready) ctrl_wait[phase][1]++;
+      if (emb_tb.dut.bxp_crd_req_valid && !emb_tb.dut.bxp_crd_req_ready) ctrl_wait[phase][2]++;
+      if (emb_tb.dut.bwd_crd_req_valid && !emb_tb.dut.bwd_crd_req_ready) ctrl_wait[phase][3]++;
+      if (emb_tb.dut.crd_req_valid && !emb_tb.dut.crd_req_ready) ctrl_wait[phase][4]++;
+    end
+  end
+
   // FORWARD ISSUE STALLS
   // One reason per cycle, the first that applies in this order.
   wire [IDX_LANES-1:0] issue = emb_tb.dut.u_idx.u_bag.s0_valid;
@@ -185,6 +444,40 @@ module emb_beside_mon;
                                 real'(idx_wait[w]) / window, real'(bwd_req[w]) / window,
                                 real'(fwd_head_wait[w]) / window)};
         $display("%s", line);
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          for (int k = 0; k < SOURCES; k++) begin
+            if (burst_count[w][q][k] == 0 && row_hits[w][q][k] == 0) continue;
+            line = $sformatf("METRIC beside_burst_%s_p%0d_%s n=%0d hits=%0d", label, q, source_name[k],
+                             burst_count[w][q][k], row_hits[w][q][k]);
+            for (int t = 0; t < TIMES; t++) begin
+              if (t == TM_RESIDENCE)
+                line = {line, $sformatf(" %s=%0.1f", time_name[t], burst_beats[w][q][k] == 0 ? 0.0 :
+                                        real'(time_sum[w][q][k][t]) / real'(burst_beats[w][q][k]))};
+              else
+                line = {line, $sformatf(" %s=%0.1f", time_name[t], burst_count[w][q][k] == 0 ? 0.0 :
+                                        real'(time_sum[w][q][k][t]) / real'(burst_count[w][q][k]))};
+            end
+            $display("%s", line);
+          end
+          for (int k = 0; k < 2; k++) begin
+            line = $sformatf("METRIC beside_isshead_%s_p%0d_%s", label, q, k ? "opt" : "fwd");
+            for (int t = 0; t < HEAD_STATES; t++)
+              line = {line, $sformatf(" %s=%0.4f", head_name[t], real'(head_cycles[w][q][k][t]) / window)};
+            $display("%s", line);
+          end
+          line = $sformatf("METRIC beside_robhead_%s_p%0d", label, q);
+          for (int t = 0; t < ROB_STATES; t++)
+            line = {line, $sformatf(" %s=%0.4f", rob_name[t], real'(rob_cycles[w][q][t]) / window)};
+          $display("%s", line);
+          $display("METRIC beside_mem_%s_p%0d due_bursts=%0.2f due_beats=%0.2f due_fwd_beats=%0.2f flight_fwd=%0.2f flight_other=%0.2f",
+                   label, q, real'(due_bursts_sum[w][q]) / window, real'(due_beats_sum[w][q]) / window,
+                   real'(due_fwd_beats_sum[w][q]) / window, real'(flight_fwd_sum[w][q]) / window,
+                   real'(flight_other_sum[w][q]) / window);
+        end
+        $display("METRIC beside_ctrl_wait_%s cq=%0.4f idx=%0.4f bxp=%0.4f bwd=%0.4f port=%0.4f", label,
+                 real'(ctrl_wait[w][0]) / window, real'(ctrl_wait[w][1]) / window,
+                 real'(ctrl_wait[w][2]) / window, real'(ctrl_wait[w][3]) / window,
+                 real'(ctrl_wait[w][4]) / window);
       end
     end
   end
