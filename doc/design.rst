@@ -2288,8 +2288,127 @@ expander also reads the next job ahead. The same runs on the RTL of commit
 The gradient reads of the short run fell from 0.058 to 0.008 beats per
 cycle, and the small build's short run rose from 0.870 to 0.924. Its forward
 rows still lose 0.055 beats per cycle while the backward reads take 0.014,
-so most of that loss is not their share, and we have not found where it
-goes. In the small build's long run the backward path now runs with fewer
+so most of that loss is not their share (the breakdown below shows where it
+goes). In the small build's long run the backward path now runs with fewer
 gaps between jobs, and the optimizer and gradient reads together take
 0.039 beats per cycle, more than before, so that run fell from 0.940 to
 0.905. The large build's long run passes on seeds 1 to 4 (0.964 to 0.992).
+
+Where a forward row's time goes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The monitor also follows every ROB row entry from allocation to release and
+every burst from its AR handshake to its last R beat, with the due cycle
+that the memory model drew for it. A row is counted in the window it is
+released in. The table gives mean cycles per forward row on the small build,
+seed 1, on the RTL of commit 277fe06. Residence is the mean per beat, and
+every forward row is 8 beats, so the other columns add up to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run, window
+     - allocation to AR
+     - AR to due
+     - due to first beat
+     - first to last beat
+     - last beat to release
+     - residence
+     - forward R beats per cycle
+   * - short, steady
+     - 2.0
+     - 271.3
+     - 46.9
+     - 71.7
+     - 311.1
+     - 702.9
+     - 0.738
+   * - short, beside
+     - 2.0
+     - 273.3
+     - 47.7
+     - 81.7
+     - 350.3
+     - 755.0
+     - 0.683
+   * - long, steady
+     - 2.0
+     - 274.8
+     - 47.9
+     - 81.5
+     - 309.6
+     - 715.8
+     - 0.714
+   * - long, beside
+     - 2.0
+     - 276.8
+     - 53.1
+     - 93.5
+     - 345.8
+     - 771.1
+     - 0.647
+
+A forward row spends one cycle in the cache lookup and one at the head of
+the issue queue in every window. In the long run of seed 1 the head of the
+issue queue never waits for a read ID or for AR ready, and a control read
+takes the AR register ahead of it in 0.06% of the cycles. The ROB head waits
+for an optimizer row's data in 0.01% of the cycles, for room in the delivery
+queue in 0.5%, and never for a beat storage bank. So the whole increase of
+the residence lies between the AR handshake and the release, in the memory
+model and in the wait for older rows:
+
+* The drawn latency is the same in both windows (150 to 400 cycles, mean
+  275), as it should be.
+* The first beat waits 5 cycles longer for the R channel, and a row's 8
+  beats are spread over 12 more cycles. The memory model picks a random due
+  burst for each beat and switches bursts on 30% of them, so each burst
+  that is due slows the others. Backward bursts stay due for long
+  (gradient bursts of 16 beats take 175 cycles from first to last beat,
+  optimizer row reads 234), and the due backlog rises from 64.7 to 72.9
+  beats although the R channel carries fewer beats (0.726 of 0.8 per cycle
+  steady, 0.700 beside).
+* A row is released only after every older row has been delivered, because
+  bags are delivered in order. The wait after the last beat is therefore set
+  by the slowest of about 60 rows in flight, and it grows by 36 cycles,
+  nearly twice the 19 cycles that a row's own time from AR to last beat
+  grows by. The ROB head waits for a forward row's data in 27.7% of the
+  cycles steady and in 33.4% beside.
+
+By Little's law the forward rate beside the backward jobs is 497.3 beats
+over 771.1 cycles, 0.645. Against the steady 511.3 over 715.8, the smaller
+share of the ROB gives a factor of 0.973 and the longer residence 0.928,
+together 0.903, the measured 0.905. The optimizer's share of the ROB is the
+one that the interface specification grants to backward reads (section
+Backward jobs beside forward jobs), which at the reset value of
+``BWD_READ_LIMIT`` is one row of this test at a time. The longer residence
+comes from the return order and the R channel of the memory, which is used
+at about 90%, and the engine cannot reorder either of them. Its own time
+before AR stays at 2 cycles, so the loss is not in the read path, and the
+engine could lower it only by holding backward reads back further than the
+specification's rule for them allows. On the small build the long run misses
+0.95 on seeds 1, 2 and 4, and the short run on seeds 1 and 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, run
+     - seed 1
+     - seed 2
+     - seed 3
+     - seed 4
+   * - small, short (``make test``)
+     - 0.924
+     - 0.916
+     - 1.031
+     - 0.959
+   * - small, long (``make throughput-bwd``)
+     - 0.905
+     - 0.909
+     - 0.977
+     - 0.939
+
+The steady window alone varies between seeds (0.684 to 0.717 forward R beats
+per cycle in the long run, 0.684 to 0.741 in the short one), because a
+turnover of the ROB is set by its slowest row. A 4,000-cycle window holds
+only about six turnovers, so the short run's figure spreads by several
+percent on either side of the long run's.
