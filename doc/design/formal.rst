@@ -194,7 +194,7 @@ row ``rob_kind`` holds the k-induction at the reduced sizes, so
 ``make formal-release`` fails until the ROB invariants are made cheaper to
 check.
 The ``release`` row ``rob_small`` is a bounded proof at the reduced sizes
-to depth 10 (571 s). In 10 cycles the allocation can fill all 16 beats,
+to depth 10 (325 s). In 10 cycles the allocation can fill all 16 beats,
 while in 6 cycles at the ``ci`` sizes it reaches at most 20 of the 32. At
 the ``ci`` sizes the seventh cycle did not finish within 900 s.
 
