@@ -178,8 +178,11 @@ assertions above.
 With them the hazard table proof closes by k-induction at depth 1 when at
 most 4 entries are live. The order within a row is kept as ranks rather
 than as admission numbers, because a count of admissions wraps and would
-need an assumption that bounds the admissions after reset. With at most 8
-entries live, and with no limit, depth 1 did not finish within 2,400 s.
+need an assumption that bounds the admissions after reset. With at most 6
+entries live the proof closes too, in 1,582 s, which is too long for CI, so
+the ``release`` row ``haz6`` holds it and ``make formal-release`` allows
+each proof 2,400 s. With at most 8 entries live, and with no limit, depth 1
+did not finish within 2,400 s.
 
 The reorder buffer does not close yet. At the ``ci`` sizes, k-induction at
 depth 2 did not finish within 1,100 s with yices, before the head queue
