@@ -2040,9 +2040,10 @@ past what routes on a 24 GB machine (about 60,000 cells at most), so each
 unit is laid out alone as the top of its own netlist, from one flow config
 and one SDC. The units are ``emb_csr``, ``emb_tdt``, ``emb_cq``, ``emb_bxp``
 and ``emb_rd``, laid out one at a time in that order, because one layout of
-60,000 cells takes about 18 GB. Each run works in ``build/pnr/<unit>`` from a
-clean folder and records the commit of ``rtl`` and ``syn``, marked ``-dirty``
-if either has local changes.
+60,000 cells needs about 18 GB. ``make pnr-<unit>`` lays out one unit and
+``make pnr-report`` prints the table again. Each run works in
+``build/pnr/<unit>`` from a clean folder and records the commit of ``rtl``
+and ``syn``, marked ``-dirty`` if either has local changes.
 
 Flow settings:
 
@@ -2088,16 +2089,26 @@ summary and the detailed router's DRC report, whose count must agree with
 the router's last count in its log. It fails on a missing report, an
 unparsed line, negative setup or hold slack at either corner, a corner
 without a constrained path, an unplaced macro or any DRC violation, and
-prints the table. It is not part of CI, because one pass of ``make pnr``
-takes hours.
+prints the table. It is not part of CI, because about 30,000 cells take an
+hour to route, so one pass of ``make pnr`` takes hours.
 
 Results
 ~~~~~~~
 
-No layout has been run yet. The flow files were written while two
-syntheses held both of the machine's flow slots, and neither finished in
-the time we had, so ``make pnr`` has not been started on any unit. The
-table will come from ``syn/pnr_report.py`` once the runs are made.
+No unit has been laid out. Two long synthesis runs of other units held the
+shared machine for the whole time we had, and a layout was not started
+beside them, so ``make pnr`` has not run on any unit. Routing, DRC, core
+area, utilization and the setup and hold slack after routing are unknown
+for every unit, and ``syn/pnr_report.py`` has no table to print yet.
+
+What was run is limited to the scripts' own parts. OpenROAD read
+``syn/pnr.sdc`` on a test netlist of one flop and one inverter with the WC and BC libraries,
+and the timing part of ``syn/pnr_sta.tcl`` reported setup and hold at both
+corners, with the removal check from ``rst_n`` to a ``RESETN`` pin as the
+worst hold path. ``syn/pnr_report.py`` was run on a hand-written run folder,
+where it printed the table and failed on a DRC violation and on negative
+hold slack, and on an empty list, where it failed. The area and macro part
+of ``syn/pnr_sta.tcl`` was run only on a floorplan without macros.
 
 Known limits
 ------------
