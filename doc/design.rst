@@ -1349,6 +1349,11 @@ these arguments is proved:
 - M060 (``emb_bwd_drain``) starts the drain with three read credits instead
   of four. Only the number of reads in flight changes, and no test measures
   the drain's read rate closely enough to see it.
+- M224 (``emb_opt_step``) inverts the state delay line at every stage. The
+  adder reads its second stage, which holds the state inverted twice, so
+  only the first two cycles after reset differ, and those carry no valid
+  step. The shared adder registers see the difference in those cycles, so
+  the miter fails in its base case.
 - M239 (``emb_out_wr``) compares the count of records in flight with all
   ones instead of zero when a record's write response returns. A record's
   response comes only while the record is in flight, so the count is never
@@ -1446,6 +1451,12 @@ finish within 1,200 s counts as a survivor.
        while ``bop_valid`` is high
      - every cycle that raises ``bop_valid`` also loads ``bop_head``, so the
        reset value shows only while ``bop_valid`` is low
+   * - M210
+     - reset value of ``free_entry`` in ``emb_opt_upd``
+     - ``emb_opt_upd``, large build, full size, ``free_entry`` compared
+       while ``free_valid`` is high
+     - the register loads in every cycle, so the reset value shows only in
+       the first cycle after reset, in which ``free_valid`` is low
 
 Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
 the 64 of both builds, because the full-size miter was not run. The M047
@@ -1459,7 +1470,8 @@ must: the same row without its output condition, and a fault that clears
 ``seq_first_q`` at the pop. The M121 proof fails without its output
 conditions, and the flow fails on M155 and M159, which change the result of
 a conversion, as it must, and so does the M061 proof without its output
-condition. The M055 proof holds for a segment capacity of 128 rows, not the
+condition. ``emb_opt_haz`` takes the released row's entry only with
+``free_valid``. The M055 proof holds for a segment capacity of 128 rows, not the
 512 of both builds. ``emb_opt_haz`` takes ``bop_head`` only with a
 ``bop_valid`` handshake. ``emb_opt_addr`` registers the ``odl_*`` fields
 in every cycle, and the hazard table and the row buffer write use the
