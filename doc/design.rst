@@ -1467,16 +1467,19 @@ prove.
 
 The M047 proof was also run against two controls, and both fail as they
 must: the same row without its output condition, and a fault that clears
-``seq_first_q`` at the pop. The M121 proof fails without its output
-conditions, and the flow fails on M155 and M159, which change the result of
-a conversion, as it must, and so does the M061 proof without its output
-condition. ``emb_opt_haz`` takes the released row's entry only with
-``free_valid``. The M055 proof holds for a segment capacity of 128 rows, not the
-512 of both builds. ``emb_opt_haz`` takes ``bop_head`` only with a
-``bop_valid`` handshake. ``emb_opt_addr`` registers the ``odl_*`` fields
-in every cycle, and the hazard table and the row buffer write use the
-registered fields only where the registered ``odl_valid`` is high, which we
-read in the RTL but did not prove.
+``seq_first_q`` at the pop. The M121 and M061 proofs fail without their
+output conditions, and the flow fails on M155 and M159, which change the
+result of a conversion. The M055 proof holds for a segment capacity of 128
+rows, not the 512 of both builds.
+
+Where a proof compares an output only under a condition, its reader was
+read in the RTL but not proved to keep to it:
+
+- ``emb_opt_addr`` registers the ``odl_*`` fields in every cycle, and the
+  hazard table and the row buffer write use the registered fields only
+  where the registered ``odl_valid`` is high (M121).
+- ``emb_opt_haz`` takes ``bop_head`` only with a ``bop_valid`` handshake
+  (M061) and the released row's entry only with ``free_valid`` (M210).
 
 Waivers
 ~~~~~~~
