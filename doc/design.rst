@@ -1318,9 +1318,9 @@ same result when they are equal, and M157 makes the same change in the
 subnormal shift limit of ``emb_fp32_to_fp16``. Both are proved (see
 Equivalence proofs), as is M121.
 
-The survivors below have no test that catches them and no proof. We read
-each of them as equivalent in the engine, for the reason given, but none of
-these arguments is proved:
+The survivors below have no test that catches them and no proof. Apart
+from M060, M227 and M245, we read each of them as equivalent in the
+engine, for the reason given, but none of these arguments is proved:
 
 - M120 (``emb_rob``) sends ones instead of zeros as the data of an item
   without a read. Such an item is a ZERO or END item, whose data the
@@ -1360,6 +1360,14 @@ these arguments is proved:
   zero then, and it never reaches all ones. A proof would need the memory
   to answer only the writes that were issued, which the miter cannot
   assume.
+- M227 (``emb_opt_haz``) sets ``rel_valid_q`` at reset. Its optimizer
+  testbench run reached the 600 s wall-clock limit of the unit tests on the
+  loaded machine before its cycle watchdog or a check stopped it, which is
+  no kill, and it has not been run again.
+- M245 (``emb_ram_1r1w``) clears the write mask of the macro tiles, which
+  are built only with ``EMB_MACROS``. No test that ``dv/mutants/run.sh``
+  runs sets it, so the row cannot be caught there. It needs a run with the
+  macro models (``make test-macros``).
 - M228 (``emb_bxp_fetch``) raises the error pulse in the first cycle after
   reset, and the expander takes the pulse only for a live job, which no job
   is in that cycle.
