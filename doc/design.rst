@@ -1261,25 +1261,30 @@ The other rows have not been run yet.
      - ``make mutants-top``, small build
      - killed by ``reset_sweep``
    * - ``emb_opt``
-     - M206, M207
+     - M206, M207, M210, M211, M214, M215, M218, M221, M224, M227
      - ``make test-unit-opt``
-     - killed
+     - M210 proved, M224 survived, M227 reached the wall-clock limit (no
+       kill), the others killed
    * - ``emb_bxp`` (``emb_bxp_fetch``)
-     - M228
+     - M228, M229
      - ``make test-unit-bwd``
-     - survived
-   * - ``emb_crd_arb``
-     - M234
+     - M228 survived, M229 killed
+   * - ``emb_bwd`` (``emb_bwd_grad``)
+     - M232, M233
      - ``make test-unit-bwd``
-     - survived
-   * - ``emb_out`` (``emb_out_wr``)
-     - M239
-     - ``make test-unit-opt``
-     - survived
-   * - ``emb_ram_1p``, ``emb_ram_1r1w``
-     - M242, M244
-     - ``make test-unit-rob``, ``make test-unit-red``
      - killed
+   * - ``emb_crd_arb``
+     - M234, M235
+     - ``make test-unit-bwd``
+     - M234 survived, M235 killed by ``crd_arb_rr``
+   * - ``emb_out`` (``emb_out_wr``)
+     - M239, M240
+     - ``make test-unit-opt``
+     - M239 survived, M240 killed
+   * - ``emb_ram_1p``, ``emb_ram_1r1w``
+     - M242 to M245
+     - ``make test-unit-rob``, ``make test-unit-red``
+     - M245 survived, the others killed
    * - ``emb_bwd`` (held rows)
      - M054, M055, M057 to M065
      - ``make test-unit-bwd``
@@ -1288,6 +1293,14 @@ The other rows have not been run yet.
    * - ``emb_rc`` (held rows)
      - M103 to M109
      - ``make test-unit-rc``, ``make test-unit-rob``
+     - killed
+   * - ``emb_rd``, ``emb_rob`` (held rows)
+     - M111, M112, M119 to M129
+     - ``make test-unit-rob``
+     - M121 proved, M120, M127 and M129 survived, the others killed
+   * - ``emb_red``, ``emb_fp32_add`` (held rows)
+     - M116, M117, M140 to M142, M186, M187
+     - ``make test-unit-red``
      - killed
 
 M110, M145 and M155 survived until this pass. M110 (a control read requested
@@ -1328,10 +1341,11 @@ engine, for the reason given, but none of these arguments is proved:
   only for ROW items. The miter relaxes whole registers, and the output
   queue entry holds the data together with the item fields, so the proof
   flow cannot state this.
-- M127 (``emb_rob_track``) sets a row's ``cut_q`` at reset. A row is cleared
-  at its first allocation, before it can reach the head. A proof that
-  compares ``cut_q`` only for the rows in use failed its induction step
-  from pointer states that reset cannot reach.
+- M127 and M129 (``emb_rob_track``) set a row's ``cut_q`` and ``error_q``
+  at reset. Both are cleared at the row's first allocation, before it can
+  reach the head. A proof of M127 that compares ``cut_q`` only for the rows
+  in use failed its induction step from pointer states that reset cannot
+  reach.
 - M194 (``emb_cq_job``) marks every job done at allocation. The job still
   retires only when every busy vector is clear, and a unit holds the tag
   busy from the dispatch handshake until after its done, so the record
@@ -1562,6 +1576,15 @@ On the same machine a ``make mutants-top`` row of ``emb_csr`` (M067) took
 2,422 s to build the large testbench and 62 s to run its eight tests, after
 waiting for the machine-wide build lock.
 
+In this pass the 43 rows then held in ``dv/mutants/ci_pending.list`` were
+run with ``dv/mutants/run.sh --jobs 3`` and ``UNIT_JOBS=1`` on the shared
+machine, whose load average stayed between 25 and 45 on eight cores. M113
+and M114 no longer matched their lines, and the other 41 rows took 6,441
+processor seconds (user and system) together and 134 minutes from start to
+end. The wall time summed over the rows was 23,368 s, about 3.6 times the
+processor time, so it says more about the load than about the rows. At the
+processor time, the 41 rows need about 54 minutes on two cores.
+
 Continuous integration
 ----------------------
 
@@ -1608,6 +1631,33 @@ run of commit 7f95c8c, Verilator's own reports included.
 
 .. list-table::
    :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Processor time
+   * - ``emb_bwd``
+     - 13
+     - 2,432 s
+   * - ``emb_rob``
+     - 11
+     - 1,928 s
+   * - ``emb_rc``
+     - 7
+     - 1,064 s
+   * - ``emb_rd``
+     - 3
+     - 519 s
+   * - ``emb_red``
+     - 6
+     - 270 s
+   * - ``emb_fp32_add``
+     - 3
+     - 228 s
+
+The small-build run of M110 took 192 processor seconds. The ``make
+mutants-top`` run of M067 on the small build took 774 processor seconds,
+and its build took 1,196 s of wall time after 52 minutes of waiting for the
+build lock.
 
    * - Part
      - Processor time
