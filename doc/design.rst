@@ -1655,9 +1655,9 @@ run of commit 7f95c8c, Verilator's own reports included.
      - 228 s
 
 The small-build run of M110 took 192 processor seconds. The ``make
-mutants-top`` run of M067 on the small build took 774 processor seconds,
-and its build took 1,196 s of wall time after 52 minutes of waiting for the
-build lock.
+mutants-top`` run of M067 on the small build took 774 processor seconds and
+4,305 s of wall time, most of it spent waiting for the machine-wide build
+lock. The small top-level build of the unmutated RTL took 1,196 s.
 
    * - Part
      - Processor time
