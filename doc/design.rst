@@ -1261,10 +1261,10 @@ The other rows have not been run yet.
      - ``make mutants-top``, small build
      - killed by ``reset_sweep``
    * - ``emb_opt``
-     - M206, M207, M210, M211, M214, M215, M218, M221, M224, M227
+     - M206, M207, M210, M211, M214, M215, M218, M221, M222, M224, M227
      - ``make test-unit-opt``
-     - M210 proved, M224 survived, M227 reached the wall-clock limit (no
-       kill), the others killed
+     - M210 and M222 proved, M224 survived, M227 reached the wall-clock
+       limit (no kill), the others killed
    * - ``emb_bxp`` (``emb_bxp_fetch``)
      - M228, M229
      - ``make test-unit-bwd``
@@ -1479,6 +1479,12 @@ finish within 1,200 s counts as a survivor.
        while ``free_valid`` is high
      - the register loads in every cycle, so the reset value shows only in
        the first cycle after reset, in which ``free_valid`` is low
+   * - M222
+     - reset value of ``seq_entry_q`` in ``emb_opt_rd``
+     - ``emb_opt_rd``, large build, full size, ``orq_entry`` compared while
+       ``orq_valid`` is high
+     - as for M047, every pop of the request queue loads the register and
+       raises ``orq_valid``
 
 Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
 the 64 of both builds, because the full-size miter was not run. The M047
@@ -1489,8 +1495,8 @@ prove.
 
 The M047 proof was also run against two controls, and both fail as they
 must: the same row without its output condition, and a fault that clears
-``seq_first_q`` at the pop. The M121 and M061 proofs fail without their
-output conditions, and the flow fails on M155 and M159, which change the
+``seq_first_q`` at the pop. The M121, M061 and M222 proofs fail without
+their output conditions, and the flow fails on M155 and M159, which change the
 result of a conversion. The M055 proof holds for a segment capacity of 128
 rows, not the 512 of both builds.
 
@@ -1502,6 +1508,8 @@ read in the RTL but not proved to keep to it:
   where the registered ``odl_valid`` is high (M121).
 - ``emb_opt_haz`` takes ``bop_head`` only with a ``bop_valid`` handshake
   (M061) and the released row's entry only with ``free_valid`` (M210).
+- ``emb_rd`` stores ``orq_entry`` in its request queue only on an
+  ``orq_valid`` handshake (M222).
 
 Waivers
 ~~~~~~~
