@@ -1261,10 +1261,11 @@ The other rows have not been run yet.
      - ``make mutants-top``, small build
      - killed by ``reset_sweep``
    * - ``emb_opt``
-     - M206, M207, M210, M211, M214, M215, M218, M221, M222, M224, M227
+     - M206, M207, M210, M211, M214, M215, M218, M219, M221, M222, M224,
+       M225, M227
      - ``make test-unit-opt``
-     - M210 and M222 proved, M224 survived, M227 reached the wall-clock
-       limit (no kill), the others killed
+     - M210, M219 and M222 proved, M224 survived, M227 reached the
+       wall-clock limit (no kill), the others killed
    * - ``emb_bxp`` (``emb_bxp_fetch``)
      - M228, M229
      - ``make test-unit-bwd``
@@ -1485,6 +1486,11 @@ finish within 1,200 s counts as a survivor.
        ``orq_valid`` is high
      - as for M047, every pop of the request queue loads the register and
        raises ``orq_valid``
+   * - M219
+     - reset value of ``inv_entry_q`` in ``emb_opt_addr``
+     - ``emb_opt_addr``, large build, full size, ``inv_entry_q`` compared
+       while ``inv_valid`` is high
+     - every cycle that raises ``inv_valid`` also loads ``inv_entry_q``
 
 Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
 the 64 of both builds, because the full-size miter was not run. The M047
@@ -1510,6 +1516,8 @@ read in the RTL but not proved to keep to it:
   (M061) and the released row's entry only with ``free_valid`` (M210).
 - ``emb_rd`` stores ``orq_entry`` in its request queue only on an
   ``orq_valid`` handshake (M222).
+- ``emb_opt_haz`` takes ``inv_entry_q`` only with ``inv_complete``, which
+  requires ``inv_valid`` (M219).
 
 Waivers
 ~~~~~~~
