@@ -219,6 +219,9 @@ after its synchronized release, no port accepts or issues a transfer:
 ``pready``, every ``AxVALID``, ``WVALID``, ``RREADY``, ``BREADY`` and
 ``TVALID`` are low and ``irq`` is low. An APB access started during the sweep
 waits with ``pready`` low and completes in the first cycle after the sweep.
+The release is synchronized in two cycles. Counting the rising edge of
+``clk`` after which ``rst_n`` is high as cycle 0, the sweep runs from cycle 2
+to cycle 1,026, and an access that waited in it completes in cycle 1,027.
 ``STATUS.init_done`` is set from that cycle on, and from then every register
 access, including a doorbell, is accepted. The memory and the stream
 consumer are expected to be reset with the engine. A burst in flight at
