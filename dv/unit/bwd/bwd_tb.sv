@@ -29,6 +29,8 @@ package bwd_tb_pkg;
     int req_ready_pct;  // control read acceptance per cycle
     int b2b_cancel_pct;  // back to back: percent of jobs cancelled within cancel_at cycles
     int b2b_ctrl_error;  // back to back: the second job's first offset beat returns SLVERR
+    int slot_reuse;  // slot 1 job left mid-beat, then a job whose beats alias it
+    int offset_wrap;  // one job whose offsets fill the offset buffer many times over
 
     function new(string test_name);
       name = test_name;
@@ -55,6 +57,8 @@ package bwd_tb_pkg;
       req_ready_pct = 85;
       b2b_cancel_pct = 0;
       b2b_ctrl_error = 0;
+      slot_reuse = 0;
+      offset_wrap = 0;
     endfunction
   endclass
 
@@ -1017,6 +1021,102 @@ module bwd_tb;
     end
   endtask
 
+  // DIRECTED JOBS
+  function automatic bwd_job fixed_job(int tag, int idx64, longint offsets[$], int idx_lo,
+                                       int idx_hi);
+    bwd_job j = new();
+    longint ntok = 0;
+    j.tag = tag;
+    j.cancel_delay = 0;
+    j.dispatched_at = -1;
+    j.dim = 4;
+    j.pool = POOL_SUM;
+    j.idx64 = idx64;
+    j.policy = 0;
+    j.rows = cfg.rows;
+    j.nbags = offsets.size() - 1;
+    j.offsets = offsets;
+    foreach (offsets[b]) if (offsets[b] > ntok) ntok = offsets[b];
+    for (longint k = 0; k < ntok; k++) begin
+      j.indices.push_back(longint'($urandom_range(idx_lo, idx_hi)));
+      j.weights.push_back(rand_fp32());
+    end
+    return j;
+  endfunction
+
+  // Places the offsets and indices again at the given addresses, after place_job.
+  task automatic move_job(bwd_job j, longint off_addr, longint idx_addr);
+    int isize = (j.idx64 != 0) ? 8 : 4;
+    j.off_addr = off_addr;
+    j.idx_addr = idx_addr;
+    for (int b = 0; b <= j.nbags; b++) begin
+      longint a = off_addr + b * isize;
+      mem[a>>2] = int'(j.offsets[b][31:0]);
+      if (isize == 8) mem[(a>>2)+1] = int'(j.offsets[b][63:32]);
+    end
+    foreach (j.indices[k]) begin
+      longint a = idx_addr + k * isize;
+      mem[a>>2] = int'(j.indices[k][31:0]);
+      if (isize == 8) mem[(a>>2)+1] = int'(j.indices[k][63:32]);
+    end
+  endtask
+
+  // Slot reuse: jobs alternate between the two slots, and the job in slot 1 stops on a bad
+  // offset in mid-beat after reading part of an index beat. The next job in slot 1 has its
+  // first offset and index beats at the same buffer places, and the slow memory returns them
+  // long after the job becomes current, so a beat left valid from the earlier job is read.
+  // Offset wrap: one job of short bags whose INT64 offsets pass through the 16-beat offset
+  // buffer several times while the memory is slow, so the reader waits on the refill.
+  task automatic run_directed();
+    bwd_job batch[$];
+    longint offs[$];
+    if (cfg.offset_wrap != 0) begin
+      offs.push_back(2);
+      for (int b = 0; b < 300; b++) offs.push_back(offs[b] + (($urandom_range(0, 3) == 0) ? 1 : 0));
+      batch.push_back(fixed_job(0, 1, offs, 0, cfg.rows - 1));
+    end else begin
+      offs = {0, 3, 6};
+      batch.push_back(fixed_job(0, 0, offs, 0, cfg.rows - 1));
+      offs = {0, 2, -5, 1};
+      batch.push_back(fixed_job(1, 0, offs, 0, cfg.rows / 2 - 1));
+      offs = {0};
+      batch.push_back(fixed_job(2, 0, offs, 0, cfg.rows - 1));
+      offs = {1, 4};
+      batch.push_back(fixed_job(3, 0, offs, cfg.rows / 2, cfg.rows - 1));
+    end
+    foreach (batch[q]) begin
+      place_job(batch[q]);
+      jobs_by_tag[batch[q].tag] = batch[q];
+    end
+    if (cfg.slot_reuse != 0) begin
+      longint off_base = alloc(2 * 16 * BEAT_BYTES);
+      longint idx_base = alloc(2 * 32 * BEAT_BYTES);
+      move_job(batch[1], off_base, idx_base);
+      move_job(batch[3], off_base + 16 * BEAT_BYTES, idx_base + 32 * BEAT_BYTES);
+    end
+    foreach (batch[q]) begin
+      reference(batch[q]);
+      batch[q].exact = 1;
+      batch[q].ctrl_error = 0;
+    end
+    fork
+      foreach (batch[q]) dispatch(batch[q]);
+    join_none
+    foreach (batch[q]) begin
+      wait_job(batch[q]);
+      if (batch[q].got_done && batch[q].done_bags != batch[q].exp_bags)
+        fail($sformatf("tag %0d: done bags %0d expected %0d", batch[q].tag, batch[q].done_bags,
+                       batch[q].exp_bags));
+      check_events(batch[q], batch[q].exp_events);
+    end
+    repeat (3) @(posedge clk);
+    if (bxp_tag_busy != 0 || bwd_tag_busy != 0) fail("busy after the jobs ended");
+    foreach (batch[q]) begin
+      jobs_by_tag[batch[q].tag] = null;
+      all_jobs.push_back(batch[q]);
+    end
+  endtask
+
   task automatic run_test();
     longint start_cycle;
     int next_tag = 0;
@@ -1037,7 +1137,8 @@ module bwd_tb;
     err_beat_pending = 0;
     reset_dut();
     start_cycle = cycle;
-    if (cfg.back_to_back != 0) run_back_to_back(next_tag);
+    if (cfg.slot_reuse != 0 || cfg.offset_wrap != 0) run_directed();
+    else if (cfg.back_to_back != 0) run_back_to_back(next_tag);
     else
     for (int n = 0; n < cfg.jobs; n++) begin
       bwd_job j = make_job(next_tag, cfg.long_tokens);
@@ -1231,6 +1332,19 @@ module bwd_tb;
     cfg.max_bags = 30;
     cfg.back_to_back = 1;
     cfg.b2b_ctrl_error = 1;
+    run_test();
+
+    cfg = new("bxp_slot_reuse");
+    cfg.slot_reuse = 1;
+    cfg.lat_min = 150;
+    cfg.lat_max = 400;
+    run_test();
+
+    cfg = new("bxp_offset_wrap");
+    cfg.offset_wrap = 1;
+    cfg.lat_min = 150;
+    cfg.lat_max = 400;
+    cfg.ready_pct = 100;
     run_test();
 
     $display("%0d passed, %0d failed, %0d known", tests_passed, tests_failed, tests_known);
