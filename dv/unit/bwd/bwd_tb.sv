@@ -1065,14 +1065,16 @@ module bwd_tb;
   // offset in mid-beat after reading part of an index beat. The next job in slot 1 has its
   // first offset and index beats at the same buffer places, and the slow memory returns them
   // long after the job becomes current, so a beat left valid from the earlier job is read.
-  // Offset wrap: one job of short bags whose INT64 offsets pass through the 16-beat offset
-  // buffer several times while the memory is slow, so the reader waits on the refill.
+  // Offset wrap: one job of empty bags, with one index every 128 bags, whose INT64 offsets pass
+  // through the 16-beat offset buffer three times. The token of each index waits for its
+  // gradient row while the buffer fills, and the 16 beats after it take the reader 256 cycles,
+  // less than the 300 to 600 of the memory, so the reader then waits on the refill.
   task automatic run_directed();
     bwd_job batch[$];
     longint offs[$];
     if (cfg.offset_wrap != 0) begin
       offs.push_back(2);
-      for (int b = 0; b < 300; b++) offs.push_back(offs[b] + (($urandom_range(0, 3) == 0) ? 1 : 0));
+      for (int b = 0; b < 400; b++) offs.push_back(offs[b] + ((b % 128 == 127) ? 1 : 0));
       batch.push_back(fixed_job(0, 1, offs, 0, cfg.rows - 1));
     end else begin
       offs = {0, 3, 6};
@@ -1342,8 +1344,8 @@ module bwd_tb;
 
     cfg = new("bxp_offset_wrap");
     cfg.offset_wrap = 1;
-    cfg.lat_min = 150;
-    cfg.lat_max = 400;
+    cfg.lat_min = 300;
+    cfg.lat_max = 600;
     cfg.ready_pct = 100;
     run_test();
 
