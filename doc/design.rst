@@ -1390,6 +1390,46 @@ engine, for the reason given, but none of these arguments is proved:
   gradient fetch instead of the expander. The arbiter takes the two
   backward requesters in turn, and nothing fixes which of them goes first.
 
+Rows M400 to M411 cover the split expander with four rows in each of
+``emb_bxp.v``, ``emb_bxp_offs.v`` and ``emb_bxp_walk.v``, drawn with the seed
+``bxp-split``. They run against ``make test-unit-bwd``. ``emb_bxp`` is not in
+``dv/mutants/ci_units.list``, so ``make mutants`` does not run them yet. All
+twelve were run with ``dv/mutants/run.sh`` at three jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Rows
+     - Result
+   * - ``emb_bxp.v``
+     - M400 to M403
+     - killed
+   * - ``emb_bxp_offs.v``
+     - M404 to M407
+     - M404 killed by ``bxp_offset_wrap``, M407 proved, the others killed
+   * - ``emb_bxp_walk.v``
+     - M408 to M411
+     - M409 killed by ``bxp_slot_reuse``, the others killed
+
+M409 keeps the index beats of slot 1 valid when the job there ends. The
+last index beat of a job is often read only in part, so it stays valid
+until the end of the job clears its half. ``bxp_slot_reuse`` runs four jobs
+back to back, so the second and the fourth take slot 1. The second stops
+on a bad offset after reading part of an index beat, and the first offset
+and index beats of the fourth fall on the same buffer places. The memory
+answers after 150 to 400 cycles, so with the fault the fourth job reads
+the index beat of the second. The test also fails M405, which does the same
+to the offset buffer and which ``bwd_b2b_ctrl_error`` already kills.
+
+M404 frees an offset beat only at the last offset of a job. No earlier test
+has a job with more than 16 beats of offsets, so the buffer never wrapped.
+``bxp_offset_wrap`` runs one job of 400 bags with INT64 offsets, empty but
+for one bag in 128, against a memory that answers after 300 to 600 cycles.
+After each of those bags the reader passes 16 beats faster than the buffer
+refills, so with the fault it reads a beat left from 16 beats before, whose
+offsets are lower by one, and the job faults on bad offsets.
+
 Rows that slang rejects (a constant index or range out of bounds, or a
 generate loop that does not end) do not build and leave the table, even when
 Verilator builds them with a warning. ``dv/mutants/run.sh`` checks every
@@ -1491,6 +1531,11 @@ finish within 1,200 s counts as a survivor.
      - ``emb_opt_addr``, large build, full size, ``inv_entry_q`` compared
        while ``inv_valid`` is high
      - every cycle that raises ``inv_valid`` also loads ``inv_entry_q``
+   * - M407
+     - reset value of ``or_lane_q`` in ``emb_bxp_offs``
+     - ``emb_bxp_offs``, large build, full size
+     - every offset read raises ``or_rd_q`` and loads ``or_lane_q`` in the
+       same cycle, and the register is read only while ``or_rd_q`` is high
 
 Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
 the 64 of both builds, because the full-size miter was not run. The M047
