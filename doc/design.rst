@@ -1394,7 +1394,9 @@ Rows M400 to M411 cover the split expander with four rows in each of
 ``emb_bxp.v``, ``emb_bxp_offs.v`` and ``emb_bxp_walk.v``, drawn with the seed
 ``bxp-split``. They run against ``make test-unit-bwd``. ``emb_bxp`` is not in
 ``dv/mutants/ci_units.list``, so ``make mutants`` does not run them yet. All
-twelve were run with ``dv/mutants/run.sh`` at three jobs.
+twelve were run with ``dv/mutants/run.sh`` at three jobs on a heavily loaded
+machine, where a row took 51 to 768 s and the twelve took 4,933 s in all.
+M404 and M409 were run again with the two new tests.
 
 .. list-table::
    :header-rows: 1
