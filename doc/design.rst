@@ -1131,7 +1131,7 @@ has at least four. Files with fewer candidate lines have all of them drawn:
 wrappers ``emb_ram_1p.v``, ``emb_ram_1r1w.v`` and ``emb_ram_1r1w_mask.v``.
 ``emb_ctl.v`` and ``emb_slice.v`` contain only instances and have no
 candidate lines, and the generated seed table ``emb_fp32_rsqrt_seed.v`` has
-none. ``emb_bxp.v`` has no rows until it is split. The macro tiles
+none. The split expander has rows M400 to M411. The macro tiles
 (``emb_ram_1p_tiles.v``, ``emb_ram_1r1w_tiles.v`` and
 ``emb_ram_tile_read.v``) are compiled only with ``EMB_MACROS``, which no
 test that ``dv/mutants/run.sh`` runs sets, so they have no rows either.
