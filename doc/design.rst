@@ -1733,20 +1733,22 @@ lock. The small top-level build of the unmutated RTL took 1,196 s.
      - 19 s and 11 s
    * - 51 top-level tests at ``-O1``, large and small build
      - 326 s and 195 s
-   * - ``make test-unit-cqjob``, ``-red`` and ``-bwd`` at ``-O0``, both builds
-     - 82 s, 159 s and 330 s
+   * - ``make test-unit-<name>`` at ``-O0``, both builds, for ``ram``,
+       ``cqjob``, ``red``, ``rc``, ``bwd``, ``rob`` and ``opt``
+     - 109, 82, 159, 260, 330, 429 and 477 s
    * - One unit testbench run at ``-O0``
-     - 1 to 40 s
+     - 1 to 70 s
    * - Mutant row with a full ``-O0`` build (25 rows of the eight-core run)
      - 94 to 400 s, 4,030 s in all
    * - Mutant row with reused objects (M016, M029, M032, M044)
      - 27 to 51 s, against 94 to 138 s before
-   * - ``make model``
-     - 316 s
+   * - ``make lint``, ``make elab``, ``make model`` and ``make formal``
+     - 108, 177, 316 and 608 s
 
 The initial block file at ``-O0`` saves about 420 s per top-level build.
 Its effect on the run time of the tests was not measured, and neither were
-the tests with the design code at ``-O0``.
+the tests with the design code at ``-O0``, a whole top-level build with
+these settings or a whole run of ``.ci/run`` on two cores.
 
 Latency of a cache-hit bag
 --------------------------
