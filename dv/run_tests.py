@@ -115,8 +115,8 @@ def build(build_name, jobs, flist_override=None, sva=True, folder=None, opt="-O1
 
 def write_opt_makefile(obj, opt):
     # The file that holds the initial block of emb_tb (the sequences of every test, one
-    # coroutine of about 200,000 lines) is compiled without optimization, because it takes far
-    # longer to build than to run. The rest is compiled at the design's level.
+    # coroutine of about 200,000 lines) is compiled without optimization, which cuts its
+    # compile time from about eight minutes to one. The rest is compiled at the design's level.
     prefix = "Vemb_tb_emb_tb__0"
     targets = []
     for path in sorted(glob.glob(os.path.join(obj, "Vemb_tb*.cpp"))):
