@@ -1750,6 +1750,125 @@ Its effect on the run time of the tests was not measured, and neither were
 the tests with the design code at ``-O0``, a whole top-level build with
 these settings or a whole run of ``.ci/run`` on two cores.
 
+Coverage
+--------
+
+``make coverage`` measures code coverage of both builds and the functional
+coverage of the testbench. ``dv/coverage.py`` builds the top-level
+testbench of each build with Verilator line, toggle and user coverage and
+``EMB_COVERAGE`` defined, which adds the covergroups of
+``dv/tb/emb_cov.svh``, and runs every test of ``dv/tests/tests.list`` on
+it. It then runs the unit testbenches of ``make test`` (``unit-red``,
+``unit-rob``, ``unit-rc``, ``unit-bwd``, ``unit-opt`` and ``unit-cqjob``)
+through their own make targets with line and toggle coverage added
+(``COV_UNIT`` in ``dv/coverage.mk``). The data of each build is merged with
+``verilator_coverage``, and the report goes to
+``doc/coverage_report.txt``, which the script writes and which is not
+edited by hand. The target fails when a test that is not a listed known
+issue fails, when a run leaves no data, when a unit is under 90% of its
+line points or when a functional bin is not hit.
+
+We count Verilator's own points:
+
+* A line point is one statement block, and the branch points are the line
+  points of ``if``, ``else`` and ``case`` arms. Continuous assignments have
+  no line point.
+* A toggle point is one bit of a signal in one direction. Signals wider
+  than 256 bits are not counted.
+* A point of a module counts once, hit when any instance hit it, so the
+  four slices of the large build count as one.
+* A unit is the set of files named ``emb_<unit>*.v``. The shared leaves
+  form the ``common`` and ``fp`` groups.
+
+``unit-ram`` is left out because it builds the RAM wrappers with the macro
+models, and lines under ``EMB_MACROS`` are not in the coverage builds.
+
+Covergroups
+~~~~~~~~~~~
+
+Jobs are sampled as the C model decodes their completion records, error
+records from the testbench's reads of ``ERR_DATA0``, and the other groups
+from the design through hierarchical references.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Sampled from
+     - Bins
+   * - ``cg_fwd_job``
+     - forward completions
+     - table format x pooling x output format, stream or memory
+   * - ``cg_job_index``
+     - completions
+     - forward or backward x INT32 or INT64 x weights
+   * - ``cg_table``, ``cg_stride``, ``cg_scale``
+     - completions, the job's descriptor
+     - dimension classes (4, a row under one beat, not a multiple of
+       ``LANES``, 1,024), stride kinds (8, 16 and 32 bytes, the row size in
+       64-byte steps, padded) and INT8 or INT4 x FP16 or FP32 scale
+   * - ``cg_status``
+     - completions
+     - opcode class, every status
+   * - ``cg_bwd_job``
+     - backward completions
+     - SGD or Adagrad x FP32, FP16, BF16 x sum, weighted sum, mean
+   * - ``cg_error``
+     - ``ERR_DATA0`` reads
+     - every error code x the table's policy
+   * - ``cg_interrupt``
+     - ``emb_csr`` (``int_cpl``, ``int_fetch``, ``int_stop``,
+       ``log_added``, ``log_dropped``, ``commit_apply``)
+     - every cause as it sets its ``INT_STATUS`` bit
+   * - ``cg_cache``
+     - ``emb_rc`` decision stage (``o_hit``, ``o_alloc``, ``o_merge``,
+       ``o_bypass``) and fills (``fil_resp``)
+     - hit, miss, merge, bypass and errored fill x cache class
+   * - ``cg_limits``
+     - ``emb_rc``, ``emb_rob``, ``emb_rd``
+     - a miss that finds no free MSHR, fewer free ROB beats than one line,
+       a row read waiting for a free read ID
+   * - ``cg_commit``
+     - ``emb_tdt``, ``emb_cq``
+     - commit while idle and under traffic, commit waiting for a free
+       slot, a replaced slot that still had jobs, a slot that died and is
+       swept, a slot freed after its sweep rounds, a new version in a slot
+       used before
+   * - ``cg_ring_stop``
+     - ``emb_cq`` at the ``CMD`` write
+     - drain or abort x the phase of the ring's jobs: command fetch,
+       expansion, rows in flight, output writes
+   * - ``cg_bwd_segments``, ``cg_bwd_hazard``, ``cg_bwd_fence``
+     - ``emb_bwd``, ``emb_opt_haz``, ``emb_cq``, ``emb_tdt``, ``emb_fence``
+     - one, two, three or more segments per job, a row admitted while one
+       or two earlier updates of it are in flight, and four fences (a
+       backward job held by a pending commit, a commit held by a backward
+       job, a forward row held by the row fence, a barrier command waiting)
+
+Results
+~~~~~~~
+
+``make coverage`` has not finished a whole run. On the shared machine the
+coverage build of the small testbench took 3,362 s, nearly all of it in the
+C++ compiler, and the large one had not finished after 80 minutes, so the
+run time of the whole target is unknown and it is not in CI. The testbench
+files are now left out of the coverage builds (``dv/coverage.vlt``), which
+was not yet in the builds measured here. ``doc/coverage_report.txt`` holds
+the data that was merged: on the small build the five ``cov_*`` tests and
+the ``unit-red``, ``unit-cqjob`` and ``rsqrt_tb`` runs, on the large build
+the ``unit-red``, ``unit-rob``, ``unit-cqjob`` and ``rsqrt_tb`` runs only.
+The figures there are partial and do not show whether the target is met.
+
+The ``cov_*`` tests (``dv/tests/emb_cov_tests.svh``) aim at bins that the
+other tests leave open: errors on a fault-policy table, every cache outcome
+in every class, drain and abort in each phase of a job, an error log
+overflow, and rows updated in three consecutive backward segments under
+slow writes. All five passed on the small build and have not run on the
+large one. The drain and abort bins and the hazard chain bins stayed at
+zero although ``cov_ring_stops`` and ``cov_bwd_chains`` passed, so either
+their sampling or the case each test builds is wrong, and that was not
+found.
+
 Latency of a cache-hit bag
 --------------------------
 

@@ -14,7 +14,8 @@ import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
 LINE_TARGET = 0.90
-COV_FLAGS = ["--coverage-line", "--coverage-toggle", "--coverage-user", "+define+EMB_COVERAGE"]
+# Only the RTL is measured, so the testbench's own files are left out.
+COV_FLAGS = ["--coverage-line", "--coverage-toggle", "--coverage-user", "+define+EMB_COVERAGE", "dv/coverage.vlt"]
 UNIT_TARGETS = ["red", "rob", "rc", "bwd", "opt", "cqjob"]
 UNIT_DIR = os.path.join("build", "cov-unit")
 
@@ -101,7 +102,8 @@ def run_units(units, jobs):
             ok = False
             print("\n".join("  " + line for line in out.splitlines() if line.startswith(("FAIL", "KNOWN"))))
         for build_name in ("large", "small"):
-            if not glob.glob(os.path.join(ROOT, UNIT_DIR, f"{unit}-{build_name}", "*.dat")):
+            if not [d for d in glob.glob(os.path.join(ROOT, UNIT_DIR, f"{unit}-{build_name}", "*.dat"))
+                    if not d.endswith("__verFiles.dat")]:
                 print(f"FAIL unit {unit} {build_name}: no coverage data")
                 ok = False
     return ok
@@ -149,7 +151,7 @@ def summarize(points):
             bins[fields.get("h", "?")] += count
             continue
         unit = unit_of(fields.get("f", ""))
-        if unit is None or kind not in ("line", "toggle"):
+        if unit is None or kind not in ("line", "branch", "toggle"):
             continue
         key = (kind, fields.get("f"), fields.get("l"), fields.get("n"), fields.get("o"))
         rtl[key] = rtl.get(key, 0) + count
@@ -157,12 +159,8 @@ def summarize(points):
     missed_lines = collections.defaultdict(list)
     for (kind, path, line, column, comment), count in rtl.items():
         unit = unit_of(path)
-        classes = [kind]
-        if kind == "line" and comment != "block":
-            classes.append("branch")
-        for c in classes:
-            units[unit][c + "_total"] += 1
-            units[unit][c + "_hit"] += count > 0
+        units[unit][kind + "_total"] += 1
+        units[unit][kind + "_hit"] += count > 0
         if kind == "line" and count == 0:
             missed_lines[unit].append((os.path.relpath(path, ROOT) if os.path.isabs(path) else path,
                                        int(line), comment))
@@ -259,7 +257,8 @@ def main():
     text = []
     for b in builds:
         data = sorted(glob.glob(os.path.join(cov_dir(b), "data", "*.dat")))
-        data += sorted(glob.glob(os.path.join(ROOT, UNIT_DIR, f"*-{b}", "*.dat")))
+        data += sorted(d for d in glob.glob(os.path.join(ROOT, UNIT_DIR, f"*-{b}", "*.dat"))
+                       if not d.endswith("__verFiles.dat"))
         if not data:
             print(f"{b}: no coverage data")
             return 1
