@@ -863,7 +863,7 @@ module red_tb;
     cfg.nbags = 150;
     if (test_selected(cfg.name)) run_test(cfg);
 
-    if (only == "" || only == "leaf_special") run_leaf_special("leaf_special");
+    if (test_selected("leaf_special")) run_leaf_special("leaf_special");
 
     if (tests_known > 0) $display("known issues failing:%s", known_text);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
