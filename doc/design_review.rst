@@ -115,8 +115,10 @@ exist yet is marked as not yet written.
      - ``bwd_beside_fwd_short`` in ``make test`` and ``tp_bwd_beside`` in
        ``make throughput-bwd``. On the large build the long run passes on
        seeds 1 to 4 (0.964 to 0.992 of steady) and the short run on seed 1
-       (0.985). On the small build both fail on seed 1 (0.924 and 0.905) and
-       are listed.
+       (0.985). On the small build both miss 0.95 on seed 1 (0.924 and 0.905)
+       and are listed. A forward row there spends 2 cycles in the engine
+       before its AR, and the loss is in the memory's R channel and in the
+       in-order wait for older rows, which the engine cannot reorder.
        ``bwd_least_share`` in ``make test`` runs a backward job beside
        endless forward traffic with the limit at 0 and checks that it
        finishes.
@@ -195,8 +197,10 @@ exist yet is marked as not yet written.
        still outstanding, and none of whose lookups merges). The row fence
        holds every backward write until the forward rows that passed it
        earlier have been delivered, so on both builds the update retires
-       only after the slow fills and the case is not reached. Both tests
-       are listed as known issues
+       only after the slow fills and the case is not reached. A forward
+       read after the fence is set is held until the write's response, so
+       by our reading of the RTL the case cannot arise at all (not proved).
+       Both tests are listed as known issues
    * - B3
      - Finished forward jobs queued behind a long backward job of the same
        ring keep their tags until its completion record is written, so all

@@ -104,21 +104,27 @@ header.
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.list`, apart from the rows held out in `dv/mutants/ci_pending.list` |
 | `make mutants-top` | the planted faults of the units tested only at the top level, each against its unit's list of top-level tests in `dv/mutants/top_tests.tsv` (not part of CI, every row rebuilds the top-level testbench) |
 | `make formal` | SymbiYosys proofs of the FIFO, round-robin arbiter, control read issue and return modules, `emb_rd`, `emb_tdt`, the reorder buffer and the optimizer's hazard table at reduced sizes (`dv/formal/proofs.tsv`) |
-| `make formal-release` | the reorder buffer proof by k-induction (not part of CI) |
+| `make formal-release` | the reorder buffer proof by k-induction and bounded to 10 cycles, both at reduced sizes, and the hazard table with at most 6 live entries (not part of CI) |
 | `make model` | the Murphi models of the version and line life cycle and of the row cache pipeline in `model/`, checked with rumur, and their planted bugs |
 | `make throughput` | the forward throughput runs against the targets (not part of CI) |
 | `make throughput-bwd` | backward throughput (SGD and Adagrad, FP32, dimension 128, 30% duplicates) against 0.6 of one port's write beats, and forward throughput beside backward jobs against 0.95 of steady state, both builds (not part of CI) |
 | `make latency` | the cache-hit bag latency on both builds, against 48 cycles on the large build (also one run of `make test`) |
 | `make test-macros` | lint, unit testbenches and short top-level tests on both builds with the RAM wrappers mapped to the ASAP7 macros (`EMB_MACROS`, simulation models in `dv/macros`), not part of CI |
-| `make test-macros-short` | one test of each of the rob, red, bwd, opt and cqjob unit testbenches and the tests of `dv/tests/macros_short.list` on both builds with the macro models (not part of CI, see Known issues) |
+| `make test-macros-short` | one test of each of the rob, red, bwd, opt and cqjob unit testbenches and the tests of `dv/tests/macros_short.list` with the macro models, on both builds or on the one `MACRO_SHORT_BUILD` names (CI runs the large build) |
 | `make flops` | Yosys elaboration of each large-build unit with the macros as black boxes, and its flop bits per register or array (not part of CI) |
+| `make coverage` | Verilator line, branch and toggle coverage of both builds over the top-level tests and the unit testbenches, and the testbench's covergroups, against 90% line points per unit and every bin, report in `doc/coverage_report.txt` (not part of CI) |
+| `make pnr` | ASAP7 layout in the OpenROAD flow through detailed routing at 2,500 ps of `emb_csr`, `emb_tdt`, `emb_cq`, `emb_bxp` and `emb_rd` of the large build, one at a time, then `syn/pnr_report.py` (setup and hold at WC and BC, DRC, macros placed; not part of CI) |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow and OpenSTA at 2,500 ps at the slow corner, large build unit by unit, small build whole, then `syn/report.py` (not part of CI, a run takes hours) |
 
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test mutants model formal
+make lint elab test mutants test-macros-short model formal MACRO_SHORT_BUILD=large
 ```
+
+`.ci/run` runs lint and elab first, then three lanes side by side: `test`
+and then `mutants` (whose builds reuse the unit objects of `test`),
+`test-macros-short`, and `model` and then `formal`.
 
 Tests that are known to fail are listed in `dv/tests/known_issues.list`.
 They run and are reported as `KNOWN`, but do not fail the command. A listed
@@ -134,7 +140,11 @@ uniform over four million rows, bursts returned out of order after 150 to
 FP32 rows of dimension 128, 30% duplicate rows, with the same memory model.
 Every figure below was measured on the RTL of commit 47db795, from
 `make throughput` and `make throughput-bwd` (seed 1, and seeds 1 to 4 for
-the 100,000-cycle run) and from `make test`.
+the 100,000-cycle run) and from `make test`. Since then the RTL has changed
+only where behaviour stays the same (the backward row CAM in a module of its
+own, the backward expander split into three modules, loop resets in the
+command queue), and the figures were not rerun on it, apart from the small
+build's forward-beside-backward runs named below.
 
 | run | target | large | small |
 |---|---|---|---|
@@ -148,7 +158,7 @@ the 100,000-cycle run) and from `make test`.
 | other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 1.006, every commit applied within 6 cycles | 1.032, every commit applied within 6 cycles |
 | backward SGD, row write beats per cycle | 0.6 | 0.859 | 0.683 |
 | backward row-wise Adagrad, row write beats per cycle | 0.6 | 0.858 | 0.610 |
-| forward throughput of another ring beside back-to-back backward jobs (`tp_bwd_beside`), share of steady state | 0.95 | 0.992, and 0.964, 0.974, 0.981 on seeds 2 to 4 | 0.905 |
+| forward throughput of another ring beside back-to-back backward jobs (`tp_bwd_beside`), share of steady state | 0.95 | 0.992, and 0.964, 0.974, 0.981 on seeds 2 to 4 | 0.905, and 0.909, 0.977, 0.939 on seeds 2 to 4 (RTL of 277fe06) |
 | the same over a 4,000-cycle window (`bwd_beside_fwd_short` in `make test`), seeds 1 to 4 | 0.95 | 0.985 (seed 1) | 0.924, 0.916, 1.031, 0.959 |
 
 The 20,000-cycle window moves with the seed by several hundredths (0.856
@@ -173,16 +183,21 @@ beside backward jobs) gives the breakdown.
 | backward job of 4 bags beside endless forward traffic with `BWD_READ_LIMIT` at 0, `bwd_least_share` in `make test` | finished in 23,840 cycles (large) and 61,952 (small) | within 262,144 |
 | `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.811 for four jobs back to back (large), 0.873 and 0.884 (small) | 0.6 for the whole backward path |
 | scatter idle cycles between back-to-back backward jobs, `bwd_throughput_jobs` in `make test-unit-bwd` | 27 over three job boundaries on both builds (1,732 large and 1,993 small when the next job was read only after the current one ended) | reported |
-| `make formal` | all ten proofs pass, six of them full proofs at reduced sizes and two bounded (the reorder buffer to 6 cycles, the hazard table to 12), in 232 s in a CI run on eight cores | all |
+| `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
 `make mutants` runs the planted faults of `emb_red`, `emb_fp32_add`,
 `emb_rd`, `emb_rob`, `emb_bwd`, `emb_rc` and `emb_opt` against their unit
-tests, apart from the 43 rows of those units in `dv/mutants/ci_pending.list`.
-Every row it runs was killed by its test, proved equivalent (M033, M035, M038
-and M047) or waived (M039). The table now has rows in every unit and leaf
-module with lines to mutate. `doc/design.rst` (Mutants) gives the result of
-every row that was run, the proofs and the sizes they hold at, and the run
-time per unit.
+tests, apart from the rows of those units held out in
+`dv/mutants/ci_pending.list`. Every row it runs was killed by its test,
+proved equivalent or waived (M039). Rows M194 to M266 and M400 to M411 were
+drawn on the files rewritten since the previous draw, the backward row CAM
+and the split backward expander. Proved equivalent: M033, M035, M038, M047,
+M055, M061, M121, M157, M196, M210, M219, M222 and M407. `leaf_special`
+(reducer testbench) now kills M145 and M155, `plain_rows` on the small build
+of the reorder buffer testbench kills M110, `reset_sweep` kills M067, and
+`bxp_slot_reuse` and `bxp_offset_wrap` (backward testbench) kill M409 and
+M404. `doc/design.rst` (Mutants) gives the result of every row that was run,
+the proofs and the sizes they hold at, and the run times.
 
 Synthesis and timing come from `make synth` (ASAP7 flow synthesis, OpenSTA at
 2,500 ps at the slow corner, no wires yet). The large build is meant to be
@@ -220,31 +235,40 @@ gives the constraints and the details.
 ## Known issues
 
 - Forward throughput of another ring beside back-to-back backward jobs
-  misses 0.95 of its steady state on the small build: 0.905 in
-  `tp_bwd_beside` (`make throughput-bwd`, seed 1) and 0.924 and 0.916 in
-  `bwd_beside_fwd_short` (`make test`, seeds 1 and 2, while seeds 3 and 4
-  give 1.031 and 0.959). The large build passes `tp_bwd_beside` on seeds
-  1 to 4 (0.992, 0.964, 0.974 and 0.981) and `bwd_beside_fwd_short` on
-  seed 1 (0.985), the only seed run there. In the small build's long run the forward rows take 0.647 R beats
-  per cycle of port 0 against 0.714 in steady state, while the optimizer,
-  gradient and backward expander reads take 0.018, 0.021 and 0.004 and the
-  optimizer rows hold 14 of the 512 reorder buffer beats. The backward
-  expander now reads the next job ahead, so the backward path runs with
-  fewer gaps and takes a larger share of the window than before (0.940 in
-  this run before the change). The short run's loss of 0.056 forward beats
-  per cycle is four times the backward reads' share, and its cause is not
-  found.
+  misses 0.95 of its steady state on the small build after two attempts:
+  0.905, 0.909, 0.977 and 0.939 in `tp_bwd_beside` (`make throughput-bwd`,
+  seeds 1 to 4) and 0.924, 0.916, 1.031 and 0.959 in
+  `bwd_beside_fwd_short` (`make test`). The large build passes
+  `tp_bwd_beside` on seeds 1 to 4 (0.992, 0.964, 0.974 and 0.981, RTL of
+  47db795). The first attempt gave forward work the first turn for control
+  reads on port 0, capped backward control and gradient reads and let the
+  backward expander read the next job ahead. The second measured where a
+  forward row's time goes (small build, seed 1, `tp_bwd_beside`): it spends
+  2 cycles in the engine before its AR in both windows, and never waits for
+  a read ID, an AR grant or a control read. Its time in the reorder buffer
+  grows from 716 to 771 cycles after the AR, in the memory model's R channel
+  (the backlog of due beats grows from 64.7 to 72.9 while gradient and
+  optimizer bursts take 175 and 234 cycles from first to last beat) and in
+  the in-order wait for older rows. With the 14 of 512 reorder buffer beats
+  that optimizer reads hold, the share the specification grants them, that
+  gives 0.903 of steady against the measured 0.905. The engine cannot
+  reorder the memory's returns, so no design change was made in the second
+  attempt, and the miss stands. `doc/design.rst` (Forward reads beside
+  backward jobs) has the breakdown. The 4,000-cycle window of
+  `bwd_beside_fwd_short` is noisy: its steady part alone spreads from 0.684
+  to 0.741 R beats per cycle between seeds.
 - `bwd_b2_slow_fill` and `bwd_fwd_barrier` do not reach their B2 case on
-  either build, and both are listed as known issues. The row fence holds a
-  backward write until the forward rows that passed the fence before it are
-  delivered, so the slow forward fills have returned before the barrier job
-  looks the row up, even with latencies of 6,000 cycles. Reaching the case
-  would take a slow forward read of the row issued after the update's fence
-  point, which neither test arranges. `bwd_fwd_barrier`'s data checks and
-  its R1 case pass on both builds. The earlier pass of `bwd_b2_slow_fill` on
-  the small build read its counters after the slow reads had returned, so
-  it never reached the case either. The merge rule is checked by the row
-  cache unit testbench (`make test-unit-rc`).
+  either build, and both are listed as known issues. Reading `emb_rd`,
+  `emb_opt_addr` (its row fence) and the fence rule in `doc/design/opt.rst`,
+  we find the case cannot arise: a forward read of the row that passed the
+  fence before it was set is in the fence's snapshot, and the backward write
+  waits until it is delivered, while a forward read after the set is held
+  until the write's response and reads the updated row. So the slow fills
+  have always returned before the barrier job looks the row up, also with
+  latencies of 6,000 cycles. This is an argument from the RTL, not a proof.
+  `bwd_fwd_barrier`'s data checks and its R1 case pass on both builds, and
+  the merge rule is checked by the row cache unit testbench
+  (`make test-unit-rc`).
 - The control read arbiter testbench ties the forward-rows input low, so
   the cap that `BWD_READ_LIMIT` puts on backward control and gradient reads
   is run only in the top-level tests.
@@ -260,54 +284,61 @@ gives the constraints and the details.
   throughput run from 0.91 to 0.83. The short run's 3,000-cycle window is
   noisier still than the 20,000-cycle one, and the earlier finish has not
   been measured with `tp_d128_long`.
-- Mutant survivors: M110 (`emb_rd`, a control read requested whenever
-  initialization is done, which the unit testbench cannot see because its
-  port has no control reads), M120 (`emb_rob`, data of items without a
-  read), M145 (`emb_fp32_max`, NaN operands in the reducer's max sweeps)
-  and M155 (`emb_fp32_to_bf16`, NaN in BF16 output) survive their unit
-  tests, and M067 (`emb_csr`, an initialization
-  sweep one cycle longer) survives its top-level tests. M121, M127 and
-  M157 are equivalent by reading but not proved. All are among the rows
-  held out of CI in `dv/mutants/ci_pending.list` or not in a CI unit.
-- 43 rows drawn for the units in `dv/mutants/ci_units.list` are held out of
-  `make mutants` in `dv/mutants/ci_pending.list`. Most were run once and
-  killed, the survivors are above, and the CI run time of all 68 rows was
-  estimated at about 7,600 processor seconds, which does not fit the CI
-  budget on two cores.
-- The mutant table has no rows yet on the files that changed most recently:
-  the split optimizer files, `emb_bxp.v`, `emb_bxp_fetch.v`,
-  `emb_bwd_grad.v` (two more), `emb_idx_ret.v`, `emb_idx_sbuf.v`,
-  `emb_crd_arb.v`, `emb_cq.v`, `emb_cq_fetch.v`, `emb_cq_job.v`,
-  `emb_out.v`, `emb_out_wr.v` and the RAM wrappers. `emb_ctl.v` and
-  `emb_slice.v` hold only instances and have no rows. Row M011 no longer
-  matches its line. Of the top-level rows (`make mutants-top`) only M067
-  and M075 have run, and a top-level mutant build took 850 to 2,400 s on
-  the shared machine.
+- Mutant survivors without a killing test or a proof: M057, M058, M060 and
+  M065 (`emb_bwd`), M120, M127 and M129 (`emb_rob`), M194 (`emb_cq_job`),
+  M224 (`emb_opt_step`), M228 (`emb_bxp_fetch`), M234 (`emb_crd_arb`), M239
+  (`emb_out_wr`) and M245 (`emb_ram_1r1w`, macro branch). That is more than
+  the two waivers the table allows. Each is argued equivalent in
+  `doc/design.rst` (Mutants), none is proved, and M060 (one drain read
+  credit fewer) changes only the drain's rate, which no test measures
+  closely enough. M227 hit the wall-clock limit on the loaded machine and
+  was not rerun.
+- 72 rows of the units in `dv/mutants/ci_units.list` are held out of
+  `make mutants` in `dv/mutants/ci_pending.list`. The 41 runnable rows of
+  the earlier held list took 6,441 processor seconds, about 54 minutes on
+  two cores. The backward expander's rows (M228 to M231, M400 to M411) run
+  against `make test-unit-bwd` but `emb_bxp` is not in
+  `dv/mutants/ci_units.list`, so CI does not run them.
+- Rows have been drawn on every file rewritten since the previous draw, but
+  not all have run: the unit rows M208, M209, M212, M217, M220, M223, M226,
+  M230, M231, M236, M237, M241, M246, M264 and M265, and the top-level rows
+  M026, M247 to M263 and M266. `reset_sweep` kills M067 on the small build,
+  and the large build's run of M067 has not been done. The macro tiles have
+  no rows, because no test that `dv/mutants/run.sh` runs builds with
+  `EMB_MACROS`.
 - The row cache mutants M033, M035 and M038 are proved equivalent on the
-  small build with 4 MSHRs and 4 merge entries instead of 64, so the proofs
-  do not cover the full size. The proof of M047 compares `orq_row_first`
-  only while `orq_valid` is high, and that its one reader in `emb_rd` does
-  the same was read in the RTL, not proved.
-- `make formal` bounds the reorder buffer proof to 6 cycles after reset and
-  the hazard table proof to 12 (two rows, two tags, the read, step and
-  invalidation events tied low). The reorder buffer proof by k-induction
-  (`make formal-release`) did not finish in 3,000 s, so that target fails.
-  `emb_rd` is proved on a port without control reads, and `emb_tdt` with 4
-  tags and 2 tables, assuming that dispatch stamps the current version,
-  which a bound checker asserts in simulation. The hazard table proof
-  assumes one completion per started entry. A completion in an entry's
-  release cycle would mark the next update in that slot as done, and no
-  check yet asserts that completions name a live entry.
-- `make test-macros-short`, meant for CI, took 2,362 s for its unit part
-  alone on two cores of the shared machine, and its top-level part has not
-  run, so it is not in CI. Arrays of 4,096 bits or less stay in flops with
-  the macros too, so a unit that relies on their read hold would not be
-  shown by it or by `make test-macros`.
-- CI on a two-core machine has not been measured as a whole. On two cores
-  `make lint` took 63 s and `make elab` 241 s. A whole `.ci/run` on eight
-  cores of the shared machine took 31 minutes and used about 10,500
-  processor seconds, so on two cores it would take at least 88 minutes,
-  close to the 90 the CI budget allows.
+  small build with 4 MSHRs and 4 merge entries instead of 64, and M055 with
+  a segment capacity of 128 rows instead of 512, so these proofs do not
+  cover the full size. Where a proof compares an output only while its valid
+  is high (M047, M061, M210, M219, M222), that its reader does the same was
+  read in the RTL, not proved.
+- `make formal` bounds the reorder buffer proof to 6 cycles after reset, so
+  it cannot reach a pointer wrap. Its k-induction at reduced sizes (16
+  beats, 2 rows) in `make formal-release` did not finish in 900 s with
+  yices, 1,200 s with bitwuzla or 3,000 s with abc pdr, so that target
+  fails, and its bounded run at those sizes reaches 10 cycles. The hazard
+  table is proved by induction with at most 4 live entries in
+  `make formal` and 6 in `make formal-release`; with 8 or with no limit it
+  did not finish in 2,400 s. `emb_rd` is proved on a port without control
+  reads, and `emb_tdt` with 4 tags and 2 tables, assuming that dispatch
+  stamps the current version, which a bound checker asserts in simulation.
+  The hazard table proof assumes one completion per started entry, and the
+  bound checker of `emb_opt` asserts in simulation that every completion
+  names a live entry that is neither done nor leaving; that assertion has
+  not been shown to fire on a planted fault.
+- CI runs `make test-macros-short` on the large build only. Every array that
+  the small build takes from macros is taken from macros on the large build
+  too, but the small build's tilings run with the macro models only outside
+  CI. Arrays of 4,096 bits or less stay in flops with the macros too, so a
+  unit that relies on their read hold would not be shown by it or by
+  `make test-macros`.
+- CI on a two-core machine has not been measured as a whole. The builds now
+  compile less (the testbench's initial block and the unit testbenches at
+  `-O0`, eight compile units per top-level build on any core count, mutant
+  rows that recompile only the files their fault changed), and the
+  processor time of the parts, measured on the loaded shared machine, adds
+  up to about 7,700 s, about 65 minutes on two busy cores. That is an
+  estimate. `doc/design.rst` (Continuous integration) has the parts.
 - `make synth` has not finished a whole pass. `emb_bwd` and the small build
   whole ran for over 90 minutes in ABC's mapping of the flattened `emb_bwd`
   module (after its CAM write was rewritten, which got them through
@@ -317,8 +348,6 @@ gives the constraints and the details.
   at layout. The per-tag bag counters of `emb_out`, the backward expander's
   second job and the control read arbiter's new rule have not been
   synthesized.
-- `emb_bxp.v` holds about 760 lines of logic, over the team's split size,
-  and its stream buffers doubled to hold the second job.
 - `emb_bxp` reads only the next backward job ahead, and a third backward
   job waits in dispatch.
 - The per-tag bag numbering of `emb_out` has never met two jobs whose
@@ -328,11 +357,22 @@ gives the constraints and the details.
 - The stream buffer stores a flagged index as all ones, so a valid INT64
   index of exactly 2^32 - 1 reads back flagged. It is out of range in every
   table either way, so the result is the same.
-- `coverage` and `pnr` targets do not exist yet.
+- `make coverage` has not finished a run. On the shared machine the small
+  build's coverage build took 3,362 s and the large one did not finish, so
+  its run time is unknown, and it is not in CI. `doc/coverage_report.txt`
+  holds partial data (the five `cov_*` tests on the small build and four
+  unit testbenches): 682 of 712 line points (95.8%) on the small build, with
+  `emb_deq` at 88.1%, and 110 of 263 bins hit. The 90% line and every-bin
+  targets are not shown met, and most missed bins would come from the
+  top-level tests that did not run with coverage.
+- The drain and abort phase bins and the hazard chain bins read zero,
+  although `cov_ring_stops` and `cov_bwd_chains` pass, and the cause (their
+  sampling or the cases the tests build) is not found.
+- `make pnr` has not run: no unit has been laid out, so routing, DRC and
+  the slack after routing are unknown. It covers only the units of 60,000
+  cells or fewer. The report script fails a run whose router writes no DRC
+  report, and it does not check slew, capacitance, fanout or antenna
+  results.
 - The Murphi models run at small sizes (one slice in the life-cycle model,
   one set of two ways in the pipeline model). `doc/design/model.rst` lists
   what each leaves out.
-- `make elab` prints five Yosys warnings ("asynchronous load value
-  missing") for loop indices written in clocked blocks with asynchronous
-  reset in `emb_cq.v`, `emb_cq_fetch.v` and `emb_cq_job.v`. No state is
-  inferred for an index, and `make elab` passes.
