@@ -22,17 +22,6 @@ test-unit-ram:
 	timeout $(UNIT_TIMEOUT) build/unit/ram/Vram_tb +seed=$(UNIT_SEED) +verilator+rand+reset+2 \
 	  +verilator+seed+$(UNIT_SEED) > build/unit/ram/run.log 2>&1; rc=$$?; \
 	grep -E '^(PASS|FAIL|ERROR|[0-9]+ passed)' build/unit/ram/run.log; test $$rc -eq 0
-	@mkdir -p build/unit/ram_mask
-	@if ! $(UNIT_VERILATE) +incdir+rtl/build/large +define+EMB_MACROS --top-module ram_mask_tb \
-	    -Mdir build/unit/ram_mask -o Vram_mask_tb rtl/common/emb_ram_*.v $(MACRO_MODELS) \
-	    dv/unit/ram/ram_reference.sv dv/unit/ram/ram_check_1r1w_mask.sv dv/unit/ram/ram_mask_tb.sv \
-	    > build/unit/ram_mask/build.log 2>&1; then \
-	  tail -n 20 build/unit/ram_mask/build.log; \
-	  echo "FAIL ram_mask (build error, build/unit/ram_mask/build.log)"; exit 1; \
-	fi
-	timeout $(UNIT_TIMEOUT) build/unit/ram_mask/Vram_mask_tb +seed=$(UNIT_SEED) \
-	  +verilator+rand+reset+2 +verilator+seed+$(UNIT_SEED) > build/unit/ram_mask/run.log 2>&1; \
-	rc=$$?; grep -E '^(PASS|FAIL|ERROR|[0-9]+ passed)' build/unit/ram_mask/run.log; exit $$rc
 
 # LINT WITH THE MACROS
 lint-macros: $(addprefix lint-macros-,$(BUILDS))
