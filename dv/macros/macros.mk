@@ -85,7 +85,7 @@ test-macros-unit-cqjob: UNIT_PLUSARGS = $(if $(MACRO_SHORT),+test=cqjob_held)
 # design's code takes to optimize, so that code is compiled at -O0.
 test-macros-short-top:
 	$(PYTHON) dv/run_tests.py --build $(MACRO_SHORT_BUILD) --list dv/tests/macros_short.list \
-	  --flist 'dv/macros/emb_{build}.f' --dir '{build}-macros' --opt -O0 $(DV_ARGS)
+	  --flist 'dv/macros/emb_{build}.f' --dir '{build}-macros' --opt=-O0 $(DV_ARGS)
 
 # FLOP STRUCTURES
 # Each unit of the large build alone, as make synth takes it, with the macros as black boxes.
