@@ -2054,19 +2054,19 @@ timing finished. Slack is the worst setup slack at the slow corner against
      - Worst slack (ps)
      - Worst path
      - Result
-   * - ``emb_cq`` (RTL of 44ca467)
+   * - ``emb_cq`` (RTL of d6e08ae)
      - flat
-     - 48,454
+     - 46,496
      - 12 x ``fakeregfile_32x46``, 5 x ``fakeregfile_128x64``
-     - 57.1
-     - ``rb_addr[0]`` to ``desc_rd_table[0]``
+     - 245.9
+     - ``rb_addr[8]`` to ``desc_rd_table[2]``
      - met
-   * - ``emb_bxp`` (RTL of 44ca467)
+   * - ``emb_bxp`` (RTL of 1680acf)
      - flat
-     - 46,599
-     - 36 x ``fakeregfile_32x46``
-     - 386.0
-     - ``or_addr[8]`` to ``u_fetch.fch_next[121]``
+     - 54,924
+     - 24 x ``fakeregfile_32x46``, 8 x ``fakeregfile_64x64``
+     - 239.9
+     - ``u_fetch.err_job`` to ``u_walk.wk_bag[31]``
      - met
    * - ``emb_tdt``
      - flat
@@ -2110,12 +2110,12 @@ timing finished. Slack is the worst setup slack at the slow corner against
      - 216.9
      - ``c_line_q[4]`` to ``iss_mshr_valid``
      - met
-   * - ``emb_out`` (RTL of 81f0586)
+   * - ``emb_out`` (RTL of 277fe06)
      - hierarchical
-     - 190,514
+     - 192,525
      - 44 x ``fakeregfile_128x64``
-     - 168.5
-     - ``rd_ptr_q[6]`` to ``u_buffer.g_macros.u_tiles/g_row[0].g_col[0].g_128x64.u_macro/ren_in``
+     - 51.0
+     - ``rd_ptr_q[5]`` to ``u_stream/fifo_mem[0][531]``
      - met
    * - ``emb_red`` (RTL of 6a8b01b)
      - hierarchical
@@ -2131,6 +2131,20 @@ timing finished. Slack is the worst setup slack at the slow corner against
      - 289.1
      - ``hdr_row_q[14]`` to ``open_ptr_q[7]``
      - met
+   * - ``emb_bwd`` (RTL of 277fe06)
+     - hierarchical
+     - 657,100
+     - 160 x ``fakeregfile_128x64``
+     - -279.5
+     - ``u_drain/dr_chunks[0]`` to ``g_half[0].u_store.g_macros.u_tiles/g_row[0].g_col[0].g_128x64.u_macro/raddr_in[6]``
+     - missed
+   * - ``emb_slice`` (RTL of 6d6c6d9)
+     - hierarchical
+     - 1,041,014
+     - 8 x ``fakeram7_256x256``, 16 x ``fakeram7_64x256``, 20 x ``fakeregfile_128x64``, 4 x ``fakeregfile_32x46``
+     - -234.5
+     - ``u_rc/c_line_q[2]`` to ``u_rob/u_track/g_row[99].done_q``
+     - missed
 
 Rows without a commit ran on a2df840.
 
@@ -2145,11 +2159,28 @@ Rows without a commit ran on a2df840.
 * ``emb_cq`` was first run on a2df840, where its completion queue was a
   flop FIFO over 4,096 bits that the flow refused. The queue now sits in
   ``emb_ram_1r1w``, and the row above is the run on 44ca467.
-* The worst path of ``emb_out`` runs from the output buffer's read pointer
-  through one inverter that drives 44 loads (184 fF) unbuffered, which takes
-  1,195 ps of the path's 2,282 ps. Synthesis does not buffer high fanout,
-  and placement will, so the path is expected to gain. Every other group of
-  ``emb_out`` has 190 ps of slack or more.
+* On 81f0586 the worst path of ``emb_out`` ran from the output buffer's read
+  pointer through one inverter that drives 44 loads (184 fF) unbuffered. On
+  277fe06, with the per-tag bag numbers, the output buffer group has 349.0
+  ps and the worst path ends in the stream FIFO (51.0 ps).
+* The worst path of ``emb_bwd`` reaches the last gate at 661 ps. That gate,
+  the store read address in ``emb_bwd``, drives the ``raddr_in`` pins of the
+  64 macros of a store half (320 fF) across the kept hierarchy of the RAM
+  wrapper, where ABC does not buffer, and takes 2,068 ps. The other groups
+  meet: ``u_cam`` 503.3 ps, ``u_drain`` 708.2 ps, ``u_grad`` 615.6 ps and
+  ``u_comb`` 37.8 ps. The first run of ``emb_bwd`` stalled in technology
+  mapping on the CAM's variable part-select write, and the second spent
+  over 90 minutes in ABC on the CAM inside ``emb_bwd``. The CAM is now
+  ``emb_bwd_cam``, eight banks of ``emb_bwd_cam_bank``, and the run took
+  about two hours at a machine load of 25 to 40.
+* The port slice misses on a path between units: the row cache's lookup
+  (``c_line_q`` through the MSHR match in ``u_rc``, 1,846 ps) drives
+  ``emb_rd`` (1,948 ps) and the reorder buffer's row tracker (``done_q``
+  and ``missing_q``) in the same cycle. Each unit met alone with 500 ps of
+  port budget on each side. A register between the cache's decision and the
+  tracker removes the path, at the cost of a rerun of the latency table.
+  Inside the slice ``u_rc`` has 46.8 ps, ``u_rd`` 68.7 ps, ``u_red`` 59.8
+  ps, ``u_deq`` 189.6 ps and ``u_fence`` 1,641.9 ps.
 * ``emb_rc`` and ``emb_idx`` were timed on a flattened copy of their
   hierarchical netlists, with the same SDC and libraries.
 * ``emb_idx`` missed on 81f0586 by 363.7 ps, because the stream buffer's
@@ -2174,17 +2205,13 @@ Rows without a commit ran on a2df840.
 
 What did not finish or was not run:
 
-* The port slice as a whole (``emb_slice``). A flat run was stopped after 53
-  minutes and a hierarchical one after 11 minutes, both still in Yosys's
-  coarse optimization, to free the machine for the units. It has 385 module
-  instances, so a hierarchical run is expected to take over an hour.
-* ``emb_bwd``. Its hierarchical run was stopped after an hour in Yosys's
-  fine optimization, before mapping, at a machine load of about 19, to
-  free the machine for ``emb_red``. It has not been run flat.
+* The small build as a whole (``emb_top``) was started after the port slice
+  and has no result yet.
 * ``emb_opt`` ran on the RTL before it was split into ``emb_opt_haz``,
   ``emb_opt_addr`` and ``emb_opt_wb``, a split that moves logic between
   modules without changing it.
-* The small build as a whole (``emb_top``) was not started.
+* ``emb_crd_arb`` sits in ``emb_top`` and has not been synthesized on its
+  own.
 
 Largest flop structures
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -200,37 +200,37 @@ M404. `doc/design.rst` (Mutants) gives the result of every row that was run,
 the proofs and the sizes they hold at, and the run times.
 
 Synthesis and timing come from `make synth` (ASAP7 flow synthesis, OpenSTA at
-2,500 ps at the slow corner, no wires yet). The large build is meant to be
-synthesized unit by unit and the port slice whole, and the small build whole,
-but only part of the pass has finished on the shared machine. A flat run
+2,500 ps at the slow corner, no wires and no buffering of nets yet). The
+large build is synthesized unit by unit and the port slice whole. A flat run
 maps the whole unit in one ABC call. A hierarchical run (`SYNTH_HIER` in
 `syn/synth.mk`) keeps the unit's modules and maps each one alone, which we
-use for the units whose flat mapping did not finish in over an hour. These
-units finished, each on the RTL named beside it:
+use for the units whose flat mapping did not finish in over an hour. Each
+unit ran on the RTL named beside it:
 
 | unit | RTL | synthesis | cells | macros | worst slack (ps) | worst path | result |
 |---|---|---|---|---|---|---|---|
-| `emb_cq` | 44ca467 | flat | 48,454 | 12 x fakeregfile_32x46, 5 x fakeregfile_128x64 | 57.1 | `rb_addr[0]` to `desc_rd_table[0]` | met |
+| `emb_cq` | d6e08ae | flat | 46,496 | 12 x fakeregfile_32x46, 5 x fakeregfile_128x64 | 245.9 | `rb_addr[8]` to `desc_rd_table[2]` | met |
 | `emb_tdt` | a2df840 | flat | 40,353 | 2 x fakeregfile_128x64 | 983.2 | `rb_addr[1]` to `rb_err` | met |
 | `emb_csr` | a2df840 | flat | 4,591 | 2 x fakeregfile_64x64 | 1093.8 | `ext_ev_valid[2]` to `ext_ev_ready[8]` | met |
 | `emb_rd` | a2df840 | flat | 59,284 | 4 x fakeregfile_32x46 | 932.3 | `init_done` to `rd_tag_busy[11]` | met |
 | `emb_rob` | a2df840 | flat | 99,093 | 4 x fakeregfile_128x64, 16 x fakeram7_64x256 | 978.3 | `alc_slot[0]` to a row RAM macro's `wdata_in[4]` | met |
-| `emb_bxp` | 44ca467 | flat | 46,599 | 36 x fakeregfile_32x46 | 386.0 | `or_addr[8]` to `u_fetch.fch_next[121]` | met |
+| `emb_bxp` | 1680acf | flat | 54,924 | 24 x fakeregfile_32x46, 8 x fakeregfile_64x64 | 239.9 | `u_fetch.err_job` to `u_walk.wk_bag[31]` | met |
 | `emb_idx` | 956f203 | hierarchical | 126,800 | 12 x fakeregfile_32x46, 16 x fakeregfile_64x64 | 52.5 | `job_cut[1]` to `u_bag.ent_left[86]` | met |
 | `emb_rc` | 81f0586 | hierarchical | 179,139 | 8 x fakeram7_256x256 | 216.9 | `c_line_q[4]` to `iss_mshr_valid` | met |
-| `emb_out` | 81f0586 | hierarchical | 190,514 | 44 x fakeregfile_128x64 | 168.5 | `rd_ptr_q[6]` to an output buffer macro's `ren_in` | met |
+| `emb_out` | 277fe06 | hierarchical | 192,525 | 44 x fakeregfile_128x64 | 51.0 | `rd_ptr_q[5]` to `u_stream/fifo_mem[0][531]` | met |
 | `emb_red` | 6a8b01b | hierarchical | 516,160 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
 | `emb_opt` | f0ec129 | hierarchical | 474,667 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 289.1 | `hdr_row_q[14]` to `open_ptr_q[7]` | met |
+| `emb_bwd` | 277fe06 | hierarchical | 657,100 | 160 x fakeregfile_128x64 | -279.5 | `u_drain/dr_chunks[0]` to a store macro's `raddr_in[6]` | missed |
+| port slice `emb_slice` | 6d6c6d9 | hierarchical | 1,041,014 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | -234.5 | `u_rc/c_line_q[2]` through `u_rd` to `u_rob/u_track/g_row[99].done_q` | missed |
 
 Most worst paths of the flat runs start at input ports and use the 500 ps
 port budget of `syn/emb.sdc`. `emb_deq`, synthesized the same way before the
-RAM mapping was merged (it has no arrays), gave 150,744 cells and 705.1 ps.
-`emb_idx` met on its third run, after two pipeline
-fixes that raised the large build's bag latency to 48 cycles, and its stream
-buffer banks now sit in register-file macros. `emb_opt` ran before the
-optimizer was split into modules, which moved logic without changing it.
-The port slice whole, `emb_bwd` and the small build did not finish. `doc/design.rst` (Synthesis and timing)
-gives the constraints and the details.
+RAM mapping was merged (it has no arrays), gave 150,744 cells and 705.1 ps,
+and inside the port slice 189.6 ps. `emb_opt` ran before the optimizer was
+split into modules, which moved logic without changing it. The two misses
+are in the Known issues. The small build whole had not finished when these
+figures were taken. `doc/design.rst` (Synthesis and timing) gives the
+constraints and the details.
 
 ## Known issues
 
@@ -339,15 +339,29 @@ gives the constraints and the details.
   processor time of the parts, measured on the loaded shared machine, adds
   up to about 7,700 s, about 65 minutes on two busy cores. That is an
   estimate. `doc/design.rst` (Continuous integration) has the parts.
-- `make synth` has not finished a whole pass. `emb_bwd` and the small build
-  whole ran for over 90 minutes in ABC's mapping of the flattened `emb_bwd`
-  module (after its CAM write was rewritten, which got them through
-  technology mapping) and had not finished, and the port slice whole has
-  not started. Their paths at 2,500 ps are unknown. `emb_idx` meets with
-  52.5 ps before wires, and its issue stage is likely to need another cut
-  at layout. The per-tag bag counters of `emb_out`, the backward expander's
-  second job and the control read arbiter's new rule have not been
-  synthesized.
+- `emb_bwd` misses 2,500 ps by 279.5 ps after two attempts (`make synth`,
+  RTL of 277fe06). The logic of the path ends at 661 ps. The rest is one
+  gate in `emb_bwd` that drives the read address of the 64 register-file
+  macros of a store half, 320 fF unbuffered, across the kept hierarchy of
+  the RAM wrapper, where synthesis does not buffer. Placement's buffering
+  is expected to remove it, but that was not run. Its row CAM (503.3 ps)
+  and drain (708.2 ps) meet, and the combining datapath meets with 37.8 ps.
+  The first attempt had rewritten the CAM write, the second put the CAM in
+  banks of its own module so that its mapping finished.
+- The port slice whole misses by 234.5 ps on its first complete run
+  (`make synth`, RTL of 6d6c6d9), on a path that no unit run sees: the row
+  cache's lookup (`c_line_q` through the MSHR match, 1,846 ps) drives
+  `emb_rd`'s issue and the reorder buffer's row tracker (`done_q`,
+  `missing_q`) in the same cycle. Each unit met alone with its 500 ps port
+  budget. The path needs a register between the cache's decision and the
+  tracker, and the bag latency would then have to be rerun. Inside the
+  slice `emb_rc` has 46.8 ps, `emb_rd` 68.7 ps, `emb_red` 59.8 ps and
+  `emb_deq` 189.6 ps.
+- The small build whole was started at the end of this pass and has no
+  result, so its paths at 2,500 ps are unknown. `emb_idx` meets with 52.5
+  ps before wires, and its issue stage is likely to need another cut at
+  layout. The control read arbiter (`emb_crd_arb`, in `emb_top`) has not
+  been synthesized on its own.
 - `emb_bxp` reads only the next backward job ahead, and a third backward
   job waits in dispatch.
 - The per-tag bag numbering of `emb_out` has never met two jobs whose
