@@ -2172,7 +2172,7 @@ Rows without a commit ran on a2df840.
   mapping on the CAM's variable part-select write, and the second spent
   over 90 minutes in ABC on the CAM inside ``emb_bwd``. The CAM is now
   ``emb_bwd_cam``, eight banks of ``emb_bwd_cam_bank``, and the run took
-  about two hours at a machine load of 25 to 40.
+  about two and a half hours at a machine load of 25 to 40.
 * The port slice misses on a path between units: the row cache's lookup
   (``c_line_q`` through the MSHR match in ``u_rc``, 1,846 ps) drives
   ``emb_rd`` (1,948 ps) and the reorder buffer's row tracker (``done_q``
