@@ -315,6 +315,11 @@ Global registers
        in one port while it has forward rows, and backward control read beats
        that may be in flight on port 0 while forward rows wait there
        (Backward jobs beside forward jobs). Reset value 16
+   * - 0x050
+     - ``VERSION``
+     - RO
+     - [15:8] major and [7:0] minor release number, 0x00000100 for
+       release 1.0
    * - 0x080 + 4c
      - ``CLASS_MASK[c]`` shadow
      - RW

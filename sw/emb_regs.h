@@ -28,6 +28,7 @@
 #define EMB_RING_LOG2_MIN 1u
 #define EMB_RING_LOG2_MAX 15u
 #define EMB_ID_VALUE 0x454D4231u
+#define EMB_VERSION_VALUE 0x00000100u /* release 1.0: [15:8] major, [7:0] minor */
 
 /* GLOBAL REGISTERS */
 #define EMB_REG_ID 0x000u
@@ -50,6 +51,7 @@
 #define EMB_REG_SEGCAP 0x044u
 #define EMB_REG_CACHE_KB 0x048u
 #define EMB_REG_BWD_READ_LIMIT 0x04Cu
+#define EMB_REG_VERSION 0x050u
 #define EMB_REG_CLASS_MASK_SHADOW(c) (0x080u + 4u * (uint32_t)(c))
 #define EMB_REG_CLASS_MASK_ACTIVE(c) (0x0A0u + 4u * (uint32_t)(c))
 #define EMB_REG_CACHE_HITS(p) (0x0C0u + 0x10u * (uint32_t)(p))

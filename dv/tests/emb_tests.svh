@@ -51,9 +51,11 @@
     rd('h004, value);
     if (value != (NUM_PORTS | (LANES << 8) | (NUM_TABLES << 16) | (NUM_RINGS << 24)))
       fail($sformatf("BUILD reads 0x%08h", value));
+    rd('h050, value);
+    if (value != 32'h0000_0100) fail($sformatf("VERSION reads 0x%08h, expected 1.0", value));
     begin
       bit err;
-      apb.read('h050, value, err);
+      apb.read('h054, value, err);
       if (!err) fail("read of an undefined address without PSLVERR");
     end
     rd('h04C, value);

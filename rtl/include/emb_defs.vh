@@ -234,6 +234,7 @@ localparam REG_SEGCAP_DIM  = 16'h0040;
 localparam REG_SEGCAP      = 16'h0044;
 localparam REG_CACHE_KB    = 16'h0048;
 localparam REG_BWD_READ_LIMIT = 16'h004C;
+localparam REG_VERSION     = 16'h0050;
 localparam REG_CLASS_SHADOW= 16'h0080;    // + 4 x class
 localparam REG_CLASS_ACTIVE= 16'h00A0;    // + 4 x class
 localparam REG_RING_BASE   = 16'h0100;    // + 0x40 x ring
@@ -265,6 +266,7 @@ localparam CFG_SCALE_BIT   = 4;
 localparam CFG_POLICY_BIT  = 8;
 localparam CFG_CLASS_LSB   = 16;
 localparam EMB_ID_VALUE    = 32'h454D_4231;
+localparam EMB_VERSION_VALUE = 32'h0000_0100;  // major 1, minor 0
 
 // INTERRUPT STATUS BITS
 localparam INT_CPL_LSB     = 0;     // one bit per ring

@@ -228,15 +228,16 @@ module emb_csr (
   wire dec_segcap = (apb_addr_q == REG_SEGCAP);
   wire dec_cache_kb = (apb_addr_q == REG_CACHE_KB);
   wire dec_bwd_limit = (apb_addr_q == REG_BWD_READ_LIMIT);
+  wire dec_version = (apb_addr_q == REG_VERSION);
   wire [1:0] cnt_slice = apb_addr_q[5:4];
   wire [1:0] cnt_word = apb_addr_q[3:2];
   wire dec_cache_cnt = (apb_addr_q[15:6] == REG_CACHE_CNT[15:6]) && ({30'd0, cnt_slice} < NUM_PORTS);
 
   wire csr_hit = dec_id || dec_build || dec_status || dec_int_status || dec_int_enable ||
       dec_err_level || dec_err_ovf || dec_err_data || dec_err_pop || dec_stream_seq ||
-      dec_segcap_dim || dec_segcap || dec_cache_kb || dec_cache_cnt || dec_bwd_limit;
+      dec_segcap_dim || dec_segcap || dec_cache_kb || dec_cache_cnt || dec_bwd_limit || dec_version;
   wire csr_read_only = dec_id || dec_build || dec_status || dec_err_level || dec_err_data ||
-      dec_stream_seq || dec_segcap || dec_cache_kb || dec_cache_cnt;
+      dec_stream_seq || dec_segcap || dec_cache_kb || dec_cache_cnt || dec_version;
   wire csr_err = apb_write_q && csr_read_only;
   wire any_hit = csr_hit || tdt_hit || cq_hit;
   wire access_err = !any_hit || csr_err || tdt_err || cq_err || (apb_addr_q[1:0] != 2'b00);
@@ -405,6 +406,7 @@ module emb_csr (
     if (!apb_write_q) begin
       if (dec_id) csr_rdata = EMB_ID_VALUE;
       if (dec_build) csr_rdata = BUILD_VALUE;
+      if (dec_version) csr_rdata = EMB_VERSION_VALUE;
       if (dec_status) csr_rdata = {29'd0, status_idle, commit_pending, apb_go};
       if (dec_int_status) csr_rdata = int_status_q;
       if (dec_int_enable) csr_rdata = int_enable_q;
