@@ -1722,6 +1722,9 @@ mutants-top`` run of M067 on the small build took 774 processor seconds and
 4,305 s of wall time, most of it spent waiting for the machine-wide build
 lock. The small top-level build of the unmutated RTL took 1,196 s.
 
+.. list-table::
+   :header-rows: 1
+
    * - Part
      - Processor time
    * - Verilating the large and the small build (``emb_tb``)
@@ -1747,8 +1750,41 @@ lock. The small top-level build of the unmutated RTL took 1,196 s.
 
 The initial block file at ``-O0`` saves about 420 s per top-level build.
 Its effect on the run time of the tests was not measured, and neither were
-the tests with the design code at ``-O0``, a whole top-level build with
-these settings or a whole run of ``.ci/run`` on two cores.
+the tests with the design code at ``-O0``.
+
+We ran ``.ci/run`` whole on two cores from a clean clone of commit 969adbe
+with an empty home folder (``taskset -c 0,1``, so ``nproc`` gives 2). The
+other six cores were busy with other work, which shares the memory and the
+caches. The run passed in 4,456 s (74 minutes). The lane of ``make test``
+and ``make mutants`` is the longest, and the other two lanes run beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - Processor time
+   * - ``make lint``
+     - 74 s
+     - 101 s
+   * - ``make elab``
+     - 127 s
+     - 182 s
+   * - ``make test``
+     - 3,161 s
+     - 3,881 s
+   * - ``make mutants``
+     - 1,083 s
+     - 2,023 s
+   * - ``make test-macros-short``
+     - 1,899 s
+     - 1,311 s
+   * - ``make model``
+     - 770 s
+     - 321 s
+   * - ``make formal``
+     - 488 s
+     - 630 s
 
 Coverage
 --------

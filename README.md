@@ -183,6 +183,7 @@ beside backward jobs) gives the breakdown.
 | backward job of 4 bags beside endless forward traffic with `BWD_READ_LIMIT` at 0, `bwd_least_share` in `make test` | finished in 23,840 cycles (large) and 61,952 (small) | within 262,144 |
 | `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.811 for four jobs back to back (large), 0.873 and 0.884 (small) | 0.6 for the whole backward path |
 | scatter idle cycles between back-to-back backward jobs, `bwd_throughput_jobs` in `make test-unit-bwd` | 27 over three job boundaries on both builds (1,732 large and 1,993 small when the next job was read only after the current one ended) | reported |
+| `.ci/run` from a clean clone of 969adbe on two cores (`taskset -c 0,1`), the other cores busy | passed in 4,456 s (74 minutes), the `make test` and `make mutants` lane 4,244 s of it | 90 minutes |
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
 `make mutants` runs the planted faults of `emb_red`, `emb_fp32_add`,
@@ -332,13 +333,6 @@ constraints and the details.
   CI. Arrays of 4,096 bits or less stay in flops with the macros too, so a
   unit that relies on their read hold would not be shown by it or by
   `make test-macros`.
-- CI on a two-core machine has not been measured as a whole. The builds now
-  compile less (the testbench's initial block and the unit testbenches at
-  `-O0`, eight compile units per top-level build on any core count, mutant
-  rows that recompile only the files their fault changed), and the
-  processor time of the parts, measured on the loaded shared machine, adds
-  up to about 7,700 s, about 65 minutes on two busy cores. That is an
-  estimate. `doc/design.rst` (Continuous integration) has the parts.
 - `emb_bwd` misses 2,500 ps by 279.5 ps after two attempts (`make synth`,
   RTL of 277fe06). The logic of the path ends at 661 ps. The rest is one
   gate in `emb_bwd` that drives the read address of the 64 register-file
