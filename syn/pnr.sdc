@@ -1,7 +1,11 @@
 set clk_period 2500
 
-# CLOCK
+# CLOCKS
+# The ports are timed against clk_io, a virtual copy of clk. Its latency stays zero up to clock
+# tree synthesis and is then set to the insertion delay of the unit's own flops (syn/pnr_cts.tcl),
+# because in emb_top the flops on the far side of every port sit on the same tree.
 create_clock -name clk -period $clk_period [get_ports clk]
+create_clock -name clk_io -period $clk_period
 
 # PORT BUDGET
 # The reset is timed like the other inputs, with no false path as in synthesis. A unit's rst_n
@@ -10,10 +14,10 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set io_max [expr {0.2 * $clk_period}]
 set io_min 50
 
-set_input_delay -clock clk -max $io_max [all_inputs -no_clocks]
-set_input_delay -clock clk -min $io_min [all_inputs -no_clocks]
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $io_min [all_outputs]
+set_input_delay -clock clk_io -max $io_max [all_inputs -no_clocks]
+set_input_delay -clock clk_io -min $io_min [all_inputs -no_clocks]
+set_output_delay -clock clk_io -max $io_max [all_outputs]
+set_output_delay -clock clk_io -min $io_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 3.898 [all_outputs]

@@ -12,6 +12,11 @@ export CORE_MARGIN       = 2
 # buffers of timing repair and for routing.
 export PLACE_DENSITY_LB_ADDON = 0.20
 
+# CLOCK TREE
+# Timing repair after the tree runs in syn/pnr_cts.tcl, once the port clock has its latency.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(EMB_ROOT)/syn/pnr_cts.tcl
+
 # RUN
 # Three threads, so that a layout can share the machine with simulation.
 export NUM_CORES ?= 3
