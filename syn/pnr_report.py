@@ -6,13 +6,14 @@ from pathlib import Path
 
 NUMBER = r"-?\d+(?:\.\d+)?"
 CORNERS = ("WC", "BC")
-REQUIRED = ("unit", "cells", "core_area", "utilization")
+REQUIRED = ("unit", "cells", "core_area", "utilization", "port_latency")
 
 SUMMARY_FORMS = {
     "unit": re.compile(r"emb_\w+"),
     "cells": re.compile(r"\d+"),
     "core_area": re.compile(NUMBER),
     "utilization": re.compile(NUMBER),
+    "port_latency": re.compile(rf"{NUMBER} {NUMBER}"),
     "macro": re.compile(r"(\S+) (\d+) (\d+)"),
     "slack": re.compile(rf"(WC|BC) (max|min) (?:none|({NUMBER}) ({NUMBER}) (\S+) (\S+))"),
 }
