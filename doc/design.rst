@@ -2378,10 +2378,14 @@ Flow settings:
   placement aims at its lowest feasible density plus a fifth of the rest
   (``PLACE_DENSITY_LB_ADDON = 0.20``), which leaves room for the buffers of
   timing repair and for routing. OpenROAD runs with three threads.
+* The flow's timing repair after clock tree synthesis is moved into
+  ``syn/pnr_cts.tcl`` (``SKIP_CTS_REPAIR_TIMING = 1`` and ``POST_CTS_TCL``),
+  which first sets the port clock latency (Constraints, below) and then runs
+  the same repair and detailed placement.
 * Everything else is the flow's default: automatic macro placement, the
   platform's power grid with its macro grids, clock tree synthesis, timing
-  repair at both corners at every step up to global routing, and up to 64
-  detailed routing iterations.
+  repair at both corners at every other step up to global routing, and up to
+  64 detailed routing iterations.
 
 Constraints (``syn/pnr.sdc``):
 
@@ -2391,16 +2395,34 @@ Constraints (``syn/pnr.sdc``):
   an input delay of 500 ps (maximum) and 50 ps (minimum), driven by a
   ``BUFx2`` cell, and every output has an output delay of 500 ps (maximum)
   and 50 ps (minimum) into 3.9 fF.
+* The port delays are given against ``clk_io``, a virtual clock with the
+  period of ``clk``. It has no latency up to clock tree synthesis. Once the
+  tree is built, ``syn/pnr_latency.tcl`` gives it a source latency equal to
+  the earliest rising clock arrival at the unit's flops over both corners
+  (minimum) and the latest (maximum). In ``emb_top`` the flop on the far
+  side of a port hangs on the same clock tree, so the budget is counted from
+  the clock at the flops on both sides. One SDC serves both corners, so the
+  early value comes from BC and the late one from WC, which is pessimistic
+  at either corner for setup and hold alike.
 * The reset is timed like every other input. The synthesis SDC cuts the
   paths from ``rst_n`` and to the asynchronous pins, because the reset net
   is not buffered before placement. The flow buffers it in layout, and a
   unit's ``rst_n`` comes from the reset synchronizer of ``emb_top``, so the
   recovery and removal checks of every flop are met against the port budget.
-  That is the only difference from the synthesis SDC, and it is why layout
-  has its own SDC.
+
+The port clock and the timed reset are the differences from the synthesis
+SDC, and they are why layout has its own SDC. The port clock was added after
+the first run of ``emb_csr``. With the ports on ``clk`` itself, every input
+launched at an ideal edge while its capturing flop saw the clock 100 to 200
+ps later through the tree, so 476 end points failed hold after clock tree
+synthesis (worst -123 ps, the removal check from ``rst_n``), and the run
+stopped when the hold repair reached the resizer's buffer limit after 1,479
+buffers. The same inputs had been credited that latency in their setup
+checks, and the outputs charged it.
 
 ``syn/pnr_sta.tcl`` loads each routed design with its extracted parasitics in
-the flow's environment and writes a summary: the worst setup and hold slack
+the flow's environment, sets the port clock latency again from the routed
+clock tree, and writes a summary: that latency, the worst setup and hold slack
 and the total negative slack at each corner apart (the flow's own reports
 give the worst over both corners), the core area, the utilization (cell and
 macro area over the core area, with fill and decap cells left out), and each
