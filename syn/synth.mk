@@ -2,7 +2,7 @@
 # Large build unit by unit, small build whole. Each run has its own work folder and generated
 # config under build/synth, and every run starts from a clean folder.
 SYNTH_DIR   := $(BUILD_DIR)/synth
-SYNTH_LARGE := emb_cq emb_idx emb_tdt emb_csr emb_rd emb_rc emb_rob emb_deq emb_red emb_out \
+SYNTH_LARGE := emb_cq emb_idx emb_tdt emb_csr emb_rd emb_rc emb_rob emb_deq emb_red emb_out emb_crd_arb \
                emb_bxp emb_bwd emb_opt emb_slice
 SYNTH_SMALL := emb_top
 SYNTH_RUNS  := $(addprefix large/,$(SYNTH_LARGE)) $(addprefix small/,$(SYNTH_SMALL))
