@@ -2118,6 +2118,13 @@ timing finished. Slack is the worst setup slack at the slow corner against
      - 1093.8
      - ``ext_ev_valid[2]`` to ``ext_ev_ready[8]``
      - met
+   * - ``emb_crd_arb`` (RTL of 07dde8d)
+     - flat
+     - 528
+     - none
+     - 943.1
+     - ``bwd_read_limit[7]`` to ``req_addr[0]``
+     - met
    * - ``emb_rd``
      - flat
      - 59,284
@@ -2234,6 +2241,10 @@ Rows without a commit ran on a2df840.
   output (218 ps after the clock) through stage A ends at a partial product
   register with 622.8 ps of slack, from OpenSTA on the same netlist and
   SDC with ``report_checks -through`` the ``rdata_out`` pins of the macros.
+* ``emb_crd_arb`` sits in ``emb_top`` and is synthesized as a unit of its
+  own. Its worst path runs from the ``bwd_read_limit`` input through the
+  grant and the address multiplexer to ``req_addr``, within the 1,500 ps
+  that the port budget leaves, and its round-robin state has 1,440.4 ps.
 * The worst path of ``emb_red`` runs from the input FIFO's read pointer
   through one AND2 gate that drives 280 loads unbuffered (455 ps) into the
   first stage of a weight multiplier. The finish word queue (7 x 528 bits)
@@ -2246,8 +2257,6 @@ What did not finish or was not run:
 * ``emb_opt`` ran on the RTL before it was split into ``emb_opt_haz``,
   ``emb_opt_addr`` and ``emb_opt_wb``, a split that moves logic between
   modules without changing it.
-* ``emb_crd_arb`` sits in ``emb_top`` and has not been synthesized on its
-  own.
 
 Largest flop structures
 ~~~~~~~~~~~~~~~~~~~~~~~

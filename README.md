@@ -213,6 +213,7 @@ unit ran on the RTL named beside it:
 | `emb_cq` | d6e08ae | flat | 46,496 | 12 x fakeregfile_32x46, 5 x fakeregfile_128x64 | 245.9 | `rb_addr[8]` to `desc_rd_table[2]` | met |
 | `emb_tdt` | a2df840 | flat | 40,353 | 2 x fakeregfile_128x64 | 983.2 | `rb_addr[1]` to `rb_err` | met |
 | `emb_csr` | a2df840 | flat | 4,591 | 2 x fakeregfile_64x64 | 1093.8 | `ext_ev_valid[2]` to `ext_ev_ready[8]` | met |
+| `emb_crd_arb` | 07dde8d | flat | 528 | none | 943.1 | `bwd_read_limit[7]` to `req_addr[0]` | met |
 | `emb_rd` | a2df840 | flat | 59,284 | 4 x fakeregfile_32x46 | 932.3 | `init_done` to `rd_tag_busy[11]` | met |
 | `emb_rob` | a2df840 | flat | 99,093 | 4 x fakeregfile_128x64, 16 x fakeram7_64x256 | 978.3 | `alc_slot[0]` to a row RAM macro's `wdata_in[4]` | met |
 | `emb_bxp` | 1680acf | flat | 54,924 | 24 x fakeregfile_32x46, 8 x fakeregfile_64x64 | 239.9 | `u_fetch.err_job` to `u_walk.wk_bag[31]` | met |
@@ -354,8 +355,7 @@ constraints and the details.
 - The small build whole was started at the end of this pass and has no
   result, so its paths at 2,500 ps are unknown. `emb_idx` meets with 52.5
   ps before wires, and its issue stage is likely to need another cut at
-  layout. The control read arbiter (`emb_crd_arb`, in `emb_top`) has not
-  been synthesized on its own.
+  layout.
 - `emb_bxp` reads only the next backward job ahead, and a third backward
   job waits in dispatch.
 - The per-tag bag numbering of `emb_out` has never met two jobs whose
