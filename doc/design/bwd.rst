@@ -306,7 +306,9 @@ waits for ``req_ready`` keeps its grant, and while it waits it is the only
 request the round robin sees, so the turn always moves past the requester
 that was served. A forward index read therefore waits for at most three
 other bursts, and for at most two from the backward units, whatever they
-request. The share is fixed by the arbitration and has no register.
+request. The share is fixed by the arbitration and has no register. After
+reset the round robin starts at ``emb_cq``, and the first backward turn goes
+to ``emb_bxp``.
 
 The arbiter does not set the share of port 0's read beats. The backward
 units have 16 control IDs between them, bursts of at most 8 beats
@@ -320,7 +322,13 @@ is about 0.06 beats per cycle on the large build.
 served, ``req_ready`` at 40% and random returns, for 200,000 cycles. It checks
 that every new decision serves the next waiting requester in round-robin
 order, that no requester waits for more than three other bursts, and that
-returns go to the owner of their ID range. ``bwd_tb`` makes the same
+returns go to the owner of their ID range. Every decision is checked in
+the cycle it is made, also when the burst then waits for ``req_ready``.
+``crd_arb_reset`` in the same testbench resets the arbiter 600 times in
+mid-traffic, at any point of a cycle, and raises requests for the first
+cycle after each reset, every fourth time from the two backward requesters
+alone. It checks that the requests are offered in that cycle and that the
+decisions follow the order from reset. ``bwd_tb`` makes the same
 round-robin check in every case, and it raises forward index reads beside
 the back-to-back case and checks that none waits for more than two backward
 bursts.
