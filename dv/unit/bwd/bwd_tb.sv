@@ -358,6 +358,7 @@ module bwd_tb;
   longint last_progress;
   longint alloc_next;
   int err_beat_pending;  // gradient beat address (beats) that returns SLVERR, -1 for none
+  bit stalled;  // a job hit the cycle watchdog, so the test stops at once
   longint err_beat_addr;
 
   `include "dv/unit/unit_verdict.svh"
@@ -944,9 +945,11 @@ module bwd_tb;
       @(posedge clk);
       if (bxp_done_valid || (btk_valid && btk_ready) || (bop_valid && bop_ready)) last_progress = cycle;
     end
-    if (!(j.got_done && j.got_end))
+    if (!(j.got_done && j.got_end)) begin
       fail($sformatf("tag %0d: watchdog, done %0d end %0d rows %0d/%0d", j.tag, j.got_done,
                      j.got_end, j.got_rows, j.want.size()));
+      stalled = 1;
+    end
   endtask
 
   task automatic check_events(bwd_job j, int source_events[$]);
@@ -997,6 +1000,7 @@ module bwd_tb;
     join_none
     foreach (batch[q]) begin
       wait_job(batch[q]);
+      if (stalled) break;
       if (batch[q].exact) begin
         if (batch[q].got_done && batch[q].done_bags != batch[q].exp_bags)
           fail($sformatf("tag %0d: done bags %0d expected %0d", batch[q].tag, batch[q].done_bags,
@@ -1106,6 +1110,7 @@ module bwd_tb;
     join_none
     foreach (batch[q]) begin
       wait_job(batch[q]);
+      if (stalled) break;
       if (batch[q].got_done && batch[q].done_bags != batch[q].exp_bags)
         fail($sformatf("tag %0d: done bags %0d expected %0d", batch[q].tag, batch[q].done_bags,
                        batch[q].exp_bags));
@@ -1137,6 +1142,7 @@ module bwd_tb;
     mem.delete();
     alloc_next = 64'h1_0000_0000;
     err_beat_pending = 0;
+    stalled = 0;
     reset_dut();
     start_cycle = cycle;
     if (cfg.slot_reuse != 0 || cfg.offset_wrap != 0) run_directed();
@@ -1180,6 +1186,7 @@ module bwd_tb;
         continue;
       end
       wait_job(j);
+      if (stalled) break;
       if (j.got_done && j.exact && j.done_bags != j.exp_bags)
         fail($sformatf("tag %0d: done bags %0d expected %0d", j.tag, j.done_bags, j.exp_bags));
       if (j.exact) check_events(j, j.exp_events);
