@@ -90,6 +90,8 @@ module emb_bwd_sva #(
   assert property (drain_busy |-> fill_half != drain_half);
   a_no_hazard_issue :
   assert property (is_op |-> !is_hazard);
+  a_write_has_op :
+  assert property (st_wr_en |-> $past(is_op, 6));
   a_release_fetched :
   assert property (rel_valid |-> rel_ready);
   a_gradient_owned :
