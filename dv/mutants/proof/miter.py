@@ -10,7 +10,9 @@ register as {name}, with \\1 and so on taken from RELAX.
 
 Outputs are compared in every cycle, except those that OUTPUTS lists as
 "port when EXPR", separated by commas, which are compared only where EXPR is
-true. EXPR names an output of the original as {name}.
+true. EXPR names an output of the original as {name}. An item may name a bit
+range as "port[msb:lsb] when EXPR", and the bits of the port that no item
+names are compared in every cycle.
 """
 import json
 import re
@@ -162,13 +164,21 @@ def main():
     if masks != "-":
         for item in masks.split(","):
             parts = item.strip().split(" when ", 1)
-            if len(parts) != 2 or parts[0] not in gold_ports \
-                    or gold_ports[parts[0]]["direction"] != "output":
+            target = re.fullmatch(r"(\w+)(?:\[(\d+):(\d+)\])?", parts[0])
+            if len(parts) != 2 or not target or target.group(1) not in gold_ports \
+                    or gold_ports[target.group(1)]["direction"] != "output":
                 fail(f"cannot read the output condition '{item}'")
+            port = target.group(1)
+            width = len(gold_ports[port]["bits"])
+            msb, lsb = (width - 1, 0) if target.group(2) is None else \
+                (int(target.group(2)), int(target.group(3)))
+            if not 0 <= lsb <= msb < width:
+                fail(f"bits {msb}:{lsb} in '{item}' are outside {port}")
             for name in re.findall(r"\{([^}]+)\}", parts[1]):
                 if gold_ports.get(name, {}).get("direction") != "output":
                     fail(f"{name} in '{item}' is not an output")
-            conditions[parts[0]] = re.sub(r"\{([^}]+)\}", lambda m: "gold_" + m.group(1), parts[1])
+            expr = re.sub(r"\{([^}]+)\}", lambda m: "gold_" + m.group(1), parts[1])
+            conditions.setdefault(port, []).append((msb, lsb, expr))
 
     with open(f"{out_dir}/gold.json", "w") as f:
         json.dump(gold, f)
@@ -231,9 +241,15 @@ def main():
                 checks.append(f"    assert (gate_next_{key} == gold_next_{key});")
         if apart and name in guards:
             checks.append(f"    assert (({guards[name]}) || gold_q_{key} == gate_q_{key});")
-    for p, _ in outputs:
+    for p, w in outputs:
         if p in conditions:
-            checks.append(f"    assert (!({conditions[p]}) || gate_{p} == gold_{p});")
+            named = set()
+            for msb, lsb, expr in conditions[p]:
+                checks.append(f"    assert (!({expr}) || gate_{p}[{msb}:{lsb}] == gold_{p}[{msb}:{lsb}]);")
+                named |= set(range(lsb, msb + 1))
+            for b in range(w):
+                if b not in named:
+                    checks.append(f"    assert (gate_{p}[{b}] == gold_{p}[{b}]);")
         elif p not in state_out:
             checks.append(f"    assert (gate_{p} == gold_{p});")
 
