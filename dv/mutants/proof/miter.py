@@ -245,7 +245,8 @@ def main():
         if p in conditions:
             named = set()
             for msb, lsb, expr in conditions[p]:
-                checks.append(f"    assert (!({expr}) || gate_{p}[{msb}:{lsb}] == gold_{p}[{msb}:{lsb}]);")
+                bits = f"[{msb}:{lsb}]"
+                checks.append(f"    assert (!({expr}) || gate_{p}{bits} == gold_{p}{bits});")
                 named |= set(range(lsb, msb + 1))
             for b in range(w):
                 if b not in named:

@@ -147,7 +147,8 @@ module crd_arb_tb;
       if (req_valid && !decided_before) begin
         automatic int want = arb_order_want(req_pending);
         automatic int got = requester_of(req_addr);
-        if (got != want) fail($sformatf("granted %0d, the turn after %0d is %0d", got, arb_last, want));
+        if (got != want)
+          fail($sformatf("granted %0d, the turn after %0d is %0d", got, arb_last, want));
       end
       if (!req_valid && arb_order_want(req_pending) >= 0)
         fail($sformatf("requests %b, none granted", req_pending));
