@@ -291,6 +291,7 @@ module crd_arb_tb;
       limit_test = 1;
       start_test("crd_arb_limit");
       foreach (limits[n]) begin
+        @(negedge clk);
         read_limit = BWD_LIMIT_W'(limits[n]);
         repeat (LIMIT_CYCLES / 8) @(posedge clk);
       end
