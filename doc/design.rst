@@ -1267,17 +1267,19 @@ The other rows have not been run yet.
      - M210, M219 and M222 proved, M224 survived, M227 reached the
        wall-clock limit (no kill), the others killed
    * - ``emb_bxp`` (``emb_bxp_fetch``)
-     - M228, M229
+     - M228, M229, M231
      - ``make test-unit-bwd``
-     - M228 survived, M229 killed
+     - M228 proved, M229 killed, M231 killed by the cycle watchdog of
+       ``bwd_basic``
    * - ``emb_bwd`` (``emb_bwd_grad``)
      - M232, M233
      - ``make test-unit-bwd``
      - killed
    * - ``emb_crd_arb``
-     - M234, M235
+     - M234 to M237
      - ``make test-unit-bwd``
-     - M234 survived, M235 killed by ``crd_arb_rr``
+     - killed, M234 by ``crd_arb_rr`` and ``crd_arb_reset``, M235 and M236
+       by ``crd_arb_rr``, M237 by ``crd_arb_limit``
    * - ``emb_out`` (``emb_out_wr``)
      - M239, M240
      - ``make test-unit-opt``
@@ -1289,8 +1291,8 @@ The other rows have not been run yet.
    * - ``emb_bwd`` (held rows)
      - M054, M055, M057 to M065
      - ``make test-unit-bwd``
-     - M055 and M061 proved, M057, M058, M060 and M065 survived, the others
-       killed
+     - M055, M058, M061 and M065 proved, M057 killed by the assertion
+       ``a_write_has_op``, M060 survived, the others killed
    * - ``emb_rc`` (held rows)
      - M103 to M109
      - ``make test-unit-rc``, ``make test-unit-rob``
@@ -1333,8 +1335,8 @@ subnormal shift limit of ``emb_fp32_to_fp16``. Both are proved (see
 Equivalence proofs), as is M121.
 
 The survivors below have no test that catches them and no proof. Apart
-from M060, M227 and M245, we read each of them as equivalent in the
-engine, for the reason given, but none of these arguments is proved:
+from M227 and M245, we read each of them as equivalent in the engine, for
+the reason given, but none of these arguments is proved:
 
 - M120 (``emb_rob``) sends ones instead of zeros as the data of an item
   without a read. Such an item is a ZERO or END item, whose data the
@@ -1352,18 +1354,18 @@ engine, for the reason given, but none of these arguments is proved:
   busy from the dispatch handshake until after its done, so the record
   cannot come early. The job table testbench keeps that rule, and a test
   that broke it would test a design that does not exist.
-- M057 and M058 (``emb_bwd_comb``) set the valid and half bits of the
-  combine pipe at reset. M057 sends a few empty operations that write
-  address 0 of the store before any row, and a row's first operation
-  overwrites its words. M058 changes only the half bits of empty stages,
-  which are read with their valid bits.
-- M065 (``emb_bwd_sumsq``) sets the slot bits of the sum-of-squares loop at
-  reset, and they are read only with their valid bits. The proof flow
-  relaxes a register as a whole, not bit by bit, so it cannot state this
-  for M058 or M065.
-- M060 (``emb_bwd_drain``) starts the drain with three read credits instead
-  of four. Only the number of reads in flight changes, and no test measures
-  the drain's read rate closely enough to see it.
+- M060 (``emb_bwd_drain``) gives the drain's row information reader three
+  credits instead of four. The emitter can take an entry two cycles after
+  its read, and the credit is back in the cycle after that. The emitter
+  takes at most one entry every two cycles (a header and at least one beat
+  per row), so two credits would keep the information queue ahead of it.
+  With three the queue is never empty at a header, and every ``bop`` item
+  leaves in the same cycle as without the fault. Only the reads of the
+  information RAM come later. The miter gives both sides the same read
+  data in the same cycle, so it cannot compare reads made at different
+  times, and a test cannot see the fault at any port. On the large build
+  every one of the 17 tests of ``bwd_tb`` ends in the same cycle with the
+  fault as without it, which supports the argument but does not prove it.
 - M224 (``emb_opt_step``) inverts the state delay line at every stage. The
   adder reads its second stage, which holds the state inverted twice, so
   only the first two cycles after reset differ, and those carry no valid
@@ -1383,20 +1385,18 @@ engine, for the reason given, but none of these arguments is proved:
   are built only with ``EMB_MACROS``. No test that ``dv/mutants/run.sh``
   runs sets it, so the row cannot be caught there. It needs a run with the
   macro models (``make test-macros``).
-- M228 (``emb_bxp_fetch``) raises the error pulse in the first cycle after
-  reset, and the expander takes the pulse only for a live job, which no job
-  is in that cycle.
-- M234 (``emb_crd_arb``) gives the first backward turn after reset to the
-  gradient fetch instead of the expander. The arbiter takes the two
-  backward requesters in turn, and nothing fixes which of them goes first.
 
 Rows M400 to M411 cover the split expander with four rows in each of
 ``emb_bxp.v``, ``emb_bxp_offs.v`` and ``emb_bxp_walk.v``, drawn with the seed
-``bxp-split``. They run against ``make test-unit-bwd``. ``emb_bxp`` is not in
-``dv/mutants/ci_units.list``, so ``make mutants`` does not run them yet. All
-twelve were run with ``dv/mutants/run.sh`` at three jobs on a heavily loaded
-machine, where a row took 51 to 768 s and the twelve took 4,933 s in all.
-M404 and M409 were run again with the two new tests.
+``bxp-split``. They run against ``make test-unit-bwd``. ``emb_bxp`` and
+``emb_crd_arb`` are in ``dv/mutants/ci_units.list`` now that each of their
+rows is killed or proved. The rows of ``emb_bxp`` other than M229 are held
+in ``dv/mutants/ci_pending.list`` until their run time is weighed against
+the CI budget. The four rows of ``emb_crd_arb`` run in CI, and the arbiter
+testbench stops each of them within a minute. All twelve were run with
+``dv/mutants/run.sh`` at three jobs on a heavily loaded machine, where a row
+took 51 to 768 s and the twelve took 4,933 s in all. M404 and M409 were run
+again with the two new tests.
 
 .. list-table::
    :header-rows: 1
@@ -1435,7 +1435,34 @@ offsets are lower by one, and the job faults on bad offsets.
 Rows that slang rejects (a constant index or range out of bounds, or a
 generate loop that does not end) do not build and leave the table, even when
 Verilator builds them with a warning. ``dv/mutants/run.sh`` checks every
-mutant with slang before its test.
+mutant with slang before its test. M230 made the stream loop of
+``emb_bxp_fetch`` count down from zero. Slang accepts it, but Yosys
+elaboration (as in ``make elab``) stops at its unroll limit of 4,000, so
+the row does not build and has left the table. The Verilator build of it
+never leaves the loop and hits the wall-clock limit before its first cycle.
+
+M057 sets every valid bit of the combine pipe at reset, so the store is
+written at word 0 of half 0 while the reset is held and in the first six
+cycles after it, with no operation. A row's first operation on a word does
+not use the stored word, so no port shows it. The bound checker of ``emb_bwd`` now asserts
+that a store write comes six cycles after an issued chunk operation, as
+the combining store is specified (``a_write_has_op``), and the simulation
+of ``bwd_basic`` stops on it within two cycles of the end of its reset.
+
+The control read arbiter testbench checks every decision in the cycle it
+is made. Before, a decision whose burst waited for ``req_ready`` was not
+checked, and in ``crd_arb_rr`` the first backward decision after reset
+waited, so M234, which gives the first backward turn to the gradient fetch,
+passed. ``crd_arb_reset`` resets the arbiter 600 times in mid-traffic and raises
+requests in the first cycle after each reset, and fails M234 at every
+reset that starts with both backward requesters. ``crd_arb_limit`` drives
+the forward rows input and ``BWD_READ_LIMIT`` (0, 1, 8, 16, 24, 40, 100 and
+1,023) with returns that follow the backward bursts, which no unit test did
+before. M237, which grants a backward burst beside forward rows only with
+no backward beat in flight, fails it. ``bwd_tb`` now ends a test at its
+first cycle watchdog, so the verdict of M231, whose bursts stall, comes
+before the wall-clock limit. Before, the test went on job by job and the
+run hit the limit first.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1449,9 +1476,12 @@ miter asserts that both compute the same next and reset value for it, so
 the sharing holds in every reachable state. The mutated register is kept
 per copy and must agree wherever the row's guard is false. Outputs are
 compared in every cycle, unless the row names an output with the condition
-under which it is compared. SymbiYosys proves the miter by k-induction with
-yices, and a cover task shows that the reset assumption leaves traces to
-check. A module without registers, such as a format conversion, is compared
+under which it is compared. A condition may also name a bit range of an
+output (``busy_addr[9:9] when {busy_valid}[0]``), and the bits that no
+condition names are compared in every cycle. A relaxed register with no
+guard is never compared, and the proof then rests on the outputs alone.
+SymbiYosys proves the miter by k-induction with yices, and a cover task
+shows that the reset assumption leaves traces to check. A module without registers, such as a format conversion, is compared
 as it is, with no clock or reset of its own. A proof that fails or does not
 finish within 1,200 s counts as a survivor.
 
@@ -1538,6 +1568,26 @@ finish within 1,200 s counts as a survivor.
      - ``emb_bxp_offs``, large build, full size
      - every offset read raises ``or_rd_q`` and loads ``or_lane_q`` in the
        same cycle, and the register is read only while ``or_rd_q`` is high
+   * - M058
+     - reset value of ``pipe_half`` in ``emb_bwd_comb``
+     - ``emb_bwd_comb``, large build, full size, ``st_rd_half``,
+       ``st_wr_half`` and ``done_half`` compared while their valid is high,
+       and the half bit of each hazard stage in ``busy_addr`` while its bit
+       of ``busy_valid`` is high
+     - the half bits shift along with the valid bits, so a reset value
+       reaches an output only beside a low valid bit
+   * - M065
+     - reset value of ``loop_slot`` in ``emb_bwd_sumsq``
+     - ``emb_bwd_sumsq``, large build, full size, k-induction depth 4
+     - the register is never compared, and every output agrees, because
+       the slot bits are read only with their valid bits and are shifted
+       out three cycles after reset
+   * - M228
+     - reset value of ``err_valid`` in ``emb_bxp_fetch``
+     - ``emb_bxp``, large build, full size, the register compared while a
+       job slot is live
+     - every user of the error pulse in ``emb_bxp`` requires a live job
+       slot, and no slot is live during the reset or in the cycle after it
 
 Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
 the 64 of both builds, because the full-size miter was not run. The M047
@@ -1548,7 +1598,7 @@ prove.
 
 The M047 proof was also run against two controls, and both fail as they
 must: the same row without its output condition, and a fault that clears
-``seq_first_q`` at the pop. The M121, M061 and M222 proofs fail without
+``seq_first_q`` at the pop. The M121, M061, M222 and M058 proofs fail without
 their output conditions, and the flow fails on M155 and M159, which change the
 result of a conversion. The M055 proof holds for a segment capacity of 128
 rows, not the 512 of both builds.
@@ -1563,6 +1613,11 @@ read in the RTL but not proved to keep to it:
   (M061) and the released row's entry only with ``free_valid`` (M210).
 - ``emb_rd`` stores ``orq_entry`` in its request queue only on an
   ``orq_valid`` handshake (M222).
+- ``emb_bwd`` enables a store half only with ``st_rd_en`` or ``st_wr_en``,
+  compares the hazard addresses only with ``busy_valid`` and counts
+  ``done_half`` only with ``done_valid``. It registers ``st_rd_half`` in
+  every cycle to pick the read word, and the adder takes that word into a
+  stage that is written only when it is valid (M058).
 - ``emb_opt_haz`` takes ``inv_entry_q`` only with ``inv_complete``, which
   requires ``inv_valid`` (M219).
 
@@ -1716,8 +1771,17 @@ run of commit 7f95c8c, Verilator's own reports included.
    * - ``emb_fp32_add``
      - 3
      - 228 s
+   * - ``emb_bxp``
+     - 1 (M229)
+     - 386 s
+   * - ``emb_crd_arb``
+     - 4
+     - 64 s
 
-The small-build run of M110 took 192 processor seconds. The ``make
+The ``emb_bxp`` and ``emb_crd_arb`` rows were timed later than the others,
+with ``dv/mutants/run.sh`` and its own reference build, and the rows of
+``emb_bxp`` held out of CI took 164 s (M231) and 208 s with its proof
+(M228). The small-build run of M110 took 192 processor seconds. The ``make
 mutants-top`` run of M067 on the small build took 774 processor seconds and
 4,305 s of wall time, most of it spent waiting for the machine-wide build
 lock. The small top-level build of the unmutated RTL took 1,196 s.

@@ -187,18 +187,22 @@ beside backward jobs) gives the breakdown.
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
 `make mutants` runs the planted faults of `emb_red`, `emb_fp32_add`,
-`emb_rd`, `emb_rob`, `emb_bwd`, `emb_rc` and `emb_opt` against their unit
-tests, apart from the rows of those units held out in
-`dv/mutants/ci_pending.list`. Every row it runs was killed by its test,
-proved equivalent or waived (M039). Rows M194 to M266 and M400 to M411 were
-drawn on the files rewritten since the previous draw, the backward row CAM
-and the split backward expander. Proved equivalent: M033, M035, M038, M047,
-M055, M061, M121, M157, M196, M210, M219, M222 and M407. `leaf_special`
-(reducer testbench) now kills M145 and M155, `plain_rows` on the small build
-of the reorder buffer testbench kills M110, `reset_sweep` kills M067, and
-`bxp_slot_reuse` and `bxp_offset_wrap` (backward testbench) kill M409 and
-M404. `doc/design.rst` (Mutants) gives the result of every row that was run,
-the proofs and the sizes they hold at, and the run times.
+`emb_rd`, `emb_rob`, `emb_bwd`, `emb_rc`, `emb_opt`, `emb_bxp` and
+`emb_crd_arb` against their unit tests, apart from the rows of those units
+held out in `dv/mutants/ci_pending.list`. Every row it runs was killed by
+its test, proved equivalent or waived (M039). Rows M194 to M266 and M400 to
+M411 were drawn on the files rewritten since the previous draw, the
+backward row CAM and the split backward expander. Proved equivalent: M033,
+M035, M038, M047, M055, M058, M061, M065, M121, M157, M196, M210, M219,
+M222, M228 and M407. `leaf_special` (reducer testbench) now kills M145 and
+M155, `plain_rows` on the small build of the reorder buffer testbench kills
+M110, `reset_sweep` kills M067, and `bxp_slot_reuse` and `bxp_offset_wrap`
+(backward testbench) kill M409 and M404. The bound assertion
+`a_write_has_op` kills M057, `crd_arb_rr` and `crd_arb_reset` (control read
+arbiter testbench) kill M234, and `crd_arb_limit` kills M237. M230 does not
+build in Yosys elaboration and has left the table. `doc/design.rst`
+(Mutants) gives the result of every row that was run, the proofs and the
+sizes they hold at, and the run times.
 
 Synthesis and timing come from `make synth` (ASAP7 flow synthesis, OpenSTA at
 2,500 ps at the slow corner, no wires and no buffering of nets yet). The
@@ -271,9 +275,6 @@ constraints and the details.
   `bwd_fwd_barrier`'s data checks and its R1 case pass on both builds, and
   the merge rule is checked by the row cache unit testbench
   (`make test-unit-rc`).
-- The control read arbiter testbench ties the forward-rows input low, so
-  the cap that `BWD_READ_LIMIT` puts on backward control and gradient reads
-  is run only in the top-level tests.
 - The forward throughput runs at dimension 128 with 20% R stalls pass with
   little margin (0.876 large, 0.856 small, `tp_d128_stall20`). Over 100,000
   cycles (seeds 1 to 4) the means are 0.868 and 0.876.
@@ -286,24 +287,27 @@ constraints and the details.
   throughput run from 0.91 to 0.83. The short run's 3,000-cycle window is
   noisier still than the 20,000-cycle one, and the earlier finish has not
   been measured with `tp_d128_long`.
-- Mutant survivors without a killing test or a proof: M057, M058, M060 and
-  M065 (`emb_bwd`), M120, M127 and M129 (`emb_rob`), M194 (`emb_cq_job`),
-  M224 (`emb_opt_step`), M228 (`emb_bxp_fetch`), M234 (`emb_crd_arb`), M239
-  (`emb_out_wr`) and M245 (`emb_ram_1r1w`, macro branch). That is more than
-  the two waivers the table allows. Each is argued equivalent in
-  `doc/design.rst` (Mutants), none is proved, and M060 (one drain read
-  credit fewer) changes only the drain's rate, which no test measures
-  closely enough. M227 hit the wall-clock limit on the loaded machine and
-  was not rerun.
-- 72 rows of the units in `dv/mutants/ci_units.list` are held out of
+- Mutant survivors without a killing test or a proof: M060 (`emb_bwd`),
+  M120, M127 and M129 (`emb_rob`), M194 (`emb_cq_job`), M224
+  (`emb_opt_step`), M239 (`emb_out_wr`) and M245 (`emb_ram_1r1w`, macro
+  branch). That is more than the two waivers the table allows. Each is
+  argued equivalent in `doc/design.rst` (Mutants), and none is proved.
+  M060 (one credit fewer for the drain's row information reads) delays
+  only reads of an internal RAM, and no `bop` item moves, so no test can
+  see it, and the miter cannot compare reads made at different times.
+  M227 hit the wall-clock limit on the loaded machine and was not rerun.
+- 86 rows of the units in `dv/mutants/ci_units.list` are held out of
   `make mutants` in `dv/mutants/ci_pending.list`. The 41 runnable rows of
   the earlier held list took 6,441 processor seconds, about 54 minutes on
-  two cores. The backward expander's rows (M228 to M231, M400 to M411) run
-  against `make test-unit-bwd` but `emb_bxp` is not in
-  `dv/mutants/ci_units.list`, so CI does not run them.
+  two cores. The backward expander's rows (M228, M229, M231, M400 to M411)
+  run against `make test-unit-bwd`. `emb_bxp` and `emb_crd_arb` are in
+  `dv/mutants/ci_units.list`, but the rows of `emb_bxp` apart from M229
+  are held in `dv/mutants/ci_pending.list` until their run time is
+  weighed against the CI budget. M057, M058 and M065 of `emb_bwd` are
+  killed or proved now but are still held for the same reason.
 - Rows have been drawn on every file rewritten since the previous draw, but
   not all have run: the unit rows M208, M209, M212, M217, M220, M223, M226,
-  M230, M231, M236, M237, M241, M246, M264 and M265, and the top-level rows
+  M241, M246, M264 and M265, and the top-level rows
   M026, M247 to M263 and M266. `reset_sweep` kills M067 on the small build,
   and the large build's run of M067 has not been done. The macro tiles have
   no rows, because no test that `dv/mutants/run.sh` runs builds with
