@@ -318,17 +318,25 @@ buffer space reserved for it, so their read rate follows the rate at which
 is about 0.06 beats per cycle on the large build.
 
 ``make test-unit-bwd`` runs a testbench of the arbiter alone
-(``crd_arb_tb``) with four random requesters that hold their requests until
+(``crd_arb_tb``). Its test ``crd_arb_rr`` has four random requesters that hold their requests until
 served, ``req_ready`` at 40% and random returns, for 200,000 cycles. It checks
 that every new decision serves the next waiting requester in round-robin
 order, that no requester waits for more than three other bursts, and that
-returns go to the owner of their ID range. Every decision is checked in
-the cycle it is made, also when the burst then waits for ``req_ready``.
+returns go to the owner of their ID range. In every test a decision is
+checked in the cycle it is made, also when the burst then waits for
+``req_ready``, and a cycle without a grant is checked to have no eligible
+request.
 ``crd_arb_reset`` in the same testbench resets the arbiter 600 times in
 mid-traffic, at any point of a cycle, and raises requests for the first
 cycle after each reset, every fourth time from the two backward requesters
 alone. It checks that the requests are offered in that cycle and that the
-decisions follow the order from reset. ``bwd_tb`` makes the same
+decisions follow the order from reset. ``crd_arb_limit`` moves the forward
+rows input at random and steps ``BWD_READ_LIMIT`` through eight values from
+0 to 1,023 over 64,000 cycles, with returns that follow the backward bursts
+and at most eight bursts in flight per backward requester, as their IDs
+allow. Its order model holds a backward burst back while forward rows
+waited in the previous cycle and the backward beats in flight are neither
+zero nor below the limit. ``bwd_tb`` makes the same
 round-robin check in every case, and it raises forward index reads beside
 the back-to-back case and checks that none waits for more than two backward
 bursts.
