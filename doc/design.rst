@@ -1365,7 +1365,8 @@ the reason given, but none of these arguments is proved:
   data in the same cycle, so it cannot compare reads made at different
   times, and a test cannot see the fault at any port. On the large build
   every one of the 17 tests of ``bwd_tb`` ends in the same cycle with the
-  fault as without it, which supports the argument but does not prove it.
+  fault as without it (``dv/mutants/run.sh`` and ``make test-unit-bwd``,
+  RTL of 2d2b1de), which supports the argument but does not prove it.
 - M224 (``emb_opt_step``) inverts the state delay line at every stage. The
   adder reads its second stage, which holds the state inverted twice, so
   only the first two cycles after reset differ, and those carry no valid
@@ -1779,7 +1780,8 @@ run of commit 7f95c8c, Verilator's own reports included.
      - 64 s
 
 The ``emb_bxp`` and ``emb_crd_arb`` rows were timed later than the others,
-with ``dv/mutants/run.sh`` and its own reference build, and the rows of
+with ``dv/mutants/run.sh`` and its own reference build on the RTL of
+2d2b1de, and the rows of
 ``emb_bxp`` held out of CI took 164 s (M231) and 208 s with its proof
 (M228). The small-build run of M110 took 192 processor seconds. The ``make
 mutants-top`` run of M067 on the small build took 774 processor seconds and
