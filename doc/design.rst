@@ -1449,6 +1449,10 @@ not use the stored word, so no port shows it. The bound checker of ``emb_bwd`` n
 that a store write comes six cycles after an issued chunk operation, as
 the combining store is specified (``a_write_has_op``), and the simulation
 of ``bwd_basic`` stops on it within two cycles of the end of its reset.
+Without the fault the assertion holds in ``make test-unit-bwd`` on both
+builds and in the 22 backward and reset tests of the top-level testbench
+on the small build, where the three listed known issues among them fail
+as before (RTL of 2d2b1de).
 
 The control read arbiter testbench checks every decision in the cycle it
 is made. Before, a decision whose burst waited for ``req_ready`` was not
