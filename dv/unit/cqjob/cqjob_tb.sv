@@ -163,6 +163,7 @@ module cqjob_tb;
     int bad_pct = 10;  // no-op slots that carry a dispatch failure status
     int done_pct = 20;  // chance per cycle that a running job finishes
     int busy_extra_max = 12;  // cycles out_tag_busy stays up after the done pulse
+    int busy_delay_max = 0;  // cycles after dispatch before a unit raises its busy bit
     int acc_pct = 10;
     int ready_pct = 70;
     int err_pct = 10;
@@ -196,6 +197,7 @@ module cqjob_tb;
     int first_seq;
     bit done;
     longint alloc_cycle;
+    longint busy_start;  // first cycle a busy input may be up
     longint busy_end;  // last cycle with a busy input up
     longint accept_cycle;
     longint resp_cycle;
@@ -498,7 +500,7 @@ module cqjob_tb;
         int live[$];
         for (int t = 0; t < NUM_TAGS; t++) begin
           if (tag_taken[t] && !by_tag[t].done && (by_tag[t].fwd || by_tag[t].bwd) &&
-              by_tag[t].alloc_cycle < cycle)
+              by_tag[t].busy_start < cycle)
             running.push_back(t);
           if (tag_taken[t] && by_tag[t].alloc_cycle < cycle && cycle + 1 <= by_tag[t].busy_end)
             live.push_back(t);
@@ -530,7 +532,7 @@ module cqjob_tb;
         end
       end
       for (int t = 0; t < NUM_TAGS; t++) begin
-        bit up = tag_taken[t] && by_tag[t].alloc_cycle < cycle + 1 && cycle + 1 <= by_tag[t].busy_end;
+        bit up = tag_taken[t] && by_tag[t].busy_start < cycle + 1 && cycle + 1 <= by_tag[t].busy_end;
         idx_tag_busy[t] <= up && by_tag[t].fwd && !by_tag[t].done;
         bxp_tag_busy[t] <= up && by_tag[t].bwd && !by_tag[t].done;
         out_tag_busy[t] <= up;
@@ -562,6 +564,8 @@ module cqjob_tb;
           j.first_seq = $urandom;
           j.done = !j.fwd && !j.bwd;
           j.alloc_cycle = cycle + 1;
+          j.busy_start = j.alloc_cycle;
+          if (cfg.busy_delay_max > 0) j.busy_start += longint'($urandom_range(0, cfg.busy_delay_max));
           j.busy_end = (j.fwd || j.bwd) ? 64'h7FFF_FFFF_FFFF_FFFF : cycle;
           ring_index[ring]++;
           by_tag[j.tag] = j;
@@ -683,6 +687,15 @@ module cqjob_tb;
     cfg.hold_permille = 3;
     cfg.hold_max = 400;
     cfg.depth_min = 2 * CPL_QUEUE;
+    run_selected(cfg);
+
+    // A unit may take the job some cycles before its first read, so its busy bit rises late,
+    // and the job must still wait for its done pulse.
+    cfg = new("cqjob_late_busy");
+    cfg.jobs = 1000;
+    cfg.done_pct = 10;
+    cfg.busy_delay_max = 24;
+    cfg.need_all = 0;
     run_selected(cfg);
 
     if (tests_known > 0) $display("known issues failing:%s", known_text);
