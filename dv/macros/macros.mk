@@ -1,27 +1,11 @@
 # Keep the including Makefile's default goal, which the first rule below would take.
 MACROS_GOAL := $(.DEFAULT_GOAL)
 
-MACRO_MODELS := $(shell cat dv/macros/models.f)
 MACRO_UNIT_DIR := build/macros/unit
 MACRO_UNITS := rob rc red bwd opt cqjob
 
-.PHONY: test-unit-ram lint-macros test-macros $(addprefix test-macros-unit-,$(MACRO_UNITS)) \
+.PHONY: lint-macros test-macros $(addprefix test-macros-unit-,$(MACRO_UNITS)) \
 	test-macros-top test-macros-short test-macros-short-top flops
-
-# Wrapper shapes against a reference array, macro mapping on
-test-unit-ram:
-	@mkdir -p build/unit/ram
-	@if ! $(UNIT_VERILATE) +incdir+rtl/build/large +define+EMB_MACROS --top-module ram_tb \
-	    -Mdir build/unit/ram -o Vram_tb rtl/common/emb_ram_*.v $(MACRO_MODELS) \
-	    dv/unit/ram/ram_reference.sv dv/unit/ram/ram_check_1p.sv dv/unit/ram/ram_check_1r1w.sv \
-	    dv/unit/ram/ram_tb.sv \
-	    > build/unit/ram/build.log 2>&1; then \
-	  tail -n 20 build/unit/ram/build.log; echo "FAIL ram (build error, build/unit/ram/build.log)"; \
-	  exit 1; \
-	fi
-	timeout $(UNIT_TIMEOUT) build/unit/ram/Vram_tb +seed=$(UNIT_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(UNIT_SEED) > build/unit/ram/run.log 2>&1; rc=$$?; \
-	grep -E '^(PASS|FAIL|ERROR|[0-9]+ passed)' build/unit/ram/run.log; test $$rc -eq 0
 
 # LINT WITH THE MACROS
 lint-macros: $(addprefix lint-macros-,$(BUILDS))

@@ -49,7 +49,13 @@ RSQRT_SOURCES = $(UNIT_LEAVES) dv/unit/opt/rsqrt_tb.sv dv/model/emb_num.c
 CQJOB_SOURCES = $(UNIT_LEAVES) rtl/units/emb_cq_job.v $(wildcard dv/sva/emb_cq_sva.sv) \
 	dv/unit/cqjob/cqjob_tb.sv
 
-.PHONY: test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-unit-cqjob mutants
+# Every wrapper shape with the macro mapping on. The shapes do not depend on the build.
+MACRO_MODELS := $(shell cat dv/macros/models.f)
+
+RAM_SOURCES = +define+EMB_MACROS rtl/common/emb_ram_*.v $(MACRO_MODELS) dv/unit/ram/ram_reference.sv \
+	dv/unit/ram/ram_check_1p.sv dv/unit/ram/ram_check_1r1w.sv dv/unit/ram/ram_tb.sv
+
+.PHONY: test-unit-ram test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-unit-cqjob mutants
 
 # Build and run one unit test in both builds. A failed build or run fails the
 # target only after the other build has run too. Tests listed in the unit's
@@ -73,6 +79,10 @@ define unit_test
 	done; \
 	exit $$status
 endef
+
+test-unit-ram: UNIT_BUILDS = large
+test-unit-ram:
+	$(call unit_test,ram,ram_tb,$(RAM_SOURCES))
 
 test-unit-red:
 	$(call unit_test,red,red_tb,$(RED_SOURCES))
