@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Usage: miter.py GOLD_JSON GATE_JSON TOP RELAX GUARD OUT_DIR [OUTPUTS]
+"""Usage: miter.py GOLD_JSON GATE_JSON TOP RELAX GUARD OUT_DIR [OUTPUTS [MAP [ASSUME [INVARIANT
+[SPLIT]]]]]
 
 Every register that RELAX does not match is held once and read by both sides,
 and the miter asserts that both sides compute the same next and reset value for
@@ -7,6 +8,20 @@ it, so the sharing holds in every reachable state. The mutated registers are
 held per side and asserted equal wherever GUARD is false, and there the gate
 side reads the original's copy, which that assertion justifies. GUARD names a
 register as {name}, with \\1 and so on taken from RELAX.
+
+MAP, where given, relates a mutated register to the original's: the gate copy
+must equal MAP with @ standing for the original's copy, instead of equalling
+it. A mutated register without a reset starts from MAP of the original's
+power-up value, so MAP must be one to one, such as an inversion of some bits.
+
+SPLIT, given as "PATTERN at BIT", cuts every register that holds a whole net
+matching PATTERN into the bits below BIT and those from BIT up, so that RELAX
+can name one part as NET[0+:BIT] or NET[BIT+:WIDTH].
+
+ASSUME is a rule of the unit's inputs, assumed in every cycle after reset, and
+INVARIANT a property of the original, asserted in every cycle after reset,
+which strengthens the induction. Both name inputs as they are and registers
+and outputs of the original as {name}.
 
 Outputs are compared in every cycle, except those that OUTPUTS lists as
 "port when EXPR", separated by commas, which are compared only where EXPR is
@@ -45,7 +60,44 @@ def load(path, top):
     return design, design["modules"][top]
 
 
-def evert(path, top, new_name):
+def split_registers(module, public, split):
+    """Cuts each flip-flop that holds a whole net matching the pattern in two at the bit."""
+    pattern, at = split.rsplit(" at ", 1)
+    at = int(at)
+    count = 0
+    for cell_name, cell in list(module["cells"].items()):
+        if cell["type"] not in FF_TYPES:
+            continue
+        q = cell["connections"]["Q"]
+        first = public.get(q[0])
+        if first is None or first[1] != 0 or not re.fullmatch(pattern, first[0]):
+            continue
+        if module["netnames"][first[0]]["bits"] != q or not 0 < at < len(q):
+            continue
+        for part, (low, high) in (("lo", (0, at)), ("hi", (at, len(q)))):
+            piece = json.loads(json.dumps(cell))
+            piece["parameters"]["WIDTH"] = format(high - low, "032b")
+            for key in ("ARST_VALUE",):
+                if key in piece["parameters"]:
+                    value = format(param(cell, key), f"0{len(q)}b")
+                    piece["parameters"][key] = value[len(q) - high:len(q) - low]
+            for port in ("Q", "D", "AD"):
+                if port in piece["connections"]:
+                    piece["connections"][port] = cell["connections"][port][low:high]
+            module["cells"][f"{cell_name}_{part}"] = piece
+        del module["cells"][cell_name]
+        count += 1
+    if count == 0:
+        fail(f"no register matches the split {split}")
+    # The upper piece gets a net of its own, so that it is named as a slice.
+    for name, net in list(module["netnames"].items()):
+        if net.get("hide_name", 0) == 0 and re.fullmatch(pattern, name):
+            for offset, bit in enumerate(net["bits"]):
+                if isinstance(bit, int) and offset >= at:
+                    public[bit] = (name, offset)
+
+
+def evert(path, top, new_name, split="-"):
     """Turns every flip-flop into ports and returns the register list."""
     design, module = load(path, top)
     public = {}
@@ -54,6 +106,8 @@ def evert(path, top, new_name):
             for offset, bit in enumerate(net["bits"]):
                 if isinstance(bit, int):
                     public.setdefault(bit, (name, offset))
+    if split != "-":
+        split_registers(module, public, split)
     ports = module["ports"]
     regs = {}
 
@@ -115,8 +169,15 @@ def evert(path, top, new_name):
 def main():
     gold_path, gate_path, top, relax, guard, out_dir = sys.argv[1:7]
     masks = sys.argv[7] if len(sys.argv) > 7 else "-"
-    gold, gold_regs = evert(gold_path, top, "gold")
-    gate, gate_regs = evert(gate_path, top, "gate")
+    mapping = sys.argv[8] if len(sys.argv) > 8 else "-"
+    assumption = sys.argv[9] if len(sys.argv) > 9 else "-"
+    invariant = sys.argv[10] if len(sys.argv) > 10 else "-"
+    split = sys.argv[11] if len(sys.argv) > 11 else "-"
+
+    def mapped(value):
+        return value if mapping == "-" else "(" + mapping.replace("@", value) + ")"
+    gold, gold_regs = evert(gold_path, top, "gold", split)
+    gate, gate_regs = evert(gate_path, top, "gate", split)
     if set(gold_regs) != set(gate_regs):
         diff = sorted(set(gold_regs) ^ set(gate_regs))[:5]
         fail(f"the two sides have different registers, for example {diff}")
@@ -147,6 +208,20 @@ def main():
         if found.group(1) not in by_alias:
             fail(f"the guard names {found.group(1)}, which is no register")
         return "gold_q_" + by_alias[found.group(1)]
+
+    def original(found):
+        name = found.group(1)
+        if name in by_alias:
+            return "gold_q_" + by_alias[name]
+        if gold_ports.get(name, {}).get("direction") == "output":
+            return "gold_" + name
+        fail(f"{name} is no register or output of the original")
+
+    rules = []
+    for kind, expr in (("assume", assumption), ("assert", invariant)):
+        if expr != "-":
+            text = re.sub(r"\{([^}]+)\}", original, expr)
+            rules.append(f"    if (step >= 3'd2) {kind} ({text});")
 
     guards = {}
     for name, match in relaxed.items():
@@ -206,7 +281,8 @@ def main():
             if name in relaxed and side == "gate":
                 source = f"gate_q_{r['key']}"
                 if name in guards:
-                    source = f"(({guards[name]}) ? gate_q_{r['key']} : gold_q_{r['key']})"
+                    source = (f"(({guards[name]}) ? gate_q_{r['key']} : "
+                              f"{mapped('gold_q_' + r['key'])})")
             conns.append(f"      .q_{r['key']}({source})")
         conns += [f"      .{p}({side}_{p})" for p, _ in outputs]
         lines += [f"\n  {side} u_{side} (", ",\n".join(conns), "  );"]
@@ -240,7 +316,9 @@ def main():
                              f"{after.replace('gate_', 'gold_')};")
                 checks.append(f"    assert (gate_next_{key} == gold_next_{key});")
         if apart and name in guards:
-            checks.append(f"    assert (({guards[name]}) || gold_q_{key} == gate_q_{key});")
+            checks.append(f"    assert (({guards[name]}) || {mapped('gold_q_' + key)} == gate_q_{key});")
+        if apart and mapping != "-" and gold_regs[name].get("load") is None:
+            checks.append(f"    if (step == 3'd0) assume (gate_s_{key} == {mapped('gold_s_' + key)});")
     for p, w in outputs:
         if p in conditions:
             named = set()
@@ -262,6 +340,7 @@ def main():
     if has_reset:
         lines.append("    if (step < 3'd2) assume (!rst_n);")
     lines += checks
+    lines += rules
     lines += ["    cover (step == 3'd6);", "  end", "", "endmodule", ""]
     with open(f"{out_dir}/proof_top.sv", "w") as f:
         f.write("\n".join(lines))
