@@ -1021,6 +1021,11 @@ module opt_tb;
 
   `include "dv/unit/unit_verdict.svh"
 
+  // Build and seed on every verdict line, as dv/mutants/run.sh reads them
+  function automatic string run_text();
+    return $sformatf("build=%s seed=%0d", (EMB_BUILD_SMALL != 0) ? "small" : "large", seed);
+  endfunction
+
   // Expected error records
   task automatic check_events(occ_t all[$]);
     int expect_n = 0;
@@ -1111,8 +1116,10 @@ module opt_tb;
       errors++;
       $display("ERROR %s: no fault record", name);
     end
-    if (errors == start_errors) $display("PASS %s fmt=%0d dim=%0d rows=%0d", name, fmt, dim, all.size());
-    else $display("FAIL %s fmt=%0d dim=%0d (%0d errors)", name, fmt, dim, errors - start_errors);
+    if (errors == start_errors)
+      $display("PASS %s %s fmt=%0d dim=%0d rows=%0d", name, run_text(), fmt, dim, all.size());
+    else $display("FAIL %s %s fmt=%0d dim=%0d (%0d errors)", name, run_text(), fmt, dim, errors - start_errors);
+    $fflush();
   endtask
 
   // Abort in mid-job, then the same rows again, which must complete exactly.
@@ -1161,8 +1168,9 @@ module opt_tb;
     foreach (first[k]) all.push_back(first[k]);
     foreach (second[k]) all.push_back(second[k]);
     check_rows(all);
-    if (errors == start_errors) $display("PASS %s", test_name);
-    else $display("FAIL %s (%0d errors)", test_name, errors - start_errors);
+    if (errors == start_errors) $display("PASS %s %s", test_name, run_text());
+    else $display("FAIL %s %s (%0d errors)", test_name, run_text(), errors - start_errors);
+    $fflush();
   endtask
 
 
@@ -1268,10 +1276,11 @@ module opt_tb;
     if (rate < 0.6 && is_known(test_name)) $display("KNOWN %s below target", test_name);
     else if (rate < 0.6) begin
       errors++;
-      $display("FAIL %s below target", test_name);
+      $display("FAIL %s %s below target", test_name, run_text());
     end
-    else if (errors == start_errors) $display("PASS %s", test_name);
-    else $display("FAIL %s (%0d errors)", test_name, errors - start_errors);
+    else if (errors == start_errors) $display("PASS %s %s", test_name, run_text());
+    else $display("FAIL %s %s (%0d errors)", test_name, run_text(), errors - start_errors);
+    $fflush();
   endtask
 
   initial begin
@@ -1355,7 +1364,7 @@ module opt_tb;
       run_throughput(0);
       run_throughput(1);
     end
-    if (errors == 0) $display("PASS opt_tb all tests");
+    if (errors == 0) $display("PASS opt_tb %s all tests cycles=%0d", run_text(), cycle);
     else $fatal(1, "FAIL opt_tb %0d errors", errors);
     $finish;
   end
@@ -1375,7 +1384,7 @@ module opt_tb;
     int limit = 20000000;
     void'($value$plusargs("max_cycles=%d", limit));
     wait (cycle > limit);
-    $display("FAIL opt_tb watchdog at cycle %0d", cycle);
+    $display("FAIL opt_tb %s watchdog at cycle %0d", run_text(), cycle);
     errors++;
     $display("  hdr %0d admit %0d match %0d free %0d buf %0d req %0d inv %0d ready %0d valid %h done %h row %h inv %h drained %h",
              dut.hdr_valid_q, dut.admit, |dut.u_haz.hdr_match, dut.u_haz.free_any, dut.u_haz.hdr_buf_room, dut.u_haz.hdr_req_room,
@@ -1383,6 +1392,24 @@ module opt_tb;
     $display("  sel %h slots %0d fence busy %0d grad %h order %h heads %h launch %h", dut.u_wb.sel_request, dut.u_wb.u_upd.slot_count,
              dut.u_addr.fn_busy_q, dut.ent_grad_q, dut.ord_valid, dut.ord_head, dut.u_haz.ent_launch_q);
     $fatal(1, "watchdog");
+  end
+
+  // Stall watchdog
+  // A hung handshake would reach the cycle limit above only after the wall-clock limit of a
+  // loaded machine, so a test also fails after this many cycles without a transfer.
+  localparam int STALL_LIMIT = 50000;
+  int quiet = 0;
+
+  always @(posedge clk) begin
+    if ((bop_valid && bop_ready) || |(orq_valid & orq_ready) || |odl_valid || |(awvalid & awready) ||
+        |(wvalid & wready) || |(bvalid & bready))
+      quiet <= 0;
+    else quiet <= quiet + 1;
+    if (quiet == STALL_LIMIT) begin
+      $display("FAIL opt_tb %s no transfer for %0d cycles at cycle %0d", run_text(), STALL_LIMIT, cycle);
+      $fflush();
+      $fatal(1, "stall watchdog");
+    end
   end
 
 endmodule
