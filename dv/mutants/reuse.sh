@@ -50,7 +50,9 @@ fi
 
 # REUSE
 # Make compares times, so a generated file equal to the reference's gets a time before the
-# reference objects, and those get a time before every file that differs.
+# reference objects, and those get a time before every file that differs. A differing file is
+# stamped with the present time, because on a loaded machine Verilator may have written it
+# before the objects' time, and a stale precompiled header would then be taken.
 # The makefiles may differ only in the folder that -CFLAGS names and in the relative paths
 # of the C sources, which Verilator takes from their real paths behind the links.
 ref=$reference/$dir
@@ -61,8 +63,11 @@ if [ -x "$ref/V$top" ] && [ "$ref" != "$PWD/$dir" ] &&
   touch -d "@$((now - 20))" "$dir/V$top.mk"
   for file in "$dir"/*; do
     name=${file##*/}
+    [ "$name" = "V$top.mk" ] && continue
     if [ -f "$ref/$name" ] && cmp -s "$file" "$ref/$name"; then
       touch -d "@$((now - 20))" "$file"
+    else
+      touch -d "@$now" "$file"
     fi
   done
   for file in "$ref"/*.o "$ref"/*.d "$ref"/*.gch; do
