@@ -198,7 +198,10 @@ takes records under random ``cpl_ready``, and returns each write response 1
 to 40 cycles after its handshake, in order, with pauses that fill the done
 queue. It checks every record field and address, ``CPL_PI``, ``int_cpl``,
 the write error fields and the queue flags, and it fails when a response
-distance on the bypass or the RAM path is not reached.
+distance on the bypass or the RAM path is not reached. In
+``cqjob_late_busy`` the busy inputs rise up to 24 cycles after dispatch,
+as those of a unit that has taken the job but not yet issued its first read,
+and every record must still wait for its job's done pulse.
 
 Error log
 ^^^^^^^^^

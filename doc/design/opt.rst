@@ -323,6 +323,11 @@ every row and state word against serial application of the updates from
 the C numerics, untouched bytes between rows, the order of invalidation,
 fence and write, one read-modify-write per row, the error records and the
 tag status.
+A test fails after 50,000 cycles without a transfer on any of its
+interfaces. A whole run of the testbench takes about 110,000 cycles on the
+large build and 122,000 on the small one (seed 1), so a hang is reported
+well before the wall-clock limit of the unit tests, which the cycle
+watchdog of 20,000,000 cycles cannot do on a loaded machine.
 
 The bound checker ``emb_opt_sva`` runs in ``opt_tb`` and in the top-level
 testbench. It follows every entry from admission to release with its own
