@@ -1133,15 +1133,19 @@ wrappers ``emb_ram_1p.v``, ``emb_ram_1r1w.v`` and ``emb_ram_1r1w_mask.v``.
 candidate lines, and the generated seed table ``emb_fp32_rsqrt_seed.v`` has
 none. The split expander has rows M400 to M411. The macro tiles
 (``emb_ram_1p_tiles.v``, ``emb_ram_1r1w_tiles.v`` and
-``emb_ram_tile_read.v``) are compiled only with ``EMB_MACROS``, which no
-test that ``dv/mutants/run.sh`` runs sets, so they have no rows either.
+``emb_ram_tile_read.v``) are compiled only with ``EMB_MACROS``. When the
+rows were drawn, no testbench that ``dv/mutants/run.sh`` runs set it, so
+they have no rows either.
 
 A row names the testbench that instantiates its file where one exists, even
 when its unit is otherwise tested at the top level. The rows of
 ``emb_cq_job`` run against the job table testbench, those of ``emb_out_wr``
 against the optimizer testbench, those of ``emb_rc_intake`` against the
 reorder buffer testbench, and those of the RAM wrappers against the reducer
-(``emb_ram_1r1w``) and reorder buffer (``emb_ram_1p``) testbenches. M110
+(``emb_ram_1r1w``) and reorder buffer (``emb_ram_1p``) testbenches. M245,
+whose line is in the macro branch of ``emb_ram_1r1w``, runs against the RAM
+wrapper testbench (``make test-unit-ram``), the only one built with
+``EMB_MACROS``. M110
 runs on the small build of the reorder buffer testbench, whose port is
 port 0 with the control read path. M026 stays at the top level, because the
 job table testbench ties the completion index load low.
@@ -1334,26 +1338,117 @@ same result when they are equal, and M157 makes the same change in the
 subnormal shift limit of ``emb_fp32_to_fp16``. Both are proved (see
 Equivalence proofs), as is M121.
 
-The survivors below have no test that catches them and no proof. Apart
-from M227 and M245, we read each of them as equivalent in the engine, for
-the reason given, but none of these arguments is proved:
+In the next pass the rows of ``emb_opt``, ``emb_out_wr`` and
+``emb_ram_1r1w`` that had not run were run with ``dv/mutants/run.sh``, and
+the survivors M120, M194, M224, M239 and M245 were taken up again.
 
-- M120 (``emb_rob``) sends ones instead of zeros as the data of an item
-  without a read. Such an item is a ZERO or END item, whose data the
-  delivery interface leaves undefined, and ``emb_deq`` reads ``dlv_data``
-  only for ROW items. The miter relaxes whole registers, and the output
-  queue entry holds the data together with the item fields, so the proof
-  flow cannot state this.
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Test
+     - Result
+   * - M194
+     - ``make test-unit-cqjob``
+     - killed by ``cqjob_late_busy``
+   * - M245
+     - ``make test-unit-ram``
+     - killed
+   * - M120
+     - ``make test-unit-rob``
+     - proved (see below)
+   * - M224, M239
+     - ``make test-unit-opt``
+     - proved (see below)
+   * - M209, M220, M226
+     - ``make test-unit-opt``
+     - killed by ``sgd_fp32``, ``sgd_fp32`` and ``adagrad_fp32``
+   * - M223
+     - ``make test-unit-opt``
+     - killed by the bound checker (``a_orq_hold``)
+   * - M227
+     - ``make test-unit-opt``
+     - killed by the stall watchdog of ``opt_tb``
+   * - M246
+     - ``make test-unit-red``
+     - killed by ``sweep_sum_fp32``
+   * - M208
+     - ``make test-unit-opt``
+     - survived, argued equivalent below
+   * - M217
+     - ``make test-unit-opt``
+     - does not build with Yosys, and the test reached its wall-clock limit
+   * - M241
+     - top-level tests of ``emb_out``
+     - not run
+
+M194 marks every job done at allocation, so a job whose tag no unit holds
+busy retires two cycles after dispatch. ``idx_tag_busy`` stands for control
+reads outstanding, so an expander that has taken a job but not yet issued
+its first read leaves the bit low, and the earlier argument that a unit
+holds the tag busy from the dispatch handshake does not hold.
+``cqjob_late_busy`` raises the busy inputs up to 24 cycles after dispatch
+and sends the done pulse only once they are up. With the fault, records
+leave before their jobs are done.
+
+M245 clears the write mask of the macro tiles. ``make test-unit-ram`` now
+has the form of the other unit testbenches, so ``dv/mutants/run.sh`` can
+run it, and with the fault no macro word is written.
+
+M120, M224 and M239 are proved with the additions to the proof flow
+described in Equivalence proofs: a split of the delivery queue words, a map
+of the state delay line and an assumption about write responses.
+
+Under a load of about 30 on eight cores the optimizer testbench ran for
+over 600 s with some faults, and the rows reached the wall-clock limit of
+the unit tests. Its per-test verdict lines now carry the build and seed, as
+those of the other unit testbenches do, and its output is flushed after
+every test, so ``dv/mutants/run.sh`` counts a test that failed before the
+limit as a kill (M209). A stall watchdog now fails a test after 50,000
+cycles without a transfer, which caught M227 at cycle 51,442, where the
+cycle watchdog of 20,000,000 cycles would have come hours after the limit.
+Each row was run on the testbench with these changes.
+
+M208 runs the job table loop of ``emb_opt`` once more, with the index equal
+to ``NUM_TAGS``. Its low bits match tag 0, but every write of that pass
+falls beyond the end of the job vectors, and Verilog drops such writes, so
+nothing changes. The optimizer testbench passes with the fault. A proof on
+``emb_opt``, the module that holds the loop, did not finish in 1,200 s, and
+the unit is too large for the miter at full size.
+
+M217 counts the port loop of ``emb_opt_wb`` down instead of up, so the loop
+ends only when the index wraps. Yosys (``read_slang``, as in ``make elab``)
+stops at its unroll limit of 4,000 and does not build the design, while
+Verilator builds it and runs about 2^31 passes per evaluation, so the test
+reached the wall-clock limit. The standalone slang check of
+``dv/mutants/run.sh`` does not unroll procedural loops and let the row
+through. M217 is therefore a row that does not build. It is still in the
+table, and the build check of ``dv/mutants/run.sh`` does not yet catch such
+a row.
+
+M241 inverts the beat count of the second burst of a bag or record write in
+``emb_out_wr``. The optimizer testbench ties the bag and record inputs of
+``emb_out_wr`` low, so only the top-level tests, which write bags and
+completion records to memory, can catch it, and its row now names them.
+Its top-level build waited for the machine-wide build slots and did not
+run in this pass.
+
+Before the object reuse fix of ``dv/mutants/reuse.sh``, M208 first failed to
+compile: a generated header that differed from the reference's was older
+than the copied precompiled header, which make then took. Every differing
+file is now stamped with the present time.
+
+The survivors below have no test that catches them and no proof. We read
+each of them as equivalent in the engine, for the reason given, but none of
+these arguments is proved:
+
 - M127 and M129 (``emb_rob_track``) set a row's ``cut_q`` and ``error_q``
   at reset. Both are cleared at the row's first allocation, before it can
   reach the head. A proof of M127 that compares ``cut_q`` only for the rows
   in use failed its induction step from pointer states that reset cannot
-  reach.
-- M194 (``emb_cq_job``) marks every job done at allocation. The job still
-  retires only when every busy vector is clear, and a unit holds the tag
-  busy from the dispatch handshake until after its done, so the record
-  cannot come early. The job table testbench keeps that rule, and a test
-  that broke it would test a design that does not exist.
+  reach. A proof on ``emb_rob`` alone would also have to assume that the
+  first piece of every row carries ``alc_first``, which ``emb_rd`` keeps,
+  and to assert that the rows in the head queue are the rows in use.
 - M060 (``emb_bwd_drain``) gives the drain's row information reader three
   credits instead of four. The emitter can take an entry two cycles after
   its read, and the credit is back in the cycle after that. The emitter
@@ -1367,25 +1462,6 @@ the reason given, but none of these arguments is proved:
   every one of the 17 tests of ``bwd_tb`` ends in the same cycle with the
   fault as without it (``dv/mutants/run.sh`` and ``make test-unit-bwd``,
   RTL of 2d2b1de), which supports the argument but does not prove it.
-- M224 (``emb_opt_step``) inverts the state delay line at every stage. The
-  adder reads its second stage, which holds the state inverted twice, so
-  only the first two cycles after reset differ, and those carry no valid
-  step. The shared adder registers see the difference in those cycles, so
-  the miter fails in its base case.
-- M239 (``emb_out_wr``) compares the count of records in flight with all
-  ones instead of zero when a record's write response returns. A record's
-  response comes only while the record is in flight, so the count is never
-  zero then, and it never reaches all ones. A proof would need the memory
-  to answer only the writes that were issued, which the miter cannot
-  assume.
-- M227 (``emb_opt_haz``) sets ``rel_valid_q`` at reset. Its optimizer
-  testbench run reached the 600 s wall-clock limit of the unit tests on the
-  loaded machine before its cycle watchdog or a check stopped it, which is
-  no kill, and it has not been run again.
-- M245 (``emb_ram_1r1w``) clears the write mask of the macro tiles, which
-  are built only with ``EMB_MACROS``. No test that ``dv/mutants/run.sh``
-  runs sets it, so the row cannot be caught there. It needs a run with the
-  macro models (``make test-macros``).
 
 Rows M400 to M411 cover the split expander with four rows in each of
 ``emb_bxp.v``, ``emb_bxp_offs.v`` and ``emb_bxp_walk.v``, drawn with the seed
@@ -1490,6 +1566,22 @@ shows that the reset assumption leaves traces to check. A module without registe
 as it is, with no clock or reset of its own. A proof that fails or does not
 finish within 1,200 s counts as a survivor.
 
+Where the plain comparison cannot state why a fault is not seen, a row can
+add the following:
+
+* a map, which relates the mutated register to the original's one to one
+  (an inversion of some bits, for example) instead of equating them. A
+  mutated register without a reset then starts from the map of the
+  original's power-up value, which loses nothing, because both copies power
+  up to any value.
+* an assumption, a rule of the unit's inputs from the end of reset on. It
+  must follow from the protocol at those inputs, and the table below names
+  the rule.
+* an invariant of the original, asserted from the end of reset on, so it is
+  proved together with the comparison and strengthens the induction.
+* a split, which cuts the registers of the nets that a pattern names in two
+  at one bit, so that the guard can leave one part of a word free.
+
 .. list-table::
    :header-rows: 1
 
@@ -1593,6 +1685,32 @@ finish within 1,200 s counts as a survivor.
        job slot is live
      - every user of the error pulse in ``emb_bxp`` requires a live job
        slot, and no slot is live during the reset or in the cycle after it
+   * - M120
+     - ones for zeros as the data of an item without a read, at the input
+       of the delivery queue of ``emb_rob``
+     - ``emb_rob``, large build, full size, each queue word split into its
+       item fields and its data, the data free while the word holds no ROW
+       item, ``dlv_data`` compared while ``dlv_valid`` is high and
+       ``dlv_kind`` is ROW
+     - an item is read from the beat store exactly when it leaves as a ROW
+       item, so only the data of other items change, and those are not
+       compared
+   * - M224
+     - the state delay line of ``emb_opt_step`` inverted at every stage
+     - ``emb_opt_step``, large build, full size, the mutated line equal to
+       the original's with its lower word inverted
+     - the line has no reset, and the mutated line always holds the lower
+       word inverted and the upper word as it is, so the adder reads the
+       same word
+   * - M239
+     - all ones for zero in the record count compare of ``emb_out_wr``
+     - ``emb_out_wr``, large build, full size, assuming that a write
+       response with the record ID comes only while the count exceeds the
+       record responses already taken, with the invariant that the count is
+       at most 8
+     - the two compares differ only at a count of 0 or 15. A response at 0
+       would answer a record write that was never issued, and the count
+       never passes the 8 records of the tracker
 
 Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
 the 64 of both builds, because the full-size miter was not run. The M047
@@ -1607,6 +1725,16 @@ must: the same row without its output condition, and a fault that clears
 their output conditions, and the flow fails on M155 and M159, which change the
 result of a conversion. The M055 proof holds for a segment capacity of 128
 rows, not the 512 of both builds.
+
+The assumption of M239 follows from AXI4, under which a write response
+comes only after the address handshake of its write and each write gets
+one response. The count rises when a record enters the address queue,
+before its address is sent, so it always exceeds the responses still to be
+taken. Its induction step fails, as it must, without the assumption,
+without the invariant, and on a control fault that compares the count
+with 1. The M224 proof finds a counterexample without its map and with the
+upper word inverted instead of the lower one, and the induction step of the
+M120 proof fails without its output condition.
 
 Where a proof compares an output only under a condition, its reader was
 read in the RTL but not proved to keep to it:
@@ -1625,6 +1753,9 @@ read in the RTL but not proved to keep to it:
   stage that is written only when it is valid (M058).
 - ``emb_opt_haz`` takes ``inv_entry_q`` only with ``inv_complete``, which
   requires ``inv_valid`` (M219).
+- ``emb_deq`` uses ``dlv_data`` only for ROW items: the scale and bias
+  bytes and the FP32 half are taken only on ROW beats, and the lane values
+  of other items are forced to zero (M120).
 
 Waivers
 ~~~~~~~

@@ -193,11 +193,13 @@ held out in `dv/mutants/ci_pending.list`. Every row it runs was killed by
 its test, proved equivalent or waived (M039). Rows M194 to M266 and M400 to
 M411 were drawn on the files rewritten since the previous draw, the
 backward row CAM and the split backward expander. Proved equivalent: M033,
-M035, M038, M047, M055, M058, M061, M065, M121, M157, M196, M210, M219,
-M222, M228 and M407. `leaf_special` (reducer testbench) now kills M145 and
-M155, `plain_rows` on the small build of the reorder buffer testbench kills
-M110, `reset_sweep` kills M067, and `bxp_slot_reuse` and `bxp_offset_wrap`
-(backward testbench) kill M409 and M404. The bound assertion
+M035, M038, M047, M055, M058, M061, M065, M120, M121, M157, M196, M210,
+M219, M222, M224, M228, M239 and M407. `leaf_special` (reducer testbench)
+now kills M145 and M155, `plain_rows` on the small build of the reorder
+buffer testbench kills M110, `reset_sweep` kills M067, `bxp_slot_reuse`
+and `bxp_offset_wrap` (backward testbench) kill M409 and M404,
+`cqjob_late_busy` (job table testbench) kills M194, and the RAM wrapper
+testbench, built with the macro models, kills M245. The bound assertion
 `a_write_has_op` kills M057, `crd_arb_rr` and `crd_arb_reset` (control read
 arbiter testbench) kill M234, and `crd_arb_limit` kills M237. M230 does not
 build in Yosys elaboration and has left the table. `doc/design.rst`
@@ -288,14 +290,18 @@ constraints and the details.
   noisier still than the 20,000-cycle one, and the earlier finish has not
   been measured with `tp_d128_long`.
 - Mutant survivors without a killing test or a proof: M060 (`emb_bwd`),
-  M120, M127 and M129 (`emb_rob`), M194 (`emb_cq_job`), M224
-  (`emb_opt_step`), M239 (`emb_out_wr`) and M245 (`emb_ram_1r1w`, macro
-  branch). That is more than the two waivers the table allows. Each is
-  argued equivalent in `doc/design.rst` (Mutants), and none is proved.
-  M060 (one credit fewer for the drain's row information reads) delays
-  only reads of an internal RAM, and no `bop` item moves, so no test can
-  see it, and the miter cannot compare reads made at different times.
-  M227 hit the wall-clock limit on the loaded machine and was not rerun.
+  M127 and M129 (`emb_rob`) and M208 (`emb_opt`). That is more than the two
+  waivers the table allows. Each is argued equivalent in `doc/design.rst`
+  (Mutants), and none is proved. M060 (one credit fewer for the drain's row
+  information reads) delays only reads of an internal RAM, and no `bop`
+  item moves, so no test can see it, and the miter cannot compare reads
+  made at different times. The proof of M208 on `emb_opt` did not finish in
+  1,200 s.
+- M217 (`emb_opt_wb`, a loop counted down) does not build with Yosys, which
+  stops at its unroll limit, and its test reached the wall-clock limit.
+- M241 (`emb_out_wr`) survives the optimizer testbench, which ties the bag
+  and record write inputs low. Its row names the top-level tests of
+  `emb_out`.
 - 86 rows of the units in `dv/mutants/ci_units.list` are held out of
   `make mutants` in `dv/mutants/ci_pending.list`. The 41 runnable rows of
   the earlier held list took 6,441 processor seconds, about 54 minutes on
@@ -306,18 +312,20 @@ constraints and the details.
   weighed against the CI budget. M057, M058 and M065 of `emb_bwd` are
   killed or proved now but are still held for the same reason.
 - Rows have been drawn on every file rewritten since the previous draw, but
-  not all have run: the unit rows M208, M209, M212, M217, M220, M223, M226,
-  M241, M246, M264 and M265, and the top-level rows
-  M026, M247 to M263 and M266. `reset_sweep` kills M067 on the small build,
-  and the large build's run of M067 has not been done. The macro tiles have
-  no rows, because no test that `dv/mutants/run.sh` runs builds with
-  `EMB_MACROS`.
+  not all have run: the unit rows M212, M264 and M265, and the top-level
+  rows M026, M241, M247 to M263 and M266. `reset_sweep` kills M067 on the
+  small build, and the large build's run of M067 has not been done. The
+  macro tiles have no rows. The RAM wrapper testbench, the only one built
+  with `EMB_MACROS`, can now run mutants, but no row has been drawn in the
+  tiles.
 - The row cache mutants M033, M035 and M038 are proved equivalent on the
   small build with 4 MSHRs and 4 merge entries instead of 64, and M055 with
   a segment capacity of 128 rows instead of 512, so these proofs do not
   cover the full size. Where a proof compares an output only while its valid
-  is high (M047, M061, M210, M219, M222), that its reader does the same was
-  read in the RTL, not proved.
+  is high (M047, M061, M210, M219, M222), or `dlv_data` only for ROW items
+  (M120), that its reader does the same was read in the RTL, not proved. The
+  M239 proof assumes that a record's write response comes only while its
+  write is outstanding, which AXI4 requires of the memory.
 - `make formal` bounds the reorder buffer proof to 6 cycles after reset, so
   it cannot reach a pointer wrap. Its k-induction at reduced sizes (16
   beats, 2 rows) in `make formal-release` did not finish in 900 s with
