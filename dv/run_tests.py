@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import filecmp
 import glob
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -81,7 +83,7 @@ def file_list(build, flist_override=None, sva=True):
     return args
 
 
-def build(build_name, jobs, flist_override=None, sva=True, folder=None, opt="-O1"):
+def build(build_name, jobs, flist_override=None, sva=True, folder=None, opt="-O1", reuse=None):
     obj = os.path.join(ROOT, "build", folder or build_name, "obj")
     os.makedirs(obj, exist_ok=True)
     cmd = [
@@ -103,6 +105,8 @@ def build(build_name, jobs, flist_override=None, sva=True, folder=None, opt="-O1
         verilated = time.time()
         if ok:
             write_opt_makefile(obj, opt)
+            if reuse:
+                f.write(reuse_objects(obj, reuse) + "\n")
             make = ["make", "-C", obj, "-f", "Vemb_tb.mk", "-f", OPT_MAKEFILE, "-j", str(jobs), "Vemb_tb"]
             f.write(" ".join(make) + "\n")
             f.flush()
@@ -111,6 +115,50 @@ def build(build_name, jobs, flist_override=None, sva=True, folder=None, opt="-O1
           f"(verilate {verilated - start:.0f} s, compile {time.time() - verilated:.0f} s, "
           f"log {os.path.relpath(log, ROOT)})", flush=True)
     return ok
+
+
+def reuse_objects(obj, reference):
+    # Make compares times, so a generated file equal to the reference's gets a time before
+    # the reference objects, and those get a time before every file that differs. The times
+    # are all set here, because a large build writes its files over more than a minute.
+    ref = os.path.join(reference, os.path.relpath(obj, ROOT))
+    binary = os.path.join(ref, "Vemb_tb")
+    makefile = os.path.join(ref, "Vemb_tb.mk")
+    if os.path.realpath(ref) == os.path.realpath(obj):
+        return "reuse: the reference is this build"
+    if not os.path.exists(binary) or os.path.getmtime(binary) < os.path.getmtime(makefile):
+        return f"reuse: no finished build in {ref}"
+
+    def rules(path, old):
+        with open(path) as f:
+            text = f.read()
+        if old:
+            text = text.replace(os.path.abspath(old), ROOT)
+        return [line for line in text.splitlines() if not re.match(r"  (\.\./)+", line)]
+
+    if rules(makefile, reference) != rules(os.path.join(obj, "Vemb_tb.mk"), None):
+        return f"reuse: the makefile differs from {makefile}"
+
+    now = time.time()
+    same = differ = 0
+    for name in sorted(os.listdir(obj)):
+        path = os.path.join(obj, name)
+        if not os.path.isfile(path):
+            continue
+        other = os.path.join(ref, name)
+        if name == "Vemb_tb.mk" or (os.path.isfile(other) and filecmp.cmp(path, other, shallow=False)):
+            os.utime(path, (now - 20, now - 20))
+            same += 1
+        else:
+            os.utime(path, (now, now))
+            differ += 1
+    objects = 0
+    for name in sorted(os.listdir(ref)):
+        if name.endswith((".o", ".d", ".gch")):
+            shutil.copyfile(os.path.join(ref, name), os.path.join(obj, name))
+            os.utime(os.path.join(obj, name), (now - 10, now - 10))
+            objects += 1
+    return f"reuse: {objects} objects from {ref}, {same} files equal, {differ} differ"
 
 
 def write_opt_makefile(obj, opt):
@@ -184,6 +232,8 @@ def main():
     parser.add_argument("--flist", default=None, help="file list instead of rtl/emb_<build>.f, {build} expands")
     parser.add_argument("--dir", default="{build}", help="build folder under build/, {build} expands")
     parser.add_argument("--opt", default="-O1", help="C++ optimization of the design's evaluation code")
+    parser.add_argument("--reuse", default=None,
+                        help="tree with a finished build of the same configuration whose objects are reused")
     parser.add_argument("-j", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
 
@@ -208,7 +258,8 @@ def main():
         with concurrent.futures.ThreadPoolExecutor(len(builds)) as pool:
             per_build = max(1, args.j // len(builds))
             results = dict(zip(builds, pool.map(
-                lambda b: build(b, per_build, args.flist, not args.no_sva, folder(b), args.opt), builds)))
+                lambda b: build(b, per_build, args.flist, not args.no_sva, folder(b), args.opt, args.reuse),
+                builds)))
         failed_builds = {b for b, ok in results.items() if not ok}
 
     passed = failed = 0

@@ -163,6 +163,9 @@ run_unit() {
 # one at a time, stopping at the first failure. The build waits for
 # build/mutants/top.lock, so one top-level build of mutants runs at a time,
 # and for MUTANT_TOP_LOCK when that names a machine-wide lock command.
+# The build takes the objects of the generated files that the fault left
+# unchanged from the reference tree's build/<build>, which the first row of
+# a run builds there when it is missing.
 run_top() {
   local dir=$1 unit=$2 build=$3 tests name rc
   tests=$(awk -F'\t' -v unit="$unit" -v build="$build" \
@@ -172,10 +175,16 @@ run_top() {
     return 3
   fi
 
+  # shellcheck disable=SC2016,SC2086
+  (cd "$reference" && flock "$root/$out/top.lock" sh -c '[ -x "$0" ] || exec "$@"' \
+    "build/$build/obj/Vemb_tb" $top_lock timeout "$timeout_seconds" \
+    "${PYTHON:-python3}" dv/run_tests.py --build "$build" --only "${tests%%,*}" -j 3) \
+    >>"$root/$out/reference-$build.log" 2>&1
+
   # shellcheck disable=SC2086
   (cd "$dir" && flock "$root/$out/top.lock" $top_lock timeout "$timeout_seconds" \
-    "${PYTHON:-python3}" dv/run_tests.py --build "$build" --only "${tests%%,*}" -j 3) \
-    >>"$dir/test.log" 2>&1
+    "${PYTHON:-python3}" dv/run_tests.py --build "$build" --only "${tests%%,*}" -j 3 \
+    --reuse "$reference") >>"$dir/test.log" 2>&1
   rc=$?
   [ $rc -eq 0 ] || return $rc
 
