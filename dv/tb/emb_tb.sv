@@ -503,6 +503,7 @@ module emb_tb;
       "commit_long_job": test_commit_long_job();
       "rings_tag_release": test_rings_tag_release();
       "rings_two_stream": test_rings_two_stream();
+      "rings_ci_write": test_rings_ci_write();
       "corner_read_error": test_corner_read_error();
       "bwd_sgd_formats": test_bwd_formats(0);
       "bwd_adagrad_formats": test_bwd_formats(1);

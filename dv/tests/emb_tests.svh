@@ -617,6 +617,54 @@
     emb_mem_lat_clear();
   endtask
 
+  // RINGS: CI WRITE
+  // CI is written while the ring's active enable is clear and the ring is idle. The write sets
+  // CPL_PI too, and the jobs that follow take command and record slots from the written index.
+  task automatic ci_restart(input int r, input int index, input int jobs);
+    int value, last = (index + jobs) & 'hFFFF;
+    wr(ring_reg(r, 'h18), index);
+    rd(ring_reg(r, 'h18), value);
+    if ((value & 'hFFFF) != index)
+      fail($sformatf("ring %0d CI reads 0x%04h after writing 0x%04h", r, value, index));
+    rd(ring_reg(r, 'h1C), value);
+    if ((value & 'hFFFF) != index)
+      fail($sformatf("ring %0d CPL_PI reads 0x%04h after CI was written with 0x%04h", r, value, index));
+
+    wr(ring_reg(r, 'h20), 1 | (2 << 8));
+    commit();
+    wr_refused(ring_reg(r, 'h18), 0);
+    for (int i = 0; i < jobs; i++) begin
+      js_basic(0, 1 + emb_rand(3), 1, 6);
+      if (i % 3 == 2) emb_js_set("mem", 1);
+      submit(r);
+    end
+    wait_done(100000);
+
+    rd(ring_reg(r, 'h18), value);
+    if ((value & 'hFFFF) != last)
+      fail($sformatf("ring %0d CI reads 0x%04h, expected 0x%04h", r, value, last));
+    rd(ring_reg(r, 'h1C), value);
+    if ((value & 'hFFFF) != last)
+      fail($sformatf("ring %0d CPL_PI reads 0x%04h, expected 0x%04h", r, value, last));
+    wr(ring_reg(r, 'h20), 0);
+    commit();
+  endtask
+
+  task automatic test_rings_ci_write();
+    set_fast();
+    table_cfg(0, FMT_FP16, 64, 1000, 0, 0, 0, 0);
+    for (int r = 0; r < 2; r++) begin
+      emb_ring_prepare(r, 3);
+      for (int w = 0; w < 5; w++) wr(ring_reg(r, 4 * w), emb_ring_word(r, w));
+    end
+    commit();
+
+    // across the 16-bit wrap and around the ring, then from an index in the middle
+    ci_restart(0, 'hFFFA, 13);
+    ci_restart(0, 'h1235, 6);
+    ci_restart(1, 'h8003, 9);
+  endtask
+
   // COMMIT
   task automatic commit_version(input int t, input int fmt, input int dim, input int rows,
                                 input int slow);
