@@ -643,7 +643,12 @@
     rd(ring_reg(r, 'h18), value);
     if ((value & 'hFFFF) != last)
       fail($sformatf("ring %0d CI reads 0x%04h, expected 0x%04h", r, value, last));
-    rd(ring_reg(r, 'h1C), value);
+    // the model takes a record when it is written, and CPL_PI moves on with its write response
+    for (int i = 0; i < 50; i++) begin
+      rd(ring_reg(r, 'h1C), value);
+      if ((value & 'hFFFF) == last) break;
+      repeat (20) @(posedge clk);
+    end
     if ((value & 'hFFFF) != last)
       fail($sformatf("ring %0d CPL_PI reads 0x%04h, expected 0x%04h", r, value, last));
     wr(ring_reg(r, 'h20), 0);
