@@ -261,6 +261,17 @@ run_one() {
     return
   fi
 
+  # Yosys unrolls procedural loops, which slang leaves alone, so a loop that never ends fails
+  # here as it fails make elab. The check counts only when the unmutated module passes it.
+  if ! (cd "$dir" && yosys -q -l yosys.log -p "read_slang --top $module -f rtl/emb_$build.f") >/dev/null 2>&1; then
+    if yosys -q -p "read_slang --top $module -f rtl/emb_$build.f" >/dev/null 2>&1; then
+      echo "build_error see $dir/yosys.log" >"$dir/result"
+    else
+      echo "error yosys does not read $module without the fault either, see $dir/yosys.log" >"$dir/result"
+    fi
+    return
+  fi
+
   : >"$dir/test.log"
   if [ "${test%%:*}" = top ]; then
     run_top "$dir" "$unit" "$build"
