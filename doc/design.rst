@@ -1124,6 +1124,16 @@ mutant build runs at a time, and ``MUTANT_TOP_LOCK`` may name a command
 that each build waits on, such as a machine-wide build lock. The target is
 not part of ``make test`` or CI.
 
+A top-level row verilates the whole testbench and compiles only the
+generated files that differ from a finished build of the unmutated RTL with
+the same testbench (``dv/run_tests.py --reuse``). That build is
+``build/<build>`` of the reference tree, ``MUTANT_REFERENCE`` or else
+``build/mutants/reference``, and the first row of a run makes it when it is
+missing. A fault changes one design file, which recompiles one of the eight
+compile units. A change to the testbench changes its class header, which
+every object includes through the precompiled header, so the reference must
+be built again after the tests change.
+
 Rows are drawn so that every unit and every leaf file with candidate lines
 has at least four. Files with fewer candidate lines have all of them drawn:
 ``emb_bf16_to_fp32.v``, ``emb_fp32_to_bf16.v``, ``emb_rst_sync.v``,
@@ -1326,7 +1336,9 @@ the cycle of the reset release and requires it to complete in exactly cycle
 1,027 (two cycles of the reset synchronizer and the 1,024 cycles of the
 sweep), once after a reset from idle and once after a reset that falls in
 the sweep of the one before. The small build gives 1,027, and 1,028 with
-the fault.
+the fault. On the large build M067 passes the eight tests of the
+``emb_csr`` list and ``reset_sweep`` fails it in the same way, so
+``reset_sweep`` is on the large list too.
 
 M086 sets every fence entry valid at reset. It survived the reorder buffer
 testbench until ``fence_reset`` was added, which sets fence entries while
@@ -1512,7 +1524,15 @@ offsets are lower by one, and the job faults on bad offsets.
 Rows that slang rejects (a constant index or range out of bounds, or a
 generate loop that does not end) do not build and leave the table, even when
 Verilator builds them with a warning. ``dv/mutants/run.sh`` checks every
-mutant with slang before its test. M230 made the stream loop of
+mutant with slang before its test. It then reads the mutated module with
+Yosys's slang front end, as ``make elab`` and synthesis do, which unrolls
+procedural loops and stops at its limit of 4,000 iterations when a loop does
+not end. Verilator builds such a loop, and with a 32-bit loop variable that
+counts down from 0 every evaluation runs about 2\ :sup:`31` times before
+the variable wraps, so no test finishes. The check counts only when the
+unmutated module passes it.
+
+M230 made the stream loop of
 ``emb_bxp_fetch`` count down from zero. Slang accepts it, but Yosys
 elaboration (as in ``make elab``) stops at its unroll limit of 4,000, so
 the row does not build and has left the table. The Verilator build of it
