@@ -152,12 +152,25 @@ def reuse_objects(obj, reference):
         else:
             os.utime(path, (now, now))
             differ += 1
+    # An object is taken only when every file its dependency list names still exists. A fault
+    # can change the number of generated files, and make stops on a missing prerequisite.
     objects = 0
     for name in sorted(os.listdir(ref)):
-        if name.endswith((".o", ".d", ".gch")):
-            shutil.copyfile(os.path.join(ref, name), os.path.join(obj, name))
-            os.utime(os.path.join(obj, name), (now - 10, now - 10))
-            objects += 1
+        if not name.endswith((".o", ".gch")):
+            continue
+        stem = name[:-2] if name.endswith(".o") else name[:-4]
+        deps = os.path.join(ref, stem + ".d")
+        if not os.path.isfile(deps):
+            continue
+        with open(deps) as f:
+            text = f.read().replace("\\\n", " ")
+        files = [d for line in text.splitlines() if ":" in line for d in line.split(":", 1)[1].split()]
+        if not all(os.path.exists(d if os.path.isabs(d) else os.path.join(obj, d)) for d in files):
+            continue
+        for item in (name, stem + ".d"):
+            shutil.copyfile(os.path.join(ref, item), os.path.join(obj, item))
+            os.utime(os.path.join(obj, item), (now - 10, now - 10))
+        objects += 1
     return f"reuse: {objects} objects from {ref}, {same} files equal, {differ} differ"
 
 

@@ -70,10 +70,24 @@ if [ -x "$ref/V$top" ] && [ "$ref" != "$PWD/$dir" ] &&
       touch -d "@$now" "$file"
     fi
   done
-  for file in "$ref"/*.o "$ref"/*.d "$ref"/*.gch; do
+  # An object is taken only when every file its dependency list names still exists. A fault
+  # can change the number of generated files, and make stops on a missing prerequisite.
+  for file in "$ref"/*.o "$ref"/*.gch; do
     [ -f "$file" ] || continue
-    cp "$file" "$dir/"
-    touch -d "@$((now - 10))" "$dir/${file##*/}"
+    name=${file##*/}
+    stem=${name%.o}
+    stem=${stem%.gch}
+    [ -f "$ref/$stem.d" ] || continue
+    found=1
+    for dep in $(tr '\n' ' ' <"$ref/$stem.d" | sed -e 's/\\ / /g' -e 's/^[^:]*://'); do
+      case $dep in
+        /*) [ -e "$dep" ] || found=0 ;;
+        *) [ -e "$dir/$dep" ] || found=0 ;;
+      esac
+    done
+    [ $found -eq 1 ] || continue
+    cp "$file" "$ref/$stem.d" "$dir/"
+    touch -d "@$((now - 10))" "$dir/$name" "$dir/$stem.d"
   done
 fi
 
