@@ -1521,6 +1521,48 @@ After each of those bags the reader passes 16 beats faster than the buffer
 refills, so with the fault it reads a beat left from 16 beats before, whose
 offsets are lower by one, and the job faults on bad offsets.
 
+The top-level rows drawn with M194 to M266, and M067 on the large build,
+were run with ``dv/mutants/run.sh`` against the lists of
+``dv/mutants/top_tests.tsv``, one build at a time behind the machine-wide
+build lock. The stream buffer is the only user of ``emb_ram_1r1w_mask``, so
+that wrapper's rows run against the list of ``emb_idx``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Result
+   * - ``emb_csr``
+     - M067, large build
+     - killed by ``reset_sweep``
+   * - ``emb_cq`` (``emb_cq_job``)
+     - M026
+     - killed by ``rings_ci_write``
+   * - ``emb_cq`` (``emb_cq``, ``emb_cq_fetch``)
+     - M250 to M254
+     - M253 proved, M251 killed by ``rings_tag_release``, the others
+       killed by ``smoke``
+   * - ``emb_out``
+     - M255, M256
+     - M255 killed by ``smoke``, M256 RESULT_M256
+RESULT_IDX_ROWS
+M026 inverts the value that a write to ``CI`` loads into ``CPL_PI``. No
+test wrote ``CI`` before, so it passed the eight tests of the ``emb_cq``
+list. ``rings_ci_write`` writes ``CI`` on a disabled, idle ring, once just
+below the 16-bit wrap (0xFFFA) and twice from other indices, checks that
+``CI`` and ``CPL_PI`` read back the written index and that a ``CI`` write
+is refused while the ring is enabled, and runs up to 13 jobs through an
+eight-entry ring from there. The model follows the ``CI`` write, so every
+completion record is checked for its command index, slot and phase bit, and
+``CPL_PI`` must reach the index after the last job. With the fault
+``CPL_PI`` reads 0x0005 after the write of 0xFFFA. The test passes on both
+builds of the unchanged RTL.
+
+M253 takes the smaller of two counts with ``<=`` instead of ``<``, which
+gives the same value when they are equal. It passed its list and is proved
+(see Equivalence proofs).
+
 Rows that slang rejects (a constant index or range out of bounds, or a
 generate loop that does not end) do not build and leave the table, even when
 Verilator builds them with a warning. ``dv/mutants/run.sh`` checks every
@@ -1530,7 +1572,10 @@ procedural loops and stops at its limit of 4,000 iterations when a loop does
 not end. Verilator builds such a loop, and with a 32-bit loop variable that
 counts down from 0 every evaluation runs about 2\ :sup:`31` times before
 the variable wraps, so no test finishes. The check counts only when the
-unmutated module passes it.
+unmutated module passes it. M248 (the bit loop of the write in
+``emb_ram_1r1w_mask``) and M260 (the bank loop of the write enables in
+``emb_idx_ret``) count their loops down instead of up. Both stop at the
+limit, so they do not build and have left the table.
 
 M230 made the stream loop of
 ``emb_bxp_fetch`` count down from zero. Slang accepts it, but Yosys
@@ -1680,6 +1725,11 @@ add the following:
      - ``emb_opt_addr``, large build, full size, ``inv_entry_q`` compared
        while ``inv_valid`` is high
      - every cycle that raises ``inv_valid`` also loads ``inv_entry_q``
+   * - M253
+     - ``<=`` for ``<`` in the command count of a fetch burst in
+       ``emb_cq_fetch``
+     - ``emb_cq_fetch``, large build, full size
+     - when the two counts are equal both choices give the same value
    * - M407
      - reset value of ``or_lane_q`` in ``emb_bxp_offs``
      - ``emb_bxp_offs``, large build, full size

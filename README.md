@@ -102,7 +102,7 @@ header.
 | `make elab` | Yosys (read_slang) elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
 | `make test` | NumPy/ml-dtypes cross-check of the C model's numerics, unit testbenches and top-level tests on both builds |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.list`, apart from the rows held out in `dv/mutants/ci_pending.list` |
-| `make mutants-top` | the planted faults of the units tested only at the top level, each against its unit's list of top-level tests in `dv/mutants/top_tests.tsv` (not part of CI, every row rebuilds the top-level testbench) |
+| `make mutants-top` | the planted faults of the units tested only at the top level, each against its unit's list of top-level tests in `dv/mutants/top_tests.tsv` (not part of CI, every row verilates the top-level testbench again and compiles the files that its fault changed) |
 | `make formal` | SymbiYosys proofs of the FIFO, round-robin arbiter, control read issue and return modules, `emb_rd`, `emb_tdt`, the reorder buffer and the optimizer's hazard table at reduced sizes (`dv/formal/proofs.tsv`) |
 | `make formal-release` | the reorder buffer proof by k-induction and bounded to 10 cycles, both at reduced sizes, and the hazard table with at most 6 live entries (not part of CI) |
 | `make model` | the Murphi models of the version and line life cycle and of the row cache pipeline in `model/`, checked with rumur, and their planted bugs |
