@@ -664,14 +664,15 @@ module emb_rc (
   wire iq_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Every read decided in C waits one cycle in the queue, also when it is
-  // empty. The decision comes late in C, and offering it to the AR arbiter in
-  // the same cycle put the MSHR match in front of the reorder buffer's row
-  // tracker in the port slice. Hits do not pass here.
+  // A read decided in C goes straight to the AR arbiter when the queue is
+  // empty, so a miss costs no cycle over a read without a cache. A cancelled
+  // piece takes the queue, where its drop finds its MSHR allocated.
   wire iq_valid;
   wire [ISS_W-1:0] c_issue_data = {
     c_issue_addr, c_beats_q, c_start_q, c_row_q, c_tag_q, o_alloc, free_idx, c_lb0_q
   };
+  wire iq_direct = o_issue && !iq_valid && !cq_cancel[c_tag_q];
+  wire iq_push = o_issue && !(iq_direct && iss_pop);
 
   emb_fifo #(
       .WIDTH (ISS_W),
@@ -680,7 +681,7 @@ module emb_rc (
   ) u_iss_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(o_issue),
+      .in_valid(iq_push),
       .in_ready(iq_in_ready),
       .in_data(c_issue_data),
       .out_valid(iq_valid),
@@ -689,9 +690,9 @@ module emb_rc (
       .level(iq_level)
   );
 
-  assign iss_valid = iq_valid;
+  assign iss_valid = iq_valid || iq_direct;
   assign {iss_addr, iss_beats, iss_start, iss_row, iss_tag, iss_mshr_valid, iss_mshr, iss_lbeat} =
-      iq_data;
+      iq_valid ? iq_data : c_issue_data;
 
   // COUNTERS
   always @(posedge clk or negedge rst_n) begin
