@@ -195,15 +195,11 @@ merge into is a bypass.
 Issue and fill
 ^^^^^^^^^^^^^^
 
-The issue queue feeds the AR arbiter of ``emb_rd`` in order. Every miss
-and bypass decided in C is written into the queue, also when it is empty,
-and the arbiter sees it at the queue head in cycle 2 at the earliest, so a
-miss reaches the AR register one cycle later than a read did before the
-cache. The decision takes most of C (about 1,850 ps at the slow corner),
-and in the port slice an offer in the same cycle ran on through
-``emb_rd``'s issue into the row tracker of the reorder buffer and missed
-the 2,500 ps clock (Synthesis and timing, below). Hits do not use the queue
-and keep their timing. An MSHR read is
+The issue queue feeds the AR arbiter of ``emb_rd`` in order. When it is
+empty, a read decided in C is offered to the arbiter in the same cycle and
+enters the queue only if the arbiter does not take it, so a miss reaches the
+AR register no later than a read did before the cache. A piece of a
+cancelled tag always passes through the queue. An MSHR read is
 sent at the address of the piece rounded down to its beat, so the first beat
 holds a whole beat of the line. A piece of a cancelled tag is dropped at the
 queue head without an AXI read, as a non-allocating read is, unless it owns
