@@ -2717,20 +2717,64 @@ hour to route, so one pass of ``make pnr`` takes hours.
 Results
 ~~~~~~~
 
-No unit has been laid out. Two long synthesis runs of other units held the
-shared machine for the whole time we had, and a layout was not started
-beside them, so ``make pnr`` has not run on any unit. Routing, DRC, core
-area, utilization and the setup and hold slack after routing are unknown
-for every unit, and ``syn/pnr_report.py`` has no table to print yet.
+We laid out ``emb_csr`` on the RTL of commit c6a3930, and then started
+``emb_tdt`` on b54b198, whose RTL differs from c6a3930 only in ``emb_rc``.
+Each run had a flow slot of its own with three threads, on a machine shared
+with simulations and a synthesis at a load of 16 to 21.
 
-What was run is limited to the scripts' own parts. OpenROAD read
-``syn/pnr.sdc`` on a test netlist of one flop and one inverter with the WC and BC libraries,
-and the timing part of ``syn/pnr_sta.tcl`` reported setup and hold at both
-corners, with the removal check from ``rst_n`` to a ``RESETN`` pin as the
-worst hold path. ``syn/pnr_report.py`` was run on a hand-written run folder,
-where it printed the table and failed on a DRC violation and on negative
-hold slack, and on an empty list, where it failed. The area and macro part
-of ``syn/pnr_sta.tcl`` was run only on a floorplan without macros.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL
+     - Cells
+     - Macros
+     - Setup WNS / TNS, WC (ps)
+     - Hold WNS, BC (ps)
+     - Setup WNS, BC (ps)
+     - Hold WNS, WC (ps)
+     - Core area (um²)
+     - Utilization
+     - DRC
+   * - ``emb_csr``
+     - c6a3930
+     - 6,885
+     - 2 x fakeregfile_64x64, both placed
+     - 860.7 / 0.0
+     - 12.2
+     - 1,168.6
+     - 5.5
+     - 2,617.8
+     - 46.2%
+     - 0
+
+``syn/pnr_report.py`` passes ``emb_csr``. What the run showed:
+
+* The flow's own synthesis gave 4,759 cells. Layout added 630 tie cells,
+  1,537 input and 129 output buffers, 285 buffers to repair slew and
+  capacitance during placement, the clock tree and 1 hold buffer, and it
+  removed 456 buffers of synthesis.
+* Setup is far from critical. The worst setup path at both corners runs
+  from the input ``ext_ev_valid[6]`` straight to the output
+  ``ext_ev_ready[6]``, so it carries both port budgets.
+* Hold is the tight side. At BC the worst path runs from the error log's
+  ``acc_tag`` flop to the write data of a log macro (12.2 ps), and at WC
+  from the input ``int_fetch[0]`` to ``int_status_q[8]`` (5.5 ps). The
+  routed tree gives the port clock 76.5 ps early and 158.1 ps late, so an
+  input path is checked for hold against 81.6 ps of clock spread taken
+  from two corners at once. Timing repair after clock tree synthesis found
+  7 hold violations and inserted 1 buffer, and none was left after global
+  routing.
+* Detailed routing took 54 of the flow's 64 minutes. The router
+  averaged 1.3 of its three threads on the loaded machine. Its first
+  iteration left 2,126 violations, mostly end-of-line keep-out and spacing
+  on M2 and M3, the fourth left 8, and the last none.
+* The flow's final report lists no slew, capacitance or fanout violator,
+  and the router's antenna check found no violation. ``syn/pnr_report.py``
+  does not read these, and we read them in the flow's reports.
+
+``emb_tdt`` had not finished when these notes were written. ``emb_bxp``,
+``emb_rd`` and ``emb_cq`` have not been laid out.
 
 Known limits
 ------------

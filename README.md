@@ -240,6 +240,20 @@ are in the Known issues. The small build whole had not finished when these
 figures were taken. `doc/design.rst` (Synthesis and timing) gives the
 constraints and the details.
 
+Layout comes from `make pnr` (OpenROAD flow on ASAP7 through detailed
+routing at 2,500 ps, then setup and hold at each corner from the routed
+parasitics). Each unit of the large build is laid out alone, one at a time
+with three threads. Cells are counted after layout without fill, decap and
+tap cells, and utilization is cell and macro area over the core area.
+
+| unit | RTL | cells | macros | setup WNS / TNS, WC (ps) | hold WNS, BC (ps) | core area (um²) | utilization | DRC | result |
+|---|---|---|---|---|---|---|---|---|---|
+| `emb_csr` | c6a3930 | 6,885 | 2 x fakeregfile_64x64, both placed | 860.7 / 0.0 | 12.2 | 2,617.8 | 46.2% | 0 | met |
+
+Setup at BC has 1,168.6 ps and hold at WC 5.5 ps. The other units have no
+layout yet (Known issues). `doc/design.rst` (Layout) gives the flow
+settings, the constraints and what the run showed.
+
 ## Known issues
 
 - Forward throughput of another ring beside back-to-back backward jobs
@@ -388,11 +402,18 @@ constraints and the details.
 - The drain and abort phase bins and the hazard chain bins read zero,
   although `cov_ring_stops` and `cov_bwd_chains` pass, and the cause (their
   sampling or the cases the tests build) is not found.
-- `make pnr` has not run: no unit has been laid out, so routing, DRC and
-  the slack after routing are unknown. It covers only the units of 60,000
-  cells or fewer. The report script fails a run whose router writes no DRC
-  report, and it does not check slew, capacitance, fanout or antenna
-  results.
+- `make pnr` has laid out only `emb_csr`, which passes
+  `syn/pnr_report.py` with little hold margin (12.2 ps at BC, 5.5 ps at
+  WC). `emb_tdt` has not finished a layout. `emb_bxp` (54,924 cells
+  synthesized), `emb_rd` (59,284) and `emb_cq` (46,496) have not been laid
+  out, so their routing, DRC and slack after routing are unknown. Detailed
+  routing of `emb_csr` (6,885 cells) took 54 minutes on the shared
+  machine, where the router averaged 1.3 of its three threads. `make pnr`
+  covers only the units of 60,000 cells or fewer, and the other units and
+  the port slice have no layout. The report script does not check slew, capacitance, fanout or
+  antenna results. For `emb_csr` the flow's final report lists no slew,
+  capacitance or fanout violator and the router's antenna check found none,
+  which we read in the flow's reports.
 - The Murphi models run at small sizes (one slice in the life-cycle model,
   one set of two ways in the pipeline model). `doc/design/model.rst` lists
   what each leaves out.
