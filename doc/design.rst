@@ -2705,13 +2705,16 @@ the flow's environment, sets the port clock latency again from the routed
 clock tree, and writes a summary: that latency, the worst setup and hold slack
 and the total negative slack at each corner apart (the flow's own reports
 give the worst over both corners), the core area, the utilization (cell and
-macro area over the core area, with fill and decap cells left out), and each
-macro with how many of it are placed. ``syn/pnr_report.py`` reads that
+macro area over the core area, with fill and decap cells left out), each
+macro with how many of it are placed, and the number of signal nets with
+two or more pins and no routed wire. ``syn/pnr_report.py`` reads that
 summary and the detailed router's DRC report, whose count must agree with
 the router's last count in its log. It fails on a missing report, an
 unparsed line, negative setup or hold slack at either corner, a corner
-without a constrained path, an unplaced macro or any DRC violation, and
-prints the table. It is not part of CI, because about 30,000 cells take an
+without a constrained path, an unplaced macro, an unrouted net or any DRC
+violation, and prints the table. A net with a wire is counted as routed
+without a check that the wire joins every pin, which is left to the
+router's own checks. It is not part of CI, because about 30,000 cells take an
 hour to route, so one pass of ``make pnr`` takes hours.
 
 Results
@@ -2748,7 +2751,10 @@ with simulations and a synthesis at a load of 16 to 21.
      - 46.2%
      - 0
 
-``syn/pnr_report.py`` passes ``emb_csr``. What the run showed:
+``syn/pnr_report.py`` passes ``emb_csr``. The count of unrouted nets was
+added to the summary after this run, and ``make pnr-sta-emb_csr`` on a copy
+of the routed design wrote the summary again with 0 unrouted nets of 8,525
+and the same figures. What the run showed:
 
 * The flow's own synthesis gave 4,759 cells. Layout added 630 tie cells,
   1,537 input and 129 output buffers, 285 buffers to repair slew and

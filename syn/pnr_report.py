@@ -6,7 +6,7 @@ from pathlib import Path
 
 NUMBER = r"-?\d+(?:\.\d+)?"
 CORNERS = ("WC", "BC")
-REQUIRED = ("unit", "cells", "core_area", "utilization", "port_latency")
+REQUIRED = ("unit", "cells", "core_area", "utilization", "port_latency", "unrouted")
 
 SUMMARY_FORMS = {
     "unit": re.compile(r"emb_\w+"),
@@ -14,6 +14,7 @@ SUMMARY_FORMS = {
     "core_area": re.compile(NUMBER),
     "utilization": re.compile(NUMBER),
     "port_latency": re.compile(rf"{NUMBER} {NUMBER}"),
+    "unrouted": re.compile(r"\d+"),
     "macro": re.compile(r"(\S+) (\d+) (\d+)"),
     "slack": re.compile(rf"(WC|BC) (max|min) (?:none|({NUMBER}) ({NUMBER}) (\S+) (\S+))"),
 }
@@ -101,6 +102,8 @@ def check_run(run_dir, errors):
                     run_dir.joinpath("logs", *base, "5_2_route.log"))
     if drc:
         errors.append(f"{run_dir}: {drc} DRC violations after detailed routing")
+    if int(fields["unrouted"]):
+        errors.append(f"{run_dir}: {fields['unrouted']} signal nets without a routed wire")
 
     for (corner, min_max), (wns, tns, start, end) in sorted(fields["slack"].items()):
         check = "setup" if min_max == "max" else "hold"

@@ -50,6 +50,23 @@ dict for {name states} $macros {
     lappend lines "macro $name [llength $states] $placed"
 }
 
+# ROUTING
+# A signal net with two or more pins and no routed wire is counted as unrouted. Nets of one pin
+# are left out, because they have nothing to connect.
+set unrouted 0
+foreach net [$block getNets] {
+    if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+        continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+        continue
+    }
+    if {[$net getWire] eq "NULL"} {
+        incr unrouted
+    }
+}
+lappend lines "unrouted $unrouted"
+
 # TIMING
 # Setup and hold at both corners. A corner without a constrained path gives no slack. The path's
 # end points are read before the slack commands, which update the search and free the path.

@@ -113,7 +113,7 @@ header.
 | `make test-macros-short` | one test of each of the rob, red, bwd, opt and cqjob unit testbenches and the tests of `dv/tests/macros_short.list` with the macro models, on both builds or on the one `MACRO_SHORT_BUILD` names (CI runs the large build) |
 | `make flops` | Yosys elaboration of each large-build unit with the macros as black boxes, and its flop bits per register or array (not part of CI) |
 | `make coverage` | Verilator line, branch and toggle coverage of both builds over the top-level tests and the unit testbenches, and the testbench's covergroups, against 90% line points per unit and every bin, report in `doc/coverage_report.txt` (not part of CI) |
-| `make pnr` | ASAP7 layout in the OpenROAD flow through detailed routing at 2,500 ps of `emb_csr`, `emb_tdt`, `emb_cq`, `emb_bxp` and `emb_rd` of the large build, one at a time, then `syn/pnr_report.py` (setup and hold at WC and BC, DRC, macros placed; not part of CI) |
+| `make pnr` | ASAP7 layout in the OpenROAD flow through detailed routing at 2,500 ps of `emb_csr`, `emb_tdt`, `emb_cq`, `emb_bxp` and `emb_rd` of the large build, one at a time, then `syn/pnr_report.py` (setup and hold at WC and BC, DRC, unrouted nets, macros placed; not part of CI) |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow and OpenSTA at 2,500 ps at the slow corner, large build unit by unit, small build whole, then `syn/report.py` (not part of CI, a run takes hours) |
 
 The test command, which CI runs through `.ci/run`, is:
