@@ -2754,7 +2754,9 @@ with simulations and a synthesis at a load of 16 to 21.
 ``syn/pnr_report.py`` passes ``emb_csr``. The count of unrouted nets was
 added to the summary after this run, and ``make pnr-sta-emb_csr`` on a copy
 of the routed design wrote the summary again with 0 unrouted nets of 8,525
-and the same figures. What the run showed:
+and the same figures. The same count on the design after global routing,
+before the detailed router has drawn any wire, gives all 8,525 unrouted.
+What the run showed:
 
 * The flow's own synthesis gave 4,759 cells. Layout added 630 tie cells,
   1,537 input and 129 output buffers, 285 buffers to repair slew and
