@@ -40,6 +40,11 @@ ports, registers, commands and numerics is `doc/interface.rst`, the
 microarchitecture is `doc/design.rst`, and `sw/emb_regs.h` is the register
 header.
 
+This is release 1.0. Its `VERSION` register (0x050) reads 0x00000100, major
+1 and minor 0, which `regs` in `make test` checks. The release RTL is that
+of commit fcaa27e. The figures below name the commit each was measured on,
+and where that is an earlier commit, what changed in the RTL since.
+
 ## Features that work today
 
 - Command rings in memory with doorbells, command prefetch, weighted
