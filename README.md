@@ -236,6 +236,13 @@ unit ran on the RTL named beside it:
 | `emb_bwd` | 277fe06 | hierarchical | 657,100 | 160 x fakeregfile_128x64 | -279.5 | `u_drain/dr_chunks[0]` to a store macro's `raddr_in[6]` | missed |
 | port slice `emb_slice` | 6d6c6d9 | hierarchical | 1,041,014 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | -234.5 | `u_rc/c_line_q[2]` through `u_rd` to `u_rob/u_track/g_row[99].done_q` | missed |
 
+The release RTL differs from the RTL of these runs in `emb_tdt`, `emb_csr`,
+`emb_rd`, `emb_rob`, `emb_idx`, `emb_rc`, `emb_red` and `emb_opt`, and in
+the shared include files and common modules that most units use, and those
+runs were not repeated on it. The other units differ only in the `VERSION`
+constants of the include file. `emb_csr` was synthesized again as the first
+step of its layout, on c6a3930 (below).
+
 Most worst paths of the flat runs start at input ports and use the 500 ps
 port budget of `syn/emb.sdc`. `emb_deq`, synthesized the same way before the
 RAM mapping was merged (it has no arrays), gave 150,744 cells and 705.1 ps,
