@@ -2189,9 +2189,10 @@ other traffic. Each row is one line piece of two beats and two chunks.
 
 The rows below are counted from the design, the row cache's hit path as
 built included. ``make latency`` measures the same bag: 48 cycles on the
-large build, which agrees with the count. A finish that started one cycle
-earlier gave 46 cycles (large) and 57 (small) but lowered the small build's
-short throughput run from 0.91 to 0.83, so it was taken out. That run's
+large build (RTL of 39d6c5b), which agrees with the count. A finish that
+started one cycle earlier gave 46 cycles (large) and 57 (small) but lowered
+the small build's short throughput run from 0.91 to 0.83, so it was taken
+out. That run's
 3,000-cycle window is too noisy to settle the question, and the earlier
 finish has not been measured with ``tp_d128_long``.
 
@@ -2796,20 +2797,24 @@ come from ``make throughput``.
   beats, and a beat stayed 525 to 580 cycles from allocation to delivery
   without R stalls and 705 to 755 cycles with 20% R stalls. These per-slice
   figures came from a monitor bound to ``emb_rob`` for those runs only, and
-  no make target reports them. The runs gave 0.942 and 0.873 of the port
-  rate against 0.85. Slice 0 also carries the control reads, so it delivers less than
-  the others (0.72 against 0.90 beats per cycle in the weighted INT64 run,
-  which reaches 0.856).
+  no make target reports them. Those runs were made on earlier RTL and gave
+  0.942 and 0.873 of the port rate against 0.85, where the RTL of 39d6c5b
+  gives 0.932 and 0.876. Slice 0 also carries the control reads, so it
+  delivers less than the others (0.72 against 0.90 beats per cycle in the
+  weighted INT64 run of the same monitored set, which reached 0.856 then and
+  reaches 0.891 on 39d6c5b).
 * The 20,000-cycle figure of one seed moves by several hundredths with the
   seed, and by as much with small changes elsewhere in the design, while
   its mean over a longer window hardly moves. We judge a
   change of the design on ``tp_d128_long`` in ``make throughput`` (four
   seeds over 100,000 cycles), whose seeds agree far more closely.
-* Dimension 16 stops at 0.536 (large) of the port rate, because the two
-  issue lanes of ``emb_idx`` send at most two one-beat rows per cycle
-  against 3.2 beats per cycle that four ports with 20% R stalls can return.
-  The slices' buffers are a third full in that run.
-* Dimension 64 reaches 0.781 (large) with the buffers about 80% full, so
+* Dimension 16 stops at 0.541 (large, RTL of 39d6c5b) of the port rate,
+  because the two issue lanes of ``emb_idx`` send at most two one-beat rows
+  per cycle against 3.2 beats per cycle that four ports with 20% R stalls
+  can return. The slices' buffers were a third full in the monitored run on
+  earlier RTL.
+* Dimension 64 reaches 0.838 (large, RTL of 39d6c5b). In the monitored run
+  on earlier RTL it reached 0.781 with the buffers about 80% full, so
   neither the reorder buffers nor the lanes are the limit there. We have not
   measured which is (the eight bag slots per slice are the likely one, see
   next item).
@@ -2908,7 +2913,7 @@ Control reads on port 0 now go to the command fetcher and the forward
 expander first, and while slice 0 has forward rows waiting the backward
 control and gradient reads are capped by ``BWD_READ_LIMIT``. The backward
 expander also reads the next job ahead. The same runs on the RTL of commit
-47db795, seed 1, give these R beats per cycle of port 0:
+39d6c5b, seed 1, give these R beats per cycle of port 0:
 
 .. list-table::
    :header-rows: 1
@@ -2977,7 +2982,8 @@ so most of that loss is not their share (the breakdown below shows where it
 goes). In the small build's long run the backward path now runs with fewer
 gaps between jobs, and the optimizer and gradient reads together take
 0.039 beats per cycle, more than before, so that run fell from 0.940 to
-0.905. The large build's long run passes on seeds 1 to 4 (0.964 to 0.992).
+0.905. The large build's long run passes on seeds 1 to 4 (0.964 to 0.992),
+and its short run misses on seed 2 (0.918).
 
 Where a forward row's time goes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2986,7 +2992,7 @@ The monitor also follows every ROB row entry from allocation to release and
 every burst from its AR handshake to its last R beat, with the due cycle
 that the memory model drew for it. A row is counted in the window it is
 released in. The table gives mean cycles per forward row on the small build,
-seed 1, on the RTL of commit 277fe06. Residence is the mean per beat, and
+seed 1, on the RTL of commit 39d6c5b. Residence is the mean per beat, and
 every forward row is 8 beats, so the other columns add up to it.
 
 .. list-table::
@@ -3071,7 +3077,9 @@ at about 90%, and the engine cannot reorder either of them. Its own time
 before AR stays at 2 cycles, so the loss is not in the read path, and the
 engine could lower it only by holding backward reads back further than the
 specification's rule for them allows. On the small build the long run misses
-0.95 on seeds 1, 2 and 4, and the short run on seeds 1 and 2.
+0.95 on seeds 1, 2 and 4, and the short run on seeds 1 and 2. On the large
+build the long run passes on every seed, and the short run misses on seed 2.
+The table gives the runs on the RTL of 39d6c5b.
 
 .. list-table::
    :header-rows: 1
@@ -3091,9 +3099,23 @@ specification's rule for them allows. On the small build the long run misses
      - 0.909
      - 0.977
      - 0.939
+   * - large, short (``make test``)
+     - 0.985
+     - 0.918
+     - 1.011
+     - 1.016
+   * - large, long (``make throughput-bwd``)
+     - 0.992
+     - 0.964
+     - 0.974
+     - 0.981
 
-The steady window alone varies between seeds (0.684 to 0.717 forward R beats
-per cycle in the long run, 0.684 to 0.741 in the short one), because a
-turnover of the ROB is set by its slowest row. A 4,000-cycle window holds
-only about six turnovers, so the short run's figure spreads by several
-percent on either side of the long run's.
+On the small build the steady window alone varies between seeds (0.684 to
+0.717 forward R beats per cycle of port 0 in the long run, 0.684 to 0.741 in
+the short one), because a turnover of the ROB is set by its slowest row. A
+4,000-cycle window holds only about six turnovers, so the short run's figure
+spreads by several percent on either side of the long run's. On the large
+build the short run's steady window spreads from 0.650 to 0.706 forward row
+beats per cycle and port, and seed 2, which misses, has both the fastest
+steady window and the slowest beside window (0.648, against 0.658 to 0.687).
+That seed has not been analysed further.

@@ -113,12 +113,14 @@ exist yet is marked as not yet written.
        control and gradient reads on port 0, which the same limit caps
        while slice 0 has forward rows waiting.
      - ``bwd_beside_fwd_short`` in ``make test`` and ``tp_bwd_beside`` in
-       ``make throughput-bwd``. On the large build the long run passes on
-       seeds 1 to 4 (0.964 to 0.992 of steady) and the short run on seed 1
-       (0.985). On the small build both miss 0.95 on seed 1 (0.924 and 0.905)
-       and are listed. A forward row there spends 2 cycles in the engine
-       before its AR, and the loss is in the memory's R channel and in the
-       in-order wait for older rows, which the engine cannot reorder.
+       ``make throughput-bwd``, on the RTL of 39d6c5b. On the large build
+       the long run passes on seeds 1 to 4 (0.964 to 0.992 of steady), and
+       the short run passes on seeds 1, 3 and 4 and misses on seed 2
+       (0.918). On the small build both miss 0.95 on seed 1 (0.924 and
+       0.905) and are listed, as is the large build's seed 2. On the small
+       build a forward row spends 2 cycles in the engine before its AR, and
+       the loss is in the memory's R channel and in the in-order wait for
+       older rows, which the engine cannot reorder.
        ``bwd_least_share`` in ``make test`` runs a backward job beside
        endless forward traffic with the limit at 0 and checks that it
        finishes.
@@ -147,8 +149,9 @@ exist yet is marked as not yet written.
      - The sum of squares is formed in ``emb_bwd`` as each combined row
        leaves the store, so ``emb_opt`` makes one pass.
      - ``tp_bwd_adagrad`` in ``make throughput-bwd`` (the whole path, with
-       ``tp_bwd_sgd`` beside it for comparison), which reaches 0.849 of one
-       port's write beats on the large build and 0.636 on the small one.
+       ``tp_bwd_sgd`` beside it for comparison), which reaches 0.858 of one
+       port's write beats on the large build and 0.610 on the small one (RTL
+       of 39d6c5b).
        ``bwd_throughput`` in ``make test-unit-bwd`` (the scatter alone)
    * - R12
      - The latency budget for eight cache-hit rows adds up to 50 or more

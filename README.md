@@ -143,13 +143,16 @@ cycles (x 0.8 with 20% R stalls), FP16 rows, 32 rows per bag, indices
 uniform over four million rows, bursts returned out of order after 150 to
 400 cycles. Backward throughput is row write beats per cycle of one port,
 FP32 rows of dimension 128, 30% duplicate rows, with the same memory model.
-Every figure below was measured on the RTL of commit 47db795, from
-`make throughput` and `make throughput-bwd` (seed 1, and seeds 1 to 4 for
-the 100,000-cycle run) and from `make test`. Since then the RTL has changed
-only where behaviour stays the same (the backward row CAM in a module of its
-own, the backward expander split into three modules, loop resets in the
-command queue), and the figures were not rerun on it, apart from the small
-build's forward-beside-backward runs named below.
+Every figure in the two tables below was measured on the RTL of commit
+39d6c5b, which is the RTL of the release commit fcaa27e, from
+`make throughput`, `make throughput-bwd`, `make latency`,
+`make test-unit-opt`, `make test-unit-bwd` and the top-level tests of
+`make test` that the rows name, on seed 1 unless a row names more. The list
+entries of `tp_bwd_beside` and `bwd_beside_fwd_short` hold seed 1, and their
+seeds 2 to 4 were run with the same plusargs. The exceptions are
+`make crosscheck` and `make model`, which do not simulate the RTL, and the
+`.ci/run` and `make formal` rows, which come from earlier runs and were not
+repeated on this commit.
 
 | run | target | large | small |
 |---|---|---|---|
@@ -163,8 +166,8 @@ build's forward-beside-backward runs named below.
 | other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 1.006, every commit applied within 6 cycles | 1.032, every commit applied within 6 cycles |
 | backward SGD, row write beats per cycle | 0.6 | 0.859 | 0.683 |
 | backward row-wise Adagrad, row write beats per cycle | 0.6 | 0.858 | 0.610 |
-| forward throughput of another ring beside back-to-back backward jobs (`tp_bwd_beside`), share of steady state | 0.95 | 0.992, and 0.964, 0.974, 0.981 on seeds 2 to 4 | 0.905, and 0.909, 0.977, 0.939 on seeds 2 to 4 (RTL of 277fe06) |
-| the same over a 4,000-cycle window (`bwd_beside_fwd_short` in `make test`), seeds 1 to 4 | 0.95 | 0.985 (seed 1) | 0.924, 0.916, 1.031, 0.959 |
+| forward throughput of another ring beside back-to-back backward jobs (`tp_bwd_beside`), share of steady state, seeds 1 to 4 | 0.95 | 0.992, 0.964, 0.974, 0.981 | 0.905, 0.909, 0.977, 0.939, a miss on seeds 1, 2 and 4 |
+| the same over a 4,000-cycle window (`bwd_beside_fwd_short` in `make test`), seeds 1 to 4 | 0.95 | 0.985, 0.918, 1.011, 1.016, a miss on seed 2 | 0.924, 0.916, 1.031, 0.959, a miss on seeds 1 and 2 |
 
 The 20,000-cycle window moves with the seed by several hundredths (0.856
 for seed 1 on the small build, against 0.868 to 0.881 over 100,000
@@ -184,10 +187,10 @@ beside backward jobs) gives the breakdown.
 | 48 hot rows reused over six passes, `rc_hot` in `make test` | last pass 6.44 hits and 0.50 row reads per bag (large), 6.94 and 0.00 (small), bags of 4 to 12 rows | reported |
 | `make crosscheck` | C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp | 2 ulp |
 | `make model` | both Murphi models pass and all seven planted bugs are found | all |
-| `make test-unit-opt`, optimizer alone | 0.690 (SGD) and 0.649 (Adagrad) row write beats per cycle (large), 0.790 and 0.795 (small) | 0.6 |
+| `make test-unit-opt`, optimizer alone | 0.695 (SGD) and 0.649 (Adagrad) row write beats per cycle (large), 0.790 and 0.795 (small) | 0.6 |
 | backward job of 4 bags beside endless forward traffic with `BWD_READ_LIMIT` at 0, `bwd_least_share` in `make test` | finished in 23,840 cycles (large) and 61,952 (small) | within 262,144 |
 | `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.811 for four jobs back to back (large), 0.873 and 0.884 (small) | 0.6 for the whole backward path |
-| scatter idle cycles between back-to-back backward jobs, `bwd_throughput_jobs` in `make test-unit-bwd` | 27 over three job boundaries on both builds (1,732 large and 1,993 small when the next job was read only after the current one ended) | reported |
+| scatter idle cycles between back-to-back backward jobs, `bwd_throughput_jobs` in `make test-unit-bwd` | 27 over three job boundaries on both builds (1,732 large and 1,993 small on earlier RTL that read the next job only after the current one ended) | reported |
 | `.ci/run` from a clean clone of 969adbe on two cores (`taskset -c 0,1`), the other cores busy | passed in 4,456 s (74 minutes), the `make test` and `make mutants` lane 4,244 s of it | 90 minutes |
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
@@ -272,25 +275,35 @@ settings, the constraints and what the run showed.
   misses 0.95 of its steady state on the small build after two attempts:
   0.905, 0.909, 0.977 and 0.939 in `tp_bwd_beside` (`make throughput-bwd`,
   seeds 1 to 4) and 0.924, 0.916, 1.031 and 0.959 in
-  `bwd_beside_fwd_short` (`make test`). The large build passes
-  `tp_bwd_beside` on seeds 1 to 4 (0.992, 0.964, 0.974 and 0.981, RTL of
-  47db795). The first attempt gave forward work the first turn for control
-  reads on port 0, capped backward control and gradient reads and let the
-  backward expander read the next job ahead. The second measured where a
-  forward row's time goes (small build, seed 1, `tp_bwd_beside`): it spends
-  2 cycles in the engine before its AR in both windows, and never waits for
-  a read ID, an AR grant or a control read. Its time in the reorder buffer
-  grows from 716 to 771 cycles after the AR, in the memory model's R channel
-  (the backlog of due beats grows from 64.7 to 72.9 while gradient and
-  optimizer bursts take 175 and 234 cycles from first to last beat) and in
-  the in-order wait for older rows. With the 14 of 512 reorder buffer beats
-  that optimizer reads hold, the share the specification grants them, that
-  gives 0.903 of steady against the measured 0.905. The engine cannot
-  reorder the memory's returns, so no design change was made in the second
-  attempt, and the miss stands. `doc/design.rst` (Forward reads beside
-  backward jobs) has the breakdown. The 4,000-cycle window of
-  `bwd_beside_fwd_short` is noisy: its steady part alone spreads from 0.684
-  to 0.741 R beats per cycle between seeds.
+  `bwd_beside_fwd_short` (`make test`), on the RTL of 39d6c5b. On the same
+  RTL the large build passes `tp_bwd_beside` on seeds 1 to 4 (0.992, 0.964,
+  0.974 and 0.981), and its `bwd_beside_fwd_short` misses on seed 2 (0.918,
+  against 0.985, 1.011 and 1.016 on seeds 1, 3 and 4). The first attempt
+  gave forward work the first turn for control reads on port 0, capped
+  backward control and gradient reads and let the backward expander read
+  the next job ahead. The second measured where a forward row's time goes
+  (small build, seed 1, `tp_bwd_beside`, the same figures on 39d6c5b): it
+  spends 2 cycles in the engine before its AR in both windows, and never
+  waits for a read ID, an AR grant or a control read. Its time in the
+  reorder buffer grows from 716 to 771 cycles after the AR, in the memory
+  model's R channel (the backlog of due beats grows from 64.7 to 72.9 while
+  gradient and optimizer bursts take 175 and 234 cycles from first to last
+  beat) and in the in-order wait for older rows. With the 14 of 512 reorder
+  buffer beats that optimizer reads hold, the share the specification
+  grants them, that gives 0.903 of steady against the measured 0.905. The
+  engine cannot reorder the memory's returns, so no design change was made
+  in the second attempt, and the miss stands. `doc/design.rst` (Forward
+  reads beside backward jobs) has the breakdown.
+- The 4,000-cycle window of `bwd_beside_fwd_short` is noisy. Its steady
+  part alone spreads from 0.684 to 0.741 R beats per cycle between seeds on
+  the small build. On the large build seed 2 has both the fastest steady
+  window (0.706 forward row beats per cycle and port, against 0.650 to
+  0.687) and the slowest beside window (0.648, against 0.658 to 0.687), and
+  that seed has not been analysed further. Both list entries run seed 1, so
+  `make test` meets the small build's miss of `bwd_beside_fwd_short` and
+  `make throughput-bwd` that of `tp_bwd_beside`, while the other misses
+  show only with more seeds. Every miss is listed in
+  `dv/tests/known_issues.list`.
 - `bwd_b2_slow_fill` and `bwd_fwd_barrier` do not reach their B2 case on
   either build, and both are listed as known issues. Reading `emb_rd`,
   `emb_opt_addr` (its row fence) and the fence rule in `doc/design/opt.rst`,
@@ -304,12 +317,13 @@ settings, the constraints and what the run showed.
   the merge rule is checked by the row cache unit testbench
   (`make test-unit-rc`).
 - The forward throughput runs at dimension 128 with 20% R stalls pass with
-  little margin (0.876 large, 0.856 small, `tp_d128_stall20`). Over 100,000
-  cycles (seeds 1 to 4) the means are 0.868 and 0.876.
+  little margin (0.876 large, 0.856 small, `tp_d128_stall20`, RTL of
+  39d6c5b). Over 100,000 cycles (`tp_d128_long`, seeds 1 to 4) the means
+  are 0.868 and 0.876, and the lowest seed gives 0.863 on the large build.
 - Backward row-wise Adagrad on the small build gives 0.610 row write beats
-  per cycle against 0.6 (`tp_bwd_adagrad`), down from 0.636 before the
-  backward expander read the next job ahead and the control read arbiter
-  changed. Which of the two cost it was not measured.
+  per cycle against 0.6 (`tp_bwd_adagrad`, RTL of 39d6c5b), down from
+  0.636 before the backward expander read the next job ahead and the
+  control read arbiter changed. Which of the two cost it was not measured.
 - A reducer finish one cycle earlier gave 46 cycles of latency on the large
   build, and it was taken out because it lowered the small build's short
   throughput run from 0.91 to 0.83. The short run's 3,000-cycle window is
