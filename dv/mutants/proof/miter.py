@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Usage: miter.py GOLD_JSON GATE_JSON TOP RELAX GUARD OUT_DIR [OUTPUTS [MAP [ASSUME [INVARIANT
-[SPLIT]]]]]
+[SPLIT [GHOST]]]]]]
 
 Every register that RELAX does not match is held once and read by both sides,
 and the miter asserts that both sides compute the same next and reset value for
@@ -23,9 +23,16 @@ INVARIANT a property of the original, asserted in every cycle after reset,
 which strengthens the induction. Both name inputs as they are and registers
 and outputs of the original as {name}.
 
+GHOST, given as "NAME[WIDTH] = NEXT", adds a register of the miter alone that is
+cleared in reset and then loads NEXT, so that a guard, rule or output condition
+can name a fact about the past as {NAME}, such as the rows allocated since
+reset. NEXT names inputs as they are and registers of the original and the
+ghost itself in braces.
+
 Outputs are compared in every cycle, except those that OUTPUTS lists as
 "port when EXPR", separated by commas, which are compared only where EXPR is
-true. EXPR names an output of the original as {name}. An item may name a bit
+true. EXPR names an output of the original or the ghost as {name}, and inputs as
+they are. An item may name a bit
 range as "port[msb:lsb] when EXPR", and the bits of the port that no item
 names are compared in every cycle.
 """
@@ -173,6 +180,14 @@ def main():
     assumption = sys.argv[9] if len(sys.argv) > 9 else "-"
     invariant = sys.argv[10] if len(sys.argv) > 10 else "-"
     split = sys.argv[11] if len(sys.argv) > 11 else "-"
+    ghost_text = sys.argv[12] if len(sys.argv) > 12 else "-"
+
+    ghosts = {}
+    if ghost_text != "-":
+        found = re.fullmatch(r"\s*(\w+)\[(\d+)\]\s*=\s*(.+)", ghost_text)
+        if not found:
+            fail(f"cannot read the ghost '{ghost_text}'")
+        ghosts[found.group(1)] = (int(found.group(2)), found.group(3))
 
     def mapped(value):
         return value if mapping == "-" else "(" + mapping.replace("@", value) + ")"
@@ -205,12 +220,16 @@ def main():
             by_alias[alias] = reg["key"]
 
     def guard_register(found):
+        if found.group(1) in ghosts:
+            return "ghost_" + found.group(1)
         if found.group(1) not in by_alias:
             fail(f"the guard names {found.group(1)}, which is no register")
         return "gold_q_" + by_alias[found.group(1)]
 
     def original(found):
         name = found.group(1)
+        if name in ghosts:
+            return "ghost_" + name
         if name in by_alias:
             return "gold_q_" + by_alias[name]
         if gold_ports.get(name, {}).get("direction") == "output":
@@ -250,9 +269,10 @@ def main():
             if not 0 <= lsb <= msb < width:
                 fail(f"bits {msb}:{lsb} in '{item}' are outside {port}")
             for name in re.findall(r"\{([^}]+)\}", parts[1]):
-                if gold_ports.get(name, {}).get("direction") != "output":
+                if gold_ports.get(name, {}).get("direction") != "output" and name not in ghosts:
                     fail(f"{name} in '{item}' is not an output")
-            expr = re.sub(r"\{([^}]+)\}", lambda m: "gold_" + m.group(1), parts[1])
+            expr = re.sub(r"\{([^}]+)\}", lambda m: ("ghost_" if m.group(1) in ghosts else "gold_")
+                          + m.group(1), parts[1])
             conditions.setdefault(port, []).append((msb, lsb, expr))
 
     with open(f"{out_dir}/gold.json", "w") as f:
@@ -319,6 +339,14 @@ def main():
             checks.append(f"    assert (({guards[name]}) || {mapped('gold_q_' + key)} == gate_q_{key});")
         if apart and mapping != "-" and gold_regs[name].get("load") is None:
             checks.append(f"    if (step == 3'd0) assume (gate_s_{key} == {mapped('gold_s_' + key)});")
+    # GHOST REGISTERS
+    for name, (width, after) in ghosts.items():
+        text = re.sub(r"\{([^}]+)\}", original, after)
+        reset = "!rst_n" if has_reset else "1'b0"
+        lines.append(f"  reg [{width - 1}:0] ghost_s_{name};")
+        lines.append(f"  wire [{width - 1}:0] ghost_{name} = {reset} ? {width}'d0 : ghost_s_{name};")
+        lines.append(f"  always @(posedge clk) ghost_s_{name} <= {reset} ? {width}'d0 : ({text});")
+    lines.append("")
     for p, w in outputs:
         if p in conditions:
             named = set()

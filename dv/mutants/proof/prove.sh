@@ -24,13 +24,14 @@ if [ -z "$row" ]; then
   echo "prove: no row for $id in $table"
   exit 2
 fi
-IFS=$'\t' read -r _ top build depth relax guard sizes outputs mapping assumption invariant split <<<"$row"
+IFS=$'\t' read -r _ top build depth relax guard sizes outputs mapping assumption invariant split ghost <<<"$row"
 [ "$sizes" = - ] && sizes=""
 [ "${outputs:--}" = - ] && outputs=""
 [ "${mapping:--}" = - ] && mapping=""
 [ "${assumption:--}" = - ] && assumption=""
 [ "${invariant:--}" = - ] && invariant=""
 [ "${split:--}" = - ] && split=""
+[ "${ghost:--}" = - ] && ghost=""
 
 rm -rf "$out"
 mkdir -p "$out"
@@ -58,7 +59,7 @@ for side in gold gate; do
 done
 
 if ! python3 "$here/miter.py" gold_raw.json gate_raw.json "$top" "$relax" "$guard" . "${outputs:--}" \
-  "${mapping:--}" "${assumption:--}" "${invariant:--}" "${split:--}" >miter.log 2>&1; then
+  "${mapping:--}" "${assumption:--}" "${invariant:--}" "${split:--}" "${ghost:--}" >miter.log 2>&1; then
   echo "prove: $(tail -n 1 miter.log)"
   exit 1
 fi
@@ -107,5 +108,5 @@ if [ "$prove_status" != PASS ] || [ "$cover_status" != PASS ]; then
   echo "prove: proof ${prove_status:-none}, cover ${cover_status:-none}, see $out/sby.log"
   exit 1
 fi
-echo "proved by $(sed -n 1p miter.log | sed 's/^miter: //'), k-induction depth $depth, $build build, $top${sizes:+ with $sizes}${outputs:+, $outputs}${mapping:+, mutated register as $mapping}${assumption:+, assuming $assumption}${invariant:+, with the invariant $invariant}"
+echo "proved by $(sed -n 1p miter.log | sed 's/^miter: //'), k-induction depth $depth, $build build, $top${sizes:+ with $sizes}${outputs:+, $outputs}${mapping:+, mutated register as $mapping}${assumption:+, assuming $assumption}${invariant:+, with the invariant $invariant}${ghost:+, with the ghost $ghost}"
 exit 0
