@@ -71,7 +71,10 @@ module emb_opt_sva (
     row_aw,
     row_aw_entry,
     is_valid_q,
-    upd_full
+    upd_full,
+    upd_slot_pop,
+    upd_slot_head,
+    upd_read_slot
 );
 
   `include "emb_defs.vh"
@@ -154,6 +157,9 @@ module emb_opt_sva (
   input logic [ENTRY_W-1:0] row_aw_entry;
   input logic is_valid_q;
   input logic upd_full;
+  input logic upd_slot_pop;
+  input logic [2:0] upd_slot_head;  // slot queue of emb_opt_upd, 8 slots
+  input logic [2:0] upd_read_slot;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -381,6 +387,9 @@ module emb_opt_sva (
 
   a_issue_room :
   assert property (is_valid_q |-> !upd_full);
+  // The slot RAM is read ahead at a pop, so that rows follow each other without a gap.
+  a_slot_read_ahead :
+  assert property (upd_slot_pop |=> upd_read_slot == upd_slot_head);
   a_take_delivered :
   assert property (sel_take |-> rmw_q[sel_entry] && row_in_q[sel_entry] && !taken_q[sel_entry]);
   a_write_taken :
@@ -439,5 +448,8 @@ bind emb_opt emb_opt_sva u_sva (
     .is_valid_q(u_wb.is_valid_q),
     .row_aw(u_wb.u_upd.sq_start),
     .row_aw_entry(u_wb.u_upd.hd_entry),
-    .upd_full(u_wb.u_upd.slot_count == u_wb.u_upd.SLOTS)
+    .upd_full(u_wb.u_upd.slot_count == u_wb.u_upd.SLOTS),
+    .upd_slot_pop(u_wb.u_upd.slot_pop),
+    .upd_slot_head(u_wb.u_upd.slot_head),
+    .upd_read_slot(u_wb.u_upd.hd_read_slot_q)
 );
