@@ -1107,7 +1107,8 @@ test passes or times out fails the run unless it is proved equivalent or
 waived.
 
 ``make mutants`` runs the rows of the units in
-``dv/mutants/ci_units.list``. The units whose only tests are the top-level
+``dv/mutants/ci_units.list``, apart from the rows held out in
+``dv/mutants/ci_pending.list``. The units whose only tests are the top-level
 tests are not listed, because a top-level build per mutant does not fit the
 CI budget.
 
@@ -1139,13 +1140,20 @@ has at least four. Files with fewer candidate lines have all of them drawn:
 ``emb_bf16_to_fp32.v``, ``emb_fp32_to_bf16.v``, ``emb_rst_sync.v``,
 ``emb_bwd_cam.v`` (two lines, one of which slang rejects) and the RAM
 wrappers ``emb_ram_1p.v``, ``emb_ram_1r1w.v`` and ``emb_ram_1r1w_mask.v``.
-``emb_ctl.v`` and ``emb_slice.v`` contain only instances and have no
-candidate lines, and the generated seed table ``emb_fp32_rsqrt_seed.v`` has
-none. The split expander has rows M400 to M411. The macro tiles
+The line of M248 in ``emb_ram_1r1w_mask.v`` is free again since that row
+left the table, and no row has been drawn on it since. ``emb_ctl.v`` and
+``emb_slice.v`` contain only instances and have no candidate lines, and the
+generated seed table ``emb_fp32_rsqrt_seed.v`` has none. The macro tiles
 (``emb_ram_1p_tiles.v``, ``emb_ram_1r1w_tiles.v`` and
-``emb_ram_tile_read.v``) are compiled only with ``EMB_MACROS``. When the
-rows were drawn, no testbench that ``dv/mutants/run.sh`` runs set it, so
-they have no rows either.
+``emb_ram_tile_read.v``) are compiled only with ``EMB_MACROS``, and no row
+has been drawn in them.
+
+M412 to M416 were drawn with the seed ``after-merge``: one each in
+``emb_opt_wb.v``, ``emb_bxp_fetch.v`` and ``emb_idx_ret.v``, which were left
+with three rows when M217, M230 and M260 did not build, and two in
+``emb_fence.v``, which brings the fence to eight rows like the other
+control-plane units. Each of the five passes the build check of
+``dv/mutants/run.sh``. M414 is a top-level row of ``emb_idx``.
 
 A row names the testbench that instantiates its file where one exists, even
 when its unit is otherwise tested at the top level. The rows of
@@ -1155,178 +1163,325 @@ reorder buffer testbench, and those of the RAM wrappers against the reducer
 (``emb_ram_1r1w``) and reorder buffer (``emb_ram_1p``) testbenches. M245,
 whose line is in the macro branch of ``emb_ram_1r1w``, runs against the RAM
 wrapper testbench (``make test-unit-ram``), the only one built with
-``EMB_MACROS``. M110
-runs on the small build of the reorder buffer testbench, whose port is
-port 0 with the control read path. M026 stays at the top level, because the
-job table testbench ties the completion index load low.
+``EMB_MACROS``. M110 runs on the small build of the reorder buffer
+testbench, whose port is port 0 with the control read path. M026 stays at
+the top level, because the job table testbench ties the completion index
+load low.
+
+Results
+~~~~~~~
+
+The table gives the result of every row in the table of this commit. In
+this pass, on the RTL of 570bdc6, we ran with ``dv/mutants/run.sh``:
+
+- the rows whose tests or proofs changed in the last merge (M033, M057,
+  M058, M065, M120, M194, M224, M227, M228, M234, M237, M239, M245 and
+  M407),
+- the unit rows that had never run: M152 to M154, M161, M163 to M180,
+  M188, M189, M191 to M193, M212, M264 and M265, and the new rows M412,
+  M413, M415 and M416,
+- M060, M127 and M129, and 21 more rows held out of CI, to time them.
+
+M208 and M253 (a top-level row) were run with
+``dv/mutants/proof/prove.sh`` alone. M127 and M129 were proved with it
+before their runs, and M167, M169, M179, M188 and M412, which survived
+their first runs, were proved with it afterwards. The other rows keep the
+result of their last run, before this pass.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Test
      - Rows
-     - Test
-     - Result
-   * - ``emb_red``, ``emb_fp32_add``
-     - M004, M016, M029
-     - ``make test-unit-red``
-     - killed
-   * - ``emb_rd``, ``emb_rob``
-     - M001, M006
-     - ``make test-unit-rob``
-     - killed
+     - Killed
+     - Proved
+     - Waived
+     - Survived
+     - Not run
+   * - ``emb_bf16_to_fp32``
+     - top-level
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 1
    * - ``emb_bwd``
-     - M039, M040, M042, M044, M045
      - ``make test-unit-bwd``
-     - M039 waived, the others killed
-   * - ``emb_rc``
-     - M031 to M036, M038, M052, M053
-     - ``make test-unit-rc``
-     - M033, M035 and M038 proved, the others killed
-   * - ``emb_opt``
-     - M046 to M051
-     - ``make test-unit-opt``
-     - M047 proved, the others killed
-
-The results of ``emb_rc`` and ``emb_opt`` come from runs on the current
-RTL. The rows of the other units were run when they joined the list and
-were not run again with these.
-
-Rows M054 to M193 bring every unit and leaf file to four rows. The table
-gives those that were run with ``dv/mutants/run.sh`` or ``make mutants-top``.
-M085, M087, M113 and M114 were run and killed before their lines were
-rewritten or reformatted, and they have left the table, as have M011 and
-M185, whose lines went the same way before they were run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Rows run
-     - Test
-     - Result
-   * - ``emb_fence``
-     - M086, M089, M090
-     - ``make test-unit-rob``
-     - killed, M086 by ``fence_reset``
-   * - ``emb_rc`` (``emb_rc_data``)
-     - M103 to M105
-     - ``make test-unit-rc``
-     - killed
-   * - ``emb_rc`` (``emb_rc_intake``)
-     - M106 to M109
-     - ``make test-unit-rob``
-     - killed
-   * - ``emb_rd``
-     - M110 to M112
-     - ``make test-unit-rob``
-     - killed, M110 on the small build by ``plain_rows``
-   * - ``emb_rob``
-     - M119 to M127
-     - ``make test-unit-rob``
-     - M121 proved, M120 and M127 survived, the others killed
-   * - ``emb_red``
-     - M116, M117
-     - ``make test-unit-red``
-     - killed
-   * - ``emb_fp32_add``, ``emb_fp32_max``, ``emb_fp32_mul``,
-       ``emb_fp32_to_bf16``, ``emb_fp32_to_fp16``
-     - M140 to M146, M148 to M150, M155 to M160
-     - ``make test-unit-red``
-     - M145 and M155 killed by ``leaf_special``, M148 and M157 proved, the
-       others killed
-   * - ``emb_deq``
-     - M075
-     - ``make mutants-top``
-     - killed by ``smoke``
-
-Rows M194 to M266 replace the rows whose lines are gone and cover the files
-rewritten since the previous draw. With them, the rows held out of CI in
-``dv/mutants/ci_pending.list`` were run again with ``dv/mutants/run.sh``,
-and M067 with ``make mutants-top``. The table gives the rows of this pass
-that finished, apart from M110, M145 and M155, which are in the table above.
-The other rows have not been run yet.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Rows run
-     - Test
-     - Result
-   * - ``emb_fence``
-     - M195 to M197
-     - ``make test-unit-rob``
-     - M196 proved, the others killed by ``fence_opt``
-   * - ``emb_red``
-     - M198, M199
-     - ``make test-unit-red``
-     - killed by ``a_ow_consecutive``
-   * - ``emb_bwd`` (``emb_bwd_cam``, ``emb_bwd_cam_bank``)
-     - M200, M202 to M205
+     - 25
+     - 19
+     - 4
+     - 2
+     - 0
+     - 0
+   * - ``emb_bxp``
      - ``make test-unit-bwd``
-     - killed
-   * - ``emb_cq`` (``emb_cq_job``)
-     - M019, M194, M238
-     - ``make test-unit-cqjob``
-     - M194 survived, the others killed
-   * - ``emb_csr``
-     - M067
-     - ``make mutants-top``, small build
-     - killed by ``reset_sweep``
-   * - ``emb_opt``
-     - M206, M207, M210, M211, M214, M215, M218, M219, M221, M222, M224,
-       M225, M227
-     - ``make test-unit-opt``
-     - M210, M219 and M222 proved, M224 survived, M227 reached the
-       wall-clock limit (no kill), the others killed
-   * - ``emb_bxp`` (``emb_bxp_fetch``)
-     - M228, M229, M231
-     - ``make test-unit-bwd``
-     - M228 proved, M229 killed, M231 killed by the cycle watchdog of
-       ``bwd_basic``
-   * - ``emb_bwd`` (``emb_bwd_grad``)
-     - M232, M233
-     - ``make test-unit-bwd``
-     - killed
+     - 16
+     - 14
+     - 2
+     - 0
+     - 0
+     - 0
+   * - ``emb_cq``
+     - ``make test-unit-cqjob``, top-level
+     - 12
+     - 8
+     - 1
+     - 0
+     - 0
+     - 3
    * - ``emb_crd_arb``
-     - M234 to M237
      - ``make test-unit-bwd``
-     - killed, M234 by ``crd_arb_rr`` and ``crd_arb_reset``, M235 and M236
-       by ``crd_arb_rr``, M237 by ``crd_arb_limit``
-   * - ``emb_out`` (``emb_out_wr``)
-     - M239, M240
-     - ``make test-unit-opt``
-     - M239 survived, M240 killed
-   * - ``emb_ram_1p``, ``emb_ram_1r1w``
-     - M242 to M245
-     - ``make test-unit-rob``, ``make test-unit-red``
-     - M245 survived, the others killed
-   * - ``emb_bwd`` (held rows)
-     - M054, M055, M057 to M065
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``emb_crd_issue``
      - ``make test-unit-bwd``
-     - M055, M058, M061 and M065 proved, M057 killed by the assertion
-       ``a_write_has_op``, M060 survived, the others killed
-   * - ``emb_rc`` (held rows)
-     - M103 to M109
-     - ``make test-unit-rc``, ``make test-unit-rob``
-     - killed
-   * - ``emb_rd``, ``emb_rob`` (held rows)
-     - M111, M112, M119 to M129
+     - 4
+     - 3
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``emb_crd_ret``
+     - ``make test-unit-bwd``
+     - 4
+     - 3
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``emb_csr``
+     - top-level
+     - 8
+     - 1
+     - 0
+     - 0
+     - 0
+     - 7
+   * - ``emb_deq``
+     - top-level
+     - 12
+     - 1
+     - 0
+     - 0
+     - 0
+     - 11
+   * - ``emb_fence``
      - ``make test-unit-rob``
-     - M121 proved, M120, M127 and M129 survived, the others killed
-   * - ``emb_red``, ``emb_fp32_add`` (held rows)
-     - M116, M117, M140 to M142, M186, M187
+     - 8
+     - 7
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``emb_fifo``
      - ``make test-unit-red``
-     - killed
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``emb_fp16_to_fp32``
+     - top-level
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4
+   * - ``emb_fp32_add``
+     - ``make test-unit-red``
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``emb_fp32_max``
+     - ``make test-unit-red``
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``emb_fp32_mul``
+     - ``make test-unit-red``
+     - 4
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - ``emb_fp32_rsqrt``
+     - ``make test-unit-opt``
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``emb_fp32_to_bf16``
+     - ``make test-unit-red``
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``emb_fp32_to_fp16``
+     - ``make test-unit-red``
+     - 4
+     - 3
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``emb_idx``
+     - top-level
+     - 28
+     - 0
+     - 1
+     - 0
+     - 0
+     - 27
+   * - ``emb_opt``
+     - ``make test-unit-opt``
+     - 28
+     - 21
+     - 7
+     - 0
+     - 0
+     - 0
+   * - ``emb_out``
+     - ``make test-unit-opt``, top-level
+     - 8
+     - 2
+     - 1
+     - 0
+     - 0
+     - 5
+   * - ``emb_ram_1p``
+     - ``make test-unit-rob``
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``emb_ram_1r1w``
+     - ``make test-unit-ram``, ``make test-unit-red``
+     - 3
+     - 3
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``emb_ram_1r1w_mask``
+     - top-level
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2
+   * - ``emb_rc``
+     - ``make test-unit-rc``, ``make test-unit-rob``
+     - 16
+     - 13
+     - 3
+     - 0
+     - 0
+     - 0
+   * - ``emb_rd``
+     - ``make test-unit-rob``
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``emb_recip_u32``
+     - ``make test-unit-red``
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``emb_red``
+     - ``make test-unit-red``
+     - 8
+     - 8
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``emb_rob``
+     - ``make test-unit-rob``
+     - 12
+     - 8
+     - 4
+     - 0
+     - 0
+     - 0
+   * - ``emb_rr_arb``
+     - ``make test-unit-bwd``
+     - 4
+     - 3
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``emb_rst_sync``
+     - top-level
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2
+   * - ``emb_tdt``
+     - top-level
+     - 8
+     - 0
+     - 0
+     - 0
+     - 0
+     - 8
+   * - all
+     - 
+     - 253
+     - 151
+     - 30
+     - 2
+     - 0
+     - 70
 
-M110, M145 and M155 survived until this pass. M110 (a control read requested
-whenever the initialization is done) is seen only on port 0, which the
-reorder buffer testbench builds on the small build, where ``plain_rows``
-stops on the first unrequested AR. M145 and M155 miss NaN operands of
-``emb_fp32_max`` and ``emb_fp32_to_bf16`` unless their fraction is all
-ones. Inside the reducer every NaN is already the canonical one, for which
-both faults give the right result, so ``leaf_special`` in the reducer
+The proved rows are M005, M033, M035, M038, M047, M055, M058, M061, M065,
+M120, M121, M127, M129, M148, M157, M167, M169, M179, M188, M196, M208,
+M210, M219, M222, M224, M228, M239, M253, M407 and M412, and M039 and M060
+are waived. No row survives without a proof or a waiver. The rows not run
+are top-level rows: M002, M003, M008 to M010, M012 to M015, M017, M020,
+M022 to M024, M027, M028, M030, M066, M068 to M074, M076 to M084, M091 to
+M102, M130 to M139, M181, M182, M241, M247, M249, M256 to M259, M261 to
+M263, M266 and M414. The top-level counts are taken from the results below
+as they stood when this table was made (M026, M067, M075 and M250 to M255),
+and ``make mutants-top`` runs those rows outside CI.
+
+M110, M145 and M155 needed tests of their own. M110 (a control read
+requested whenever the initialization is done) is seen only on port 0,
+which the reorder buffer testbench builds on the small build, where
+``plain_rows`` stops on the first unrequested AR. M145 and M155 miss NaN
+operands of ``emb_fp32_max`` and ``emb_fp32_to_bf16`` unless their fraction
+is all ones. Inside the reducer every NaN is already the canonical one, for
+which both faults give the right result, so ``leaf_special`` in the reducer
 testbench drives the two leaves and ``emb_fp32_to_fp16`` on their own, with
 NaNs of both signs and every kind of fraction, against the C model.
 
@@ -1345,163 +1500,31 @@ testbench until ``fence_reset`` was added, which sets fence entries while
 the reset is held and then sends rows at their addresses. The address flops
 have no reset and keep those addresses, so with the fault every row stalls
 and the watchdog stops the test. M086 was run against ``fence_reset`` alone.
-M148 changes ``>`` to ``>=`` in a maximum of two values, which gives the
-same result when they are equal, and M157 makes the same change in the
-subnormal shift limit of ``emb_fp32_to_fp16``. Both are proved (see
-Equivalence proofs), as is M121.
-
-In the next pass the rows of ``emb_opt``, ``emb_out_wr`` and
-``emb_ram_1r1w`` that had not run were run with ``dv/mutants/run.sh``, and
-the survivors M120, M194, M224, M239 and M245 were taken up again.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Rows
-     - Test
-     - Result
-   * - M194
-     - ``make test-unit-cqjob``
-     - killed by ``cqjob_late_busy``
-   * - M245
-     - ``make test-unit-ram``
-     - killed
-   * - M120
-     - ``make test-unit-rob``
-     - proved (see below)
-   * - M224, M239
-     - ``make test-unit-opt``
-     - proved (see below)
-   * - M209, M220, M226
-     - ``make test-unit-opt``
-     - killed by ``sgd_fp32``, ``sgd_fp32`` and ``adagrad_fp32``
-   * - M223
-     - ``make test-unit-opt``
-     - killed by the bound checker (``a_orq_hold``)
-   * - M227
-     - ``make test-unit-opt``
-     - killed by the stall watchdog of ``opt_tb``
-   * - M246
-     - ``make test-unit-red``
-     - killed by ``sweep_sum_fp32``
-   * - M208
-     - ``make test-unit-opt``
-     - survived, argued equivalent below
-   * - M217
-     - ``make test-unit-opt``
-     - does not build with Yosys, and the test reached its wall-clock limit
-   * - M241
-     - top-level tests of ``emb_out``
-     - not run
 
 M194 marks every job done at allocation, so a job whose tag no unit holds
 busy retires two cycles after dispatch. ``idx_tag_busy`` stands for control
 reads outstanding, so an expander that has taken a job but not yet issued
-its first read leaves the bit low, and the earlier argument that a unit
-holds the tag busy from the dispatch handshake does not hold.
-``cqjob_late_busy`` raises the busy inputs up to 24 cycles after dispatch
-and sends the done pulse only once they are up. With the fault, records
-leave before their jobs are done.
+its first read leaves the bit low. ``cqjob_late_busy`` raises the busy
+inputs up to 24 cycles after dispatch and sends the done pulse only once
+they are up. With the fault, records leave before their jobs are done.
 
-M245 clears the write mask of the macro tiles. ``make test-unit-ram`` now
-has the form of the other unit testbenches, so ``dv/mutants/run.sh`` can
-run it, and with the fault no macro word is written.
-
-M120, M224 and M239 are proved with the additions to the proof flow
-described in Equivalence proofs: a split of the delivery queue words, a map
-of the state delay line and an assumption about write responses.
+M245 clears the write mask of the macro tiles. ``make test-unit-ram`` has
+the form of the other unit testbenches, so ``dv/mutants/run.sh`` can run
+it, and with the fault no macro word is written.
 
 Under a load of about 30 on eight cores the optimizer testbench ran for
 over 600 s with some faults, and the rows reached the wall-clock limit of
-the unit tests. Its per-test verdict lines now carry the build and seed, as
+the unit tests. Its per-test verdict lines carry the build and seed, as
 those of the other unit testbenches do, and its output is flushed after
 every test, so ``dv/mutants/run.sh`` counts a test that failed before the
-limit as a kill (M209). A stall watchdog now fails a test after 50,000
-cycles without a transfer, which caught M227 at cycle 51,442, where the
-cycle watchdog of 20,000,000 cycles would have come hours after the limit.
-Each row was run on the testbench with these changes.
-
-M208 runs the job table loop of ``emb_opt`` once more, with the index equal
-to ``NUM_TAGS``. Its low bits match tag 0, but every write of that pass
-falls beyond the end of the job vectors, and Verilog drops such writes, so
-nothing changes. The optimizer testbench passes with the fault. A proof on
-``emb_opt``, the module that holds the loop, did not finish in 1,200 s, and
-the unit is too large for the miter at full size.
-
-M217 counts the port loop of ``emb_opt_wb`` down instead of up, so the loop
-ends only when the index wraps. Yosys (``read_slang``, as in ``make elab``)
-stops at its unroll limit of 4,000 and does not build the design, while
-Verilator builds it and runs about 2^31 passes per evaluation, so the test
-reached the wall-clock limit. The standalone slang check of
-``dv/mutants/run.sh`` does not unroll procedural loops and let the row
-through. M217 is therefore a row that does not build. It is still in the
-table, and the build check of ``dv/mutants/run.sh`` does not yet catch such
-a row.
+limit as a kill. A stall watchdog fails a test after 50,000 cycles without
+a transfer, which catches M227, where the cycle watchdog of 20,000,000
+cycles would have come hours after the limit.
 
 M241 inverts the beat count of the second burst of a bag or record write in
 ``emb_out_wr``. The optimizer testbench ties the bag and record inputs of
 ``emb_out_wr`` low, so only the top-level tests, which write bags and
-completion records to memory, can catch it, and its row now names them.
-Its top-level build waited for the machine-wide build slots and did not
-run in this pass.
-
-Before the object reuse fix of ``dv/mutants/reuse.sh``, M208 first failed to
-compile: a generated header that differed from the reference's was older
-than the copied precompiled header, which make then took. Every differing
-file is now stamped with the present time.
-
-The survivors below have no test that catches them and no proof. We read
-each of them as equivalent in the engine, for the reason given, but none of
-these arguments is proved:
-
-- M127 and M129 (``emb_rob_track``) set a row's ``cut_q`` and ``error_q``
-  at reset. Both are cleared at the row's first allocation, before it can
-  reach the head. A proof of M127 that compares ``cut_q`` only for the rows
-  in use failed its induction step from pointer states that reset cannot
-  reach. A proof on ``emb_rob`` alone would also have to assume that the
-  first piece of every row carries ``alc_first``, which ``emb_rd`` keeps,
-  and to assert that the rows in the head queue are the rows in use.
-- M060 (``emb_bwd_drain``) gives the drain's row information reader three
-  credits instead of four. The emitter can take an entry two cycles after
-  its read, and the credit is back in the cycle after that. The emitter
-  takes at most one entry every two cycles (a header and at least one beat
-  per row), so two credits would keep the information queue ahead of it.
-  With three the queue is never empty at a header, and every ``bop`` item
-  leaves in the same cycle as without the fault. Only the reads of the
-  information RAM come later. The miter gives both sides the same read
-  data in the same cycle, so it cannot compare reads made at different
-  times, and a test cannot see the fault at any port. On the large build
-  every one of the 17 tests of ``bwd_tb`` ends in the same cycle with the
-  fault as without it (``dv/mutants/run.sh`` and ``make test-unit-bwd``,
-  RTL of 2d2b1de), which supports the argument but does not prove it.
-
-Rows M400 to M411 cover the split expander with four rows in each of
-``emb_bxp.v``, ``emb_bxp_offs.v`` and ``emb_bxp_walk.v``, drawn with the seed
-``bxp-split``. They run against ``make test-unit-bwd``. ``emb_bxp`` and
-``emb_crd_arb`` are in ``dv/mutants/ci_units.list`` now that each of their
-rows is killed or proved. The rows of ``emb_bxp`` other than M229 are held
-in ``dv/mutants/ci_pending.list`` until their run time is weighed against
-the CI budget. The four rows of ``emb_crd_arb`` run in CI, and the arbiter
-testbench stops each of them within a minute. All twelve were run with
-``dv/mutants/run.sh`` at three jobs on a heavily loaded machine, where a row
-took 51 to 768 s and the twelve took 4,933 s in all. M404 and M409 were run
-again with the two new tests.
-
-.. list-table::
-   :header-rows: 1
-
-   * - File
-     - Rows
-     - Result
-   * - ``emb_bxp.v``
-     - M400 to M403
-     - killed
-   * - ``emb_bxp_offs.v``
-     - M404 to M407
-     - M404 killed by ``bxp_offset_wrap``, M407 proved, the others killed
-   * - ``emb_bxp_walk.v``
-     - M408 to M411
-     - M409 killed by ``bxp_slot_reuse``, the others killed
+completion records to memory, can catch it, and its row names them.
 
 M409 keeps the index beats of slot 1 valid when the job there ends. The
 last index beat of a job is often read only in part, so it stays valid
@@ -1520,6 +1543,25 @@ for one bag in 128, against a memory that answers after 300 to 600 cycles.
 After each of those bags the reader passes 16 beats faster than the buffer
 refills, so with the fault it reads a beat left from 16 beats before, whose
 offsets are lower by one, and the job faults on bad offsets.
+
+M264 keeps the read address of the slot RAM of ``emb_opt_upd`` on the head
+slot in the cycle of a pop, instead of moving it to the next slot. The
+sequencer starts a row only once the RAM holds the head slot's fields, so
+every row waits one cycle more and no value changes, and the optimizer
+testbench passed. The design notes of the optimizer specify the read-ahead
+so that rows follow each other without a gap. The bound checker of
+``emb_opt`` now asserts it (``a_slot_read_ahead``: in the cycle after a
+pop the RAM holds the new head slot), and with the fault ``opt_tb`` stops
+on it. Without the fault the assertion holds in
+``make test-unit-opt`` on both builds. The top-level tests, which bind the
+same checker, were not run with it.
+
+M412 sets the port of an update issue to all ones in the cycles where no
+row is taken, instead of zero. The port is registered in every cycle but
+written to the slot RAM only with a taken row, so no output changes, and
+``make test-unit-opt`` passes. It is proved on ``emb_opt_wb`` at full size
+with the registered port compared while an issue is valid (see Equivalence
+proofs).
 
 The top-level rows drawn with M194 to M266, and M067 on the large build,
 were run with ``dv/mutants/run.sh`` against the lists of
@@ -1575,7 +1617,11 @@ the variable wraps, so no test finishes. The check counts only when the
 unmutated module passes it. M248 (the bit loop of the write in
 ``emb_ram_1r1w_mask``) and M260 (the bank loop of the write enables in
 ``emb_idx_ret``) count their loops down instead of up. Both stop at the
-limit, so they do not build and have left the table.
+limit, so they do not build and have left the table. M217 counts the port
+loop of ``emb_opt_wb`` down in the same way and stops there too (Yosys
+reports the unroll limit at its line), so it has left the table as well.
+Before this check its Verilator build passed slang and reached the
+wall-clock limit of the optimizer testbench.
 
 M230 made the stream loop of
 ``emb_bxp_fetch`` count down from zero. Slang accepts it, but Yosys
@@ -1646,6 +1692,11 @@ add the following:
   proved together with the comparison and strengthens the induction.
 * a split, which cuts the registers of the nets that a pattern names in two
   at one bit, so that the guard can leave one part of a word free.
+* a ghost, a register of the miter alone that is cleared in reset and then
+  loads an expression of the inputs, the original's registers and itself.
+  Guards, rules and output conditions can name it, so that a proof can rest
+  on a fact about the past that no register of the unit holds, such as the
+  rows allocated since reset.
 
 .. list-table::
    :header-rows: 1
@@ -1686,6 +1737,30 @@ add the following:
        ``emb_fp32_to_fp16``
      - ``emb_fp32_to_fp16``, large build
      - at a shift of exactly 25 both choices give 25
+   * - M188
+     - ``>`` for ``>=`` in the shift limit of ``emb_fp32_mul``
+     - ``emb_fp32_mul``, large build, full size
+     - at a shift of exactly 63 both choices give 63
+   * - M169
+     - reset value 1 of ``ret_last`` in ``emb_crd_ret``
+     - ``emb_crd_ret``, large build, full size, ``ret_last`` compared while
+       ``ret_valid`` is high
+     - ``ret_last`` loads with every beat that raises ``ret_valid``
+   * - M179
+     - mask of ``emb_rr_arb`` reset to zero instead of all ones
+     - ``emb_rr_arb`` with ``N`` = 4, the mutated mask equal to the
+       original's with all ones taken to zero
+     - with a mask of zero the arbiter grants the lowest request, as it does
+       with all ones, and after the first grant both masks are the same
+   * - M167
+     - reset value of the ID contexts of ``emb_crd_issue`` inverted
+     - ``emb_crd_issue`` with 8 IDs and 2 context bits, each context compared
+       while its ID is busy, ``id_ctx_all`` likewise per ID and ``ret_ctx``
+       while ``ret_valid`` is high, assuming that a return beat names a busy
+       ID that its previous beat did not end, with the invariant that a
+       registered return names a busy ID
+     - a context is written when its ID is issued, and it is read only for
+       busy IDs
    * - M196
      - one more leading zero in the constant of the set decode of
        ``emb_fence``
@@ -1772,6 +1847,28 @@ add the following:
      - the line has no reset, and the mutated line always holds the lower
        word inverted and the upper word as it is, so the adder reads the
        same word
+   * - M127, M129
+     - reset value 1 of a row's ``cut_q`` (M127) or ``error_q`` (M129) in
+       ``emb_rob_track``
+     - ``emb_rob_track``, large build, full size, with a ghost of the rows
+       allocated with ``alc_first`` since reset, each row's flags compared
+       once the row is in the ghost, and ``qry_cut`` (M127) or
+       ``qry_error`` and ``qry_decerr`` (M129) while the queried row is
+     - the first allocation of a row clears all of its flags, so the reset
+       value shows only in rows that have not been allocated since reset
+   * - M208
+     - the job table loop of ``emb_opt`` run once more, with the index equal
+       to ``NUM_TAGS``
+     - ``emb_opt``, large build, full size
+     - the extra pass matches tag 0, but each of its writes falls beyond the
+       end of the job vectors, and Verilog drops such writes
+   * - M412
+     - the port of an update issue set to all ones instead of zero in the
+       cycles where no row is taken, in ``emb_opt_wb``
+     - ``emb_opt_wb``, large build, full size, ``is_port_q`` compared while
+       ``is_valid_q`` is high
+     - the port is registered in every cycle, but the slot RAM of
+       ``emb_opt_upd`` takes it only with a valid issue
    * - M239
      - all ones for zero in the record count compare of ``emb_out_wr``
      - ``emb_out_wr``, large build, full size, assuming that a write
@@ -1806,6 +1903,33 @@ with 1. The M224 proof finds a counterexample without its map and with the
 upper word inverted instead of the lower one, and the induction step of the
 M120 proof fails without its output condition.
 
+The M208 proof shares every register and compares every output. On the
+loaded machine it took 1,209 processor seconds and 44 minutes, of which the
+SymbiYosys run took 33 minutes, so it passes only with ``PROOF_TIMEOUT``
+raised to 3,000 s (we ran ``dv/mutants/proof/prove.sh`` on its own for it).
+Run through ``dv/mutants/run.sh`` with the default limit of 1,200 s it
+would count as a survivor.
+
+M167, M169 and M179 are leaf rows that ran for the first time in this pass.
+Their proofs fail without their output conditions (M167, M169) or without
+the map (M179), and the M167 induction does not close without its
+invariant. The M179 proof holds for four requesters, as in ``emb_crd_arb``, and the
+other instances of the arbiter have 4 to 16, for which the argument is the
+same but not proved. The M167
+proof holds for 8 IDs, as in both of its instances, with 2 context bits
+instead of theirs. The assumption of M167 follows from AXI4, under which
+read data comes only for an outstanding ID and no beat follows the last
+one of a burst. Both instances of ``emb_crd_issue`` read ``id_ctx_all``
+only for busy IDs and take ``ret_ctx`` and ``ret_last`` only with
+``ret_valid``, which we read in the RTL.
+
+The M127 proof fails without its output condition. Its condition rests on
+the use of the tracker, which we read in the RTL but did not prove:
+``emb_rob`` queries only the row at the head of its row queue and uses the
+answer only while that row is valid, every row reaches the queue after its
+allocation, and ``emb_rd`` marks the first piece of every row with
+``alc_first``.
+
 Where a proof compares an output only under a condition, its reader was
 read in the RTL but not proved to keep to it:
 
@@ -1830,84 +1954,105 @@ read in the RTL but not proved to keep to it:
 Waivers
 ~~~~~~~
 
-``dv/mutants/waivers.tsv`` allows two waivers and holds one. M039 (the reset
-value of the loop valid pipe in ``emb_bwd_sumsq``) is waived by argument,
-not proof: with the pipe set after reset, the three add results only write
-running sums, and every row's first chunk sum overwrites its running sum
-before an add reads it.
+``dv/mutants/waivers.tsv`` allows two waivers and holds two, each argued and
+not proved:
+
+- M039, the reset value of the loop valid pipe in ``emb_bwd_sumsq``. With
+  the pipe set after reset, the three add results only write running sums,
+  and every row's first chunk sum overwrites its running sum before an add
+  reads it.
+- M060, three credits instead of four for the row information reads of
+  ``emb_bwd_drain``. The emitter takes at most one information entry every
+  two cycles (a header and at least one beat per row), and a credit comes
+  back three cycles after its read, so with three credits the information
+  queue is never empty at a header. Every ``bop`` item leaves in the same
+  cycle as without the fault, and only the reads of the information RAM
+  come later. The miter gives both copies the same RAM read data in the same
+  cycle, so it cannot compare reads made at different times, and no port of
+  the unit shows the fault. With the fault every one of the 17 tests of
+  ``bwd_tb`` (large build, seed 1) ends in the same cycle as on the
+  unchanged RTL, which supports the argument but does not prove it.
 
 Run time
 ~~~~~~~~
 
-Every row builds its unit testbench again, so the run time grows with the
-rows, and the build is most of it. We timed the rows of ``emb_rc`` and
-``emb_opt`` with ``dv/mutants/run.sh --jobs 2`` and ``UNIT_JOBS=1`` on a
-machine shared with other synthesis and simulation runs. The table gives
-the rows run while the machine was lightly loaded. Rows run under a heavy
-load (M050, M052 and M053) took up to five times as long and are left out.
+A row verilates its testbench again and compiles only the generated files
+that its fault changed, taking the other objects from a build of the
+unmutated testbench (see Continuous integration). In this pass the rows
+were run with ``dv/mutants/run.sh`` at two rows at a time
+(``MUTANT_JOBS=2``), ``UNIT_JOBS=1`` and ``nice``, against reference
+builds in the checkout's ``build/unit`` (``MUTANT_REFERENCE``), as CI runs
+them after ``make test``. The machine was shared with other simulation,
+synthesis and layout runs at a load average of 15 to 25 on eight cores, so
+a row's wall time was two to seven times its processor time, and only the
+processor time (user and system, which ``dv/mutants/run.sh`` reports per
+row) is given. The reference builds were made before the rows and are not
+in these figures.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Rows
      - Rows timed
-     - Time per row
-     - Sum over the timed rows
-   * - ``emb_rc``
-     - 9
-     - 7
-     - 152 to 466 s, a proof included
-     - 1,890 s, 17 min of wall time at two jobs
-   * - ``emb_opt``
-     - 6
-     - 5
-     - 345 to 386 s
-     - 1,836 s, 15 min of wall time at two jobs
+     - Processor time per row
+     - Sum
+   * - ``emb_red``, ``emb_fp32_add``, ``emb_fp32_mul``, ``emb_recip_u32``,
+       ``emb_fifo`` (``make test-unit-red``)
+     - 16
+     - 16 to 39 s
+     - 421 s
+   * - ``emb_fp32_rsqrt`` (``rsqrt_tb``)
+     - 4
+     - 13 to 34 s
+     - 73 s
+   * - ``emb_rc``, ``emb_rd``, ``emb_rob``, ``emb_fence``
+     - 13
+     - 32 to 532 s (M120 and its proof)
+     - 1,597 s
+   * - ``emb_bwd``, ``emb_bxp``, ``emb_crd_issue``, ``emb_crd_ret``,
+       ``emb_rr_arb``, ``emb_crd_arb``
+     - 29
+     - 12 to 245 s (M065 and its proof)
+     - 2,456 s
+   * - ``emb_opt``, ``emb_out`` (``make test-unit-opt``)
+     - 8
+     - 45 to 267 s
+     - 1,211 s
+   * - ``emb_cq`` (``make test-unit-cqjob``), ``emb_ram_1r1w``
+       (``make test-unit-ram``)
+     - 2
+     - 8 and 42 s
+     - 50 s
 
-At these rates the two units add about 38 minutes at two jobs to
-``make mutants``. The other units of the list were not timed.
+Most rows stopped early by an assertion or a failed check took 8 to 60 s,
+rows whose test failed late or ran to the end 39 to 196 s, and a row with a
+proof adds the proof's time (M120 with its proof on the full reorder buffer
+took 532 s).
 
-A unit row now builds only the testbenches that contain the mutated file,
-at ``-O0``. We measured the processor time (user and system) of one row on
-the unmodified RTL both ways with ``/usr/bin/time``, on a machine loaded far
-beyond its cores, where the wall time was five to ten times the processor
-time and is not given.
+CI ran whole on two cores in 4,456 s (74 minutes) for commit 969adbe, of
+which the lane of ``make test`` and ``make mutants`` took 4,244 s (see
+Continuous integration). To stay under 90 minutes that lane can take about
+800 s more, which at two rows at a time on two cores is about 1,600
+processor seconds. We moved into ``make mutants`` the 26 held rows that were
+killed or proved and took least processor time, 1,529 s together: M054,
+M057, M059, M062 to M064, M103 to M106, M111, M116, M117, M119, M122,
+M127, M140 to M142, M186, M187, M191, M212, M227, M265 and M407. That
+should add about 770 s, for about 87 minutes in all. ``make mutants`` now
+runs 56 rows, and CI has not been run with them.
 
-.. list-table::
-   :header-rows: 1
+The 61 rows still held in ``dv/mutants/ci_pending.list`` are:
 
-   * - Test
-     - Whole ``make test-unit-<name>`` at ``-O1``
-     - Testbenches with the file at ``-O0``
-   * - ``unit-red``
-     - 149 s
-     - 80 s
-   * - ``unit-bwd``, a row in ``emb_bwd*``
-     - 198 s (both testbenches)
-     - 117 s (``bwd_tb``)
-   * - ``unit-rob``
-     - 440 s
-     - 171 s
-   * - ``unit-opt``, a row in ``emb_opt*``
-     - 337 s (``rsqrt_tb`` and ``opt_tb``)
-     - 183 s (``opt_tb``)
-
-``unit-rc`` already builds at ``-O0`` and has one testbench, so its rows
-are unchanged. ``make mutants`` was not timed on two cores.
-
-On the same machine a ``make mutants-top`` row of ``emb_csr`` (M067) took
-2,422 s to build the large testbench and 62 s to run its eight tests, after
-waiting for the machine-wide build lock.
-
-In this pass the 43 rows then held in ``dv/mutants/ci_pending.list`` were
-run with ``dv/mutants/run.sh --jobs 3`` and ``UNIT_JOBS=1`` on the shared
-machine, whose load average stayed between 25 and 45 on eight cores. M113
-and M114 no longer matched their lines, and the other 41 rows took 6,441
-processor seconds (user and system) together and 134 minutes from start to
-end. The wall time summed over the rows was 23,368 s, about 3.6 times the
-processor time, so it says more about the load than about the rows. At the
-processor time, the 41 rows need about 54 minutes on two cores.
+- rows timed in this pass that did not fit in the budget, all killed or
+  proved: M058, M061, M065, M120, M129, M192, M206, M224, M228, M264 and
+  M413, 146 to 532 s each,
+- M060, which is waived, and M412, which was proved only after its run
+  (its proof took 506 s alone),
+- M208, whose proof passes only with a longer limit (see Equivalence
+  proofs) and took 1,209 s alone,
+- the rows not timed in this pass, whose results come from earlier runs:
+  M055, M107 to M110, M112, M121, M123 to M126, M128, M198 to M200, M202
+  to M205, M207, M209 to M211, M214, M215, M218 to M223, M225, M226, M231 to
+  M233, M400 to M406 and M408 to M411.
 
 Continuous integration
 ----------------------

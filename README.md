@@ -194,25 +194,19 @@ beside backward jobs) gives the breakdown.
 | `.ci/run` from a clean clone of 969adbe on two cores (`taskset -c 0,1`), the other cores busy | passed in 4,456 s (74 minutes), the `make test` and `make mutants` lane 4,244 s of it | 90 minutes |
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
-`make mutants` runs the planted faults of `emb_red`, `emb_fp32_add`,
-`emb_rd`, `emb_rob`, `emb_bwd`, `emb_rc`, `emb_opt`, `emb_bxp` and
-`emb_crd_arb` against their unit tests, apart from the rows of those units
-held out in `dv/mutants/ci_pending.list`. Every row it runs was killed by
-its test, proved equivalent or waived (M039). Rows M194 to M266 and M400 to
-M411 were drawn on the files rewritten since the previous draw, the
-backward row CAM and the split backward expander. Proved equivalent: M033,
-M035, M038, M047, M055, M058, M061, M065, M120, M121, M157, M196, M210,
-M219, M222, M224, M228, M239 and M407. `leaf_special` (reducer testbench)
-now kills M145 and M155, `plain_rows` on the small build of the reorder
-buffer testbench kills M110, `reset_sweep` kills M067, `bxp_slot_reuse`
-and `bxp_offset_wrap` (backward testbench) kill M409 and M404,
-`cqjob_late_busy` (job table testbench) kills M194, and the RAM wrapper
-testbench, built with the macro models, kills M245. The bound assertion
-`a_write_has_op` kills M057, `crd_arb_rr` and `crd_arb_reset` (control read
-arbiter testbench) kill M234, and `crd_arb_limit` kills M237. M230 does not
-build in Yosys elaboration and has left the table. `doc/design.rst`
-(Mutants) gives the result of every row that was run, the proofs and the
-sizes they hold at, and the run times.
+The mutant table `dv/mutants/mutants.tsv` holds 253 deliberate one-line
+faults: 151 were killed by their tests when last run, 30 are proved
+equivalent, M039 and M060 are waived, and 70 top-level rows have no
+recorded run. Every unit row has run, and none survives without a proof or
+a waiver. `make mutants` runs the 56 rows of `emb_red`,
+`emb_fp32_add`, `emb_rd`, `emb_rob`, `emb_bwd`, `emb_rc`, `emb_opt`,
+`emb_bxp` and `emb_crd_arb` that are not held out in
+`dv/mutants/ci_pending.list` (61 rows), each killed, proved or waived. The
+26 rows moved into it in this pass took 1,529 processor seconds together,
+about 13 minutes on two cores, so CI should take about 87 minutes, and it
+has not been run with them. `doc/design.rst` (Mutants) gives the counts per
+unit, the tests added for some rows, the proofs and the sizes they hold at,
+the waivers and the run times.
 
 Synthesis and timing come from `make synth` (ASAP7 flow synthesis, OpenSTA at
 2,500 ps at the slow corner, no wires and no buffering of nets yet). The
@@ -329,35 +323,25 @@ settings, the constraints and what the run showed.
   throughput run from 0.91 to 0.83. The short run's 3,000-cycle window is
   noisier still than the 20,000-cycle one, and the earlier finish has not
   been measured with `tp_d128_long`.
-- Mutant survivors without a killing test or a proof: M060 (`emb_bwd`),
-  M127 and M129 (`emb_rob`) and M208 (`emb_opt`). That is more than the two
-  waivers the table allows. Each is argued equivalent in `doc/design.rst`
-  (Mutants), and none is proved. M060 (one credit fewer for the drain's row
-  information reads) delays only reads of an internal RAM, and no `bop`
-  item moves, so no test can see it, and the miter cannot compare reads
-  made at different times. The proof of M208 on `emb_opt` did not finish in
-  1,200 s.
-- M217 (`emb_opt_wb`, a loop counted down) does not build with Yosys, which
-  stops at its unroll limit, and its test reached the wall-clock limit.
-- M241 (`emb_out_wr`) survives the optimizer testbench, which ties the bag
-  and record write inputs low. Its row names the top-level tests of
-  `emb_out`.
-- 86 rows of the units in `dv/mutants/ci_units.list` are held out of
-  `make mutants` in `dv/mutants/ci_pending.list`. The 41 runnable rows of
-  the earlier held list took 6,441 processor seconds, about 54 minutes on
-  two cores. The backward expander's rows (M228, M229, M231, M400 to M411)
-  run against `make test-unit-bwd`. `emb_bxp` and `emb_crd_arb` are in
-  `dv/mutants/ci_units.list`, but the rows of `emb_bxp` apart from M229
-  are held in `dv/mutants/ci_pending.list` until their run time is
-  weighed against the CI budget. M057, M058 and M065 of `emb_bwd` are
-  killed or proved now but are still held for the same reason.
-- Rows have been drawn on every file rewritten since the previous draw, but
-  not all have run: the unit rows M212, M264 and M265, and the top-level
-  rows M026, M241, M247 to M263 and M266. `reset_sweep` kills M067 on the
-  small build, and the large build's run of M067 has not been done. The
-  macro tiles have no rows. The RAM wrapper testbench, the only one built
-  with `EMB_MACROS`, can now run mutants, but no row has been drawn in the
-  tiles.
+- M039 and M060 (`emb_bwd`) are waived by argument, the two waivers the
+  table allows, and neither is proved. M060 (one credit fewer for the
+  drain's row information reads) delays only reads of an internal RAM, so
+  the miter cannot compare the two copies. With the fault every `bwd_tb`
+  test ends in the same cycle as without it.
+- 61 rows of the units in `dv/mutants/ci_units.list` stay held out of
+  `make mutants` in `dv/mutants/ci_pending.list`: eleven rows timed in this
+  pass that did not fit in the CI budget (146 to 532 processor seconds
+  each), M060 (waived), M412 (its test took 133 s and its proof 506 s),
+  M208 (whose proof passes only with a limit of 3,000 s) and 47 rows not
+  timed in this pass.
+- 70 top-level rows have no recorded run, among them M241, M247, M249, M256
+  to M259, M261 to M263, M266 and the new row M414, and the older rows of
+  `emb_idx`, `emb_deq`, `emb_tdt`, `emb_csr`, `emb_out` and the format
+  conversions. They run only with `make mutants-top`, outside CI. The macro
+  tiles have no rows.
+- `a_slot_read_ahead`, the new assertion of the optimizer's bound checker
+  that kills M264, was run in `make test-unit-opt` on both builds but not
+  in the top-level tests, which bind the same checker.
 - The row cache mutants M033, M035 and M038 are proved equivalent on the
   small build with 4 MSHRs and 4 merge entries instead of 64, and M055 with
   a segment capacity of 128 rows instead of 512, so these proofs do not
@@ -365,7 +349,14 @@ settings, the constraints and what the run showed.
   is high (M047, M061, M210, M219, M222), or `dlv_data` only for ROW items
   (M120), that its reader does the same was read in the RTL, not proved. The
   M239 proof assumes that a record's write response comes only while its
-  write is outstanding, which AXI4 requires of the memory.
+  write is outstanding, which AXI4 requires of the memory. The M127 and
+  M129 proofs compare the reorder buffer's row flags only for rows
+  allocated since reset, and that `emb_rob` uses them only for such rows
+  was read in the RTL, not proved. M179 is proved for an arbiter of four
+  requesters, as in `emb_crd_arb`, while its other instances have 4 to 16,
+  and M167 for 8 IDs, as in its instances, but with 2 context bits instead
+  of theirs. The M208 proof on the full `emb_opt` passes only with
+  `PROOF_TIMEOUT` raised from 1,200 s to 3,000 s.
 - `make formal` bounds the reorder buffer proof to 6 cycles after reset, so
   it cannot reach a pointer wrap. Its k-induction at reduced sizes (16
   beats, 2 rows) in `make formal-release` did not finish in 900 s with
