@@ -1180,10 +1180,11 @@ this pass, on the RTL of 570bdc6, we ran with ``dv/mutants/run.sh``:
 - the unit rows that had never run: M152 to M154, M161, M163 to M180,
   M188, M189, M191 to M193, M212, M264 and M265, and the new rows M412,
   M413, M415 and M416,
-- M060, M127 and M129, and 21 more rows held out of CI, to time them.
+- M060, M127 and M129, and 22 more rows held out of CI, to time them.
 
-M208 and M253 (a top-level row) were run with
-``dv/mutants/proof/prove.sh`` alone. M127 and M129 were proved with it
+Of these files only ``emb_rc.v`` changed afterwards (fcaa27e), and M033
+passed its test and proof again on that RTL. M208 and M253 (a top-level
+row) were run with ``dv/mutants/proof/prove.sh`` alone. M127 and M129 were proved with it
 before their runs, and M167, M169, M179, M188 and M412, which survived
 their first runs, were proved with it afterwards. The other rows keep the
 result of their last run, before this pass.
@@ -1910,6 +1911,11 @@ raised to 3,000 s (we ran ``dv/mutants/proof/prove.sh`` on its own for it).
 Run through ``dv/mutants/run.sh`` with the default limit of 1,200 s it
 would count as a survivor.
 
+The M412 proof fails when ``is_port_q`` is compared in every cycle. The
+proofs of M005, M047, M061, M148, M157, M196, M210, M219, M222 and M253
+were run again with ``dv/mutants/proof/prove.sh`` after the ghost was
+added to the flow, and all pass.
+
 M167, M169 and M179 are leaf rows that ran for the first time in this pass.
 Their proofs fail without their output conditions (M167, M169) or without
 the map (M179), and the M167 induction does not close without its
@@ -2015,9 +2021,9 @@ in these figures.
      - 12 to 245 s (M065 and its proof)
      - 2,456 s
    * - ``emb_opt``, ``emb_out`` (``make test-unit-opt``)
-     - 8
+     - 9
      - 45 to 267 s
-     - 1,211 s
+     - 1,458 s
    * - ``emb_cq`` (``make test-unit-cqjob``), ``emb_ram_1r1w``
        (``make test-unit-ram``)
      - 2
@@ -2043,15 +2049,15 @@ runs 56 rows, and CI has not been run with them.
 The 61 rows still held in ``dv/mutants/ci_pending.list`` are:
 
 - rows timed in this pass that did not fit in the budget, all killed or
-  proved: M058, M061, M065, M120, M129, M192, M206, M224, M228, M264 and
-  M413, 146 to 532 s each,
+  proved: M058, M061, M065, M120, M129, M192, M206, M207, M224, M228, M264
+  and M413, 146 to 532 s each,
 - M060, which is waived, and M412, which was proved only after its run
   (its proof took 506 s alone),
 - M208, whose proof passes only with a longer limit (see Equivalence
   proofs) and took 1,209 s alone,
 - the rows not timed in this pass, whose results come from earlier runs:
   M055, M107 to M110, M112, M121, M123 to M126, M128, M198 to M200, M202
-  to M205, M207, M209 to M211, M214, M215, M218 to M223, M225, M226, M231 to
+  to M205, M209 to M211, M214, M215, M218 to M223, M225, M226, M231 to
   M233, M400 to M406 and M408 to M411.
 
 Continuous integration

@@ -329,10 +329,10 @@ settings, the constraints and what the run showed.
   the miter cannot compare the two copies. With the fault every `bwd_tb`
   test ends in the same cycle as without it.
 - 61 rows of the units in `dv/mutants/ci_units.list` stay held out of
-  `make mutants` in `dv/mutants/ci_pending.list`: eleven rows timed in this
+  `make mutants` in `dv/mutants/ci_pending.list`: twelve rows timed in this
   pass that did not fit in the CI budget (146 to 532 processor seconds
   each), M060 (waived), M412 (its test took 133 s and its proof 506 s),
-  M208 (whose proof passes only with a limit of 3,000 s) and 47 rows not
+  M208 (whose proof passes only with a limit of 3,000 s) and 46 rows not
   timed in this pass.
 - 70 top-level rows have no recorded run, among them M241, M247, M249, M256
   to M259, M261 to M263, M266 and the new row M414, and the older rows of
