@@ -1182,8 +1182,8 @@ this pass, on the RTL of 570bdc6, we ran with ``dv/mutants/run.sh``:
   M413, M415 and M416,
 - M060, M127 and M129, and 22 more rows held out of CI, to time them.
 
-Of these files only ``emb_rc.v`` changed afterwards (fcaa27e), and M033
-passed its test and proof again on that RTL. M208 and M253 (a top-level
+Since then only ``emb_rc.v`` has changed (fcaa27e), and M033 passed its
+test and proof again on that RTL. M208 and M253 (a top-level
 row) were run with ``dv/mutants/proof/prove.sh`` alone. M127 and M129 were proved with it
 before their runs, and M167, M169, M179, M188 and M412, which survived
 their first runs, were proved with it afterwards. The other rows keep the
