@@ -15,9 +15,11 @@ import run_tests  # noqa: E402
 ROOT = run_tests.ROOT
 LINE_TARGET = 0.90
 # Only the RTL is measured, so the testbench's own files are left out.
-COV_FLAGS = ["--coverage-line", "--coverage-toggle", "--coverage-user", "+define+EMB_COVERAGE", "dv/coverage.vlt"]
+# Toggle points are left out unless asked for, because the targets are line and branch points.
+COV_FLAGS = ["--coverage-line", "--coverage-user", "+define+EMB_COVERAGE", "dv/coverage.vlt"]
 UNIT_TARGETS = ["red", "rob", "rc", "bwd", "opt", "cqjob"]
 UNIT_DIR = os.path.join("build", "cov-unit")
+REASONS = os.path.join("dv", "coverage_reasons.txt")
 
 # Units as the design is split, keyed by the second word of the file name
 UNIT_NAMES = {
@@ -32,27 +34,46 @@ def cov_dir(build_name):
     return os.path.join(ROOT, "build", f"cov-{build_name}")
 
 
-def build(build_name, jobs):
+def build(build_name, jobs, toggle, keep):
+    # The make test build with the coverage flags added: the same compile units, and the file
+    # of the testbench's initial block at -O0 through the same makefile overrides.
+    # Data and results of an earlier binary are dropped unless they are to be merged with the new.
+    for sub in ("obj",) + (() if keep else ("data", "logs")):
+        if os.path.isdir(os.path.join(cov_dir(build_name), sub)):
+            shutil.rmtree(os.path.join(cov_dir(build_name), sub))
+    for name in () if keep else ("runs.tsv", "run_time.txt", "build_time.txt"):
+        if os.path.exists(os.path.join(cov_dir(build_name), name)):
+            os.remove(os.path.join(cov_dir(build_name), name))
     obj = os.path.join(cov_dir(build_name), "obj")
-    os.makedirs(obj, exist_ok=True)
+    os.makedirs(obj)
     cmd = [
-        "verilator", "--binary", "--timing", "--assert", "--top-module", "emb_tb",
+        "verilator", "--main", "--exe", "--timing", "--assert", "--top-module", "emb_tb",
         "--x-assign", "unique", "--x-initial", "unique",
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
         "--output-split", "10000", "--output-split-cfuncs", "1000",
+        "--output-groups", str(run_tests.OUTPUT_GROUPS),
         "-j", str(jobs), "-Mdir", obj, "-o", "Vemb_tb",
         "-CFLAGS", f"-I{ROOT}/dv/model",
-        "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
         "+incdir+dv/tb", "+incdir+dv/tests", "+incdir+dv/model",
-    ] + COV_FLAGS
+    ] + COV_FLAGS + (["--coverage-toggle"] if toggle else [])
     cmd += run_tests.file_list(build_name) + run_tests.TB_FILES + run_tests.C_FILES
     log = os.path.join(cov_dir(build_name), "build.log")
     start = time.time()
     with open(log, "w") as f:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
-    print(f"coverage build {build_name}: {'ok' if result.returncode == 0 else 'FAILED'} "
-          f"({time.time() - start:.0f} s, log {os.path.relpath(log, ROOT)})", flush=True)
-    return result.returncode == 0
+        ok = subprocess.run(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT).returncode == 0
+        verilated = time.time()
+        if ok:
+            run_tests.write_opt_makefile(obj, "-O1")
+            make = ["make", "-C", obj, "-f", "Vemb_tb.mk", "-f", run_tests.OPT_MAKEFILE, "-j", str(jobs), "Vemb_tb"]
+            f.write(" ".join(make) + "\n")
+            f.flush()
+            ok = subprocess.run(make, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT).returncode == 0
+    times = f"verilate {verilated - start:.0f} s, compile {time.time() - verilated:.0f} s"
+    with open(os.path.join(cov_dir(build_name), "build_time.txt"), "a") as f:
+        f.write(times + "\n")
+    print(f"coverage build {build_name}: {'ok' if ok else 'FAILED'} ({times}, log {os.path.relpath(log, ROOT)})",
+          flush=True)
+    return ok
 
 
 def run_one(name, build_name, seed, extra):
@@ -84,13 +105,14 @@ def run_one(name, build_name, seed, extra):
 # The unit testbenches are built by their own make targets, with coverage flags
 # added by dv/coverage.mk when COV_UNIT is set. Each run writes one data file
 # named after its top module into the unit's build directory.
-def run_units(units, jobs):
+def run_units(units, jobs, toggle):
     if os.path.isdir(os.path.join(ROOT, UNIT_DIR)):
         shutil.rmtree(os.path.join(ROOT, UNIT_DIR))
     ok = True
     for unit in units:
         start = time.time()
-        cmd = ["make", "-s", f"test-unit-{unit}", "COV_UNIT=1", f"UNIT_DIR={UNIT_DIR}", f"UNIT_JOBS={jobs}",
+        cmd = ["make", "-s", f"test-unit-{unit}", "COV_UNIT=1", f"COV_TOGGLE={1 if toggle else ''}",
+               f"UNIT_DIR={UNIT_DIR}", f"UNIT_JOBS={jobs}",
                "UNIT_PLUSARGS=+verilator+coverage+file+$$dir/$(2).dat"]
         result = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
         out = result.stdout.decode(errors="replace")
@@ -98,6 +120,8 @@ def run_units(units, jobs):
             f.write(out)
         state = "PASS" if result.returncode == 0 else "FAIL"
         print(f"{state} unit {unit:19} both  {time.time() - start:7.1f} s", flush=True)
+        with open(os.path.join(ROOT, UNIT_DIR, "units.tsv"), "a") as f:
+            f.write(f"{state}\t{unit}\t{time.time() - start:.0f}\n")
         if result.returncode != 0:
             ok = False
             print("\n".join("  " + line for line in out.splitlines() if line.startswith(("FAIL", "KNOWN"))))
@@ -171,32 +195,94 @@ def percent(c, kind):
     return 100.0 * c[kind + "_hit"] / max(1, c[kind + "_total"])
 
 
+def read_reasons(build_name):
+    # kind, build, item, reason: a bin name, or a line group as path:first-last
+    bins, lines = {}, []
+    path = os.path.join(ROOT, REASONS)
+    if not os.path.exists(path):
+        sys.exit(f"{REASONS} is missing")
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split(None, 3)
+            if len(fields) < 4 or fields[0] not in ("bin", "line") or fields[1] not in ("large", "small", "both"):
+                sys.exit(f"{REASONS}:{number}: cannot parse '{line.rstrip()}'")
+            if fields[1] not in ("both", build_name):
+                continue
+            if fields[0] == "bin":
+                bins[fields[2]] = fields[3].strip()
+                continue
+            file_name, _, span = fields[2].rpartition(":")
+            first, _, last = span.partition("-")
+            if not file_name or not first.isdigit() or (last and not last.isdigit()):
+                sys.exit(f"{REASONS}:{number}: cannot parse the line group '{fields[2]}'")
+            lines.append((file_name, int(first), int(last or first), fields[2], fields[3].strip()))
+    return bins, lines
+
+
+def line_groups(missed):
+    # Missed lines of one file that follow each other form a group.
+    groups = []
+    for path, line, _ in sorted(missed):
+        if groups and groups[-1][0] == path and line - groups[-1][2] <= 2:
+            groups[-1][2] = line
+        else:
+            groups.append([path, line, line])
+    return groups
+
+
 def report(build_name, points, out):
     units, bins, missed_lines = summarize(points)
+    bin_reasons, line_reasons = read_reasons(build_name)
     out.append(f"{build_name} build: points hit / total per unit")
     out.append("")
-    out.append(f"{'unit':12} {'line':>20} {'branch':>20} {'toggle':>22}")
+    kinds = ("line", "branch") + (("toggle",) if any(c["toggle_total"] for c in units.values()) else ())
+    out.append(f"{'unit':12} " + " ".join(f"{k:>21}" for k in kinds))
     total = collections.Counter()
     low = []
     for unit in sorted(units):
         c = units[unit]
         total.update(c)
         out.append(f"{UNIT_NAMES.get(unit, unit):12} " + " ".join(
-            f"{c[k + '_hit']:>7}/{c[k + '_total']:<7} {percent(c, k):5.1f}%" for k in ("line", "branch", "toggle")))
+            f"{c[k + '_hit']:>7}/{c[k + '_total']:<7} {percent(c, k):5.1f}%" for k in kinds))
         if c["line_hit"] < LINE_TARGET * c["line_total"]:
             low.append(UNIT_NAMES.get(unit, unit))
     out.append(f"{'all':12} " + " ".join(
         f"{total[k + '_hit']:>7}/{total[k + '_total']:<7} {percent(total, k):5.1f}%"
-        for k in ("line", "branch", "toggle")))
+        for k in kinds))
     out.append("")
+    # Missed lines of the units under the target, with the reasons given for them
+    for unit in sorted(units):
+        if UNIT_NAMES.get(unit, unit) not in low:
+            continue
+        out.append(f"{build_name} build: line points missed in {UNIT_NAMES.get(unit, unit)}")
+        out.append("")
+        for path, first, last in line_groups(missed_lines[unit]):
+            span = f"{path}:{first}" + (f"-{last}" if last != first else "")
+            why = [r[4] for r in line_reasons if r[0] == path and r[1] <= first and last <= r[2]]
+            out.append(f"  {span:40} {why[0] if why else 'no reason given'}")
+        out.append("")
+
     missed = sorted(name for name, count in bins.items() if count == 0)
-    out.append(f"{build_name} build: functional bins, {len(bins) - len(missed)} of {len(bins)} hit")
+    waived = [name for name in missed if name in bin_reasons]
+    out.append(f"{build_name} build: functional bins, {len(bins) - len(missed)} of {len(bins)} hit, "
+               f"{len(waived)} of the {len(missed)} missed with a reason in {REASONS}")
     out.append("")
     for name in sorted(bins):
-        out.append(f"  {'hit ' if bins[name] else 'MISS'} {name:66} {bins[name]}")
+        state = "hit " if bins[name] else "WHY " if name in bin_reasons else "MISS"
+        out.append(f"  {state} {name:66} {bins[name]}")
+        if not bins[name] and name in bin_reasons:
+            out.append(f"       {bin_reasons[name]}")
+    stale = sorted(name for name in bin_reasons if bins.get(name))
+    unknown = sorted(name for name in bin_reasons if name not in bins)
+    for name in stale:
+        out.append(f"  reason given for a bin that was hit: {name}")
+    for name in unknown:
+        out.append(f"  reason given for a bin that is not in the data: {name}")
     out.append("")
     print(f"METRIC coverage_line_{build_name} {total['line_hit'] / max(1, total['line_total']):.3f} {LINE_TARGET}")
-    print(f"METRIC coverage_bins_missed_{build_name} {len(missed)} 0")
+    print(f"METRIC coverage_bins_missed_{build_name} {len(missed) - len(waived)} 0")
     if low:
         print(f"{build_name}: line coverage under {LINE_TARGET:.0%} in {', '.join(low)}")
     if not bins:
@@ -205,7 +291,34 @@ def report(build_name, points, out):
         for unit in sorted(missed_lines):
             for path, line, comment in sorted(missed_lines[unit]):
                 f.write(f"{path}:{line} {comment}\n")
-    return not low and not missed and bins
+    return not low and len(missed) == len(waived) and bins
+
+
+def read_lines(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as f:
+        return [line.rstrip("\n") for line in f if line.strip()]
+
+
+def run_summary(build_name):
+    # Build and run times, and every run that did not pass, as the run phases recorded them.
+    out = []
+    for line in read_lines(os.path.join(cov_dir(build_name), "build_time.txt")):
+        out.append(f"  coverage build: {line}")
+    for line in read_lines(os.path.join(cov_dir(build_name), "run_time.txt")):
+        out.append(f"  top-level runs: {line}")
+    results = [line.split("\t") for line in read_lines(os.path.join(cov_dir(build_name), "runs.tsv"))]
+    states = collections.Counter(r[0] for r in results)
+    out.append("  top-level results: " + (", ".join(f"{states[k]} {k}" for k in sorted(states)) or "none recorded"))
+    for r in results:
+        if r[0] != "PASS":
+            out.append(f"    {r[0]} {r[1]} seed {r[2]}")
+    units = [line.split("\t") for line in read_lines(os.path.join(ROOT, UNIT_DIR, "units.tsv"))]
+    if units:
+        out.append("  unit testbenches (both builds): " + ", ".join(f"{u[1]} {u[0]} {u[2]} s" for u in units))
+    out.append("")
+    return out
 
 
 def main():
@@ -219,6 +332,8 @@ def main():
     parser.add_argument("--units-only", action="store_true", help="run only the unit testbenches")
     parser.add_argument("--report-only", action="store_true", help="merge and report the data already written")
     parser.add_argument("--report", default=None, help="also write the report to this file")
+    parser.add_argument("--toggle", action="store_true", help="add toggle coverage")
+    parser.add_argument("--keep", action="store_true", help="keep the data of the previous binary")
     parser.add_argument("-j", type=int, default=3)
     args = parser.parse_args()
 
@@ -232,26 +347,35 @@ def main():
 
     if not args.no_build and not args.report_only and not args.units_only:
         for b in builds:
-            if not build(b, args.j):
+            if not build(b, args.j, args.toggle, args.keep):
                 return 1
     if args.build_only:
         return 0
 
     if not args.report_only:
         if args.units or args.units_only:
-            ok = run_units(UNIT_TARGETS, args.j) and ok
+            ok = run_units(UNIT_TARGETS, args.j, args.toggle) and ok
         if not args.units_only:
             for b in builds:
                 for sub in ("data", "logs"):
                     os.makedirs(os.path.join(cov_dir(b), sub), exist_ok=True)
+            start = time.time()
             with concurrent.futures.ThreadPoolExecutor(max(1, args.j)) as pool:
                 for name, b, seed, passed, wrote, seconds in pool.map(lambda r: run_one(*r), runs):
                     why = run_tests.is_known(known, name, b, seed)
                     state = "PASS" if passed else "KNOWN" if why else "FAIL"
+                    if not wrote:
+                        state = "NODATA"
                     print(f"{state} {name:24} {b:5} seed {seed:<4} {seconds:7.1f} s"
                           + ("" if wrote else "  no coverage data"), flush=True)
+                    with open(os.path.join(cov_dir(b), "runs.tsv"), "a") as f:
+                        f.write(f"{state}\t{name}\t{seed}\t{seconds:.0f}\n")
                     if not wrote or (not passed and not why):
                         ok = False
+            for b in builds:
+                with open(os.path.join(cov_dir(b), "run_time.txt"), "a") as f:
+                    f.write(f"{sum(1 for r in runs if r[1] == b)} runs at -j {args.j}, "
+                            f"{time.time() - start:.0f} s for the {'two builds' if len(builds) > 1 else 'build'}\n")
 
     # Merge whatever data each build has: top-level runs and unit testbenches.
     text = []
@@ -268,6 +392,7 @@ def main():
         tops = sum(1 for d in data if "/data/" in d)
         text.append(f"{b} build: {tops} top-level runs and {len(data) - tops} unit testbench runs merged")
         text.append("")
+        text += run_summary(b)
         ok = bool(report(b, parse(merged), text)) and ok
     print("\n".join(text))
     if args.report:

@@ -287,7 +287,7 @@
         cov_commit.sample(dut.u_ctl.u_cq.status_idle ? 0 : 1);
         for (int t = 0; t < NUM_TABLES; t++)
           if (dut.u_ctl.u_tdt.tdt_capt_q[t]) begin
-            int slot = t * 4 + int'(dut.u_ctl.u_tdt.tdt_next_slot_q[t*VER_W+:VER_W]);
+            automatic int slot = t * 4 + int'(dut.u_ctl.u_tdt.tdt_next_slot_q[t*VER_W+:VER_W]);
             if (cov_slot_used[slot]) cov_commit.sample(6);
             cov_slot_used[slot] = 1'b1;
           end
@@ -314,32 +314,112 @@
   end
 
   // DRAIN AND ABORT PHASES
-  // Each phase that one of the ring's jobs is in when the command is written is counted.
+  // The phase is read from the ports at the edge that completes the CMD write: a read of the
+  // ring's command area in flight, another control read (port 0, ID 0xC0 and up), a row read, or
+  // a stream beat held by TREADY or an output write (AWID 0x00) awaiting its response. Only the
+  // command fetch is told apart by ring, so the other phases stand for the stopped ring's jobs
+  // when no other ring has traffic.
+  localparam int COV_RD_CMD = 0, COV_RD_CTRL = 1, COV_RD_ROW = 2;
+
+  longint cov_ring_base[NUM_RINGS];
+  int cov_ring_size[NUM_RINGS];
+  byte cov_rd_kind[NUM_PORTS*256][$];
+  int cov_rd_cmd[NUM_RINGS];
+  int cov_rd_ctrl, cov_rd_row, cov_wr_out;
+
+  function automatic int cov_cmd_ring(input longint addr);
+    for (int r = 0; r < NUM_RINGS; r++)
+      if (addr >= cov_ring_base[r] && addr < cov_ring_base[r] + (longint'(64) << cov_ring_size[r])) return r;
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n && (dut.u_ctl.u_cq.cmd_drain || dut.u_ctl.u_cq.cmd_abort)) begin
-      int ring = int'(dut.u_ctl.u_cq.dec_ring);
-      int stop = dut.u_ctl.u_cq.cmd_abort ? 1 : 0;
-      bit fetch = 1'b0, expand = 1'b0, rows = 1'b0, outputs = 1'b0;
-      if (!dut.u_ctl.u_cq.fetch_idle[ring] || dut.u_ctl.u_cq.head_valid[ring]) fetch = 1'b1;
-      for (int t = 0; t < NUM_TAGS; t++) begin
-        bit reads = 1'b0;
-        if (!dut.u_ctl.u_cq.u_job.job_busy_q[t] ||
-            int'(dut.u_ctl.u_cq.u_job.job_ring_q[t*RING_W+:RING_W]) != ring)
-          continue;
-        for (int p = 0; p < NUM_PORTS; p++) reads |= dut.u_ctl.u_cq.rd_tag_busy[p*NUM_TAGS+t];
-        reads |= dut.u_ctl.u_cq.bwd_tag_busy[t] | dut.u_ctl.u_cq.opt_tag_busy[t];
-        if (dut.u_ctl.u_cq.idx_tag_busy[t] || dut.u_ctl.u_cq.bxp_tag_busy[t]) expand = 1'b1;
-        else if (reads) rows = 1'b1;
-        else if (dut.u_ctl.u_cq.out_tag_busy[t]) outputs = 1'b1;
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        cov_ring_base[r] = 0;
+        cov_ring_size[r] = 0;
+        cov_rd_cmd[r] = 0;
       end
-      if (fetch) cov_ring_stop.sample(stop, 0);
-      if (expand) cov_ring_stop.sample(stop, 1);
-      if (rows) cov_ring_stop.sample(stop, 2);
-      if (outputs) cov_ring_stop.sample(stop, 3);
+      for (int q = 0; q < NUM_PORTS * 256; q++) cov_rd_kind[q].delete();
+      cov_rd_ctrl = 0;
+      cov_rd_row = 0;
+      cov_wr_out = 0;
+    end else begin
+      // command written
+      if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1 && apb.pwrite === 1'b1 &&
+          apb.pslverr === 1'b0 && apb.paddr >= 16'h0100 && apb.paddr < 16'h0100 + 16'h0040 * NUM_RINGS) begin
+        automatic int ring = (int'(apb.paddr) - 'h100) / 'h40;
+        automatic int offset = int'(apb.paddr) % 'h40;
+        if (offset == 'h00 && apb.pstrb == 4'hF) cov_ring_base[ring][31:0] = {apb.pwdata[31:6], 6'd0};
+        if (offset == 'h04 && apb.pstrb == 4'hF) cov_ring_base[ring][47:32] = apb.pwdata[15:0];
+        if (offset == 'h10 && apb.pstrb == 4'hF) cov_ring_size[ring] = int'(apb.pwdata[3:0]);
+        if (offset == 'h28 && apb.pstrb[0] && (apb.pwdata[0] || apb.pwdata[1])) begin
+          automatic int stop = apb.pwdata[1] ? 1 : 0;
+          if (cov_rd_cmd[ring] > 0) cov_ring_stop.sample(stop, 0);
+          if (cov_rd_ctrl > 0) cov_ring_stop.sample(stop, 1);
+          if (cov_rd_row > 0) cov_ring_stop.sample(stop, 2);
+          if (cov_wr_out > 0 || (m_axis_tvalid === 1'b1 && m_axis_tready !== 1'b1)) cov_ring_stop.sample(stop, 3);
+        end
+      end
+
+      // reads in flight, in order per port and ID
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (m_axi_arvalid[p] === 1'b1 && m_axi_arready[p] === 1'b1) begin
+          automatic int id = int'(m_axi_arid[p*AXI_ID_W+:AXI_ID_W]);
+          automatic longint addr = longint'(m_axi_araddr[p*ADDR_W+:ADDR_W]);
+          automatic int ring = cov_cmd_ring(addr);
+          automatic byte kind = (p != 0 || id < 'hC0) ? COV_RD_ROW : ring >= 0 ? COV_RD_CMD : COV_RD_CTRL;
+          if (kind == COV_RD_CMD) begin
+            cov_rd_cmd[ring]++;
+            kind = byte'(8 + ring);
+          end else if (kind == COV_RD_CTRL) begin
+            cov_rd_ctrl++;
+          end else begin
+            cov_rd_row++;
+          end
+          cov_rd_kind[p*256+id].push_back(kind);
+        end
+        if (m_axi_rvalid[p] === 1'b1 && m_axi_rready[p] === 1'b1 && m_axi_rlast[p] === 1'b1) begin
+          automatic int id = int'(m_axi_rid[p*AXI_ID_W+:AXI_ID_W]);
+          if (cov_rd_kind[p*256+id].size() > 0) begin
+            automatic byte kind = cov_rd_kind[p*256+id].pop_front();
+            if (kind >= 8) cov_rd_cmd[kind-8]--;
+            else if (kind == COV_RD_CTRL) cov_rd_ctrl--;
+            else cov_rd_row--;
+          end
+        end
+        if (m_axi_awvalid[p] === 1'b1 && m_axi_awready[p] === 1'b1 && m_axi_awid[p*AXI_ID_W+:AXI_ID_W] == 8'h00)
+          cov_wr_out++;
+        if (m_axi_bvalid[p] === 1'b1 && m_axi_bready[p] === 1'b1 && m_axi_bid[p*AXI_ID_W+:AXI_ID_W] == 8'h00)
+          cov_wr_out--;
+      end
     end
   end
 
-  // BACKWARD SEGMENTS, HAZARDS AND FENCES
+  // HAZARD CHAINS
+  // Updates are followed at the hazard table's ports, from admission (its entry and row) to
+  // the release of the entry after its last write response.
+  bit cov_haz_live[64];
+  logic [TABLE_W+31:0] cov_haz_key[64];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < 64; e++) cov_haz_live[e] = 1'b0;
+    end else begin
+      if (dut.u_opt.u_haz.wfn_clr_valid) cov_haz_live[dut.u_opt.u_haz.wfn_clr_entry] = 1'b0;
+      if (dut.u_opt.u_haz.admit) begin
+        automatic logic [TABLE_W+31:0] key = {dut.u_opt.u_haz.hdr_table, dut.u_opt.u_haz.start_row};
+        automatic int in_flight = 1;
+        for (int e = 0; e < 64; e++)
+          if (cov_haz_live[e] && cov_haz_key[e] == key) in_flight++;
+        cov_bwd_hazard.sample(in_flight);
+        cov_haz_live[dut.u_opt.u_haz.free_entry] = 1'b1;
+        cov_haz_key[dut.u_opt.u_haz.free_entry] = key;
+      end
+    end
+  end
+
+  // BACKWARD SEGMENTS AND FENCES
   int cov_seg_full;
 
   always @(posedge clk) begin
@@ -351,17 +431,12 @@
         cov_bwd_segments.sample(cov_seg_full + 1);
         cov_seg_full = 0;
       end
-      if (dut.u_opt.u_haz.admit && dut.u_opt.u_haz.hdr_park) begin
-        int in_flight = 1;
-        for (int e = 0; e < 64; e++)
-          if (dut.u_opt.u_haz.ent_valid_q[e] &&
-              dut.u_opt.u_haz.ent_key_q[e*(TABLE_W+32)+:(TABLE_W+32)] == dut.u_opt.u_haz.hdr_key)
-            in_flight++;
-        cov_bwd_hazard.sample(in_flight);
-      end
-      if (dut.u_ctl.u_cq.d2_valid_q && dut.u_ctl.u_cq.d2_bwd_q &&
-          dut.u_ctl.u_cq.commit_tables[dut.u_ctl.u_cq.d2_table])
-        cov_bwd_fence.sample(0);
+      // a backward command at a ring's head while a commit of its table is pending
+      for (int r = 0; r < NUM_RINGS; r++)
+        if (dut.u_ctl.u_cq.head_valid[r] && dut.u_ctl.u_cq.head_bwd[r] &&
+            int'(dut.u_ctl.u_cq.head_table[r*8+:8]) < NUM_TABLES &&
+            dut.u_ctl.u_cq.commit_tables[dut.u_ctl.u_cq.head_table[r*8+:TABLE_W]])
+          cov_bwd_fence.sample(0);
       if (dut.u_ctl.u_tdt.tdt_pending_q && |(dut.u_ctl.u_tdt.tdt_capt_q & dut.u_ctl.u_tdt.tdt_bwd_live))
         cov_bwd_fence.sample(1);
       if (|(dut.u_ctl.u_cq.head_valid & dut.u_ctl.u_cq.head_barrier & ~dut.u_ctl.u_cq.ring_jobs_idle))

@@ -544,6 +544,9 @@ module emb_tb;
       "cov_ring_stops": test_cov_ring_stops();
       "cov_errlog_overflow": test_cov_errlog_overflow();
       "cov_bwd_chains": test_cov_bwd_chains();
+      "cov_bwd_repeat": test_cov_bwd_repeat();
+      "cov_bwd_modes": test_cov_bwd_modes();
+      "cov_read_ids": test_cov_read_ids();
       "reset_sweep": test_reset_sweep();
       default: fail({"unknown test ", test_name});
     endcase

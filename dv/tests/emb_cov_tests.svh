@@ -64,7 +64,7 @@
   // CACHE OUTCOMES IN EVERY CLASS
   // Table c is FP32 of dimension 64 in class c, one line per row. Row 77 is read by every bag
   // while its slow first fill fails on its third beat, then rows 0 to 15 are read three times,
-  // and last every class mask is cleared so that every lookup bypasses.
+  // and last every class mask is cleared so that every lookup of a new row bypasses.
   task automatic test_cov_classes();
     longint row;
     int k, beat_bytes = DATA_W / 8;
@@ -103,12 +103,13 @@
       end
     end
 
+    // rows not read before, so that none of them hits a line of its own
     for (int c = 0; c < NUM_CLASSES; c++) wr('h080 + 4 * c, 0);
     commit();
     for (int c = 0; c < NUM_CLASSES; c++) begin
       js_basic(c, 2, 4, 4);
-      emb_js_set("idx_lo", 0);
-      emb_js_set("idx_hi", 16);
+      emb_js_set("idx_lo", 200);
+      emb_js_set("idx_hi", 216);
       submit(0);
     end
     wait_done(100000);
@@ -192,10 +193,9 @@
     errlog_poll = 1'b1;
   endtask
 
-  // HAZARD CHAINS
+  // THREE SEGMENTS UNDER SLOW WRITES
   // Rows 0 to 14 sit in three consecutive segments of a dimension-1,024 table, whose segments
-  // hold 16 rows, and the table's writes are slow, so each row's second and third updates are
-  // admitted while the first is still in flight.
+  // hold 16 rows, and the table's writes are slow.
   task automatic test_cov_bwd_chains();
     int k, segs;
     longint base;
@@ -222,4 +222,75 @@
       if (segs != 3) fail($sformatf("chain job planned as %0d segments, 3 expected", segs));
     end
     emb_mem_lat_clear();
+  endtask
+
+  // ROWS OF BACK-TO-BACK JOBS
+  // Three backward jobs update rows 0 to 7 of one table while its writes take 1,500 cycles, so
+  // the second and third updates of a row are admitted before the first has its response.
+  task automatic test_cov_bwd_repeat();
+    int k;
+    longint base;
+    emb_bwd_enable(1);
+    set_fast();
+    base = emb_tbl_prepare(2, FMT_FP32, 64, 256, 0, 0, 0, 0, 0);
+    table_write(2);
+    ring_cfg(0, 5, 1);
+    commit();
+    emb_mem_wlat_rule(base, base + 256 * 256 + 4096, 1500, 1800);
+    for (int opt = 0; opt < 2; opt++) begin
+      for (int job = 0; job < 3; job++) begin
+        js_basic(2, 2, 4, 4);
+        emb_js_set("op", 2);
+        emb_js_set("opt", opt);
+        for (int i = 0; i < 8; i++) emb_js_force(i, i);
+        submit_only(0, k);
+      end
+      doorbell(0);
+      wait_done(200000);
+    end
+    emb_mem_lat_clear();
+  endtask
+
+  // BACKWARD POOLING MODES
+  // Every optimizer, row format and pooling mode of a backward job.
+  task automatic test_cov_bwd_modes();
+    int fmts[3] = '{FMT_FP32, FMT_FP16, FMT_BF16};
+    emb_bwd_enable(1);
+    set_fast();
+    for (int f = 0; f < 3; f++) bwd_table(f, fmts[f], 64, 400, 0);
+    ring_cfg(0, 5, 1);
+    commit();
+    for (int opt = 0; opt < 2; opt++)
+      for (int f = 0; f < 3; f++)
+        for (int pool = 0; pool < 3; pool++) begin
+          js_bwd(f, 4, 1, 6, opt);
+          emb_js_set("pool", pool);
+          emb_js_set("wflag", pool == POOL_WSUM);
+          emb_js_set("idx_hi", 60);
+          emb_js_set("repeat_pct", 30);
+          submit(0);
+        end
+    wait_done(300000);
+  endtask
+
+  // READ IDS EXHAUSTED
+  // One-beat rows of a class that allocates no way are read past the cache, and their reads take
+  // 2,000 cycles, so more row reads are wanted than a port has read IDs.
+  task automatic test_cov_read_ids();
+    longint base;
+    set_fast();
+    base = emb_tbl_prepare(0, FMT_FP32, 4, 60000, 16, 0, 0, 1, 0);
+    table_write(0);
+    wr('h080 + 4, 0);
+    ring_cfg(0, 6, 1);
+    commit();
+    emb_mem_lat_rule(base, base + 60000 * 16 + 4096, 2000, 2200);
+    for (int job = 0; job < 4; job++) begin
+      js_basic(0, 64, 16, 16);
+      submit(0);
+    end
+    wait_done(200000);
+    emb_mem_lat_clear();
+    wr('h080 + 4, 'hFF);
+    commit();
   endtask
