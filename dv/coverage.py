@@ -308,7 +308,12 @@ def run_summary(build_name):
         out.append(f"  coverage build: {line}")
     for line in read_lines(os.path.join(cov_dir(build_name), "run_time.txt")):
         out.append(f"  top-level runs: {line}")
-    results = [line.split("\t") for line in read_lines(os.path.join(cov_dir(build_name), "runs.tsv"))]
+    # A test run again on a later binary counts with its last result.
+    last = {}
+    for line in read_lines(os.path.join(cov_dir(build_name), "runs.tsv")):
+        fields = line.split("\t")
+        last[(fields[1], fields[2])] = fields
+    results = sorted(last.values(), key=lambda r: (r[1], int(r[2])))
     states = collections.Counter(r[0] for r in results)
     out.append("  top-level results: " + (", ".join(f"{states[k]} {k}" for k in sorted(states)) or "none recorded"))
     for r in results:

@@ -547,6 +547,7 @@ module emb_tb;
       "cov_bwd_repeat": test_cov_bwd_repeat();
       "cov_bwd_modes": test_cov_bwd_modes();
       "cov_read_ids": test_cov_read_ids();
+      "cov_no_bags": test_cov_no_bags();
       "reset_sweep": test_reset_sweep();
       default: fail({"unknown test ", test_name});
     endcase

@@ -294,3 +294,23 @@
     wr('h080 + 4, 'hFF);
     commit();
   endtask
+
+  // JOB WITHOUT BAGS AND A READ OF CMD
+  // A forward job of no bags completes with OK and 0 bags, and a read of the write-only CMD
+  // register returns zero.
+  task automatic test_cov_no_bags();
+    int k, value;
+    set_fast();
+    table_cfg(0, FMT_FP32, 64, 1000, 0, 0, 0, 0);
+    ring_cfg(0, 5, 1);
+    commit();
+    js_basic(0, 0, 1, 1);
+    submit_only(0, k);
+    doorbell(0);
+    wait_done(20000);
+    rd(ring_reg(0, 'h28), value);
+    if (value != 0) fail($sformatf("CMD of ring 0 reads 0x%08h, zero expected", value));
+    js_basic(0, 3, 2, 4);
+    submit(0);
+    wait_done(20000);
+  endtask
