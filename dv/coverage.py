@@ -252,17 +252,16 @@ def report(build_name, points, out):
         f"{total[k + '_hit']:>7}/{total[k + '_total']:<7} {percent(total, k):5.1f}%"
         for k in kinds))
     out.append("")
-    # Missed lines of the units under the target, with the reasons given for them
-    for unit in sorted(units):
-        if UNIT_NAMES.get(unit, unit) not in low:
-            continue
-        out.append(f"{build_name} build: line points missed in {UNIT_NAMES.get(unit, unit)}")
-        out.append("")
-        for path, first, last in line_groups(missed_lines[unit]):
-            span = f"{path}:{first}" + (f"-{last}" if last != first else "")
-            why = [r[4] for r in line_reasons if r[0] == path and r[1] <= first and last <= r[2]]
-            out.append(f"  {span:40} {why[0] if why else 'no reason given'}")
-        out.append("")
+    # Missed line groups, with the reasons given for them
+    groups = [g for unit in sorted(units) for g in line_groups(missed_lines[unit])]
+    out.append(f"{build_name} build: {len(groups)} groups of missed line points")
+    out.append("")
+    for path, first, last in groups:
+        span = f"{path}:{first}" + (f"-{last}" if last != first else "")
+        why = [r[4] for r in line_reasons if r[0] == path and r[1] <= first and last <= r[2]]
+        out.append(f"  {span}")
+        out.append(f"       {why[0] if why else 'no reason given'}")
+    out.append("")
 
     missed = sorted(name for name, count in bins.items() if count == 0)
     waived = [name for name in missed if name in bin_reasons]
