@@ -404,8 +404,10 @@ def main():
                               text=True).stdout.strip()
         dirty = subprocess.run(["git", "status", "--porcelain", "rtl"], cwd=ROOT, stdout=subprocess.PIPE,
                                text=True).stdout.strip()
+        rtl = subprocess.run(["git", "log", "-1", "--format=%h", "--", "rtl"], cwd=ROOT, stdout=subprocess.PIPE,
+                             text=True).stdout.strip()
         with open(os.path.join(ROOT, args.report), "w") as f:
-            f.write(f"Written by dv/coverage.py (make coverage) on commit {head}"
+            f.write(f"Written by dv/coverage.py (make coverage) on commit {head}, RTL of commit {rtl}"
                     f"{' with local RTL changes' if dirty else ''}. Do not edit.\n\n")
             f.write("\n".join(text) + "\n")
     return 0 if ok else 1

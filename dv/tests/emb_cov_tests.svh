@@ -273,9 +273,10 @@
     wait_done(300000);
   endtask
 
-  // READ IDS EXHAUSTED
+  // ONE-BEAT ROWS PAST THE CACHE UNDER SLOW READS
   // One-beat rows of a class that allocates no way are read past the cache, and their reads take
-  // 2,000 cycles, so more row reads are wanted than a port has read IDs.
+  // 2,000 cycles. This was meant to want more row reads than a port has read IDs, but on both
+  // builds something ahead of the read engine holds the reads below that and below a full ROB.
   task automatic test_cov_read_ids();
     longint base;
     set_fast();
