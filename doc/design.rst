@@ -2213,18 +2213,26 @@ Coverage
 
 ``make coverage`` measures code coverage of both builds and the functional
 coverage of the testbench. ``dv/coverage.py`` builds the top-level
-testbench of each build with Verilator line, toggle and user coverage and
+testbench of each build as ``make test`` does (the same Verilator flags,
+the same eight compile units, and the file of the testbench's initial
+block compiled at ``-O0``) with Verilator line and user coverage added and
 ``EMB_COVERAGE`` defined, which adds the covergroups of
-``dv/tb/emb_cov.svh``, and runs every test of ``dv/tests/tests.list`` on
-it. It then runs the unit testbenches of ``make test`` (``unit-red``,
-``unit-rob``, ``unit-rc``, ``unit-bwd``, ``unit-opt`` and ``unit-cqjob``)
-through their own make targets with line and toggle coverage added
+``dv/tb/emb_cov.svh``. It runs every test of ``dv/tests/tests.list`` on
+that build. It then runs the unit testbenches of ``make test``
+(``unit-red``, ``unit-rob``, ``unit-rc``, ``unit-bwd``, ``unit-opt`` and
+``unit-cqjob``) through their own make targets with line coverage added
 (``COV_UNIT`` in ``dv/coverage.mk``). The data of each build is merged with
 ``verilator_coverage``, and the report goes to
 ``doc/coverage_report.txt``, which the script writes and which is not
 edited by hand. The target fails when a test that is not a listed known
 issue fails, when a run leaves no data, when a unit is under 90% of its
-line points or when a functional bin is not hit.
+line points or when a functional bin is missed without a written reason.
+
+Toggle points are not collected unless ``--toggle`` is given, because the
+targets are line and branch points and toggle counting adds code to every
+signal of the design. The testbench's own files are left out of the
+coverage builds (``dv/coverage.vlt``), except ``emb_cov.svh``, whose
+covergroups must stay on.
 
 We count Verilator's own points:
 
@@ -2237,6 +2245,13 @@ We count Verilator's own points:
   four slices of the large build count as one.
 * A unit is the set of files named ``emb_<unit>*.v``. The shared leaves
   form the ``common`` and ``fp`` groups.
+
+A bin or a group of line points that no test reaches gets a written reason
+in ``dv/coverage_reasons.txt``, one line each (``bin`` or ``line``, the
+build or ``both``, the bin name or ``path:first-last``, the reason). The
+report prints the reason beside the bin, marked ``WHY``, and lists the
+missed line groups of every unit under the target with their reasons. A
+reason does not count the bin as hit.
 
 ``unit-ram`` is left out because it builds the RAM wrappers with the macro
 models, and lines under ``EMB_MACROS`` are not in the coverage builds.
@@ -2293,39 +2308,139 @@ from the design through hierarchical references.
        swept, a slot freed after its sweep rounds, a new version in a slot
        used before
    * - ``cg_ring_stop``
-     - ``emb_cq`` at the ``CMD`` write
+     - the AXI, stream and APB ports at the edge that completes the ``CMD``
+       write
      - drain or abort x the phase of the ring's jobs: command fetch,
        expansion, rows in flight, output writes
-   * - ``cg_bwd_segments``, ``cg_bwd_hazard``, ``cg_bwd_fence``
-     - ``emb_bwd``, ``emb_opt_haz``, ``emb_cq``, ``emb_tdt``, ``emb_fence``
-     - one, two, three or more segments per job, a row admitted while one
-       or two earlier updates of it are in flight, and four fences (a
-       backward job held by a pending commit, a commit held by a backward
-       job, a forward row held by the row fence, a barrier command waiting)
+   * - ``cg_bwd_segments``
+     - ``emb_bwd``
+     - one, two, three or more segments per job
+   * - ``cg_bwd_hazard``
+     - ``emb_opt_haz`` ports (``admit``, ``free_entry``, ``hdr_table``,
+       ``start_row``, ``wfn_clr_valid``, ``wfn_clr_entry``)
+     - a row admitted while one or two earlier updates of it are in flight
+   * - ``cg_bwd_fence``
+     - ``emb_cq`` ring heads and ``commit_tables``, ``emb_tdt``,
+       ``emb_fence``
+     - a backward command at a ring's head while a commit of its table is
+       pending, a commit held by a backward job, a forward row held by the
+       row fence, a barrier command waiting
+
+Sampling of stops, chains and fences
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These bins are sampled from what the design does at its ports or at the
+ports of one unit, never from its own decision signals:
+
+* The phase of a ring's jobs at a drain or abort is read at the edge that
+  completes the ``CMD`` write. A read on port 0 with an ID of 0xC0 or above
+  whose address lies in the ring's command area (``CMD_BASE`` to
+  ``CMD_BASE + 64 x 2^SIZE``, as written on APB) is a command fetch, any
+  other such read is expansion, a read with a lower ID or on another port
+  is a row read, and a stream beat held by ``TREADY`` or a write with
+  ``AWID`` 0x00 still waiting for its response is an output write. Reads
+  are followed from AR to the last R beat, in order per port and ID.
+* A hazard chain is counted at every admission of ``emb_opt_haz`` as one
+  plus the number of entries of the same table and row that were admitted
+  and not yet released (``wfn_clr_valid``).
+* A backward job held by a pending commit is counted while a backward
+  command of the table sits at a ring's head. The hold is applied at the
+  head, so the dispatch stage that the earlier sampling watched never held
+  such a command, and ``bwd_fences`` counted nothing there.
+
+Only the command fetch is told apart by ring. The other three phases stand
+for the stopped ring's jobs when no other ring has traffic, as in
+``cov_ring_stops``. The earlier sampling of the phases read the job table
+of ``emb_cq`` in the cycle of the ``CMD`` write and counted nothing in
+``cov_ring_stops``, for a reason that was not isolated. Variables in the
+sampling blocks are now declared ``automatic``, because a variable declared
+with an initializer in an ``always`` block is static and takes that value
+once.
+
+``cov_ring_stops`` hits each of the eight drain and abort bins exactly once
+on both builds, one per case it builds. ``cov_bwd_chains`` (rows in three
+consecutive segments of a dimension-1,024 table under slow writes) builds
+no chain on either build. A segment of that table lasts longer than one
+slow write, so each update of a row has its response before the next
+segment's update of the row is admitted. ``cov_bwd_repeat`` submits three
+backward jobs over rows 0 to 7 of one table whose writes take 1,500 to
+1,800 cycles, for SGD and for Adagrad, and counts 16 admissions with one
+earlier update in flight and 16 with two, on both builds.
 
 Results
 ~~~~~~~
 
-``make coverage`` has not finished a whole run. On the shared machine the
-coverage build of the small testbench took 3,362 s, nearly all of it in the
-C++ compiler, and the large one had not finished after 80 minutes, so the
-run time of the whole target is unknown and it is not in CI. The testbench
-files are now left out of the coverage builds (``dv/coverage.vlt``), which
-was not yet in the builds measured here. ``doc/coverage_report.txt`` holds
-the data that was merged: on the small build the five ``cov_*`` tests and
-the ``unit-red``, ``unit-cqjob`` and ``rsqrt_tb`` runs, on the large build
-the ``unit-red``, ``unit-rob``, ``unit-cqjob`` and ``rsqrt_tb`` runs only.
-The figures there are partial and do not show whether the target is met.
+``doc/coverage_report.txt`` holds the whole result, written by
+``dv/coverage.py`` from the RTL of commit 570bdc6. We ran the steps of
+``make coverage`` one at a time on the shared eight-core machine, which was
+loaded by other builds, so the wall times below are longer than on an idle
+machine. Every build and run used ``-j 3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large build
+     - Small build
+   * - Coverage build (verilate and compile)
+     - 363 s and 764 s, then 141 s and 575 s, then 302 s and 835 s
+     - 147 s and 275 s
+   * - Top-level runs
+     - 62 tests, 980 s of wall time over three binaries
+     - 62 tests, 630 s
+   * - Lowest line coverage of a unit
+     - 96.6% (``emb_red``)
+     - 96.9% (``emb_red``)
+   * - Line and branch points, all units
+     - 713 of 715, 2,100 of 2,142
+     - 715 of 718, 2,095 of 2,140
+   * - Functional bins hit
+     - 263 of 263
+     - 262 of 263
+   * - Top-level tests that failed
+     - none (``bwd_b2_slow_fill`` and ``bwd_fwd_barrier`` are known issues)
+     - ``rings`` and ``commit_swap_short``, and the two known issues
+
+The unit testbenches ran once for both builds, beside the top-level builds,
+and passed: ``unit-red`` 152 s, ``unit-rob`` 401 s, ``unit-rc`` 250 s,
+``unit-bwd`` 747 s, ``unit-opt`` 847 s and ``unit-cqjob`` 130 s. The small
+coverage build took 331 s (78 s and 253 s) in its first run, against
+3,362 s before the build was made like that of ``make test``.
+
+The large build was built three times because tests were added while it
+ran. The first binary ran 59 tests, the second ran ``cov_bwd_modes``,
+``cov_read_ids`` and, again, ``cov_classes`` and ``bwd_fences`` (whose
+sampling and case had changed), and the third ran ``cov_no_bags``. The
+testbench differed between them and the RTL did not, and the data of all
+three is merged. The small build ran every test on one binary.
 
 The ``cov_*`` tests (``dv/tests/emb_cov_tests.svh``) aim at bins that the
 other tests leave open: errors on a fault-policy table, every cache outcome
 in every class, drain and abort in each phase of a job, an error log
-overflow, and rows updated in three consecutive backward segments under
-slow writes. All five passed on the small build and have not run on the
-large one. The drain and abort bins and the hazard chain bins stayed at
-zero although ``cov_ring_stops`` and ``cov_bwd_chains`` passed, so either
-their sampling or the case each test builds is wrong, and that was not
-found.
+overflow, rows in three consecutive backward segments, chains of updates of
+one row from back-to-back backward jobs, every optimizer, format and
+pooling mode of a backward job, one-beat rows read past the cache under
+slow reads, and a forward job without bags with a read of ``CMD``.
+
+What is left open:
+
+* ``cg_limits.read_ids_exhausted`` is not hit on the small build. The large
+  build hits it in ``fwd_abort_pair``. ``cov_read_ids`` was written for it
+  and reads 4,096 bypassed one-beat rows under 2,000-cycle reads, but on
+  neither build did it reach the read ID limit or a full ROB, so some
+  limit ahead of ``emb_rd`` holds the reads. That limit was not found.
+* ``rings`` (weighted round-robin 1:3 gave 9:20 against 2.5 to 3.5) and
+  ``commit_swap_short`` (throughput under commits 0.947 of steady against
+  0.95) fail on the small coverage build, with the same result on two
+  binaries. Both pass on the large coverage build. They were not run on the
+  small ``make test`` build of the same commit here, so we do not know
+  whether the coverage build alone changes their timing.
+* Four line points have a written reason in ``dv/coverage_reasons.txt``: a
+  defensive default arm of ``emb_cq_job`` and three arms that one build's
+  parameters leave unreachable (``emb_red_fin`` on each build,
+  ``emb_opt_haz`` on the small build).
+* Toggle coverage was not collected. The ``cov_*`` tests ran with seed 1
+  only.
 
 Latency of a cache-hit bag
 --------------------------

@@ -396,7 +396,10 @@ def main():
         tops = sum(1 for d in data if "/data/" in d)
         text.append(f"{b} build: {tops} top-level runs and {len(data) - tops} unit testbench runs merged")
         text.append("")
-        text += run_summary(b)
+        summary = run_summary(b)
+        text += summary
+        if any(line.startswith(("    FAIL", "    NODATA")) for line in summary):
+            ok = False
         ok = bool(report(b, parse(merged), text)) and ok
     print("\n".join(text))
     if args.report:
