@@ -273,10 +273,10 @@
     wait_done(300000);
   endtask
 
-  // ONE-BEAT ROWS PAST THE CACHE UNDER SLOW READS
+  // READ IDS EXHAUSTED
   // One-beat rows of a class that allocates no way are read past the cache, and their reads take
-  // 2,000 cycles. This was meant to want more row reads than a port has read IDs, but on both
-  // builds something ahead of the read engine holds the reads below that and below a full ROB.
+  // 2,000 cycles. Bags of 64 rows are needed because a slice holds eight open bags, and eight
+  // bags of 16 rows stay under the 192 row read IDs of port 0.
   task automatic test_cov_read_ids();
     longint base;
     set_fast();
@@ -287,7 +287,7 @@
     commit();
     emb_mem_lat_rule(base, base + 60000 * 16 + 4096, 2000, 2200);
     for (int job = 0; job < 4; job++) begin
-      js_basic(0, 64, 16, 16);
+      js_basic(0, 16, 64, 64);
       submit(0);
     end
     wait_done(200000);
