@@ -68,7 +68,12 @@ def build(build_name, jobs, toggle, keep):
             f.write(" ".join(make) + "\n")
             f.flush()
             ok = subprocess.run(make, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT).returncode == 0
-    times = f"verilate {verilated - start:.0f} s, compile {time.time() - verilated:.0f} s"
+    rtl = subprocess.run(["git", "log", "-1", "--format=%h", "--", "rtl"], cwd=ROOT, stdout=subprocess.PIPE,
+                         text=True).stdout.strip()
+    dirty = subprocess.run(["git", "status", "--porcelain", "rtl"], cwd=ROOT, stdout=subprocess.PIPE,
+                           text=True).stdout.strip()
+    times = (f"verilate {verilated - start:.0f} s, compile {time.time() - verilated:.0f} s, "
+             f"RTL of commit {rtl}{' with local changes' if dirty else ''}")
     with open(os.path.join(cov_dir(build_name), "build_time.txt"), "a") as f:
         f.write(times + "\n")
     print(f"coverage build {build_name}: {'ok' if ok else 'FAILED'} ({times}, log {os.path.relpath(log, ROOT)})",
@@ -410,8 +415,9 @@ def main():
         rtl = subprocess.run(["git", "log", "-1", "--format=%h", "--", "rtl"], cwd=ROOT, stdout=subprocess.PIPE,
                              text=True).stdout.strip()
         with open(os.path.join(ROOT, args.report), "w") as f:
-            f.write(f"Written by dv/coverage.py (make coverage) on commit {head}, RTL of commit {rtl}"
-                    f"{' with local RTL changes' if dirty else ''}. Do not edit.\n\n")
+            f.write(f"Written by dv/coverage.py (make coverage) on commit {head}, whose RTL is that of commit "
+                    f"{rtl}{' with local changes' if dirty else ''}. Do not edit. Each coverage build line "
+                    f"names the RTL it was built from.\n\n")
             f.write("\n".join(text) + "\n")
     return 0 if ok else 1
 
