@@ -2371,70 +2371,77 @@ Results
 ~~~~~~~
 
 ``doc/coverage_report.txt`` holds the whole result, written by
-``dv/coverage.py`` from the RTL of commit 570bdc6. We ran the steps of
-``make coverage`` one at a time on the shared eight-core machine, which was
-loaded by other builds, so the wall times below are longer than on an idle
-machine. Every build and run used ``-j 3``.
+``dv/coverage.py``. The small build was measured on the RTL of commit
+fcaa27e. The large build was measured on the RTL of commit 570bdc6, before
+fcaa27e put back the direct path from the row cache's C stage to
+``emb_rd``, and it was not rerun on fcaa27e, so its figures are those of
+the earlier RTL. We ran the steps of ``make coverage`` one at a time on the
+shared eight-core machine, which other builds loaded by varying amounts, so
+the wall times below are longer than on an idle machine. Every build and
+run used ``-j 3``.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Large build
-     - Small build
+     - Large build (RTL 570bdc6)
+     - Small build (RTL fcaa27e)
    * - Coverage build (verilate and compile)
      - 363 s and 764 s, then 141 s and 575 s, then 302 s and 835 s
-     - 147 s and 275 s
+     - 93 s and 255 s
    * - Top-level runs
      - 62 tests, 980 s of wall time over three binaries
-     - 62 tests, 630 s
+     - 62 tests, 254 s
    * - Lowest line coverage of a unit
      - 96.6% (``emb_red``)
      - 96.9% (``emb_red``)
    * - Line and branch points, all units
      - 713 of 715, 2,100 of 2,142
-     - 715 of 718, 2,095 of 2,140
+     - 716 of 719, 2,099 of 2,144
    * - Functional bins hit
      - 263 of 263
-     - 262 of 263
+     - 263 of 263
    * - Top-level tests that failed
-     - none (``bwd_b2_slow_fill`` and ``bwd_fwd_barrier`` are known issues)
-     - ``rings`` and ``commit_swap_short``, and the two known issues
+     - none besides the known issues ``bwd_b2_slow_fill`` and
+       ``bwd_fwd_barrier``
+     - none besides those two and the known issue
+       ``bwd_beside_fwd_short``
 
-The unit testbenches ran once for both builds, beside the top-level builds,
-and passed: ``unit-red`` 152 s, ``unit-rob`` 401 s, ``unit-rc`` 250 s,
-``unit-bwd`` 747 s, ``unit-opt`` 847 s and ``unit-cqjob`` 130 s. The small
-coverage build took 331 s (78 s and 253 s) in its first run, against
-3,362 s before the build was made like that of ``make test``.
+The unit testbenches ran once for both builds on the RTL of 570bdc6, beside
+the top-level builds, and passed: ``unit-red`` 152 s, ``unit-rob`` 401 s,
+``unit-rc`` 250 s, ``unit-bwd`` 747 s, ``unit-opt`` 847 s and ``unit-cqjob``
+130 s. Their data is merged into both builds' figures, including those of
+the small build on fcaa27e. The first small coverage build took 331 s (78 s
+and 253 s), against 3,362 s before the build was made like that of ``make
+test``.
 
 The large build was built three times because tests were added while it
 ran. The first binary ran 59 tests, the second ran ``cov_bwd_modes``,
 ``cov_read_ids`` and, again, ``cov_classes`` and ``bwd_fences`` (whose
-sampling and case had changed), and the third ran ``cov_no_bags``. The
+case and sampling had changed), and the third ran ``cov_no_bags``. The
 testbench differed between them and the RTL did not, and the data of all
-three is merged. The small build ran every test on one binary.
+three is merged. ``cov_read_ids`` ran on the large build in its first form,
+with bags of 16 rows, which stays under the read ID limit on both builds
+because a slice holds eight open bags. The large build hits that bin in
+``fwd_abort_pair``. The small build ran every test on one binary, with
+bags of 64 rows in ``cov_read_ids``.
+
+On the small build of 570bdc6, ``rings`` and ``commit_swap_short`` failed
+(weighted round-robin 1:3 gave 9:20, throughput under commits 0.947 of
+steady), which fcaa27e names as an effect of that RTL. Both pass on the
+small build of fcaa27e.
 
 The ``cov_*`` tests (``dv/tests/emb_cov_tests.svh``) aim at bins that the
 other tests leave open: errors on a fault-policy table, every cache outcome
 in every class, drain and abort in each phase of a job, an error log
 overflow, rows in three consecutive backward segments, chains of updates of
 one row from back-to-back backward jobs, every optimizer, format and
-pooling mode of a backward job, one-beat rows read past the cache under
-slow reads, and a forward job without bags with a read of ``CMD``.
+pooling mode of a backward job, more one-beat row reads past the cache than
+port 0 has read IDs, and a forward job without bags with a read of ``CMD``.
 
 What is left open:
 
-* ``cg_limits.read_ids_exhausted`` is not hit on the small build. The large
-  build hits it in ``fwd_abort_pair``. ``cov_read_ids`` was written for it
-  and reads 4,096 bypassed one-beat rows under 2,000-cycle reads, but on
-  neither build did it reach the read ID limit or a full ROB, so some
-  limit ahead of ``emb_rd`` holds the reads. That limit was not found.
-* ``rings`` (weighted round-robin 1:3 gave 9:20 against 2.5 to 3.5) and
-  ``commit_swap_short`` (throughput under commits 0.947 of steady against
-  0.95) fail on the small coverage build, with the same result on two
-  binaries. Both pass on the large coverage build. They were not run on the
-  small ``make test`` build of the same commit here, so we do not know
-  whether the coverage build alone changes their timing.
+* The large build has not been measured on the RTL of fcaa27e.
 * Four line points have a written reason in ``dv/coverage_reasons.txt``: a
   defensive default arm of ``emb_cq_job`` and three arms that one build's
   parameters leave unreachable (``emb_red_fin`` on each build,
