@@ -2411,9 +2411,12 @@ The unit testbenches ran once for both builds on the RTL of 570bdc6, beside
 the top-level builds, and passed: ``unit-red`` 152 s, ``unit-rob`` 401 s,
 ``unit-rc`` 250 s, ``unit-bwd`` 747 s, ``unit-opt`` 847 s and ``unit-cqjob``
 130 s. Their data is merged into both builds' figures, including those of
-the small build on fcaa27e. The first small coverage build took 331 s (78 s
-and 253 s), against 3,362 s before the build was made like that of ``make
-test``.
+the small build on fcaa27e. Because fcaa27e changed ``emb_rc.v``, the small
+build's ``emb_rc`` figures hold one line point and two branch points of the
+earlier file from ``unit-rc`` and ``unit-rob``. The top-level runs alone hit
+46 of 46 line points and 134 of 134 branch points of ``emb_rc`` on fcaa27e.
+The first small coverage build took 331 s (78 s and 253 s), against 3,362 s
+before the build was made like that of ``make test``.
 
 The large build was built three times because tests were added while it
 ran. The first binary ran 59 tests, the second ran ``cov_bwd_modes``,
