@@ -2228,9 +2228,11 @@ edited by hand. The target fails when a test that is not a listed known
 issue fails, when a run leaves no data, when a unit is under 90% of its
 line points or when a functional bin is missed without a written reason.
 
-Toggle points are not collected unless ``--toggle`` is given, because the
-targets are line and branch points and toggle counting adds code to every
-signal of the design. The testbench's own files are left out of the
+``make coverage`` collects toggle points too (``--toggle``). Toggle
+counting adds code to every signal of the design and lengthens the builds,
+and the report in the repository comes from runs of ``dv/coverage.py``
+without ``--toggle``, so it gives line and branch points but no toggle
+figures. The testbench's own files are left out of the
 coverage builds (``dv/coverage.vlt``), except ``emb_cov.svh``, whose
 covergroups must stay on.
 

@@ -4,4 +4,4 @@
 UNIT_VERILATE += $(if $(COV_UNIT),--coverage-line) $(if $(COV_TOGGLE),--coverage-toggle)
 
 coverage:
-	$(PYTHON) dv/coverage.py --build both --units --report doc/coverage_report.txt $(DV_ARGS)
+	$(PYTHON) dv/coverage.py --build both --units --toggle --report doc/coverage_report.txt $(DV_ARGS)

@@ -192,6 +192,7 @@ beside backward jobs) gives the breakdown.
 | `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.811 for four jobs back to back (large), 0.873 and 0.884 (small) | 0.6 for the whole backward path |
 | scatter idle cycles between back-to-back backward jobs, `bwd_throughput_jobs` in `make test-unit-bwd` | 27 over three job boundaries on both builds (1,732 large and 1,993 small on earlier RTL that read the next job only after the current one ended) | reported |
 | `.ci/run` from a clean clone of 969adbe on two cores (`taskset -c 0,1`), the other cores busy | passed in 4,456 s (74 minutes), the `make test` and `make mutants` lane 4,244 s of it | 90 minutes |
+| `make coverage` without toggle points (`dv/coverage.py`, report in `doc/coverage_report.txt`), seed 1 | every unit at 96.6% of its line points or more and 263 of 263 functional bins on both builds; the large build on the RTL of 570bdc6, the small one on the release RTL | 90% per unit, every bin |
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
 The mutant table `dv/mutants/mutants.tsv` holds 253 deliberate one-line
@@ -408,17 +409,16 @@ settings, the constraints and what the run showed.
 - The stream buffer stores a flagged index as all ones, so a valid INT64
   index of exactly 2^32 - 1 reads back flagged. It is out of range in every
   table either way, so the result is the same.
-- `make coverage` has not finished a run. On the shared machine the small
-  build's coverage build took 3,362 s and the large one did not finish, so
-  its run time is unknown, and it is not in CI. `doc/coverage_report.txt`
-  holds partial data (the five `cov_*` tests on the small build and four
-  unit testbenches): 682 of 712 line points (95.8%) on the small build, with
-  `emb_deq` at 88.1%, and 110 of 263 bins hit. The 90% line and every-bin
-  targets are not shown met, and most missed bins would come from the
-  top-level tests that did not run with coverage.
-- The drain and abort phase bins and the hazard chain bins read zero,
-  although `cov_ring_stops` and `cov_bwd_chains` pass, and the cause (their
-  sampling or the cases the tests build) is not found.
+- `doc/coverage_report.txt` comes from `dv/coverage.py` runs without
+  toggle coverage, so it has no toggle figures, although `make coverage`
+  collects them. Its large build was measured on the RTL of 570bdc6, the
+  issue-queue change to `emb_rc` that was later taken back, and its small
+  build on the release RTL. Both builds hit 263 of 263 functional bins over
+  62 top-level tests and the unit testbenches at seed 1, with every unit at
+  96.6% of its line points or more (`emb_red` lowest on both). Four line
+  points have a written reason in `dv/coverage_reasons.txt` instead of a
+  test. `make coverage` is not in CI; the large build's coverage build took
+  about 19 minutes and its top-level runs 16 minutes on the loaded machine.
 - `make pnr` has laid out only `emb_csr`, which passes
   `syn/pnr_report.py` with little hold margin (12.2 ps at BC, 5.5 ps at
   WC). `emb_tdt` has not finished a layout. `emb_bxp` (54,924 cells
