@@ -3041,6 +3041,11 @@ What the run showed:
   1,537 input and 129 output buffers, 285 buffers to repair slew and
   capacitance during placement, the clock tree and 1 hold buffer, and it
   removed 456 buffers of synthesis.
+* Every flop maps to ``DFFASRHQNx1``, whose unused set pin the flow ties
+  high with a tie cell of its own. Of the 622 ``TIEHIx1`` cells of
+  ``emb_csr``, 480 drive set pins and 12 the reset pins of flops without a
+  reset, and the other 130 the read enable and write mask pins of the two
+  macros. A unit therefore carries about one tie cell per flop.
 * Setup is far from critical. The worst setup path at both corners runs
   from the input ``ext_ev_valid[6]`` straight to the output
   ``ext_ev_ready[6]``, so it carries both port budgets.
@@ -3059,6 +3064,11 @@ What the run showed:
 * The flow's final report lists no slew, capacitance or fanout violator,
   and the router's antenna check found no violation. ``syn/pnr_report.py``
   does not read these, and we read them in the flow's reports.
+* The flow writes its report after clock tree synthesis
+  (``4_cts_final.rpt``) before ``syn/pnr_cts.tcl`` runs, so that report
+  times the ports without the port clock latency and before the hold
+  repair. The slack after clock tree synthesis is read in the repair's own
+  lines of ``4_1_cts.log``.
 
 ``emb_tdt`` had not finished when these notes were written. ``emb_bxp``,
 ``emb_rd`` and ``emb_cq`` have not been laid out.
