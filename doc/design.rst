@@ -3041,11 +3041,11 @@ What the run showed:
   1,537 input and 129 output buffers, 285 buffers to repair slew and
   capacitance during placement, the clock tree and 1 hold buffer, and it
   removed 456 buffers of synthesis.
-* Every flop maps to ``DFFASRHQNx1``, whose unused set pin the flow ties
-  high with a tie cell of its own. Of the 622 ``TIEHIx1`` cells of
-  ``emb_csr``, 480 drive set pins and 12 the reset pins of flops without a
-  reset, and the other 130 the read enable and write mask pins of the two
-  macros. A unit therefore carries about one tie cell per flop.
+* Every flop maps to ``DFFASRHQNx1``, which has both a set and a reset
+  pin, and the flow ties the unused one high with a tie cell of its own.
+  Of the 622 ``TIEHIx1`` cells of ``emb_csr``, 480 drive set pins, 12 drive
+  reset pins, and the other 130 drive the read enable and write mask pins
+  of the two macros. A unit therefore carries about one tie cell per flop.
 * Setup is far from critical. The worst setup path at both corners runs
   from the input ``ext_ev_valid[6]`` straight to the output
   ``ext_ev_ready[6]``, so it carries both port budgets.
