@@ -3070,8 +3070,32 @@ What the run showed:
   repair. The slack after clock tree synthesis is read in the repair's own
   lines of ``4_1_cts.log``.
 
-``emb_tdt`` had not finished when these notes were written. ``emb_bxp``,
-``emb_rd`` and ``emb_cq`` have not been laid out.
+``emb_tdt`` (RTL of b54b198) had not finished when these notes were
+written, 65 minutes after it started. It had passed placement and clock
+tree synthesis and was in the timing repair after global routing, so it has
+no routing, DRC or slack result. What its steps so far showed:
+
+* The flow's synthesis gave 40,469 cells with 2 ``fakeregfile_128x64``
+  macros, and the floorplan added 7,098 ``TIEHIx1`` cells, about one per
+  flop. Cells and macros took 44% of the core after clock tree synthesis.
+* The port clock took 198.9 ps early and 371.8 ps late from the tree after
+  clock tree synthesis, a spread of 173 ps against 86 ps in ``emb_csr``.
+  The repair then found 685 end points failing hold and inserted 897 hold
+  buffers (0.9% of the area). After global routing the repair found 762
+  end points failing hold again (worst -45.5 ps, total -22.4 ns), and it
+  was inserting buffers when this pass ended. The end points that the
+  repair logs name are port paths, inputs captured by flops (such as
+  ``wr_data_q``) and outputs (such as ``ring_weight`` and ``class_mask``).
+* Global routing left no overflow on 49,142 nets, with 268,689 um of wire.
+
+The hold buffers of ``emb_tdt`` answer the pessimism of the port clock
+latency, which checks a port path against the early arrival at BC and the
+late one at WC together. They cost area but no failing path, because setup
+at the ports had no violation after either repair. A latency taken at each
+corner apart would remove most of them, and it was not tried in this pass.
+
+``emb_bxp`` (54,924 cells synthesized), ``emb_rd`` (59,284) and ``emb_cq``
+(46,496) have not been laid out.
 
 Known limits
 ------------

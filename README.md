@@ -419,18 +419,24 @@ settings, the constraints and what the run showed.
   points have a written reason in `dv/coverage_reasons.txt` instead of a
   test. `make coverage` is not in CI; the large build's coverage build took
   about 19 minutes and its top-level runs 16 minutes on the loaded machine.
-- `make pnr` has laid out only `emb_csr`, which passes
-  `syn/pnr_report.py` with little hold margin (12.2 ps at BC, 5.5 ps at
-  WC). `emb_tdt` has not finished a layout. `emb_bxp` (54,924 cells
-  synthesized), `emb_rd` (59,284) and `emb_cq` (46,496) have not been laid
-  out, so their routing, DRC and slack after routing are unknown. Detailed
-  routing of `emb_csr` (6,885 cells) took 54 minutes on the shared
-  machine, where the router averaged 1.3 of its three threads. `make pnr`
-  covers only the units of 60,000 cells or fewer, and the other units and
-  the port slice have no layout. The report script does not check slew, capacitance, fanout or
-  antenna results. For `emb_csr` the flow's final report lists no slew,
-  capacitance or fanout violator and the router's antenna check found none,
-  which we read in the flow's reports.
+- `make pnr` has laid out only `emb_csr`, which passes `syn/pnr_report.py`
+  with little hold margin (12.2 ps at BC, 5.5 ps at WC). `emb_tdt` (40,469
+  cells in the flow's synthesis) was still in the timing repair after global
+  routing when this pass ended, 65 minutes after it started, so it has no
+  routing, DRC or slack result. Its repairs inserted 897 hold buffers after
+  clock tree synthesis and more after global routing, on the port paths that
+  their logs name, because the port clock latency checks a port against the
+  early arrival at BC and the late one at WC together (173 ps apart on
+  `emb_tdt`). `emb_bxp` (54,924 cells synthesized), `emb_rd` (59,284) and
+  `emb_cq` (46,496) have not been laid out, so their routing, DRC and slack
+  after routing are unknown. Detailed routing of `emb_csr` (6,885 cells)
+  took 54 minutes on the shared machine, where the router averaged 1.3 of
+  its three threads. `make pnr` covers only the units of 60,000 cells or
+  fewer, and the other units and the port slice have no layout. The report
+  script does not check slew, capacitance, fanout or antenna results. For
+  `emb_csr` the flow's final report lists no slew, capacitance or fanout
+  violator and the router's antenna check found none, which we read in the
+  flow's reports.
 - The Murphi models run at small sizes (one slice in the life-cycle model,
   one set of two ways in the pipeline model). `doc/design/model.rst` lists
   what each leaves out.
