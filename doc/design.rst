@@ -3076,8 +3076,8 @@ tree synthesis and was in the timing repair after global routing, so it has
 no routing, DRC or slack result. What its steps so far showed:
 
 * The flow's synthesis gave 40,469 cells with 2 ``fakeregfile_128x64``
-  macros, and the floorplan added 7,098 ``TIEHIx1`` cells, about one per
-  flop. Cells and macros took 44% of the core after clock tree synthesis.
+  macros and 6,979 flops, and the floorplan added 7,098 ``TIEHIx1``
+  cells. Cells and macros took 44% of the core after clock tree synthesis.
 * The port clock took 198.9 ps early and 371.8 ps late from the tree after
   clock tree synthesis, a spread of 173 ps against 86 ps in ``emb_csr``.
   The repair then found 685 end points failing hold and inserted 897 hold
@@ -3090,9 +3090,9 @@ no routing, DRC or slack result. What its steps so far showed:
 
 The hold buffers of ``emb_tdt`` answer the pessimism of the port clock
 latency, which checks a port path against the early arrival at BC and the
-late one at WC together. They cost area but no failing path, because setup
-at the ports had no violation after either repair. A latency taken at each
-corner apart would remove most of them, and it was not tried in this pass.
+late one at WC together. Each repair found no setup violation before it
+started on hold. We expect a latency taken at each corner apart to remove
+most of these buffers, but that was not tried in this pass.
 
 ``emb_bxp`` (54,924 cells synthesized), ``emb_rd`` (59,284) and ``emb_cq``
 (46,496) have not been laid out.
