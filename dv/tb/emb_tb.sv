@@ -504,6 +504,7 @@ module emb_tb;
       "rings_tag_release": test_rings_tag_release();
       "rings_two_stream": test_rings_two_stream();
       "rings_ci_write": test_rings_ci_write();
+      "rings_stop_commit": test_rings_stop_commit();
       "corner_read_error": test_corner_read_error();
       "bwd_sgd_formats": test_bwd_formats(0);
       "bwd_adagrad_formats": test_bwd_formats(1);
@@ -549,6 +550,7 @@ module emb_tb;
       "cov_read_ids": test_cov_read_ids();
       "cov_no_bags": test_cov_no_bags();
       "reset_sweep": test_reset_sweep();
+      "reset_apb_write": test_reset_apb_write();
       default: fail({"unknown test ", test_name});
     endcase
     errlog_poll = 1'b0;

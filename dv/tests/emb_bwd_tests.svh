@@ -1026,3 +1026,115 @@
     if (emb_fwd_any_seen(2) == seen0[2])
       fail("no forward bag saw a row between its first and last update, the reads never overlapped the updates");
   endtask
+
+  // STOPS WHILE A COMMIT PENDS
+  // A commit of table 0 pends behind a slow backward job of ring 0, and it also carries a new
+  // weight for ring 1. Ring 1 is drained while the commit pends and must stay stopped after it
+  // applies. Ring 0 is then aborted, which cuts the backward job and lets the commit apply, and a
+  // doorbell written after the abort must wait for RESUME.
+  task automatic ring_still(input int r, input int ci_before, input int cycles, input string label);
+    int value;
+    repeat (cycles) @(posedge clk);
+    rd(ring_reg(r, 'h2C), value);
+    if (!value[0]) fail($sformatf("%s: ring %0d RSTATUS.stopped clear", label, r));
+    rd(ring_reg(r, 'h18), value);
+    if ((value & 'hFFFF) != ci_before)
+      fail($sformatf("%s: stopped ring %0d dispatched, CI %0d then %0d", label, r, ci_before, value & 'hFFFF));
+  endtask
+
+  task automatic wait_records(input int r);
+    int ci, cpl;
+    longint start = cycle;
+    do begin
+      rd(ring_reg(r, 'h18), ci);
+      rd(ring_reg(r, 'h1C), cpl);
+      if (cycle - start > 50000) begin
+        fail($sformatf("ring %0d CPL_PI %0d never reached CI %0d", r, cpl & 'hFFFF, ci & 'hFFFF));
+        return;
+      end
+    end while ((cpl & 'hFFFF) != (ci & 'hFFFF));
+  endtask
+
+  task automatic test_rings_stop_commit();
+    int k0, k1, k2, value, epoch0, ci1, status;
+    longint base, start;
+    emb_bwd_enable(1);
+    set_fast();
+    base = emb_tbl_prepare(0, FMT_FP32, 64, 4000, 0, 0, 0, 0, 0);
+    table_write(0);
+    table_cfg(1, FMT_FP16, 64, 1000, 0, 0, 0, 0);
+    emb_mem_lat_rule(base, base + 200 * 256, 2500, 3000);
+    ring_cfg(0, 4, 1);
+    ring_cfg(1, 4, 1);
+    commit();
+    rd('h010, epoch0);
+
+    // slow backward job, then a commit of its table and of ring 1's weight
+    js_bwd(0, 16, 6, 8, 1);
+    emb_js_set("idx_hi", 200);
+    submit_k(0, k0);
+    wait_ci(0, k0 + 1);
+    repeat (200) @(posedge clk);
+    wr(ring_reg(1, 'h20), 1 | (2 << 8));
+    table_write(0);
+    wr('h00C, 1);
+    repeat (50) @(posedge clk);
+    rd('h008, status);
+    if (!status[1]) fail("commit of a table with a backward job in flight is not pending");
+
+    // drain of ring 1 while the commit pends
+    wr(ring_reg(1, 'h28), 1);
+    rd(ring_reg(1, 'h2C), value);
+    if (!value[0]) fail("RSTATUS.stopped clear right after a drain with a commit pending");
+    rd(ring_reg(1, 'h18), ci1);
+    ci1 &= 'hFFFF;
+    js_basic(1, 2, 2, 6);
+    submit_k(1, k1);
+    ring_still(1, ci1, 1000, "drain with a commit pending");
+    rd('h008, status);
+    rd('h010, value);
+    if (!status[1] || value != epoch0) fail("commit applied with the backward job of its table in flight");
+    if (job_done(0, k0)) fail("backward job finished before the abort, make it longer");
+
+    // abort of the backward job lets the commit apply, and a doorbell after the abort waits
+    emb_ring_abort_ok(0, 1);
+    wr(ring_reg(0, 'h28), 2);
+    js_basic(1, 2, 2, 6);
+    submit_k(0, k2);
+    start = cycle;
+    do begin
+      rd('h008, status);
+      rd('h010, value);
+      if (cycle - start > 50000) begin
+        fail("pending commit did not apply after the backward job of its table was aborted");
+        break;
+      end
+    end while (status[1] || value == epoch0);
+    if (value != epoch0 + 1) fail($sformatf("EPOCH %0d after the pending commit, %0d expected", value, epoch0 + 1));
+    $display("METRIC stop_commit_apply_after_abort %0d none", cycle - start);
+    wait_job(0, k0, 50000);
+    expect_status(0, k0, ST_ABORTED, "aborted backward job");
+    if (emb_rec_field(0, k0, "epoch") != epoch0) fail("aborted backward job not stamped with the epoch before the commit");
+    ring_still(0, k0 + 1, 1000, "doorbell after an abort");
+
+    // ring 1 keeps its stop across the commit and takes the new weight
+    rd(ring_reg(1, 'h24), value);
+    if (value[15:0] != 16'h0201) fail($sformatf("ring 1 active CTRL reads 0x%0h after the commit", value));
+    ring_still(1, ci1, 500, "drained ring after the commit");
+    wr(ring_reg(1, 'h28), 4);
+    wait_job(1, k1, 50000);
+    expect_status(1, k1, ST_OK, "job of the drained ring after RESUME");
+    if (emb_rec_field(1, k1, "epoch") != epoch0 + 1)
+      fail($sformatf("job of ring 1 stamped with epoch %0d, %0d expected", emb_rec_field(1, k1, "epoch"), epoch0 + 1));
+
+    // resume of ring 0 once the aborted job's record is written
+    wait_int(16, 50000);
+    wait_records(0);
+    emb_ring_abort_ok(0, 0);
+    wr('h018, 3 << 16);
+    wr(ring_reg(0, 'h28), 4);
+    wait_job(0, k2, 50000);
+    expect_status(0, k2, ST_OK, "job rung after the abort");
+    wait_done(100000);
+    emb_mem_lat_clear();
+  endtask

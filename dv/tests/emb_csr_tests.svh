@@ -46,3 +46,36 @@
     apb.gap = saved_gap;
     apb.gap_max = saved_gap_max;
   endtask
+
+  // WRITE POSTED DURING RESET
+  // A write started while rst_n is low waits through the reset and the sweep, completes in the
+  // same cycle as an access started in the sweep, and takes effect.
+  task automatic test_reset_apb_write();
+    int value;
+    bit err;
+    longint done;
+    apb.gap = 0;
+    apb.gap_max = 0;
+    errlog_poll = 1'b0;
+    drain_errlog();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    emb_model_reset();
+    fork
+      apb.write('h04C, 5, err);
+      begin
+        repeat (10) @(posedge clk);
+        rst_n <= 1'b1;
+        release_cycle = cycle;
+      end
+    join
+    done = cycle - release_cycle;
+    $display("METRIC reset_write_done_cycle %0d %0d", done, SWEEP_FIRST_ACCESS);
+    if (err) fail("write posted during reset got PSLVERR");
+    if (done != SWEEP_FIRST_ACCESS)
+      fail($sformatf("write posted during reset completed in cycle %0d, not %0d", done, SWEEP_FIRST_ACCESS));
+    rd('h04C, value);
+    if (value != 5) fail($sformatf("BWD_READ_LIMIT reads %0d after a write posted during reset, 5 expected", value));
+    wr('h04C, 16);
+    errlog_poll = 1'b1;
+  endtask
