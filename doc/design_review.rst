@@ -30,13 +30,16 @@ exist yet is marked as not yet written.
        them are issued, the write beats land one every eight cycles and
        the write responses take 1,500 to 2,000 cycles, with the counters
        read throughout the update, then a barrier job that must read the
-       updated rows),
+       updated rows), which is listed as a known issue because its B2 part
+       is not reached,
        ``bwd_r1_slow_write`` (forward misses looked up while the update
        is in flight must not allocate, with the counters read throughout
        the update, then a barrier job and two later jobs read the updated
        rows), ``make test-unit-rc`` (generation
        changes while fills are outstanding) and the life-cycle model of
-       ``make model``
+       ``make model``. A failure of the R1 part of ``bwd_fwd_barrier`` would
+       also be reported as known, so ``bwd_r1_slow_write`` is the top-level
+       test that fails the run on R1
    * - R2
      - An aborted job retires while its miss fill is still in memory. Its
        version slot dies, is swept and reused, and the late fill installs
