@@ -219,6 +219,8 @@ after its synchronized release, no port accepts or issues a transfer:
 ``pready``, every ``AxVALID``, ``WVALID``, ``RREADY``, ``BREADY`` and
 ``TVALID`` are low and ``irq`` is low. An APB access started during the sweep
 waits with ``pready`` low and completes in the first cycle after the sweep.
+So does an access started while ``rst_n`` is low, and a write completed
+this way takes effect.
 The release is synchronized in two cycles. Counting the rising edge of
 ``clk`` after which ``rst_n`` is high as cycle 0, the sweep runs from cycle 2
 to cycle 1,026, and an access that waited in it completes in cycle 1,027.
@@ -975,9 +977,16 @@ Ordering
 * A shadow or ``COMMIT`` write while a commit is pending: the write is
   refused (see APB4 subordinate), and the pending commit applies the set
   captured at its own write.
-* A doorbell and an abort of the same ring in the same cycle: the abort acts
-  on the jobs already dispatched. The new producer index is kept, and the
-  commands it adds dispatch after ``RESUME``.
+* A doorbell and an abort of the same ring, in either order (APB takes one
+  write at a time): the abort cancels the jobs already dispatched. The new
+  producer index is kept, and the commands that have not dispatched wait
+  for ``RESUME``.
+* A ``RING_CMD`` write while a commit is pending: it is accepted and acts at
+  once. Only ``RESUME`` and reset clear the stopped state, so a drained or
+  aborted ring stays stopped after the commit applies, also when the commit
+  carries its ``CTRL``.
+* An abort of a ring whose backward job holds up a pending commit of its
+  table: the job is cut, and the commit applies once the job has retired.
 * Drain, then abort: the abort cancels the jobs still in flight. The ring
   reports stopped once they have retired. Abort, then drain: the drain has no
   further effect.
@@ -987,13 +996,21 @@ Ordering
 * A forward read of a row that a backward job is updating, without a
   barrier: the forward job sees one whole version of the row, from before
   the job's first update of it or after any one of its updates (a row can be
-  updated once per segment), never a mix within one row. With a barrier it
-  sees every update.
+  updated once per segment), never a mix within one row. A forward job with
+  the barrier flag in the backward job's own ring sees every update of it.
+  The barrier does not order jobs of different rings.
+* A job that reads memory written by an earlier job (a table filled by a
+  memory-output job, for example): with the barrier flag, in the ring of the
+  writing job, it reads the written data, because a job retires only after
+  its write responses. Without a barrier, or from another ring, the reads
+  and the writes are not ordered.
 * Bags of two rings on the stream: the rings' jobs interleave job by job,
   never bag by bag, in dispatch order.
 * Completion records of one ring are written in command order, whatever the
   order in which the jobs retire. Records of different rings are not
-  ordered.
+  ordered. So when the completion rings of two rings overlap, a shared slot
+  holds the record of either ring, and each ring's ``CPL_PI`` still counts
+  only its own records.
 * Two reads of one row within one bag, or in different bags: each is a
   separate row read and each contributes once.
 * Error records of different jobs, and records of one job from different
