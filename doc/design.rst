@@ -2226,7 +2226,8 @@ that build. It then runs the unit testbenches of ``make test``
 ``doc/coverage_report.txt``, which the script writes and which is not
 edited by hand. The target fails when a test that is not a listed known
 issue fails, when a run leaves no data, when a unit is under 90% of its
-line points or when a functional bin is missed without a written reason.
+line points or of its branch points, or when a functional bin is missed
+without a written reason.
 
 ``make coverage`` collects toggle points too (``--toggle``). Toggle
 counting adds code to every signal of the design and lengthens the builds,

@@ -251,7 +251,8 @@ def report(build_name, points, out):
         total.update(c)
         out.append(f"{UNIT_NAMES.get(unit, unit):12} " + " ".join(
             f"{c[k + '_hit']:>7}/{c[k + '_total']:<7} {percent(c, k):5.1f}%" for k in kinds))
-        if c["line_hit"] < LINE_TARGET * c["line_total"]:
+        if c["line_hit"] < LINE_TARGET * c["line_total"] or \
+                c["branch_hit"] < LINE_TARGET * c["branch_total"]:
             low.append(UNIT_NAMES.get(unit, unit))
     out.append(f"{'all':12} " + " ".join(
         f"{total[k + '_hit']:>7}/{total[k + '_total']:<7} {percent(total, k):5.1f}%"
@@ -286,9 +287,10 @@ def report(build_name, points, out):
         out.append(f"  reason given for a bin that is not in the data: {name}")
     out.append("")
     print(f"METRIC coverage_line_{build_name} {total['line_hit'] / max(1, total['line_total']):.3f} {LINE_TARGET}")
+    print(f"METRIC coverage_branch_{build_name} {total['branch_hit'] / max(1, total['branch_total']):.3f} {LINE_TARGET}")
     print(f"METRIC coverage_bins_missed_{build_name} {len(missed) - len(waived)} 0")
     if low:
-        print(f"{build_name}: line coverage under {LINE_TARGET:.0%} in {', '.join(low)}")
+        print(f"{build_name}: line or branch coverage under {LINE_TARGET:.0%} in {', '.join(low)}")
     if not bins:
         print(f"{build_name}: no functional bins in the data")
     with open(os.path.join(cov_dir(build_name), "missed_lines.txt"), "w") as f:

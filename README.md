@@ -117,7 +117,7 @@ and where that is an earlier commit, what changed in the RTL since.
 | `make test-macros` | lint, unit testbenches and short top-level tests on both builds with the RAM wrappers mapped to the ASAP7 macros (`EMB_MACROS`, simulation models in `dv/macros`), not part of CI |
 | `make test-macros-short` | one test of each of the rob, red, bwd, opt and cqjob unit testbenches and the tests of `dv/tests/macros_short.list` with the macro models, on both builds or on the one `MACRO_SHORT_BUILD` names (CI runs the large build) |
 | `make flops` | Yosys elaboration of each large-build unit with the macros as black boxes, and its flop bits per register or array (not part of CI) |
-| `make coverage` | Verilator line, branch and toggle coverage of both builds over the top-level tests and the unit testbenches, and the testbench's covergroups, against 90% line points per unit and every bin, report in `doc/coverage_report.txt` (not part of CI) |
+| `make coverage` | Verilator line, branch and toggle coverage of both builds over the top-level tests and the unit testbenches, and the testbench's covergroups, against 90% of the line points and of the branch points of each unit and every bin, report in `doc/coverage_report.txt` (not part of CI) |
 | `make pnr` | ASAP7 layout in the OpenROAD flow through detailed routing at 2,500 ps of `emb_csr`, `emb_tdt`, `emb_cq`, `emb_bxp` and `emb_rd` of the large build, one at a time, then `syn/pnr_report.py` (setup and hold at WC and BC, DRC, unrouted nets, macros placed; not part of CI) |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow and OpenSTA at 2,500 ps at the slow corner, large build unit by unit, small build whole, then `syn/report.py` (not part of CI, a run takes hours) |
 
@@ -192,7 +192,7 @@ beside backward jobs) gives the breakdown.
 | `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.811 for four jobs back to back (large), 0.873 and 0.884 (small) | 0.6 for the whole backward path |
 | scatter idle cycles between back-to-back backward jobs, `bwd_throughput_jobs` in `make test-unit-bwd` | 27 over three job boundaries on both builds (1,732 large and 1,993 small on earlier RTL that read the next job only after the current one ended) | reported |
 | `.ci/run` from a clean clone of 969adbe on two cores (`taskset -c 0,1`), the other cores busy | passed in 4,456 s (74 minutes), the `make test` and `make mutants` lane 4,244 s of it | 90 minutes |
-| `make coverage` without toggle points (`dv/coverage.py`, report in `doc/coverage_report.txt`), seed 1 | every unit at 96.6% of its line points or more and 263 of 263 functional bins on both builds; the large build on the RTL of 570bdc6, the small one on the release RTL | 90% per unit, every bin |
+| `make coverage` without toggle points (`dv/coverage.py`, report in `doc/coverage_report.txt`), seed 1 | every unit at 96.6% of its line points and 93.5% of its branch points or more, and 263 of 263 functional bins, on both builds; the large build on the RTL of 570bdc6, the small one on the release RTL | 90% of lines and of branches per unit, every bin |
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
 The mutant table `dv/mutants/mutants.tsv` holds 253 deliberate one-line
@@ -246,8 +246,8 @@ port budget of `syn/emb.sdc`. `emb_deq`, synthesized the same way before the
 RAM mapping was merged (it has no arrays), gave 150,744 cells and 705.1 ps,
 and inside the port slice 189.6 ps. `emb_opt` ran before the optimizer was
 split into modules, which moved logic without changing it. The two misses
-are in the Known issues. The small build whole had not finished when these
-figures were taken. `doc/design.rst` (Synthesis and timing) gives the
+are in the Known issues. The small build has no synthesis result, whole or
+unit by unit. `doc/design.rst` (Synthesis and timing) gives the
 constraints and the details.
 
 Layout comes from `make pnr` (OpenROAD flow on ASAP7 through detailed
@@ -387,19 +387,27 @@ settings, the constraints and what the run showed.
   and drain (708.2 ps) meet, and the combining datapath meets with 37.8 ps.
   The first attempt had rewritten the CAM write, the second put the CAM in
   banks of its own module so that its mapping finished.
-- The port slice whole misses by 234.5 ps on its first complete run
-  (`make synth`, RTL of 6d6c6d9), on a path that no unit run sees: the row
-  cache's lookup (`c_line_q` through the MSHR match, 1,846 ps) drives
-  `emb_rd`'s issue and the reorder buffer's row tracker (`done_q`,
-  `missing_q`) in the same cycle. Each unit met alone with its 500 ps port
-  budget. The path needs a register between the cache's decision and the
-  tracker, and the bag latency would then have to be rerun. Inside the
-  slice `emb_rc` has 46.8 ps, `emb_rd` 68.7 ps, `emb_red` 59.8 ps and
-  `emb_deq` 189.6 ps.
-- The small build whole was started at the end of this pass and has no
-  result, so its paths at 2,500 ps are unknown. `emb_idx` meets with 52.5
-  ps before wires, and its issue stage is likely to need another cut at
-  layout.
+- The port slice whole misses by 234.5 ps after two attempts (`make synth`,
+  RTL of 6d6c6d9, whose slice RTL is the release's), on a path that no
+  unit run sees: the row cache's lookup (`c_line_q` through the MSHR match,
+  1,846 ps) drives `emb_rd`'s issue and the reorder buffer's row tracker
+  (`done_q`, `missing_q`) in the same cycle. Each unit met alone with its
+  500 ps port budget. Inside the slice `emb_rc` has 46.8 ps, `emb_rd` 68.7
+  ps, `emb_red` 59.8 ps and `emb_deq` 189.6 ps. The second attempt sent
+  every read decided in the cache's C stage through its issue queue, so
+  that a miss waits one cycle before `emb_rd`. Hits kept their latency (48
+  cycles, `make latency`), but forward throughput fell on the large build
+  (`tp_d16` 0.541 to 0.481, `tp_d64` 0.838 to 0.789, `tp_wsum_int64` 0.891
+  to 0.853, `make throughput`) and `rings` and `commit_swap_short` failed on
+  the small build, so the change was taken back and its cause not found.
+  SLICE_SYNTH_RESULT
+- The small build has not been synthesized whole: a run was started and
+  stopped unfinished, and no later run fitted beside the port slice and the
+  layouts on this machine. Its units are those of the large build at
+  smaller sizes, and none was synthesized at the small build's sizes, so
+  its paths at 2,500 ps are unknown. `emb_idx` meets with 52.5 ps before
+  wires on the large build, and its issue stage is likely to need another
+  cut at layout.
 - `emb_bxp` reads only the next backward job ahead, and a third backward
   job waits in dispatch.
 - The per-tag bag numbering of `emb_out` has never met two jobs whose
