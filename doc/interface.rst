@@ -166,6 +166,10 @@ initialization sweep. ``pslverr`` is raised, and nothing changes, for:
 
 Reads of the write-only registers return zero without an error.
 
+A write acts in the cycle before the one in which ``pready`` is high, and its
+effect is seen from the ``pready`` cycle on. Ordering gives the outcome when a
+write meets an event of the engine in that cycle.
+
 Stream output
 ~~~~~~~~~~~~~
 
@@ -441,6 +445,17 @@ lives at ``CMD_BASE + 64 x (k mod 2^SIZE)`` and its completion record at
 2\ :sup:`16`) commands, at most ``2^SIZE``. Software may reuse the slot of
 command ``k`` once ``CPL_PI`` has passed ``k``.
 
+The engine does not check that limit. When ``PI`` is written more than
+``2^SIZE`` ahead of ``CI`` it runs ``PI - CI`` commands all the same, and it
+reads command ``k`` from slot ``k mod 2^SIZE`` whenever it fetches it, up to
+four commands ahead of dispatch. A slot can then run twice, each time with
+what it holds when that fetch reads it, and the record of command
+``k + 2^SIZE`` is written over that of command ``k``. The same happens when
+``PI`` is moved back behind the commands already fetched, because ``PI``
+minus the fetch position then wraps to a count near 2\ :sup:`16`. Software
+must only advance ``PI``, and by no more than the slots that ``CPL_PI`` has
+freed.
+
 Table registers
 ~~~~~~~~~~~~~~~
 
@@ -642,6 +657,26 @@ which the jobs were dispatched, and jobs of one ring dispatch in command
 order. The dispatch order of two rings' jobs depends on timing, so the
 updates of backward jobs on one table from different rings are not ordered
 against each other.
+
+The engine allows one read-modify-write per row, and it knows a row by its
+table and row number, never by its address. Accesses that meet in memory
+under other names are not ordered, so software must keep the following apart
+while the jobs involved are in flight together (jobs of one ring are not in
+flight together when the later one has the barrier flag):
+
+* the rows that a backward job updates, and the rows of any other table over
+  the same bytes (two descriptors sharing memory)
+* the Adagrad state words of different rows or tables. A state word is shared
+  only by one row of one table, at one state base
+* Adagrad state words and table rows
+* the gradients, offsets, indices and weights that a backward job reads, and
+  the rows and state words that a backward job updates
+* the output of a memory-output job, and the rows and state words that a
+  backward job updates.
+
+Where such regions overlap, the overlapping bytes are undefined. An update
+can be lost, and a read can return any mix of old and new data. The design
+gives no further guarantee.
 
 Errors of a backward job:
 
@@ -988,8 +1023,8 @@ Ordering
 * An abort of a ring whose backward job holds up a pending commit of its
   table: the job is cut, and the commit applies once the job has retired.
 * Drain, then abort: the abort cancels the jobs still in flight. The ring
-  reports stopped once they have retired. Abort, then drain: the drain has no
-  further effect.
+  reports stopped once they have retired. Abort, then drain before the
+  aborted jobs have retired: the drain has no further effect.
 * Two jobs writing one output address: the writes of different jobs are not
   ordered against each other, and the memory holds one of them. Within one
   job, bags are written in bag order.
@@ -1016,6 +1051,53 @@ Ordering
 * Error records of different jobs, and records of one job from different
   sources (the expander, each slice, the output unit): their order in the
   log is free.
+* An ``INT_STATUS`` write that clears a bit, and a new event on that bit in
+  the cycle in which the write acts: the bit stays set, so no event is lost.
+  A write clears only the events of earlier cycles.
+* An ``ERR_POP`` that acts in the cycle in which a record reaches a full
+  log: the pop makes room, so the record is kept and ``ERR_LEVEL`` stays 64.
+* An ``ERR_OVERFLOW`` write in the cycle in which a record is dropped: the
+  register is cleared and the drop is not counted, but it still sets
+  ``INT_STATUS`` bit 25. Drops after software has read the count and before
+  its clearing write acts are likewise lost from the count, so the bit is
+  the one sure sign of a drop.
+* A commit that clears a ring's enable while its jobs are in flight: a job
+  dispatched in the cycle in which the commit applies is the ring's last.
+  The jobs in flight run to the end and their records are written as usual.
+  The commands fetched ahead, and the fetches still in flight, are kept, and
+  dispatch goes on from ``CI`` when a later commit sets the enable again.
+  Clearing the enable does not set ``INT_STATUS`` bit 16 + r.
+* ``CMD_BASE_*``, ``CPL_BASE_*`` or ``SIZE`` written while the enable is
+  clear and ``CPL_PI`` is still behind ``CI`` (jobs in flight, or records
+  not yet written): a ``CMD_BASE_*`` write drops
+  the commands fetched ahead, which are fetched again from the new address,
+  and leaves the jobs in flight alone. ``CPL_BASE_*`` and ``SIZE`` are read
+  for each record, not stamped on its job. A record's address comes from
+  ``CPL_BASE`` and ``SIZE`` as they stand when the engine sends the record,
+  and its phase bit from ``SIZE`` when its job retires. So the record of a
+  job in flight at such a write lands at the old or the new address, or at
+  one formed from a base of which only one half has been written, as timing
+  decides. Software must write ``CPL_BASE_*`` and ``SIZE`` only while
+  ``CPL_PI`` equals ``CI``.
+* ``RESUME`` written before the jobs of a drained or aborted ring have
+  retired: dispatch resumes at once, and ``INT_STATUS`` bit 16 + r is not
+  set for that drain or abort, also not when the jobs retire later.
+  ``RSTATUS.busy`` shows when they have.
+* A drain or abort written to a ring that has no job in flight, also one
+  already stopped by an earlier drain or abort or by a fetch error, and one
+  whose enable is clear: ``INT_STATUS`` bit 16 + r is set again in the cycle
+  after the write acts, so a read that follows the write sees it set. Every
+  drain or abort sets the bit once, when the ring has no job in flight, and
+  writes made while the same jobs are still in flight share one setting.
+* A ``CLASS_MASK`` commit while line fills are in flight: a mask limits only
+  the ways that a miss may allocate, and it is read when the miss allocates.
+  A fill allocated before the commit applies is installed in the way it was
+  given, even one that the new mask excludes. Lines in such ways stay valid
+  and hit for every class, until an allocation of a class that may use the
+  way replaces them or they are removed as any line is (the sweep of a dead
+  version, or the invalidation of a backward job). The new masks act on every
+  allocation from the cycle after the commit, those of jobs stamped before it
+  included. A mask changes which lines are kept, never a result.
 
 Errors
 ------
