@@ -445,6 +445,21 @@ settings, the constraints and what the run showed.
   `emb_csr` the flow's final report lists no slew, capacitance or fanout
   violator and the router's antenna check found none, which we read in the
   flow's reports.
+- Where requests meet, `doc/interface.rst` now gives the outcome of
+  `INT_STATUS` and error log writes against events, a ring disabled with
+  jobs in flight, `RESUME` before the jobs retire, a `CLASS_MASK` commit
+  against fills in flight, `PI` beyond the ring size and memory regions
+  that backward updates must not share. These rules were read from the RTL
+  and no test checks them. Two of them are rules for software that the
+  engine does not enforce: `CPL_BASE` and `SIZE` are accepted on a
+  disabled ring whose jobs are still in flight, so their records may go to
+  the old or the new address, and `PI` is not checked against `CI`, so a
+  doorbell more than the ring's size ahead runs stale slots again. A new
+  `CLASS_MASK` also applies to lookups of jobs stamped before its commit,
+  which changes only which ways they allocate.
+- The synthesized netlist has not been simulated: no top-level test runs on
+  it, and no Icarus run from X shows every control output known after
+  reset.
 - The Murphi models run at small sizes (one slice in the life-cycle model,
   one set of two ways in the pipeline model). `doc/design/model.rst` lists
   what each leaves out.
