@@ -11,7 +11,8 @@ foreach line [split [read $fh] "\n"] {
     if {$line eq "" || [string index $line 0] eq "#" || [string match "+incdir+*" $line]} {
         continue
     }
-    if {[string match "*/emb_ram_1p.v" $line] || [string match "*/emb_ram_1r1w.v" $line]} {
+    if {[string match "*/emb_ram_1p.v" $line] || [string match "*/emb_ram_1r1w.v" $line] ||
+        [string match "*/emb_ram_1r1w_mask.v" $line]} {
         continue
     }
     lappend files $rtl/[string range $line 4 end]

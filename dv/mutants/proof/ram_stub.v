@@ -67,3 +67,41 @@ module emb_ram_1r1w #(
     end
   endgenerate
 endmodule
+
+module emb_ram_1r1w_mask #(
+    parameter WIDTH     = 64,
+    parameter DEPTH     = 64,
+    parameter ADDR_W    = 6,
+    parameter FLOP_BITS = 4096,
+    parameter HOLD      = 0
+) (
+    input  wire              clk,
+    input  wire              wr_en,
+    input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_mask,
+    input  wire [ WIDTH-1:0] wr_data,
+    input  wire              rd_en,
+    input  wire [ADDR_W-1:0] rd_addr,
+    output wire [ WIDTH-1:0] rd_data
+);
+  (* keep *) wire [WIDTH-1:0] proof_rdata;
+  (* keep *) wire [2*ADDR_W+2*WIDTH+1:0] proof_request = {wr_en,
+      wr_en ? {wr_addr, wr_mask, wr_data & wr_mask} : {(ADDR_W + 2 * WIDTH) {1'b0}},
+      rd_en, rd_en ? rd_addr : {ADDR_W{1'b0}}};
+
+  generate
+    if (HOLD != 0) begin : g_hold
+      reg             fresh_q;
+      reg [WIDTH-1:0] hold_q;
+
+      always @(posedge clk) begin
+        fresh_q <= rd_en;
+        if (fresh_q) hold_q <= proof_rdata;
+      end
+
+      assign rd_data = fresh_q ? proof_rdata : hold_q;
+    end else begin : g_free
+      assign rd_data = proof_rdata;
+    end
+  endgenerate
+endmodule
