@@ -1564,47 +1564,118 @@ written to the slot RAM only with a taken row, so no output changes, and
 with the registered port compared while an issue is valid (see Equivalence
 proofs).
 
-The top-level rows drawn with M194 to M266, and M067 on the large build,
-were run with ``dv/mutants/run.sh`` against the lists of
-``dv/mutants/top_tests.tsv``, one build at a time behind the machine-wide
-build lock. The stream buffer is the only user of ``emb_ram_1r1w_mask``, so
-that wrapper's rows run against the list of ``emb_idx``.
+The top-level rows drawn with M194 to M266, M414 and M067 on the large
+build were run with ``dv/mutants/run.sh`` on the RTL of b54b198, each
+against its unit's list in ``dv/mutants/top_tests.tsv``. Two runs went side
+by side, one row at a time each, so that one row's later tests ran while
+the other row built. Only one mutant build ran at a time, and every build,
+the reference build included, waited for a machine-wide build slot
+(``MUTANT_TOP_LOCK``). The stream buffer is the only user of
+``emb_ram_1r1w_mask``, so that wrapper's rows run against the list of
+``emb_idx``. The row of M067 names the small build, so its run on the large
+build took a copy of the table that names the large one.
+
+The reference build of the large testbench took 419 s (109 s to verilate,
+310 s to compile). In the table below, the time of a row is its wall time
+from the start of its run to its result, with the wait for a build slot,
+followed by its build time (verilation and compilation) and its processor
+time (user and system). The build slots were held by other builds for most
+of the pass, so the wall times say more about the wait than about the rows.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Rows
+   * - Row
+     - Unit
+     - Tests run
      - Result
-   * - ``emb_csr``
-     - M067, large build
-     - killed by ``reset_sweep``
-   * - ``emb_cq`` (``emb_cq_job``)
-     - M026
+     - Time
+   * - M026
+     - ``emb_cq`` (``emb_cq_job``)
+     - all nine of the list
      - killed by ``rings_ci_write``
-   * - ``emb_cq`` (``emb_cq``, ``emb_cq_fetch``)
-     - M250 to M254
-     - M253 proved, M251 killed by ``rings_tag_release``, the others
-       killed by ``smoke``
-   * - ``emb_out``
-     - M255, M256
-     - M255 killed by ``smoke``, M256 RESULT_M256
-RESULT_IDX_ROWS
-M026 inverts the value that a write to ``CI`` loads into ``CPL_PI``. No
-test wrote ``CI`` before, so it passed the eight tests of the ``emb_cq``
-list. ``rings_ci_write`` writes ``CI`` on a disabled, idle ring, once just
+     - 1,982 s, build 269 s, processor 285 s
+   * - M067
+     - ``emb_csr``, large build
+     - all nine of the list
+     - killed by ``reset_sweep``
+     - 598 s, build 264 s, processor 278 s
+   * - M241
+     - ``emb_out`` (``emb_out_wr``)
+     - ``smoke``
+     - killed by ``smoke`` (assertion ``a_aw_page``)
+     - 1,658 s, build 802 s, processor 228 s
+   * - M247
+     - ``emb_idx`` (``emb_ram_1r1w_mask``)
+     - ``smoke``
+     - killed by ``smoke``
+     - 564 s, build 322 s, processor 339 s
+   * - M253
+     - ``emb_cq`` (``emb_cq_fetch``)
+     - all nine of the list
+     - passed its list, proved
+     - 1,265 s, build 719 s, processor 348 s
+   * - M258
+     - ``emb_idx`` (``emb_idx_ret``)
+     - ``smoke``, ``fwd_one_row``
+     - killed by ``fwd_one_row``
+     - 2,309 s, build 554 s, processor 778 s
+   * - M262
+     - ``emb_idx`` (``emb_idx_sbuf``)
+     - all ten of the list
+     - passed its list, proved
+     - 2,657 s, build 230 s, processor 314 s
+   * - M414
+     - ``emb_idx`` (``emb_idx_ret``)
+     - ``smoke``, ``fwd_one_row``
+     - killed by ``fwd_one_row``
+     - 516 s, build 297 s, processor 232 s
+
+M249, M250, M251, M252, M254, M255, M256, M257, M259, M261, M263 and M266
+had not run when the pass ended. Each row waited up to half an hour for a
+build slot, and they are still to be run with ``make mutants-top``.
+
+M026 inverts the value that a write to ``CI`` loads into ``CPL_PI``. It
+passed the other eight tests of the ``emb_cq`` list, none of which writes
+``CI``. ``rings_ci_write`` writes ``CI`` on a disabled, idle ring, once just
 below the 16-bit wrap (0xFFFA) and twice from other indices, checks that
 ``CI`` and ``CPL_PI`` read back the written index and that a ``CI`` write
 is refused while the ring is enabled, and runs up to 13 jobs through an
 eight-entry ring from there. The model follows the ``CI`` write, so every
 completion record is checked for its command index, slot and phase bit, and
 ``CPL_PI`` must reach the index after the last job. With the fault
-``CPL_PI`` reads 0x0005 after the write of 0xFFFA. The test passes on both
-builds of the unchanged RTL.
+``CPL_PI`` reads 0x0005 after the write of 0xFFFA.
+
+M067 resets the initialization sweep counter to all ones, so the sweep
+takes one cycle more. On the large build it passed the other eight tests of
+the ``emb_csr`` list, and ``reset_sweep`` saw an access posted in the sweep
+complete in cycle 1,028 instead of 1,027, as on the small build.
+
+M241 inverts the beat count of the second burst of a bag or record write,
+so a write that needs one burst gets a second, long one. In ``smoke`` that
+burst crosses a 4 KB page, and the writer's bound checker stops the test on
+``a_aw_page``.
 
 M253 takes the smaller of two counts with ``<=`` instead of ``<``, which
-gives the same value when they are equal. It passed its list and is proved
-(see Equivalence proofs).
+gives the same value when they are equal. It passed the nine tests of its
+list and its proof passed (see Equivalence proofs).
+
+M262 sets the read request register of the stream buffer at reset. The
+banks are then read at address 0 while the reset is held and in the first
+cycle after it, and each lane's bank select takes bank 0. A read changes
+nothing in the array, and the row stage of ``emb_idx_row`` takes a lane's
+word only in the cycle after a read of that lane (``a_valid`` with
+``a_elem``), so no test can see the fault. It passed the ten tests of its
+list. Its proof on ``emb_idx_sbuf`` uses a ghost register that holds the
+original's read requests of the cycle before, compares each lane's word in
+the cycle after a read of that lane and the bank read requests from the
+second cycle after reset, and compares the bank writes in every cycle. The
+bank arrays are replaced by stubs, as the other RAM wrappers are. With the
+64 Kbit of arrays in the miter the proof did not finish in 1,200 s, and
+with the stubs it passed at k-induction depth 3 in under a minute
+(``dv/mutants/proof/prove.sh`` run on its own). As a check of the row, the
+same proof of M266, which inverts the register's input, fails its induction
+and is not proved.
 
 Rows that slang rejects (a constant index or range out of bounds, or a
 generate loop that does not end) do not build and leave the table, even when
