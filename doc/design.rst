@@ -1579,7 +1579,7 @@ The reference build of the large testbench took 419 s (109 s to verilate,
 310 s to compile). In the table below, the time of a row is its wall time
 from the start of its run to its result, with the wait for a build slot,
 followed by its build time (verilation and compilation) and its processor
-time (user and system). The build slots were held by other builds for most
+time (user and system). The build slots were held by other work for most
 of the pass, so the wall times say more about the wait than about the rows.
 
 .. list-table::
@@ -1610,16 +1610,36 @@ of the pass, so the wall times say more about the wait than about the rows.
      - ``smoke``
      - killed by ``smoke``
      - 564 s, build 322 s, processor 339 s
+   * - M250
+     - ``emb_cq``
+     - ``smoke``
+     - killed by ``smoke`` (assertion ``a_pop_filled``)
+     - 506 s, build 249 s, processor 226 s
+   * - M251
+     - ``emb_cq``
+     - ``smoke``, ``rings``, ``rings_two_stream``, ``rings_tag_release``
+     - killed by ``rings_tag_release``
+     - 541 s, build 253 s, processor 279 s
    * - M253
      - ``emb_cq`` (``emb_cq_fetch``)
      - all nine of the list
      - passed its list, proved
      - 1,265 s, build 719 s, processor 348 s
+   * - M255
+     - ``emb_out``
+     - ``smoke``
+     - killed by ``smoke`` (assertion ``a_w_room``)
+     - 443 s, build 222 s, processor 208 s
    * - M258
      - ``emb_idx`` (``emb_idx_ret``)
      - ``smoke``, ``fwd_one_row``
      - killed by ``fwd_one_row``
      - 2,309 s, build 554 s, processor 778 s
+   * - M259
+     - ``emb_idx`` (``emb_idx_ret``)
+     - ``smoke``
+     - killed by ``smoke``
+     - 575 s, build 252 s, processor 222 s
    * - M262
      - ``emb_idx`` (``emb_idx_sbuf``)
      - all ten of the list
@@ -1631,9 +1651,9 @@ of the pass, so the wall times say more about the wait than about the rows.
      - killed by ``fwd_one_row``
      - 516 s, build 297 s, processor 232 s
 
-M249, M250, M251, M252, M254, M255, M256, M257, M259, M261, M263 and M266
-had not run when the pass ended. Each row waited up to half an hour for a
-build slot, and they are still to be run with ``make mutants-top``.
+A row waited up to half an hour for a build slot, so M249, M252, M254,
+M256, M257, M261, M263 and M266 had not run when the pass ended. They are
+still to be run with ``make mutants-top``.
 
 M026 inverts the value that a write to ``CI`` loads into ``CPL_PI``. It
 passed the other eight tests of the ``emb_cq`` list, none of which writes
@@ -1676,6 +1696,13 @@ with the stubs it passed at k-induction depth 3 in under a minute
 (``dv/mutants/proof/prove.sh`` run on its own). As a check of the row, the
 same proof of M266, which inverts the register's input, fails its induction
 and is not proved.
+
+In most rows the fault changed three or four of the generated files, and
+compilation took 61 to 131 s. In M258 157 files differed from the
+reference, among them files of modules the fault does not touch
+(``emb_red``, ``emb_deq``), whose temporaries Verilator numbered
+differently, and compilation took 383 s. M253 compiled four files in 412 s
+on a heavily loaded machine.
 
 Rows that slang rejects (a constant index or range out of bounds, or a
 generate loop that does not end) do not build and leave the table, even when
