@@ -1581,6 +1581,9 @@ from the start of its run to its result, with the wait for a build slot,
 followed by its build time (verilation and compilation) and its processor
 time (user and system). The build slots were held by other work for most
 of the pass, so the wall times say more about the wait than about the rows.
+From the start of the reference build to the result of M254, the last row
+to finish, the pass took 8,042 s. The 13 rows with a verdict took 4,049
+processor seconds together, their builds included.
 
 .. list-table::
    :header-rows: 1
@@ -1625,11 +1628,21 @@ of the pass, so the wall times say more about the wait than about the rows.
      - all nine of the list
      - passed its list, proved
      - 1,265 s, build 719 s, processor 348 s
+   * - M254
+     - ``emb_cq`` (``emb_cq_fetch``)
+     - ``smoke``
+     - killed by ``smoke``
+     - 862 s, build 264 s, processor 312 s
    * - M255
      - ``emb_out``
      - ``smoke``
      - killed by ``smoke`` (assertion ``a_w_room``)
      - 443 s, build 222 s, processor 208 s
+   * - M256
+     - ``emb_out``
+     - none
+     - no verdict, the run was stopped by signal 15 after the build
+     - 716 s, build 487 s, processor not recorded
    * - M258
      - ``emb_idx`` (``emb_idx_ret``)
      - ``smoke``, ``fwd_one_row``
@@ -1651,9 +1664,9 @@ of the pass, so the wall times say more about the wait than about the rows.
      - killed by ``fwd_one_row``
      - 516 s, build 297 s, processor 232 s
 
-A row waited up to half an hour for a build slot, so M249, M252, M254,
-M256, M257, M261, M263 and M266 had not run when the pass ended. They are
-still to be run with ``make mutants-top``.
+A row waited up to half an hour for a build slot, so M249, M252, M257,
+M261, M263 and M266 had not run when the pass ended. They are still to be
+run with ``make mutants-top``.
 
 M026 inverts the value that a write to ``CI`` loads into ``CPL_PI``. It
 passed the other eight tests of the ``emb_cq`` list, none of which writes
@@ -1703,6 +1716,10 @@ reference, among them files of modules the fault does not touch
 (``emb_red``, ``emb_deq``), whose temporaries Verilator numbered
 differently, and compilation took 383 s. M253 compiled four files in 412 s
 on a heavily loaded machine.
+
+M256 built, but its run was stopped by signal 15 from outside the run
+before ``smoke`` started, so it has no verdict and must be run again. A
+run stopped this way is no kill.
 
 Rows that slang rejects (a constant index or range out of bounds, or a
 generate loop that does not end) do not build and leave the table, even when
