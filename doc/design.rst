@@ -1581,8 +1581,8 @@ from the start of its run to its result, with the wait for a build slot,
 followed by its build time (verilation and compilation) and its processor
 time (user and system). The build slots were held by other work for most
 of the pass, so the wall times say more about the wait than about the rows.
-From the start of the reference build to the result of M254, the last row
-to finish, the pass took 8,042 s. The 13 rows with a verdict took 4,049
+From the start of the reference build to the result of M252, the last row
+to finish, the pass took 8,288 s. The 14 rows with a verdict took 4,274
 processor seconds together, their builds included.
 
 .. list-table::
@@ -1623,6 +1623,11 @@ processor seconds together, their builds included.
      - ``smoke``, ``rings``, ``rings_two_stream``, ``rings_tag_release``
      - killed by ``rings_tag_release``
      - 541 s, build 253 s, processor 279 s
+   * - M252
+     - ``emb_cq``
+     - ``smoke``
+     - killed by ``smoke`` (assertion ``a_pop_filled``)
+     - 617 s, build 244 s, processor 225 s
    * - M253
      - ``emb_cq`` (``emb_cq_fetch``)
      - all nine of the list
@@ -1664,9 +1669,9 @@ processor seconds together, their builds included.
      - killed by ``fwd_one_row``
      - 516 s, build 297 s, processor 232 s
 
-A row waited up to half an hour for a build slot, so M249, M252, M257,
-M261, M263 and M266 had not run when the pass ended. They are still to be
-run with ``make mutants-top``.
+A row waited up to half an hour for a build slot, so M249, M257, M261, M263
+and M266 had not run when the pass ended. They are still to be run with
+``make mutants-top``.
 
 M026 inverts the value that a write to ``CI`` loads into ``CPL_PI``. It
 passed the other eight tests of the ``emb_cq`` list, none of which writes
