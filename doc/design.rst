@@ -1171,8 +1171,8 @@ load low.
 Results
 ~~~~~~~
 
-The table gives the result of every row in the table of this commit. In
-this pass, on the RTL of 570bdc6, we ran with ``dv/mutants/run.sh``:
+The table gives the result of every row in the table of this commit. On
+the RTL of 570bdc6 we ran with ``dv/mutants/run.sh``:
 
 - the rows whose tests or proofs changed in the last merge (M033, M057,
   M058, M065, M120, M194, M224, M227, M228, M234, M237, M239, M245 and
@@ -1187,7 +1187,7 @@ test and proof again on that RTL. M208 and M253 (a top-level
 row) were run with ``dv/mutants/proof/prove.sh`` alone. M127 and M129 were proved with it
 before their runs, and M167, M169, M179, M188 and M412, which survived
 their first runs, were proved with it afterwards. The other rows keep the
-result of their last run, before this pass.
+result of their last run, on earlier RTL.
 
 .. list-table::
    :header-rows: 1
@@ -2036,7 +2036,7 @@ proofs of M005, M047, M061, M148, M157, M196, M210, M219, M222 and M253
 were run again with ``dv/mutants/proof/prove.sh`` after the ghost was
 added to the flow, and all pass.
 
-M167, M169 and M179 are leaf rows that ran for the first time in this pass.
+M167, M169 and M179 are leaf rows that had not run before.
 Their proofs fail without their output conditions (M167, M169) or without
 the map (M179), and the M167 induction does not close without its
 invariant. The M179 proof holds for four requesters, as in ``emb_crd_arb``, and the
@@ -2104,8 +2104,8 @@ Run time
 
 A row verilates its testbench again and compiles only the generated files
 that its fault changed, taking the other objects from a build of the
-unmutated testbench (see Continuous integration). In this pass the rows
-were run with ``dv/mutants/run.sh`` at two rows at a time
+unmutated testbench (see Continuous integration). The latest runs ran the
+rows with ``dv/mutants/run.sh`` at two rows at a time
 (``MUTANT_JOBS=2``), ``UNIT_JOBS=1`` and ``nice``, against reference
 builds in the checkout's ``build/unit`` (``MUTANT_REFERENCE``), as CI runs
 them after ``make test``. The machine was shared with other simulation,
@@ -2168,14 +2168,14 @@ runs 56 rows, and CI has not been run with them.
 
 The 61 rows still held in ``dv/mutants/ci_pending.list`` are:
 
-- rows timed in this pass that did not fit in the budget, all killed or
+- timed rows that did not fit in the budget, all killed or
   proved: M058, M061, M065, M120, M129, M192, M206, M207, M224, M228, M264
   and M413, 146 to 532 s each,
 - M060, which is waived, and M412, which was proved only after its run
   (its proof took 506 s alone),
 - M208, whose proof passes only with a longer limit (see Equivalence
   proofs) and took 1,209 s alone,
-- the rows not timed in this pass, whose results come from earlier runs:
+- the rows not timed, whose results come from earlier runs:
   M055, M107 to M110, M112, M121, M123 to M126, M128, M198 to M200, M202
   to M205, M209 to M211, M214, M215, M218 to M223, M225, M226, M231 to
   M233, M400 to M406 and M408 to M411.
@@ -3204,7 +3204,7 @@ no routing, DRC or slack result. What its steps so far showed:
   The repair then found 685 end points failing hold and inserted 897 hold
   buffers (0.9% of the area). After global routing the repair found 762
   end points failing hold again (worst -45.5 ps, total -22.4 ns), and it
-  was inserting buffers when this pass ended. The end points that the
+  was inserting buffers when the run was stopped. The end points that the
   repair logs name are port paths, inputs captured by flops (such as
   ``wr_data_q``) and outputs (such as ``ring_weight`` and ``class_mask``).
 * Global routing left no overflow on 49,142 nets, with 268,689 um of wire.
@@ -3213,7 +3213,7 @@ The hold buffers of ``emb_tdt`` answer the pessimism of the port clock
 latency, which checks a port path against the early arrival at BC and the
 late one at WC together. Each repair found no setup violation before it
 started on hold. We expect a latency taken at each corner apart to remove
-most of these buffers, but that was not tried in this pass.
+most of these buffers, but that was not tried.
 
 ``emb_bxp`` (54,924 cells synthesized), ``emb_rd`` (59,284) and ``emb_cq``
 (46,496) have not been laid out.

@@ -196,16 +196,22 @@ beside backward jobs) gives the breakdown.
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
 The mutant table `dv/mutants/mutants.tsv` holds 253 deliberate one-line
-faults: 151 were killed by their tests when last run, 30 are proved
-equivalent, M039 and M060 are waived, and 70 top-level rows have no
+faults: 156 were killed by their tests when last run, 31 are proved
+equivalent, M039 and M060 are waived, and 64 top-level rows have no
 recorded run. Every unit row has run, and none survives without a proof or
 a waiver. `make mutants` runs the 56 rows of `emb_red`,
 `emb_fp32_add`, `emb_rd`, `emb_rob`, `emb_bwd`, `emb_rc`, `emb_opt`,
 `emb_bxp` and `emb_crd_arb` that are not held out in
 `dv/mutants/ci_pending.list` (61 rows), each killed, proved or waived. The
-26 rows moved into it in this pass took 1,529 processor seconds together,
-about 13 minutes on two cores, so CI should take about 87 minutes, and it
-has not been run with them. `doc/design.rst` (Mutants) gives the counts per
+last 26 rows moved into it took 1,529 processor seconds together, about
+13 minutes on two cores, so CI on two cores should take about 87 minutes,
+and it has not been measured there with them. `make mutants-top` ran 15
+top-level rows on the large build (RTL of b54b198, whose top-level RTL
+differs from the release only in `emb_rc`, where none of these rows lies):
+M026, M067, M241, M247, M250, M251, M252, M254, M255, M258, M259 and M414
+were killed, M253 and M262 proved, and M256 was stopped from outside
+before its first test, with no verdict. Those 14 rows took 4,274 processor
+seconds. `doc/design.rst` (Mutants) gives the counts per
 unit, the tests added for some rows, the proofs and the sizes they hold at,
 the waivers and the run times.
 
@@ -330,15 +336,15 @@ settings, the constraints and what the run showed.
   the miter cannot compare the two copies. With the fault every `bwd_tb`
   test ends in the same cycle as without it.
 - 61 rows of the units in `dv/mutants/ci_units.list` stay held out of
-  `make mutants` in `dv/mutants/ci_pending.list`: twelve rows timed in this
-  pass that did not fit in the CI budget (146 to 532 processor seconds
+  `make mutants` in `dv/mutants/ci_pending.list`: twelve timed rows that
+  did not fit in the CI budget (146 to 532 processor seconds
   each), M060 (waived), M412 (its test took 133 s and its proof 506 s),
   M208 (whose proof passes only with a limit of 3,000 s) and 46 rows not
-  timed in this pass.
-- 70 top-level rows have no recorded run, among them M241, M247, M249, M256
-  to M259, M261 to M263, M266 and the new row M414, and the older rows of
-  `emb_idx`, `emb_deq`, `emb_tdt`, `emb_csr`, `emb_out` and the format
-  conversions. They run only with `make mutants-top`, outside CI. The macro
+  timed.
+- 64 top-level rows have no recorded run: M249, M256, M257, M261, M263 and
+  M266, and the older rows of `emb_idx`, `emb_deq`, `emb_tdt`, `emb_csr`,
+  `emb_out` and the format conversions. `make mutants-top` has never run
+  whole, and no small-build row has run. They run only with `make mutants-top`, outside CI. The macro
   tiles have no rows.
 - `a_slot_read_ahead`, the new assertion of the optimizer's bound checker
   that kills M264, was run in `make test-unit-opt` on both builds but not
@@ -430,7 +436,7 @@ settings, the constraints and what the run showed.
 - `make pnr` has laid out only `emb_csr`, which passes `syn/pnr_report.py`
   with little hold margin (12.2 ps at BC, 5.5 ps at WC). `emb_tdt` (40,469
   cells in the flow's synthesis) was still in the timing repair after global
-  routing when this pass ended, 65 minutes after it started, so it has no
+  routing when the run was stopped, 65 minutes after it started, so it has no
   routing, DRC or slack result. Its repairs inserted 897 hold buffers after
   clock tree synthesis and more after global routing, on the port paths that
   their logs name, because the port clock latency checks a port against the
