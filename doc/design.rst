@@ -2895,6 +2895,19 @@ Rows without a commit ran on a2df840.
   tracker removes the path, at the cost of a rerun of the latency table.
   Inside the slice ``u_rc`` has 46.8 ps, ``u_rd`` 68.7 ps, ``u_red`` 59.8
   ps, ``u_deq`` 189.6 ps and ``u_fence`` 1,641.9 ps.
+  The second attempt (570bdc6) sent every read decided in C through the
+  issue queue of ``emb_rc``, so that no miss reached ``emb_rd`` in the
+  cycle of its lookup. The slice then had 1,040,490 cells and missed by
+  44.1 ps on a new path: from the read pointer of ``emb_rd``'s token FIFO
+  through the row fence's compare (``u_fence``, 535 to 795 ps), the issue
+  choice of ``emb_rd`` and its buffer tree (to 1,465 ps), into the MSHR
+  match of ``u_mshr`` and its chain of OA21 gates, ending at ``c_qidx_q``
+  of ``u_rc``. The change also lowered forward throughput on the large
+  build (``tp_d16`` 0.541 to 0.481, ``tp_wsum_int64`` 0.891 to 0.853 in
+  ``make throughput``), and ``rings`` and ``commit_swap_short`` failed on
+  the small build, so it was taken back (fcaa27e), and the cause of the
+  throughput loss was not found. The slice stays a miss after two
+  attempts.
 * ``emb_rc`` and ``emb_idx`` were timed on a flattened copy of their
   hierarchical netlists, with the same SDC and libraries.
 * ``emb_idx`` missed on 81f0586 by 363.7 ps, because the stream buffer's

@@ -406,7 +406,11 @@ settings, the constraints and what the run showed.
   (`tp_d16` 0.541 to 0.481, `tp_d64` 0.838 to 0.789, `tp_wsum_int64` 0.891
   to 0.853, `make throughput`) and `rings` and `commit_swap_short` failed on
   the small build, so the change was taken back and its cause not found.
-  SLICE_SYNTH_RESULT
+  Synthesized with that change (`make synth`, RTL of 570bdc6), the slice
+  still missed, by 44.1 ps, on a new path from `emb_rd`'s token FIFO
+  through the row fence and `emb_rd` into the MSHR match of `emb_rc`
+  (`c_qidx_q`). So the release RTL keeps the miss of 234.5 ps, and the
+  best slice figure of the two attempts is -44.1 ps.
 - The small build has not been synthesized whole: a run was started and
   stopped unfinished, and no later run fitted beside the port slice and the
   layouts on this machine. Its units are those of the large build at
