@@ -193,6 +193,7 @@ beside backward jobs) gives the breakdown.
 | scatter idle cycles between back-to-back backward jobs, `bwd_throughput_jobs` in `make test-unit-bwd` | 27 over three job boundaries on both builds (1,732 large and 1,993 small on earlier RTL that read the next job only after the current one ended) | reported |
 | `.ci/run` from a clean clone of 969adbe on two cores (`taskset -c 0,1`), the other cores busy | passed in 4,456 s (74 minutes), the `make test` and `make mutants` lane 4,244 s of it; not measured again since 26 mutant rows joined `make mutants` | under 90 minutes on two cores (the requirements aim at half an hour) |
 | `make coverage` without toggle points (`dv/coverage.py`, report in `doc/coverage_report.txt`), seed 1 | every unit at 96.6% of its line points and 93.5% of its branch points or more, and 263 of 263 functional bins, on both builds; the large build on the RTL of 570bdc6, the small one on the release RTL | 90% of lines and of branches per unit, every bin |
+| `.ci/run` from a clean clone of 6285baa (release RTL) with an empty HOME on the shared eight-core machine | passed, 431 passed and 0 failed, in 2,963 s (49 minutes), with `make mutants` running its 56 rows | none on eight cores |
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
 The mutant table `dv/mutants/mutants.tsv` holds 253 deliberate one-line
