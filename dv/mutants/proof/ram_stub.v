@@ -68,6 +68,7 @@ module emb_ram_1r1w #(
   endgenerate
 endmodule
 
+// The mask rides along with the data, so the request names every written bit and its mask.
 module emb_ram_1r1w_mask #(
     parameter WIDTH     = 64,
     parameter DEPTH     = 64,
@@ -84,24 +85,22 @@ module emb_ram_1r1w_mask #(
     input  wire [ADDR_W-1:0] rd_addr,
     output wire [ WIDTH-1:0] rd_data
 );
-  (* keep *) wire [WIDTH-1:0] proof_rdata;
-  (* keep *) wire [2*ADDR_W+2*WIDTH+1:0] proof_request = {wr_en,
-      wr_en ? {wr_addr, wr_mask, wr_data & wr_mask} : {(ADDR_W + 2 * WIDTH) {1'b0}},
-      rd_en, rd_en ? rd_addr : {ADDR_W{1'b0}}};
+  wire [2*WIDTH-1:0] word;
 
-  generate
-    if (HOLD != 0) begin : g_hold
-      reg             fresh_q;
-      reg [WIDTH-1:0] hold_q;
+  emb_ram_1r1w #(
+      .WIDTH (2 * WIDTH),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W),
+      .HOLD  (HOLD)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data({wr_mask, wr_data & wr_mask}),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(word)
+  );
 
-      always @(posedge clk) begin
-        fresh_q <= rd_en;
-        if (fresh_q) hold_q <= proof_rdata;
-      end
-
-      assign rd_data = fresh_q ? proof_rdata : hold_q;
-    end else begin : g_free
-      assign rd_data = proof_rdata;
-    end
-  endgenerate
+  assign rd_data = word[WIDTH-1:0];
 endmodule
