@@ -1097,7 +1097,9 @@ that must catch it. ``dv/mutants/draw.sh`` draws the lines with shuf from a
 named seed, half on control lines and half on datapath lines, and takes each
 fault from a fixed list of operators. Rows are only added. A row leaves the
 table only when its line is gone or the fault does not build, and a change
-that moves a drawn line fixes the row's line number in the same commit.
+that moves a drawn line fixes the row's line number in the same commit. A
+row whose line is gone and which has no result comes back under a new id on
+the line that now does the same job (see Rows that left the table).
 
 ``dv/mutants/run.sh`` applies each fault to a copy of ``rtl/`` under
 ``build/mutants/<id>/`` and runs the row's test on the large build. A mutant
@@ -1226,8 +1228,8 @@ result of their last run, on earlier RTL.
      - 0
    * - ``emb_cq``
      - ``make test-unit-cqjob``, top-level
-     - 12
-     - 8
+     - 13
+     - 9
      - 1
      - 0
      - 0
@@ -1258,8 +1260,8 @@ result of their last run, on earlier RTL.
      - 0
    * - ``emb_csr``
      - top-level
-     - 8
-     - 1
+     - 9
+     - 2
      - 0
      - 0
      - 0
@@ -1346,8 +1348,8 @@ result of their last run, on earlier RTL.
      - 0
    * - ``emb_idx``
      - top-level
-     - 28
-     - 0
+     - 30
+     - 2
      - 1
      - 0
      - 0
@@ -1450,16 +1452,16 @@ result of their last run, on earlier RTL.
      - 2
    * - ``emb_tdt``
      - top-level
-     - 8
-     - 0
+     - 9
+     - 1
      - 0
      - 0
      - 0
      - 8
    * - all
      - 
-     - 253
-     - 151
+     - 258
+     - 156
      - 30
      - 2
      - 0
@@ -1485,6 +1487,12 @@ is all ones. Inside the reducer every NaN is already the canonical one, for
 which both faults give the right result, so ``leaf_special`` in the reducer
 testbench drives the two leaves and ``emb_fp32_to_fp16`` on their own, with
 NaNs of both signs and every kind of fraction, against the C model.
+
+On the RTL of eb9c840 we ran these rows again with ``dv/mutants/run.sh``.
+``plain_rows`` on the small build still kills M110, and ``leaf_special``
+kills M145 and M155. M120 passes the reorder buffer testbench, as before,
+and is proved (its row in ``dv/mutants/proofs.tsv``), so it counts among
+the proved rows and not the killed ones.
 
 M067 starts the initialization sweep counter at 2,047, so the sweep takes
 1,025 cycles. The top-level test ``reset_sweep`` posts a ``STATUS`` read in
@@ -1776,6 +1784,159 @@ no backward beat in flight, fails it. ``bwd_tb`` now ends a test at its
 first cycle watchdog, so the verdict of M231, whose bursts stall, comes
 before the wall-clock limit. Before, the test went on job by job and the
 run hit the limit first.
+
+Rows that left the table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Twenty-four rows have left the table since the first draw. We read every
+version of ``dv/mutants/mutants.tsv``, the commit that removed each row and
+the design notes and README of the time. Twelve left because their line was
+rewritten or reformatted, and twelve because the fault did not build.
+
+A row whose line is gone keeps its fault when the logic it faulted is still
+in the design and the row had no recorded result. It comes back at the end
+of the table under a new id, with the same operator on the same signal or
+expression, on the line that now does that job. Rows that were killed
+before their line went are not brought back. A row that did not build stays
+out while its fault still fails the build checks of ``dv/mutants/run.sh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Fault
+     - Left in
+     - Result before it left
+     - Now
+   * - M007
+     - ``emb_idx_bag.v``
+     - ``ent_count != 0`` to ``==`` in the select of the buffer tail
+     - 5192c2c
+     - no recorded run
+     - M420, on the ``tail_p`` update
+   * - M025
+     - ``emb_idx_row.v``
+     - upper fill of the low row offset ``1'b0`` to ``1'b1``
+     - 5192c2c
+     - no recorded run
+     - M421, on ``b_off_lo``
+   * - M018
+     - ``emb_tdt.v``
+     - fill of the increment one-hot ``1'b0`` to ``1'b1``
+     - 28c0b82
+     - no recorded run
+     - M422, on ``inc_onehot``
+   * - M021
+     - ``emb_csr.v``
+     - ``dec_segcap_dim ||`` to ``&&`` in ``csr_hit``
+     - 28c0b82
+     - no recorded run
+     - M423
+   * - M011
+     - ``emb_cq_job.v``
+     - ``cpl_done && cpl_done_err`` to ``||`` in ``cerr_valid``
+     - 4108a0d
+     - no recorded run
+     - M424, against the job table testbench
+   * - M185
+     - ``emb_fence.v``
+     - ``wfn_set_entry ==`` to ``!=`` in the set of an entry
+     - 4108a0d
+     - no recorded run
+     - the same fault on the same line is M415
+   * - M037
+     - ``emb_rc.v``
+     - ``c_look_q && c_hit`` to ``||`` in ``o_hit``
+     - 20c816f
+     - killed
+     - out
+   * - M041
+     - ``emb_bwd_grad.v``
+     - ``crd_req_len`` inverted
+     - 37d0355
+     - killed
+     - out
+   * - M085, M087
+     - ``emb_fence.v``
+     - reset and set values of ``fence_valid_q``
+     - 4108a0d
+     - killed
+     - out
+   * - M113, M114
+     - ``emb_red.v``
+     - ``red_slot_first_row_q`` and ``red_slot_flags_q``
+     - 4108a0d
+     - killed
+     - out
+   * - M043, M056, M088, M115, M118, M147, M151, M162
+     - several
+     - index or range out of bounds, or a generate loop that does not end
+     - f771c87
+     - M043 killed, the others no recorded run
+     - do not build
+   * - M230
+     - ``emb_bxp_fetch.v``
+     - procedural loop counted down
+     - 498adab
+     - wall-clock limit, no kill
+     - does not build
+   * - M248, M260
+     - ``emb_ram_1r1w_mask.v``, ``emb_idx_ret.v``
+     - procedural loop counted down
+     - 336e914
+     - no recorded run
+     - do not build
+   * - M217
+     - ``emb_opt_wb.v``
+     - procedural loop counted down
+     - e56b166
+     - wall-clock limit, no kill
+     - does not build
+
+M041 was drawn as M033 of the backward units and renumbered when they were
+merged beside the row cache rows. It left without a word in its commit when
+the control read request moved to ``emb_crd_issue``. Before that, the
+README gave ``make mutants`` as ten kills and the waived M039 over its
+eleven rows, among them M041 and M043, without naming the kills. The
+results of M037, M085, M087, M113 and M114 come from the design notes of
+the time. M007, M018, M021 and M025 are top-level rows that left before
+``make mutants-top`` existed, and M011 left when only M067 and M075 of the
+top-level rows had run.
+
+M183, M184 and M190 were never in a committed table. They were drawn in
+place of M043, M056 and M162 with the seed ``units4b`` and dropped before
+f771c87 was committed, because slang rejects them, as it rejects the rows
+they replaced. ``dv/mutants/draw.sh`` with that seed, one call per file on
+the RTL of 28c0b82, draws them again, together with M185 to M189 exactly
+as committed:
+
+- M183 turns ``loop_last[LOOP_LAT-1]`` into ``loop_last[LOOP_LAT+1]`` in
+  ``emb_bwd_sumsq.v``,
+- M184 turns ``pipe_valid[h+1]`` into ``pipe_valid[h-1]`` in
+  ``emb_bwd_comb.v``,
+- M190 turns the generate condition ``step + 1 < STEPS`` into
+  ``step - 1 < STEPS`` in ``emb_recip_u32.v``.
+
+M201, M213 and M216 went the same way before 4108a0d and 945f192 were
+committed. Drawn again with the seeds of those commits, M201 counts the
+bank loop of ``emb_bwd_cam.v`` down, and M213 and M216 run the lane loop of
+``emb_opt_upd.v`` and the port loop of ``emb_opt_wb.v`` one past their ends.
+
+On the RTL of eb9c840 the build checks of ``dv/mutants/run.sh`` still fail
+all eighteen faults that did not build. M115 and M201 fail the Verilator
+lint at their generate loops, M217, M230, M248 and M260 stop at the Yosys
+unroll limit, and slang rejects the other twelve.
+
+The five rows that came back were run with ``dv/mutants/run.sh`` on the RTL
+of eb9c840. M424 is killed by ``cqjob_delays`` in the job table testbench.
+The four top-level rows ran on the large build, one after the other. M420
+fails ``fwd_mixed_len`` after passing ``smoke`` and ``fwd_one_row``, M421
+and M422 fail ``smoke`` (M422 on the ``a_free_idle`` assertion of the
+``emb_tdt`` checker), and M423 fails ``regs``, whose write of
+``SEGCAP_DIM`` gets PSLVERR. They took 218, 850, 231 and 197 processor
+seconds, the 850 of M421 including the reference build of the testbench.
+No new test was needed.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~

@@ -196,8 +196,8 @@ beside backward jobs) gives the breakdown.
 | `.ci/run` from a clean clone of 6285baa (release RTL) with an empty HOME on the shared eight-core machine | passed, 431 passed and 0 failed, in 2,963 s (49 minutes), with `make mutants` running its 56 rows | none on eight cores |
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
-The mutant table `dv/mutants/mutants.tsv` holds 253 deliberate one-line
-faults: 156 were killed by their tests when last run, 31 are proved
+The mutant table `dv/mutants/mutants.tsv` holds 258 deliberate one-line
+faults: 161 were killed by their tests when last run, 31 are proved
 equivalent, M039 and M060 are waived, and 64 top-level rows have no
 recorded run. Every unit row has run, and none survives without a proof or
 a waiver. `make mutants` runs the 56 rows of `emb_red`,
@@ -212,9 +212,19 @@ differs from the release only in `emb_rc`, where none of these rows lies):
 M026, M067, M241, M247, M250, M251, M252, M254, M255, M258, M259 and M414
 were killed, M253 and M262 proved, and M256 was stopped from outside
 before its first test, with no verdict. Those 14 rows took 4,274 processor
-seconds. `doc/design.rst` (Mutants) gives the counts per
-unit, the tests added for some rows, the proofs and the sizes they hold at,
-the waivers and the run times.
+seconds. `doc/design.rst` (Mutants) gives the counts per unit, the tests
+added for some rows, the proofs and the sizes they hold at, the waivers, the
+run times and the rows that left the table.
+
+Twenty-four rows have left the table, twelve whose lines were rewritten and
+twelve that do not build. Five of the first had never run, and their faults
+are back as M420 to M424 on the lines that now do the same job. On the RTL
+of eb9c840 all five are killed, M424 by the job table testbench and M420 to
+M423 by the top-level tests of their units. M185, also never run, is the
+same fault as M415, and the other six were killed before they left. The
+twelve that do not build, and six faults dropped before their draws were
+committed (M183, M184, M190, M201, M213 and M216), still fail the build
+checks of `dv/mutants/run.sh` on that RTL.
 
 Synthesis and timing come from `make synth` (ASAP7 flow synthesis, OpenSTA at
 2,500 ps at the slow corner, no wires and no buffering of nets yet). The
