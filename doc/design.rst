@@ -1492,7 +1492,10 @@ On the RTL of eb9c840 we ran these rows again with ``dv/mutants/run.sh``.
 ``plain_rows`` on the small build still kills M110, and ``leaf_special``
 kills M145 and M155. M120 passes the reorder buffer testbench, as before,
 and is proved (its row in ``dv/mutants/proofs.tsv``), so it counts among
-the proved rows and not the killed ones.
+the proved rows and not the killed ones. ``make mutants-top`` kills M067 on
+the small build with ``reset_sweep``, the first test of its list, where an
+access started in the sweep completes in cycle 1,028 instead of 1,027 (398
+processor seconds with the reference build of the small testbench).
 
 M067 starts the initialization sweep counter at 2,047, so the sweep takes
 1,025 cycles. The top-level test ``reset_sweep`` posts a ``STATUS`` read in
@@ -1844,7 +1847,7 @@ out while its fault still fails the build checks of ``dv/mutants/run.sh``.
      - ``wfn_set_entry ==`` to ``!=`` in the set of an entry
      - 4108a0d
      - no recorded run
-     - the same fault on the same line is M415
+     - the same fault on the same line is M415, killed
    * - M037
      - ``emb_rc.v``
      - ``c_look_q && c_hit`` to ``||`` in ``o_hit``
@@ -1929,7 +1932,9 @@ lint at their generate loops, M217, M230, M248 and M260 stop at the Yosys
 unroll limit, and slang rejects the other twelve.
 
 The five rows that came back were run with ``dv/mutants/run.sh`` on the RTL
-of eb9c840. M424 is killed by ``cqjob_delays`` in the job table testbench.
+of eb9c840. M424 is killed by ``cqjob_delays`` in the job table testbench,
+and M415, which stands for M185, by ``fence_opt`` in the reorder buffer
+testbench.
 The four top-level rows ran on the large build, one after the other. M420
 fails ``fwd_mixed_len`` after passing ``smoke`` and ``fwd_one_row``, M421
 and M422 fail ``smoke`` (M422 on the ``a_free_idle`` assertion of the
