@@ -247,10 +247,13 @@ def main():
     parser.add_argument("--opt", default="-O1", help="C++ optimization of the design's evaluation code")
     parser.add_argument("--reuse", default=None,
                         help="tree with a finished build of the same configuration whose objects are reused")
+    parser.add_argument("--plusarg", action="append", default=[],
+                        help="plusarg added to every run, such as +EMB_MUTANT=5 (may repeat)")
     parser.add_argument("-j", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
 
-    runs = read_list(os.path.join(ROOT, args.list))
+    runs = [(name, build_name, seed, extra + args.plusarg)
+            for name, build_name, seed, extra in read_list(os.path.join(ROOT, args.list))]
     known = {} if args.strict else read_known(os.path.join(ROOT, args.known))
     builds = ["large", "small"] if args.build == "both" else [args.build]
     runs = [r for r in runs if r[1] in builds]

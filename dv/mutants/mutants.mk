@@ -5,7 +5,7 @@ MUTANT_TOP_LOCK ?=
 
 .PHONY: mutants-top
 
-# Every row rebuilds the top-level testbench, so this target stays out of make test and CI.
+# The top-level rows alone, for a local run beside other work. make mutants runs them too.
 mutants-top:
 	MUTANT_TOP_LOCK="$(MUTANT_TOP_LOCK)" bash dv/mutants/run.sh --top
 

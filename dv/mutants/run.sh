@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
-# Usage: dv/mutants/run.sh [--all | --top] [--jobs N] [ID...]
-# Without arguments runs the rows of the units in dv/mutants/ci_units.list, apart from those
-# held out in dv/mutants/ci_pending.list.
-# --top runs every row whose test is top-level.
+# Usage: dv/mutants/run.sh [--top] [--per-row] [--keep-schema] [--jobs N] [ID...]
+# Without arguments runs every row of dv/mutants/mutants.tsv. --top runs the rows whose test is
+# top-level, and --per-row builds every row on its own copy instead of from the schema.
+# --keep-schema runs the rows again on the schema builds of the last run of the same selection.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -10,22 +10,24 @@ cd "$root" || exit 2
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 proofs=dv/mutants/proofs.tsv
-units_list=dv/mutants/ci_units.list
-pending_list=dv/mutants/ci_pending.list
 top_tests=dv/mutants/top_tests.tsv
 out=build/mutants
 timeout_seconds=${MUTANT_TIMEOUT:-1800}
+build_timeout=${MUTANT_BUILD_TIMEOUT:-7200}
 jobs=${MUTANT_JOBS:-2}
+top_jobs=${MUTANT_TOP_JOBS:-$jobs}
 unit_opt=${MUTANT_UNIT_OPT:-"-O0"}
 top_lock=${MUTANT_TOP_LOCK:-}
-all=0
 top=0
+per_row=0
+keep_schema=0
 ids=()
 
 while [ $# -gt 0 ]; do
   case $1 in
-    --all) all=1 ;;
     --top) top=1 ;;
+    --per-row) per_row=1 ;;
+    --keep-schema) keep_schema=1 ;;
     --jobs)
       jobs=$2
       shift
@@ -41,7 +43,7 @@ done
 
 if [ ! -f "$table" ]; then
   echo "run: no mutant table $table"
-  echo "mutants: 0 killed, 0 survived"
+  echo "mutants: 0 killed, 0 proved equivalent, 0 survived"
   exit 1
 fi
 
@@ -50,54 +52,41 @@ rows() {
   awk -F'\t' '!/^#/ && $1 ~ /^M[0-9]+$/' "$table"
 }
 
-listed_units() {
-  [ -f "$units_list" ] && sed 's/#.*//' "$units_list" | awk 'NF { print $1 }'
-}
-
-# A run of its own selection, so that a top-level run and a unit run can share build/mutants.
+# A run of its own selection, so that two runs can share build/mutants.
 mkdir -p "$out"
 selected=$(mktemp "$out/selected.XXXXXX")
 trap 'rm -f "$selected"' EXIT
 if [ ${#ids[@]} -gt 0 ]; then
   rows | awk -F'\t' -v want="${ids[*]}" 'BEGIN { n = split(want, w, " "); for (k = 1; k <= n; k++) keep[w[k]] = 1 } keep[$1]' >"$selected"
-elif [ $all -eq 1 ]; then
-  rows >"$selected"
 elif [ $top -eq 1 ]; then
   rows | awk -F'\t' '$8 ~ /^top:/' >"$selected"
 else
-  units=$(listed_units | tr '\n' ' ')
-  if [ -z "$units" ]; then
-    echo "run: no unit is listed in $units_list, so no mutant runs"
-    echo "mutants: 0 killed, 0 survived"
-    exit 0
-  fi
-  pending=$([ -f "$pending_list" ] && sed 's/#.*//' "$pending_list" | awk 'NF { print $1 }' | tr '\n' ' ')
-  rows | awk -F'\t' -v want="$units" -v hold="$pending" '
-    BEGIN {
-      n = split(want, w, " "); for (k = 1; k <= n; k++) keep[w[k]] = 1
-      n = split(hold, h, " "); for (k = 1; k <= n; k++) held[h[k]] = 1
-    }
-    keep[$4] && !held[$1]' >"$selected"
-  for unit in $units; do
-    if ! awk -F'\t' -v u="$unit" '$4 == u { found = 1 } END { exit !found }' "$selected"; then
-      echo "run: unit $unit is listed in $units_list but has no rows"
-      echo "mutants: 0 killed, 0 survived"
-      exit 1
-    fi
-  done
+  rows >"$selected"
 fi
+
+# The schema tree of this selection, with the logs of its builds, so that a top-level run
+# and a run of chosen rows can go on beside a whole run.
+schema=$out/schema
+[ $top -eq 1 ] && schema=$out/schema-top
+[ ${#ids[@]} -gt 0 ] && schema=$out/schema-rows
+logs=$schema/runlog
 
 if [ ! -s "$selected" ]; then
   echo "run: no rows selected"
-  echo "mutants: 0 killed, 0 survived"
+  echo "mutants: 0 killed, 0 proved equivalent, 0 survived"
   exit 1
 fi
 
+# Processor seconds of this shell's children, which a loaded machine changes less than wall time.
+# times runs in the calling shell, because in a pipe it would count only its own children.
+cpu_seconds() {
+  awk 'END { n = 0; for (k = 1; k <= 2; k++) { split($k, t, /[ms]/); n += t[1] * 60 + t[2] } printf "%.0f\n", n }' "$1"
+}
+
 # UNIT TESTBENCHES
-# Runs the testbenches of make test-unit-NAME whose sources hold the mutated
-# file, one after the other until one fails. The others build and run exactly
-# as without the fault, so they are left out. Testbench code is compiled at
-# MUTANT_UNIT_OPT (-O0 unless set), which builds in about half the time.
+# The testbenches of make test-unit-NAME whose sources hold the mutated file. The others
+# build and run exactly as without the fault, so they are left out. Testbench code is
+# compiled at MUTANT_UNIT_OPT (-O0 unless set), which builds in about half the time.
 unit_benches() {
   awk -v target="test-$1:" '
     index($0, target) == 1 && $0 ~ /:[[:space:]]*$/ { inside = 1; next }
@@ -106,9 +95,24 @@ unit_benches() {
     sed -n 's/.*\$(call unit_test,\([a-z0-9_]*\),\([A-Za-z0-9_]*\),\$(\([A-Z0-9_]*\))).*/\1 \2 \3/p'
 }
 
+# bench, top module and source variable of each testbench of NAME that compiles FILE
+benches_of() {
+  local name=$1 file=$2 bench tb variable sources source
+  while read -r bench tb variable; do
+    sources=$(make -s --no-print-directory -f dv/mutants/bench.mk mutant-sources \
+      MUTANT_SOURCES="$variable" 2>/dev/null)
+    for source in $sources; do
+      if [ "$source" = "$file" ]; then
+        echo "$bench $tb $variable"
+        break
+      fi
+    done
+  done < <(unit_benches "$name")
+}
+
 # OBJECT REUSE
-# Each testbench is built once without a fault under build/mutants/reference, and a row's
-# build takes from there the objects of every generated file that the fault left unchanged.
+# Each testbench is built once without a fault under build/mutants/reference, and a build of
+# a fault or of the schema takes from there the objects of every generated file left unchanged.
 # The reference's own run is cut off at once (UNIT_TIMEOUT=1), because only its objects serve.
 # MUTANT_REFERENCE may name a tree whose build/unit holds finished builds at the same
 # options, such as the checkout after make test, and nothing may rebuild them meanwhile.
@@ -126,17 +130,28 @@ make_reference() {
   ) 9>"$root/$out/$bench-$tb-$build.lock"
 }
 
+# Top-level reference build, made with the first test of a list when the tree has none.
+# shellcheck disable=SC2016,SC2086
+make_top_reference() {
+  local build=$1 first=$2
+  (cd "$reference" && flock "$root/$out/top.lock" sh -c '[ -x "$0" ] || exec "$@"' \
+    "build/$build/obj/Vemb_tb" $top_lock timeout "$timeout_seconds" \
+    "${PYTHON:-python3}" dv/run_tests.py --build "$build" --only "$first" -j 3) \
+    >>"$root/$out/reference-$build.log" 2>&1
+}
+
+top_list() {
+  awk -F'\t' -v unit="$1" -v build="$2" '!/^#/ && $1 == unit && $2 == build { print $3; exit }' "$top_tests"
+}
+
+# ONE FAULT ON ITS OWN COPY
+# Builds the testbenches of make test-NAME that hold the file from the row's copy and runs
+# them one after the other until one fails.
 run_unit() {
   local dir=$1 file=$2 name=$3 build=$4
-  local start=$SECONDS bench tb variable sources source used=0 left rc begin
+  local start=$SECONDS used=0 left rc begin bench tb variable
 
   while read -r bench tb variable; do
-    sources=$(cd "$dir" && make -s --no-print-directory -f dv/mutants/bench.mk mutant-sources \
-      MUTANT_SOURCES="$variable" 2>/dev/null)
-    for source in $sources; do
-      [ "$source" = "$file" ] && break
-    done
-    [ "$source" = "$file" ] || continue
     used=$((used + 1))
     # the wall-clock limit leaves out the reference build and the wait for it
     begin=$SECONDS
@@ -149,7 +164,7 @@ run_unit() {
       UNIT_OPT="$unit_opt" UNIT_VERILATOR="$reuse" >>"$dir/test.log" 2>&1
     rc=$?
     [ $rc -eq 0 ] || return $rc
-  done < <(unit_benches "$name")
+  done < <(cd "$dir" && benches_of "$name" "$file")
 
   if [ $used -eq 0 ]; then
     echo "no testbench of make test-$name has $file among its sources" >>"$dir/test.log"
@@ -158,28 +173,18 @@ run_unit() {
   return 0
 }
 
-# TOP-LEVEL TESTS
-# Builds the mutant with the first test of its unit's list and runs the rest
-# one at a time, stopping at the first failure. The build waits for
-# build/mutants/top.lock, so one top-level build of mutants runs at a time,
-# and for MUTANT_TOP_LOCK when that names a machine-wide lock command.
-# The build takes the objects of the generated files that the fault left
-# unchanged from the reference tree's build/<build>, which the first row of
-# a run builds there when it is missing.
+# Builds the row's copy with the first test of its unit's list and runs the rest one at a
+# time, stopping at the first failure. The build waits for build/mutants/top.lock, so one
+# top-level build of mutants runs at a time, and for MUTANT_TOP_LOCK when that names a
+# machine-wide lock command.
 run_top() {
   local dir=$1 unit=$2 build=$3 tests name rc
-  tests=$(awk -F'\t' -v unit="$unit" -v build="$build" \
-    '!/^#/ && $1 == unit && $2 == build { print $3; exit }' "$top_tests")
+  tests=$(top_list "$unit" "$build")
   if [ -z "$tests" ]; then
     echo "no top-level tests for $unit on the $build build in $top_tests" >>"$dir/test.log"
     return 3
   fi
-
-  # shellcheck disable=SC2016,SC2086
-  (cd "$reference" && flock "$root/$out/top.lock" sh -c '[ -x "$0" ] || exec "$@"' \
-    "build/$build/obj/Vemb_tb" $top_lock timeout "$timeout_seconds" \
-    "${PYTHON:-python3}" dv/run_tests.py --build "$build" --only "${tests%%,*}" -j 3) \
-    >>"$root/$out/reference-$build.log" 2>&1
+  make_top_reference "$build" "${tests%%,*}"
 
   # shellcheck disable=SC2086
   (cd "$dir" && flock "$root/$out/top.lock" $top_lock timeout "$timeout_seconds" \
@@ -192,6 +197,66 @@ run_top() {
     [ "$name" = "${tests%%,*}" ] && continue
     (cd "$dir" && timeout "$timeout_seconds" "${PYTHON:-python3}" dv/run_tests.py --build "$build" \
       --no-build --only "$name" -j 1) >>"$dir/test.log" 2>&1
+    rc=$?
+    [ $rc -eq 0 ] || return $rc
+  done
+  return 0
+}
+
+# ONE FAULT FROM THE SCHEMA
+# The row runs the schema's binaries with +EMB_MUTANT=N, against the same testbenches and
+# tests as on its own copy and with the same stop at the first failure.
+run_schema_unit() {
+  local dir=$1 file=$2 name=$3 build=$4 number=$5
+  local start=$SECONDS used=0 left rc bench tb variable
+
+  while read -r bench tb variable; do
+    used=$((used + 1))
+    if [ ! -x "$schema/build/unit/$bench-$build/V$tb" ]; then
+      echo "the schema has no $tb build for $build" >>"$dir/test.log"
+      return 3
+    fi
+    # The unit_test recipe runs a binary linked into the row's folder, and the build step
+    # is left out (UNIT_VERILATOR=true).
+    mkdir -p "$dir/unit/$bench-$build"
+    ln -sfn "$root/$schema/build/unit/$bench-$build/V$tb" "$dir/unit/$bench-$build/V$tb"
+    left=$((timeout_seconds - (SECONDS - start)))
+    [ $left -gt 0 ] || return 124
+    timeout "$left" make --no-print-directory -C "$schema" -f dv/mutants/bench.mk mutant-bench \
+      MUTANT_BENCH="$bench" MUTANT_TOP="$tb" MUTANT_SOURCES="$variable" UNIT_BUILDS="$build" \
+      UNIT_DIR="$root/$dir/unit" UNIT_VERILATOR=true UNIT_PLUSARGS="+EMB_MUTANT=$number" \
+      >>"$dir/test.log" 2>&1
+    rc=$?
+    [ $rc -eq 0 ] || return $rc
+  done < <(cd "$schema" && benches_of "$name" "$file")
+
+  if [ $used -eq 0 ]; then
+    echo "no testbench of make test-$name has $file among its sources" >>"$dir/test.log"
+    return 3
+  fi
+  return 0
+}
+
+run_schema_top() {
+  local dir=$1 id=$2 unit=$3 build=$4 number=$5 tests name rc start=$SECONDS left
+  tests=$(top_list "$unit" "$build")
+  if [ -z "$tests" ]; then
+    echo "no top-level tests for $unit on the $build build in $top_tests" >>"$dir/test.log"
+    return 3
+  fi
+  if [ ! -x "$schema/build/$build/obj/Vemb_tb" ]; then
+    echo "the schema has no top-level $build build" >>"$dir/test.log"
+    return 3
+  fi
+  # the row's logs go to a folder of its own beside the schema build, which holds a link to it
+  mkdir -p "$schema/build/$build-$id"
+  ln -sfn "../$build/obj" "$schema/build/$build-$id/obj"
+  for name in $(echo "$tests" | tr ',' ' '); do
+    left=$((timeout_seconds - (SECONDS - start)))
+    [ $left -gt 0 ] || return 124
+    (cd "$schema" && timeout "$left" "${PYTHON:-python3}" dv/run_tests.py --build "$build" \
+      --dir "$build-$id" --no-build --only "$name" -j 1 --plusarg "+EMB_MUTANT=$number") \
+      >>"$dir/test.log" 2>&1
     rc=$?
     [ $rc -eq 0 ] || return $rc
   done
@@ -213,10 +278,12 @@ make_tree() {
 }
 
 # ONE MUTANT
-# Writes build/mutants/<id>/result as a status word and a detail.
+# Writes build/mutants/<id>/result as a status word and a detail. Every row is applied alone
+# to its own copy, which the build checks and a proof read, whether or not it runs from the
+# schema.
 run_one() {
   local id=$1 file=$2 line=$3 unit=$4 old=$5 new=$6 test=$7
-  local dir=$out/$id module build rc text verdict
+  local dir=$out/$id module build rc text verdict mode number
 
   make_tree "$dir"
 
@@ -272,13 +339,22 @@ run_one() {
     return
   fi
 
+  mode=single
+  [ $per_row -eq 1 ] || mode=$(awk -F'\t' -v id="$id" '$1 == id { print $2; exit }' "$schema/schema.tsv")
+  number=$((10#${id#M}))
   : >"$dir/test.log"
-  if [ "${test%%:*}" = top ]; then
-    run_top "$dir" "$unit" "$build"
-  else
-    run_unit "$dir" "$file" "${test%%:*}" "$build"
-  fi
+  case $mode:${test%%:*} in
+    schema:top) run_schema_top "$dir" "$id" "$unit" "$build" "$number" ;;
+    schema:*) run_schema_unit "$dir" "$file" "${test%%:*}" "$build" "$number" ;;
+    single:top) run_top "$dir" "$unit" "$build" ;;
+    single:*) run_unit "$dir" "$file" "${test%%:*}" "$build" ;;
+    *)
+      echo "error the schema gives $id no mode" >"$dir/result"
+      return
+      ;;
+  esac
   rc=$?
+  echo "$mode" >"$dir/mode"
   if [ $rc -eq 3 ]; then
     echo "error $(tail -n 1 "$dir/test.log")" >"$dir/result"
     return
@@ -315,7 +391,7 @@ run_one() {
 
 # Keeps the logs of a mutant and drops its copy and build, unless MUTANT_KEEP=1.
 tidy_one() {
-  local dir=$out/$1
+  local id=$1 dir=$out/$1 build
   [ "${MUTANT_KEEP:-0}" = 1 ] && return
   if [ -d "$dir/build" ]; then
     (cd "$dir" && find build -name '*.log' | while IFS= read -r log; do
@@ -323,30 +399,136 @@ tidy_one() {
       cp "$log" "logs/$log"
     done)
   fi
+  for build in large small; do
+    if [ -d "$schema/build/$build-$id" ]; then
+      mkdir -p "$dir/logs/$build"
+      cp -r "$schema/build/$build-$id/logs/." "$dir/logs/$build/" 2>/dev/null
+      rm -rf "$schema/build/$build-$id"
+    fi
+  done
   rm -rf "$dir/rtl" "$dir/build"
   find "$dir" -maxdepth 1 -type l -delete
+  [ -d "$dir/unit" ] && find "$dir/unit" -type l -delete
 }
 
-# RUN
-[ -n "${MUTANT_REFERENCE:-}" ] || make_tree "$out/reference"
+# Runs a command in the background, at most $jobs at a time.
 running=0
-while IFS=$'\t' read -r id file line unit class old new test; do
-  (
-    start=$SECONDS
-    run_one "$id" "$file" "$line" "$unit" "$old" "$new" "$test"
-    tidy_one "$id"
-    echo $((SECONDS - start)) >"$out/$id/seconds"
-    # processor seconds of the row, which a loaded machine changes less than its wall time
-    # times runs in this shell, because in a pipe it would count only its own children
-    times >"$out/$id/times"
-    awk 'END { n = 0; for (k = 1; k <= 2; k++) { split($k, t, /[ms]/); n += t[1] * 60 + t[2] } printf "%.0f\n", n }' \
-      "$out/$id/times" >"$out/$id/cpu"
-  ) &
+spawn() {
+  "$@" &
   running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then
     wait -n
     running=$((running - 1))
   fi
+}
+
+# SCHEMA
+# One copy of rtl/ holds every selected row behind +EMB_MUTANT=N, and each testbench is built
+# from it once. A row that has no form on its own line is built alone from its own copy.
+# The reference tree stays from run to run while its rtl/ is the same.
+if [ -z "${MUTANT_REFERENCE:-}" ] && ! diff -rq rtl "$out/reference/rtl" >/dev/null 2>&1; then
+  make_tree "$out/reference"
+fi
+failed_builds=$logs/failed
+if [ $keep_schema -eq 1 ] && [ -f "$schema/schema.tsv" ]; then
+  echo "run: rows run on the schema builds of the last run in $schema"
+else
+  keep_schema=0
+  make_tree "$schema"
+  rm -rf "$schema/rtl"
+  mkdir -p "$logs"
+  : >"$failed_builds"
+fi
+if [ $per_row -eq 0 ] && [ $keep_schema -eq 0 ]; then
+  if ! "${PYTHON:-python3}" dv/mutants/schema.py --out "$schema" $(cut -f1 "$selected") \
+    >"$logs/schema.log" 2>&1; then
+    cat "$logs/schema.log"
+    echo "run: the schema could not be written, see $logs/schema.log"
+    echo "mutants: 0 killed, 0 proved equivalent, 0 survived"
+    exit 1
+  fi
+  grep -E '^schema: ' "$logs/schema.log" | sed 's/^schema: /run: schema: /'
+
+  # testbenches and top-level builds that the schema rows need
+  needs=$logs/needs
+  : >"$needs"
+  while IFS=$'\t' read -r id file line unit class old new test; do
+    mode=$(awk -F'\t' -v id="$id" '$1 == id { print $2; exit }' "$schema/schema.tsv")
+    [ "$mode" = schema ] || continue
+    build=${test##*:}
+    if [ "${test%%:*}" = top ]; then
+      echo "top $build $(top_list "$unit" "$build")" >>"$needs"
+    else
+      (cd "$schema" && benches_of "${test%%:*}" "$file") | sed "s/^/unit $build /" >>"$needs"
+    fi
+  done <"$selected"
+
+  # Each build runs once with no row selected (EMB_MUTANT=0) and must pass exactly as the
+  # unchanged RTL does, or none of its rows runs. A broken schema is never a kill.
+  # A build takes the reference's objects where a finished one is there, as after make test,
+  # but makes none, because the schema changes most design files and the reference would
+  # cost about as much as the build itself.
+  build_unit() {
+    local build=$1 bench=$2 tb=$3 variable=$4 log=$logs/unit-$bench-$tb-$build start=$SECONDS
+    if ! make --no-print-directory -C "$schema" -f dv/mutants/bench.mk mutant-bench \
+      MUTANT_BENCH="$bench" MUTANT_TOP="$tb" MUTANT_SOURCES="$variable" UNIT_BUILDS="$build" \
+      UNIT_OPT="$unit_opt" UNIT_VERILATOR="$reuse" UNIT_PLUSARGS="+EMB_MUTANT=0" >"$log.log" 2>&1; then
+      echo "unit $build $bench $tb" >>"$failed_builds"
+    fi
+    echo $((SECONDS - start)) >"$log.seconds"
+    times >"$log.times"
+  }
+
+  # shellcheck disable=SC2086
+  build_top() {
+    local build=$1 tests=$2 log=$logs/top-$build start=$SECONDS
+    if ! (cd "$schema" && flock "$root/$out/top.lock" $top_lock timeout "$build_timeout" \
+      "${PYTHON:-python3}" dv/run_tests.py --build "$build" --only "$tests" -j "$top_jobs" \
+      --reuse "$reference" --plusarg +EMB_MUTANT=0) >"$log.log" 2>&1; then
+      echo "top $build" >>"$failed_builds"
+    fi
+    echo $((SECONDS - start)) >"$log.seconds"
+    times >"$log.times"
+  }
+
+  for build in large small; do
+    tests=$(awk -v build="$build" '$1 == "top" && $2 == build { print $3 }' "$needs" | tr ',' '\n' |
+      awk 'NF && !seen[$0]++' | paste -sd, -)
+    [ -n "$tests" ] && spawn build_top "$build" "$tests"
+  done
+  while read -r build bench tb variable; do
+    spawn build_unit "$build" "$bench" "$tb" "$variable"
+  done < <(awk '$1 == "unit" { print $2, $3, $4, $5 }' "$needs" | sort -u)
+  wait
+  running=0
+fi
+
+# RUN
+# A row whose schema build failed its run with no row selected is not run.
+row_job() {
+  local id=$1 file=$2 line=$3 unit=$4 old=$5 new=$6 test=$7 start=$SECONDS mode build
+  build=${test##*:}
+  mode=$([ $per_row -eq 1 ] || awk -F'\t' -v id="$id" '$1 == id { print $2; exit }' "$schema/schema.tsv")
+  mkdir -p "$out/$id"
+  rm -f "$out/$id/result"
+  if [ "$mode" = schema ] && [ "${test%%:*}" = top ] && grep -qx "top $build" "$failed_builds"; then
+    echo "error the schema's top-level $build build failed its run with no row selected" >"$out/$id/result"
+  elif [ "$mode" = schema ] && [ "${test%%:*}" != top ] &&
+    (cd "$schema" && benches_of "${test%%:*}" "$file") | while read -r bench tb variable; do
+      grep -qx "unit $build $bench $tb" "$failed_builds" && echo failed
+    done | grep -q failed; then
+    echo "error the schema's testbench build failed its run with no row selected" >"$out/$id/result"
+  else
+    run_one "$id" "$file" "$line" "$unit" "$old" "$new" "$test"
+  fi
+  tidy_one "$id"
+  echo $((SECONDS - start)) >"$out/$id/seconds"
+  times >"$out/$id/times"
+  cpu_seconds "$out/$id/times" >"$out/$id/cpu"
+}
+
+while IFS=$'\t' read -r id file line unit class old new test; do
+  spawn row_job "$id" "$file" "$line" "$unit" "$old" "$new" "$test"
 done <"$selected"
 wait
 
@@ -355,6 +537,7 @@ declare -A unit_seconds unit_rows unit_cpu
 killed=0
 proved=0
 survived=0
+waived=0
 unwaived=0
 broken=0
 while IFS=$'\t' read -r id file line unit class old new test; do
@@ -372,6 +555,7 @@ while IFS=$'\t' read -r id file line unit class old new test; do
       survived=$((survived + 1))
       if [ -n "$waiver" ]; then
         detail="$detail (waived: $waiver)"
+        waived=$((waived + 1))
       else
         unwaived=$((unwaived + 1))
       fi
@@ -380,21 +564,31 @@ while IFS=$'\t' read -r id file line unit class old new test; do
   esac
   seconds=$(cat "$out/$id/seconds" 2>/dev/null || echo 0)
   cpu=$(cat "$out/$id/cpu" 2>/dev/null || echo 0)
+  mode=$(cat "$out/$id/mode" 2>/dev/null || echo -)
   unit_seconds[$unit]=$((${unit_seconds[$unit]:-0} + seconds))
   unit_rows[$unit]=$((${unit_rows[$unit]:-0} + 1))
   unit_cpu[$unit]=$((${unit_cpu[$unit]:-0} + cpu))
-  printf '%s %-11s %s:%s %s %s %s (%s s, cpu %s s): %s\n' "$id" "$status" "$file" "$line" "$unit" "$class" \
-    "$test" "$seconds" "$cpu" "$detail"
+  printf '%s %-11s %s:%s %s %s %s %s (%s s, cpu %s s): %s\n' "$id" "$status" "$file" "$line" "$unit" "$class" \
+    "$test" "$mode" "$seconds" "$cpu" "$detail"
 done <"$selected"
 
 # Time per unit is the sum over its rows, each run on its own, so the wall time of a run is
-# about this sum over the number of jobs.
+# about this sum over the number of jobs. The schema builds come on top, each with its run
+# with no row selected.
 for unit in "${!unit_rows[@]}"; do
   echo "run: $unit ${unit_rows[$unit]} rows, ${unit_seconds[$unit]} s, cpu ${unit_cpu[$unit]} s"
 done | sort
+for log in "$logs"/*.log; do
+  [ -f "${log%.log}.times" ] || continue
+  name=${log##*/}
+  echo "run: schema build ${name%.log} $(cat "${log%.log}.seconds") s, cpu $(cpu_seconds "${log%.log}.times") s"
+done
+if [ -s "$failed_builds" ]; then
+  sed 's/^/run: schema build failed with no row selected: /' "$failed_builds"
+fi
 
 if [ "$broken" -gt 0 ]; then
   echo "run: $broken rows did not build, no longer match their line, or could not run"
 fi
-echo "mutants: $killed killed, $proved proved equivalent, $survived survived"
-[ "$unwaived" -eq 0 ] && [ "$broken" -eq 0 ]
+echo "mutants: $killed killed, $proved proved equivalent, $survived survived ($waived waived)"
+[ "$unwaived" -eq 0 ] && [ "$broken" -eq 0 ] && [ ! -s "$failed_builds" ]
