@@ -65,10 +65,11 @@ else
 fi
 
 # The schema tree of this selection, with the logs of its builds, so that a top-level run
-# and a run of chosen rows can go on beside a whole run.
+# and a run of chosen rows can go on beside a whole run. MUTANT_SCHEMA may name another.
 schema=$out/schema
 [ $top -eq 1 ] && schema=$out/schema-top
 [ ${#ids[@]} -gt 0 ] && schema=$out/schema-rows
+schema=${MUTANT_SCHEMA:-$schema}
 logs=$schema/runlog
 
 if [ ! -s "$selected" ]; then
@@ -343,6 +344,10 @@ run_one() {
   [ $per_row -eq 1 ] || mode=$(awk -F'\t' -v id="$id" '$1 == id { print $2; exit }' "$schema/schema.tsv")
   number=$((10#${id#M}))
   : >"$dir/test.log"
+  if [ "$mode" = schema ] && ! wait_builds "$dir" "$file" "${test%%:*}" "$build"; then
+    echo "error the schema build of this row failed its run with no row selected" >"$dir/result"
+    return
+  fi
   case $mode:${test%%:*} in
     schema:top) run_schema_top "$dir" "$id" "$unit" "$build" "$number" ;;
     schema:*) run_schema_unit "$dir" "$file" "${test%%:*}" "$build" "$number" ;;
@@ -474,6 +479,9 @@ if [ $per_row -eq 0 ] && [ $keep_schema -eq 0 ]; then
       MUTANT_BENCH="$bench" MUTANT_TOP="$tb" MUTANT_SOURCES="$variable" UNIT_BUILDS="$build" \
       UNIT_OPT="$unit_opt" UNIT_VERILATOR="$reuse" UNIT_PLUSARGS="+EMB_MUTANT=0" >"$log.log" 2>&1; then
       echo "unit $build $bench $tb" >>"$failed_builds"
+      echo fail >"$log.done"
+    else
+      echo pass >"$log.done"
     fi
     echo $((SECONDS - start)) >"$log.seconds"
     times >"$log.times"
@@ -486,50 +494,66 @@ if [ $per_row -eq 0 ] && [ $keep_schema -eq 0 ]; then
       "${PYTHON:-python3}" dv/run_tests.py --build "$build" --only "$tests" -j "$top_jobs" \
       --reuse "$reference" --plusarg +EMB_MUTANT=0) >"$log.log" 2>&1; then
       echo "top $build" >>"$failed_builds"
+      echo fail >"$log.done"
+    else
+      echo pass >"$log.done"
     fi
     echo $((SECONDS - start)) >"$log.seconds"
     times >"$log.times"
   }
 
-  for build in large small; do
-    tests=$(awk -v build="$build" '$1 == "top" && $2 == build { print $3 }' "$needs" | tr ',' '\n' |
-      awk 'NF && !seen[$0]++' | paste -sd, -)
-    [ -n "$tests" ] && spawn build_top "$build" "$tests"
-  done
+  # The top-level builds go one after the other beside the rest, which they outlast, and
+  # every row waits for the builds it runs on, so unit rows run while the top level builds.
+  (
+    for build in large small; do
+      tests=$(awk -v build="$build" '$1 == "top" && $2 == build { print $3 }' "$needs" | tr ',' '\n' |
+        awk 'NF && !seen[$0]++' | paste -sd, -)
+      [ -n "$tests" ] && build_top "$build" "$tests"
+    done
+  ) &
+  top_builds=$!
   while read -r build bench tb variable; do
     spawn build_unit "$build" "$bench" "$tb" "$variable"
   done < <(awk '$1 == "unit" { print $2, $3, $4, $5 }' "$needs" | sort -u)
-  wait
-  running=0
 fi
 
-# RUN
-# A row whose schema build failed its run with no row selected is not run.
-row_job() {
-  local id=$1 file=$2 line=$3 unit=$4 old=$5 new=$6 test=$7 start=$SECONDS mode build
-  build=${test##*:}
-  mode=$([ $per_row -eq 1 ] || awk -F'\t' -v id="$id" '$1 == id { print $2; exit }' "$schema/schema.tsv")
-  mkdir -p "$out/$id"
-  rm -f "$out/$id/result"
-  if [ "$mode" = schema ] && [ "${test%%:*}" = top ] && grep -qx "top $build" "$failed_builds"; then
-    echo "error the schema's top-level $build build failed its run with no row selected" >"$out/$id/result"
-  elif [ "$mode" = schema ] && [ "${test%%:*}" != top ] &&
-    (cd "$schema" && benches_of "${test%%:*}" "$file") | while read -r bench tb variable; do
-      grep -qx "unit $build $bench $tb" "$failed_builds" && echo failed
-    done | grep -q failed; then
-    echo "error the schema's testbench build failed its run with no row selected" >"$out/$id/result"
+# Waits until the schema builds that a row runs on are done, and fails when one failed its
+# run with no row selected. The time waited is left out of the row's time.
+wait_builds() {
+  local dir=$1 file=$2 name=$3 build=$4 begin=$SECONDS markers marker
+  if [ "$name" = top ]; then
+    markers=$logs/top-$build.done
   else
-    run_one "$id" "$file" "$line" "$unit" "$old" "$new" "$test"
+    markers=$( (cd "$schema" && benches_of "$name" "$file") |
+      while read -r bench tb variable; do echo "$logs/unit-$bench-$tb-$build.done"; done)
   fi
+  for marker in $markers; do
+    while [ ! -f "$marker" ]; do
+      sleep 10
+    done
+  done
+  echo $((SECONDS - begin)) >"$dir/waited"
+  for marker in $markers; do
+    [ "$(cat "$marker")" = pass ] || return 1
+  done
+  return 0
+}
+
+# RUN
+row_job() {
+  local id=$1 file=$2 line=$3 unit=$4 old=$5 new=$6 test=$7 start=$SECONDS
+  rm -f "$out/$id/result" "$out/$id/waited"
+  run_one "$id" "$file" "$line" "$unit" "$old" "$new" "$test"
   tidy_one "$id"
-  echo $((SECONDS - start)) >"$out/$id/seconds"
+  echo $((SECONDS - start - $(cat "$out/$id/waited" 2>/dev/null || echo 0))) >"$out/$id/seconds"
   times >"$out/$id/times"
   cpu_seconds "$out/$id/times" >"$out/$id/cpu"
 }
 
+# unit rows first, whose builds are done soonest
 while IFS=$'\t' read -r id file line unit class old new test; do
   spawn row_job "$id" "$file" "$line" "$unit" "$old" "$new" "$test"
-done <"$selected"
+done < <(awk -F'\t' '$8 !~ /^top:/' "$selected"; awk -F'\t' '$8 ~ /^top:/' "$selected")
 wait
 
 # REPORT
