@@ -7,7 +7,9 @@ and the miter asserts that both sides compute the same next and reset value for
 it, so the sharing holds in every reachable state. The mutated registers are
 held per side and asserted equal wherever GUARD is false, and there the gate
 side reads the original's copy, which that assertion justifies. GUARD names a
-register as {name}, with \\1 and so on taken from RELAX.
+register as {name}, with \\1 and so on taken from RELAX. GUARD may instead give
+one guard per group of registers as "PATTERN => GUARD" items separated by
+semicolons, and then \\1 and so on come from the item's own PATTERN.
 
 MAP, where given, relates a mutated register to the original's: the gate copy
 must equal MAP with @ standing for the original's copy, instead of equalling
@@ -57,6 +59,10 @@ def ident(name):
 def param(cell, key):
     value = cell["parameters"][key]
     return int(value, 2) if isinstance(value, str) else int(value)
+
+
+def bit_key(bits):
+    return tuple((isinstance(bit, int), bit) for bit in bits)
 
 
 def load(path, top):
@@ -117,6 +123,10 @@ def evert(path, top, new_name, split="-"):
         split_registers(module, public, split)
     ports = module["ports"]
     regs = {}
+    by_bits = {}
+    for name, net in module["netnames"].items():
+        if net.get("hide_name", 0) == 0:
+            by_bits.setdefault(bit_key(net["bits"]), set()).add(name)
 
     def add_port(port, bits, direction):
         if port in ports:
@@ -145,8 +155,7 @@ def evert(path, top, new_name, split="-"):
         if name in regs:
             fail(f"{path}: two registers share the name {name}")
         key = ident(name)
-        aliases = {n for n, net in module["netnames"].items()
-                   if net.get("hide_name", 0) == 0 and net["bits"] == q}
+        aliases = set(by_bits.get(bit_key(q), ()))
         reg = {"width": len(q), "key": key, "aliases": aliases | {name}}
         add_port("q_" + key, q, "input")
         add_port("d_" + key, conns["D"], "output")
@@ -242,11 +251,28 @@ def main():
             text = re.sub(r"\{([^}]+)\}", original, expr)
             rules.append(f"    if (step >= 3'd2) {kind} ({text});")
 
+    # A guard of several items gives each relaxed register the first item whose pattern it
+    # matches, and then \1 and so on come from that pattern.
+    items = []
+    if guard != "-" and "=>" in guard:
+        for item in guard.split(";"):
+            parts = item.split("=>", 1)
+            if len(parts) != 2:
+                fail(f"cannot read the guard item '{item.strip()}'")
+            items.append((parts[0].strip(), parts[1].strip()))
     guards = {}
     for name, match in relaxed.items():
-        if guard != "-":
-            expr = match.expand(guard)
-            guards[name] = re.sub(r"\{([^}]+)\}", guard_register, expr)
+        if guard == "-":
+            continue
+        expr = match.expand(guard) if not items else None
+        for pattern, text in items:
+            found = re.fullmatch(pattern, name)
+            if found:
+                expr = found.expand(text)
+                break
+        if expr is None:
+            fail(f"no guard item names the relaxed register {name}")
+        guards[name] = re.sub(r"\{([^}]+)\}", guard_register, expr)
     for name, reg in gold_regs.items():
         other = gate_regs[name]
         if name not in relaxed and (reg.get("value") != other.get("value")
