@@ -1959,10 +1959,16 @@ under which it is compared. A condition may also name a bit range of an
 output (``busy_addr[9:9] when {busy_valid}[0]``), and the bits that no
 condition names are compared in every cycle. A relaxed register with no
 guard is never compared, and the proof then rests on the outputs alone.
-SymbiYosys proves the miter by k-induction with yices, and a cover task
-shows that the reset assumption leaves traces to check. A module without registers, such as a format conversion, is compared
-as it is, with no clock or reset of its own. A proof that fails or does not
-finish within 1,200 s counts as a survivor.
+Yosys reads, flattens and optimizes the miter once, and SymbiYosys proves
+it by k-induction with yices, or with the engine that the row's engine
+column names (smtbmc with another solver, or PDR in ABC, which needs no
+induction depth). A bounded engine is refused, because a bounded check is
+no proof. A cover task on smtbmc with yices shows that the reset assumption
+leaves traces to check. A module without registers, such as a format
+conversion, is compared as it is, with no clock or reset of its own. A
+proof that fails or does not finish within ``PROOF_TIMEOUT`` (1,200 s by
+default, for the miter's optimization and both tasks together) counts as a
+survivor.
 
 Where the plain comparison cannot state why a fault is not seen, a row can
 add the following:
@@ -1984,6 +1990,8 @@ add the following:
   Guards, rules and output conditions can name it, so that a proof can rest
   on a fact about the past that no register of the unit holds, such as the
   rows allocated since reset.
+* a guard per group of relaxed registers, written as ``PATTERN => GUARD``
+  items separated by semicolons, where one guard cannot serve them all.
 
 .. list-table::
    :header-rows: 1
@@ -2165,6 +2173,17 @@ add the following:
      - the two compares differ only at a count of 0 or 15. A response at 0
        would answer a record write that was never issued, and the count
        never passes the 8 records of the tracker
+   * - M039
+     - reset value of the loop valid pipe ``loop_valid`` in
+       ``emb_bwd_sumsq`` set instead of clear
+     - ``emb_bwd_sumsq``, large build, full size, k-induction depth 4, with
+       a ghost and an invariant (see below), assuming that a chunk that is
+       not the first of its row comes only for a slot whose row has started
+       with a first chunk since reset
+     - the three adds after reset write only slot 0's running sum, which
+       the row's first chunk overwrites before an add reads it, and the
+       adder stages that carry the stale sum are never written back or sent
+       out
 
 Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
 the 64 of both builds, because the full-size miter was not run. The M047
@@ -2222,6 +2241,28 @@ answer only while that row is valid, every row reaches the queue after its
 allocation, and ``emb_rd`` marks the first piece of every row with
 ``alc_first``.
 
+The M039 proof keeps apart the loop valid pipe, slot 0's running sum
+(``loop_acc[32+:32]`` after flattening), the first two stages of the loop
+adder and its result ``loop_sum``, each with its own guard. The ghost
+(24 bits) counts the first three cycles after reset, records at the inputs
+which slots have started a row of more than one chunk, delays slot 0's flag
+by the 17 stages of the flag pipe and one cycle more, so that it rises in
+the cycle the first such chunk writes the running sum, and marks each adder
+stage whose operand came from slot 1 or from a written slot 0. The loop
+valid pipe is compared from the third cycle after reset on, the running sum
+once the delayed flag is set, and each adder stage once it is marked. The
+assumption follows from the drain's sumsq reader, which reads chunk 0 of
+every row first. The invariant, proved with the comparison, ties the delayed
+flag to the flag pipe stage by stage: where the flag has just risen, that
+stage holds the first chunk of a slot 0 row, and a later chunk of slot 0 in
+any stage has the flag set. Without it PDR had not closed when we stopped
+it after 4 minutes of search, and by our reckoning k-induction would need a
+depth of about 18, which we did not run. With it the row
+also passes with ``abc pdr`` in 208 processor seconds. Without the
+assumption the invariant fails three cycles after reset, and a control
+fault that also sends first chunks through the loop is not proved (its
+induction fails on ``loop_valid``).
+
 Where a proof compares an output only under a condition, its reader was
 read in the RTL but not proved to keep to it:
 
@@ -2246,13 +2287,10 @@ read in the RTL but not proved to keep to it:
 Waivers
 ~~~~~~~
 
-``dv/mutants/waivers.tsv`` allows two waivers and holds two, each argued and
-not proved:
+``dv/mutants/waivers.tsv`` allows two waivers and holds one, argued and not
+proved. M039, which was waived before, now has a proof (see Equivalence
+proofs).
 
-- M039, the reset value of the loop valid pipe in ``emb_bwd_sumsq``. With
-  the pipe set after reset, the three add results only write running sums,
-  and every row's first chunk sum overwrites its running sum before an add
-  reads it.
 - M060, three credits instead of four for the row information reads of
   ``emb_bwd_drain``. The emitter takes at most one information entry every
   two cycles (a header and at least one beat per row), and a credit comes
@@ -2264,6 +2302,14 @@ not proved:
   the unit shows the fault. With the fault every one of the 17 tests of
   ``bwd_tb`` (large build, seed 1) ends in the same cycle as on the
   unchanged RTL, which supports the argument but does not prove it.
+
+A proof of M060 would need the information RAM inside the miter, read by
+each copy at its own times from one shared array whose contents hold still
+while the drain runs. That rests on the half buffering of ``emb_bwd``, which
+we read in the RTL as never writing a half while the drain reads it, but did
+not prove. The stubs give each read one
+free word for both copies in the same cycle, so the flow cannot state this,
+and we did not add such a model.
 
 Run time
 ~~~~~~~~
