@@ -2184,6 +2184,32 @@ add the following:
        the row's first chunk overwrites before an add reads it, and the
        adder stages that carry the stale sum are never written back or sent
        out
+   * - M015
+     - reset value of ``req_len_q`` in ``emb_cq_fetch``
+     - ``emb_cq_fetch``, large build, full size, ``crd_req_len`` compared
+       while ``crd_req_valid`` is high
+     - the length loads in the same cycle that raises the request, so the
+       reset value shows only while no request is valid
+   * - M023
+     - reset value of ``ev_tag_s1`` in ``emb_csr_log``
+     - ``emb_csr_log``, large build, full size, ``lk_tag`` and ``acc_tag``
+       compared while ``acc_valid`` is high
+     - the tag loads with every accepted event, and the log record that
+       holds it is written only while an event is valid
+   * - M072
+     - reset value of ``log_byp_q`` in ``emb_csr_log``
+     - ``emb_csr_log``, large build, full size, the register compared while
+       ``log_byp_sel_q`` is high
+     - the bypass word loads with every log push, and the head reads it only
+       in the cycle after a push that set ``log_byp_sel_q``
+   * - M078
+     - ``>=`` for ``>`` in the shift limit of ``emb_deq_qmul``
+     - ``emb_deq_qmul``, large build, full size
+     - at a leading zero sum of exactly 7 both choices give a shift of 0
+   * - M082
+     - bit 5 of the leading zero count set in ``emb_deq_scale``
+     - ``emb_deq_scale``, large build
+     - only the lower five bits of the count reach the scale fields
 
 Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
 the 64 of both builds, because the full-size miter was not run. The M047
@@ -2262,6 +2288,13 @@ also passes with ``abc pdr`` in 208 processor seconds. Without the
 assumption the invariant fails three cycles after reset, and a control
 fault that also sends first chunks through the loop is not proved (its
 induction fails on ``loop_valid``).
+M015, M023, M072, M078 and M082 are top-level rows. We ran their proofs
+with ``dv/mutants/proof/prove.sh`` on its own, on the RTL of eb9c840, and
+each passed at k-induction depth 1 in under 8 processor seconds. Each also
+has a control that fails in the base case, as it must: the M015 and M023
+rows without their output conditions, the M072 row with the bypass word
+compared in every cycle, and the faults that set the shift limit of
+``emb_deq_qmul`` to 6 and clear bit 0 of the count of ``emb_deq_scale``.
 
 Where a proof compares an output only under a condition, its reader was
 read in the RTL but not proved to keep to it:
@@ -2283,6 +2316,13 @@ read in the RTL but not proved to keep to it:
 - ``emb_deq`` uses ``dlv_data`` only for ROW items: the scale and bias
   bytes and the FP32 half are taken only on ROW beats, and the lane values
   of other items are forced to zero (M120).
+- ``emb_crd_arb`` puts ``cq_req_len`` on the request only under its grant
+  of the command fetch, which it gives while ``cq_req_valid`` is high or
+  holds from such a cycle while the burst waits for ``req_ready``, and the
+  request stays valid until that handshake (M015).
+- ``emb_cq_job`` uses ``acc_tag`` only with ``acc_valid``, and it looks
+  ``lk_tag`` up without a register, so the ring, table and cookie that come
+  back reach the log record only where ``acc_valid`` is high (M023).
 
 Waivers
 ~~~~~~~
