@@ -2210,6 +2210,15 @@ add the following:
      - bit 5 of the leading zero count set in ``emb_deq_scale``
      - ``emb_deq_scale``, large build
      - only the lower five bits of the count reach the scale fields
+   * - M134
+     - reset value of the leaf register ``old_leaf_q`` of the oldest epoch
+       tree in ``emb_tdt_epoch``
+     - ``emb_tdt_epoch``, large build, full size, k-induction depth 5, with
+       a ghost that counts the cycles since reset up to 7, the tree
+       registers and ``oldest`` compared from the fourth cycle on
+     - the leaves load in every cycle, so the reset value passes down the
+       tree and leaves ``oldest`` in the third cycle after reset, long
+       before any register read
 
 Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
 the 64 of both builds, because the full-size miter was not run. The M047
@@ -2296,6 +2305,10 @@ rows without their output conditions, the M072 row with the bypass word
 compared in every cycle, and the faults that set the shift limit of
 ``emb_deq_qmul`` to 6 and clear bit 0 of the count of ``emb_deq_scale``.
 
+The M134 proof took 138 processor seconds. With ``oldest`` and the tree
+compared from the third cycle after reset it fails, and at depth 7 its
+base case shows ``oldest`` differing in that cycle.
+
 Where a proof compares an output only under a condition, its reader was
 read in the RTL but not proved to keep to it:
 
@@ -2323,6 +2336,9 @@ read in the RTL but not proved to keep to it:
 - ``emb_cq_job`` uses ``acc_tag`` only with ``acc_valid``, and it looks
   ``lk_tag`` up without a register, so the ring, table and cookie that come
   back reach the log record only where ``acc_valid`` is high (M023).
+- ``emb_tdt`` reads ``oldest`` only into the read data of an ``OLDEST``
+  register read, and ``emb_csr`` raises ``rb_valid`` only in the last cycle
+  of the initialization sweep or after it, 1,024 cycles after reset (M134).
 
 Waivers
 ~~~~~~~
