@@ -2338,7 +2338,8 @@ read in the RTL but not proved to keep to it:
   back reach the log record only where ``acc_valid`` is high (M023).
 - ``emb_tdt`` reads ``oldest`` only into the read data of an ``OLDEST``
   register read, and ``emb_csr`` raises ``rb_valid`` only in the last cycle
-  of the initialization sweep or after it, 1,024 cycles after reset (M134).
+  of the initialization sweep or after it, more than 1,000 cycles after
+  reset (M134).
 
 Waivers
 ~~~~~~~
