@@ -33,8 +33,8 @@ ghost itself in braces.
 
 Outputs are compared in every cycle, except those that OUTPUTS lists as
 "port when EXPR", separated by commas, which are compared only where EXPR is
-true. EXPR names an output of the original or the ghost as {name}, and inputs as
-they are. An item may name a bit
+true. EXPR names an output of the original or the ghost as {name}, an output of
+the mutant as {mutant:name}, and inputs as they are. An item may name a bit
 range as "port[msb:lsb] when EXPR", and the bits of the port that no item
 names are compared in every cycle.
 """
@@ -294,11 +294,13 @@ def main():
                 (int(target.group(2)), int(target.group(3)))
             if not 0 <= lsb <= msb < width:
                 fail(f"bits {msb}:{lsb} in '{item}' are outside {port}")
-            for name in re.findall(r"\{([^}]+)\}", parts[1]):
-                if gold_ports.get(name, {}).get("direction") != "output" and name not in ghosts:
+            for side, name in re.findall(r"\{(mutant:)?([^}]+)\}", parts[1]):
+                if gold_ports.get(name, {}).get("direction") != "output" and \
+                        (side or name not in ghosts):
                     fail(f"{name} in '{item}' is not an output")
+            expr = re.sub(r"\{mutant:(\w+)\}", r"gate_\1", parts[1])
             expr = re.sub(r"\{([^}]+)\}", lambda m: ("ghost_" if m.group(1) in ghosts else "gold_")
-                          + m.group(1), parts[1])
+                          + m.group(1), expr)
             conditions.setdefault(port, []).append((msb, lsb, expr))
 
     with open(f"{out_dir}/gold.json", "w") as f:
