@@ -1955,7 +1955,9 @@ miter asserts that both compute the same next and reset value for it, so
 the sharing holds in every reachable state. The mutated register is kept
 per copy and must agree wherever the row's guard is false. Outputs are
 compared in every cycle, unless the row names an output with the condition
-under which it is compared. A condition may also name a bit range of an
+under which it is compared. A condition names an output of the original
+as ``{name}`` and, where a reader cannot tell two values apart, an output
+of the mutant as ``{mutant:name}``. A condition may also name a bit range of an
 output (``busy_addr[9:9] when {busy_valid}[0]``), and the bits that no
 condition names are compared in every cycle. A relaxed register with no
 guard is never compared, and the proof then rests on the outputs alone.
@@ -2219,6 +2221,14 @@ add the following:
      - the leaves load in every cycle, so the reset value passes down the
        tree and leaves ``oldest`` in the third cycle after reset, long
        before any register read
+   * - M135
+     - ``&`` for ``|`` over the fraction in the NaN test of
+       ``emb_bf16_to_fp32``
+     - ``emb_bf16_to_fp32``, large build, the sign and fraction compared
+       except where both sides give a NaN, the exponent always
+     - a BF16 NaN whose fraction is not all ones passes as a NaN with its
+       own sign and payload instead of the canonical NaN, and every reader
+       makes any NaN operand the canonical NaN
 
 Note that the row cache proofs hold for 4 MSHRs and 4 merge entries, not for
 the 64 of both builds, because the full-size miter was not run. The M047
@@ -2309,6 +2319,11 @@ The M134 proof took 138 processor seconds. With ``oldest`` and the tree
 compared from the third cycle after reset it fails, and at depth 7 its
 base case shows ``oldest`` differing in that cycle.
 
+The M135 proof passed in about 2 processor seconds. It fails in the base
+case when the whole output is compared, and the same row fails on M137,
+which turns an FP16 NaN into an infinity, so a NaN of the original must be
+a NaN of the mutant for the row to pass.
+
 Where a proof compares an output only under a condition, its reader was
 read in the RTL but not proved to keep to it:
 
@@ -2340,6 +2355,12 @@ read in the RTL but not proved to keep to it:
   register read, and ``emb_csr`` raises ``rb_valid`` only in the last cycle
   of the initialization sweep or after it, more than 1,000 cycles after
   reset (M134).
+- Both users of ``emb_bf16_to_fp32`` send its result only into FP32 adds,
+  multiplies and maxima, which give the canonical NaN for any NaN
+  operand. ``emb_deq`` passes a BF16 lane unchanged to ``emb_red``, where
+  every lane enters ``emb_fp32_mul``, ``emb_fp32_add`` or
+  ``emb_fp32_max``, and ``emb_opt_upd`` adds the converted row element to
+  the step in ``emb_fp32_add`` (M135).
 
 Waivers
 ~~~~~~~
