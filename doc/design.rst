@@ -2309,13 +2309,13 @@ fault that also sends first chunks through the loop is not proved (its
 induction fails on ``loop_valid``).
 M015, M023, M072, M078 and M082 are top-level rows. We ran their proofs
 with ``dv/mutants/proof/prove.sh`` on its own, on the RTL of eb9c840, and
-each passed at k-induction depth 1 in under 8 processor seconds. Each also
+each passed at k-induction depth 1 in under 10 processor seconds. Each also
 has a control that fails in the base case, as it must: the M015 and M023
 rows without their output conditions, the M072 row with the bypass word
 compared in every cycle, and the faults that set the shift limit of
 ``emb_deq_qmul`` to 6 and clear bit 0 of the count of ``emb_deq_scale``.
 
-The M134 proof took 138 processor seconds. With ``oldest`` and the tree
+The M134 proof took 138 and 200 processor seconds in two runs. With ``oldest`` and the tree
 compared from the third cycle after reset it fails, and at depth 7 its
 base case shows ``oldest`` differing in that cycle.
 
