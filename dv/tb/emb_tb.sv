@@ -504,6 +504,7 @@ module emb_tb;
       "rings_tag_release": test_rings_tag_release();
       "rings_two_stream": test_rings_two_stream();
       "rings_ci_write": test_rings_ci_write();
+      "rings_reset_state": test_rings_reset_state();
       "rings_stop_commit": test_rings_stop_commit();
       "corner_read_error": test_corner_read_error();
       "bwd_sgd_formats": test_bwd_formats(0);

@@ -670,6 +670,54 @@
     ci_restart(1, 'h8003, 9);
   endtask
 
+  // RINGS: RESET STATE
+  // Ring 0 runs from its reset registers, so its commands and records share two slots at address 0.
+  // A base, size or CI write would drop the ring's fetch state, so none is made to ring 0. The other
+  // rings get bases of their own, so that no record of theirs could land at address 0, and stay
+  // disabled. Each job completes before the next command is written over the records.
+  task automatic test_rings_reset_state();
+    int value;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      for (int offset = 0; offset <= 'h2C; offset += 4) begin
+        if (offset == 'h28) continue;
+        rd(ring_reg(r, offset), value);
+        if (value != 0) fail($sformatf("ring %0d register 0x%02h reads 0x%08h after reset", r, offset, value));
+      end
+    end
+
+    set_fast();
+    table_cfg(0, FMT_FP16, 64, 1000, 0, 0, 0, 0);
+    for (int r = 1; r < NUM_RINGS; r++) begin
+      emb_ring_prepare(r, 2);
+      for (int w = 0; w < 5; w++) wr(ring_reg(r, 4 * w), emb_ring_word(r, w));
+    end
+    wr(ring_reg(0, 'h20), 1 | (1 << 8));
+    commit();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      rd(ring_reg(r, 'h24), value);
+      if (value[0] != (r == 0))
+        fail($sformatf("ring %0d active CTRL reads 0x%08h after a commit that enabled ring 0 alone", r, value));
+      rd(ring_reg(r, 'h20), value);
+      if (r != 0 && value != 0)
+        fail($sformatf("ring %0d shadow CTRL reads 0x%08h, never written", r, value));
+    end
+
+    for (int i = 0; i < 5; i++) begin
+      js_basic(0, 1 + emb_rand(3), 1, 6);
+      if (i == 3) emb_js_set("mem", 1);
+      submit(0);
+      wait_done(50000);
+    end
+    rd(ring_reg(0, 'h18), value);
+    if (value != 5) fail($sformatf("ring 0 CI reads %0d after five jobs", value));
+    for (int i = 0; i < 50; i++) begin
+      rd(ring_reg(0, 'h1C), value);
+      if (value == 5) break;
+      repeat (20) @(posedge clk);
+    end
+    if (value != 5) fail($sformatf("ring 0 CPL_PI reads %0d after five jobs", value));
+  endtask
+
   // COMMIT
   task automatic commit_version(input int t, input int fmt, input int dim, input int rows,
                                 input int slow);
