@@ -1700,6 +1700,24 @@ takes one cycle more. On the large build it passed the other eight tests of
 the ``emb_csr`` list, and ``reset_sweep`` saw an access posted in the sweep
 complete in cycle 1,028 instead of 1,027, as on the small build.
 
+M003 resets the fetch pointer of every command ring to all ones, and M012
+sets the enable bit of every ring's shadow ``CTRL`` at reset. Both passed
+their lists, because every test writes a ring's bases before it uses the
+ring, and a base write drops the ring's fetch state and reloads the pointer
+from ``CI``, and no test read a shadow ``CTRL`` before writing it.
+``rings_reset_state`` reads every ring register after reset and expects
+zero, as reset clears every control register and ring pointer. It then
+enables ring 0 alone, without writing its bases or size, and runs five jobs
+on it one at a time, so that commands and records share the two slots at
+address 0. The other rings are given bases of their own and stay disabled.
+We ran M003 and M012 again with ``rings_reset_state`` second in the lists
+of ``emb_cq`` and ``emb_tdt``, with the test's own build of the unmutated
+RTL as the reference. With M003 ring 0 fetched slot 1 as soon as the commit
+enabled it, and the model saw a completion record for command 0 in cycle
+1,559, before the command was submitted. The test then stopped on the
+cycle watchdog. With M012 the shadow ``CTRL`` of ring 0 read 1 after reset.
+Both are killed by ``rings_reset_state``.
+
 M241 inverts the beat count of the second burst of a bag or record write,
 so a write that needs one burst gets a second, long one. In ``smoke`` that
 burst crosses a 4 KB page, and the writer's bound checker stops the test on
