@@ -507,6 +507,7 @@ module emb_tb;
       "rings_reset_state": test_rings_reset_state();
       "rings_stop_commit": test_rings_stop_commit();
       "corner_read_error": test_corner_read_error();
+      "errlog_fetch_error": test_errlog_fetch_error();
       "bwd_sgd_formats": test_bwd_formats(0);
       "bwd_adagrad_formats": test_bwd_formats(1);
       "bwd_segments": test_bwd_segments();

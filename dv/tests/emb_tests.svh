@@ -326,6 +326,59 @@
     if (status[0] || status[2]) fail($sformatf("RSTATUS 0x%0h after resume", status));
   endtask
 
+  // ERROR LOG: COMMAND FETCH ERROR
+  // Out-of-range indices first fill the log with records that carry a bag and an index position.
+  // A command fetch error then follows, and its record is read here rather than by the poller.
+  task automatic test_errlog_fetch_error();
+    int k, level, d0, d1, d2, d3, seen = 0;
+    longint addr;
+    errlog_poll = 1'b0;
+    set_fast();
+    table_cfg(0, FMT_FP16, 64, 1000, 0, 0, 0, 0);
+    ring_cfg(0, 4, 1);
+    ring_cfg(1, 2, 1);
+    commit();
+    js_basic(0, 4, 4, 8);
+    emb_js_set("oor_pct", 30);
+    submit(0);
+    wait_done(50000);
+    drain_errlog();
+
+    wr('h01C, 1 << 9);
+    js_basic(0, 2, 2, 2);
+    submit_only(1, k);
+    addr = emb_cmd_addr(1, k);
+    emb_mem_err_rule(addr, addr + 64, 2, 0);
+    emb_expect_rec(7, 1, k);
+    doorbell(1);
+    wait_int(9, 20000);
+    for (int i = 0; i < 100; i++) begin
+      rd('h020, level);
+      if (level != 0) break;
+    end
+    for (int i = 0; i < level; i++) begin
+      rd('h028, d0);
+      rd('h02C, d1);
+      rd('h030, d2);
+      rd('h034, d3);
+      wr('h038, 1);
+      emb_errrec(d0, d1, d2, d3);
+      if ((d0 & 'hFF) != 7) continue;
+      seen++;
+      if (d0[23:8] != 'h0010 || d1 != 0 || d2 != k || d3 != 0)
+        fail($sformatf("fetch error record %08h %08h %08h %08h, ring 1 and command %0d with tag, table, cookie and word 3 zero expected",
+                       d0, d1, d2, d3, k));
+    end
+    if (seen != 1) fail($sformatf("%0d command fetch error records in the log, one expected", seen));
+
+    emb_mem_err_clear();
+    wr('h018, 1 << 9);
+    wr('h01C, 0);
+    wr(ring_reg(1, 'h28), 4);
+    wait_done(50000);
+    errlog_poll = 1'b1;
+  endtask
+
   // CORNER: READ ERROR
   // A read error on the third beat of a row in mid-bag, the row repeated later in the bag and in a
   // later job. Tables 0 (zero policy) and 1 (fault policy) are FP32 rows of dimension 64.
