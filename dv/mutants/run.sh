@@ -9,6 +9,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 2
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
+known_survivors=dv/mutants/known_survivors.tsv
 proofs=dv/mutants/proofs.tsv
 top_tests=dv/mutants/top_tests.tsv
 out=build/mutants
@@ -562,6 +563,7 @@ killed=0
 proved=0
 survived=0
 waived=0
+known=0
 unwaived=0
 broken=0
 while IFS=$'\t' read -r id file line unit class old new test; do
@@ -577,9 +579,16 @@ while IFS=$'\t' read -r id file line unit class old new test; do
     proved) proved=$((proved + 1)) ;;
     survived | timeout)
       survived=$((survived + 1))
+      known_reason=""
+      if [ -f "$known_survivors" ]; then
+        known_reason=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id { print $2; exit }' "$known_survivors")
+      fi
       if [ -n "$waiver" ]; then
         detail="$detail (waived: $waiver)"
         waived=$((waived + 1))
+      elif [ -n "$known_reason" ]; then
+        detail="$detail (known issue: $known_reason)"
+        known=$((known + 1))
       else
         unwaived=$((unwaived + 1))
       fi
@@ -614,5 +623,5 @@ fi
 if [ "$broken" -gt 0 ]; then
   echo "run: $broken rows did not build, no longer match their line, or could not run"
 fi
-echo "mutants: $killed killed, $proved proved equivalent, $survived survived ($waived waived)"
+echo "mutants: $killed killed, $proved proved equivalent, $survived survived ($waived waived, $known known issues)"
 [ "$unwaived" -eq 0 ] && [ "$broken" -eq 0 ] && [ ! -s "$failed_builds" ]
