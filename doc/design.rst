@@ -2272,12 +2272,13 @@ with 1. The M224 proof finds a counterexample without its map and with the
 upper word inverted instead of the lower one, and the induction step of the
 M120 proof fails without its output condition.
 
-The M208 proof shares every register and compares every output. On the
-loaded machine it took 1,209 processor seconds and 44 minutes, of which the
-SymbiYosys run took 33 minutes, so it passes only with ``PROOF_TIMEOUT``
-raised to 3,000 s (we ran ``dv/mutants/proof/prove.sh`` on its own for it).
-Run through ``dv/mutants/run.sh`` with the default limit of 1,200 s it
-would count as a survivor.
+The M208 proof shares every register and compares every output. Most of
+its time goes to reading and optimizing the miter of two copies of the full
+``emb_opt`` (352 of its 602 processor seconds in the run below), and the
+two SymbiYosys tasks take about 240. It now passes within the default limit
+of 1,200 s, but on the loaded machine the part that the limit covers took
+912 s of wall time, so a slower or busier machine may need a higher
+``PROOF_TIMEOUT``.
 
 The M412 proof fails when ``is_port_q`` is compared in every cycle. The
 proofs of M005, M047, M061, M148, M157, M196, M210, M219, M222 and M253
@@ -2379,6 +2380,250 @@ read in the RTL but not proved to keep to it:
   every lane enters ``emb_fp32_mul``, ``emb_fp32_add`` or
   ``emb_fp32_max``, and ``emb_opt_upd`` adds the converted row element to
   the step in ``emb_fp32_add`` (M135).
+
+Proof times
+^^^^^^^^^^^
+
+``dv/mutants/proof/prove_all.sh`` proves the rows of ``dv/mutants/proofs.tsv``
+without their tests. It makes each row's single-fault copy of ``rtl/`` as
+``dv/mutants/run.sh`` does, runs ``prove.sh`` on it and prints the verdict
+with the row's wall and processor seconds, which count every process of the
+row (both Yosys reads, the miter, SymbiYosys and its solvers). We ran all 32
+rows with it, three at a time under ``nice``, on the shared 8-core machine
+while other builds held its load average between 19 and 25 (RTL of
+fcaa27e). Every row passes, in 2,380 processor seconds in all. The wall
+times add up to 4,945 s, so they run about twice the processor times on
+that load. M033 was run again on its own after its engine was changed to
+bitwuzla, and its figures are from that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Unit
+     - Engine
+     - Depth
+     - Processor s
+     - Wall s
+   * - M208
+     - ``emb_opt``
+     - smtbmc yices
+     - 1
+     - 602
+     - 1,132
+   * - M412
+     - ``emb_opt_wb``
+     - smtbmc yices
+     - 1
+     - 261
+     - 578
+   * - M120
+     - ``emb_rob``
+     - smtbmc yices
+     - 2
+     - 204
+     - 371
+   * - M055
+     - ``emb_bwd``
+     - smtbmc yices
+     - 2
+     - 199
+     - 325
+   * - M121
+     - ``emb_rob``
+     - smtbmc yices
+     - 2
+     - 132
+     - 217
+   * - M039
+     - ``emb_bwd_sumsq``
+     - smtbmc yices
+     - 4
+     - 109
+     - 300
+   * - M065
+     - ``emb_bwd_sumsq``
+     - smtbmc yices
+     - 4
+     - 84
+     - 170
+   * - M035
+     - ``emb_rc``
+     - smtbmc yices
+     - 2
+     - 81
+     - 159
+   * - M033
+     - ``emb_rc``
+     - smtbmc bitwuzla
+     - 2
+     - 79
+     - 58
+   * - M228
+     - ``emb_bxp``
+     - smtbmc yices
+     - 2
+     - 73
+     - 139
+   * - M224
+     - ``emb_opt_step``
+     - smtbmc yices
+     - 2
+     - 71
+     - 181
+   * - M129
+     - ``emb_rob_track``
+     - smtbmc yices
+     - 1
+     - 67
+     - 214
+   * - M210
+     - ``emb_opt_upd``
+     - smtbmc yices
+     - 2
+     - 65
+     - 140
+   * - M038
+     - ``emb_rc``
+     - smtbmc yices
+     - 2
+     - 64
+     - 150
+   * - M127
+     - ``emb_rob_track``
+     - smtbmc yices
+     - 1
+     - 55
+     - 157
+   * - M061
+     - ``emb_bwd_drain``
+     - smtbmc yices
+     - 2
+     - 49
+     - 139
+   * - M058
+     - ``emb_bwd_comb``
+     - smtbmc yices
+     - 2
+     - 35
+     - 129
+   * - M219
+     - ``emb_opt_addr``
+     - smtbmc yices
+     - 2
+     - 27
+     - 75
+   * - M005
+     - ``emb_idx_fetch``
+     - smtbmc yices
+     - 2
+     - 26
+     - 64
+   * - M239
+     - ``emb_out_wr``
+     - smtbmc yices
+     - 2
+     - 23
+     - 62
+   * - M262
+     - ``emb_idx_sbuf``
+     - smtbmc yices
+     - 3
+     - 21
+     - 48
+   * - M222
+     - ``emb_opt_rd``
+     - smtbmc yices
+     - 2
+     - 8
+     - 23
+   * - M047
+     - ``emb_opt_rd``
+     - smtbmc yices
+     - 2
+     - 8
+     - 22
+   * - M253
+     - ``emb_cq_fetch``
+     - smtbmc yices
+     - 1
+     - 8
+     - 20
+   * - M407
+     - ``emb_bxp_offs``
+     - smtbmc yices
+     - 2
+     - 7
+     - 19
+   * - M196
+     - ``emb_fence``
+     - smtbmc yices
+     - 1
+     - 4
+     - 9
+   * - M167
+     - ``emb_crd_issue``
+     - smtbmc yices
+     - 1
+     - 4
+     - 9
+   * - M148
+     - ``emb_fp32_mul``
+     - smtbmc yices
+     - 1
+     - 3
+     - 8
+   * - M157
+     - ``emb_fp32_to_fp16``
+     - smtbmc yices
+     - 1
+     - 3
+     - 7
+   * - M169
+     - ``emb_crd_ret``
+     - smtbmc yices
+     - 1
+     - 3
+     - 7
+   * - M188
+     - ``emb_fp32_mul``
+     - smtbmc yices
+     - 1
+     - 3
+     - 6
+   * - M179
+     - ``emb_rr_arb``
+     - smtbmc yices
+     - 1
+     - 2
+     - 7
+
+Reading and optimizing the miter, not the solver, takes most of the time of
+the large rows. Each SymbiYosys task used to read and optimize its own copy,
+and the miter is now read once for both. ``miter.py`` also looked up the
+aliases of every register in the whole net list, and an index of the nets
+by their bits cut its run on M208 from about 9 minutes to 1.5 minutes of
+wall time. Together these took M412 from 409 to 261 processor seconds in
+our runs, and M208 from the 1,209 recorded before to 602.
+
+We tried other engines where the solver takes a large share:
+
+- M033: bitwuzla took 65 and 79 processor seconds in two runs, against 125
+  for yices, so the row names bitwuzla.
+- M035, M038, M055 and M120: bitwuzla took 76, 65, 212 and 187 s against
+  81, 64, 199 and 204 s for yices, which is within the spread between runs,
+  so these rows keep yices.
+- M208: ``abc pdr`` took 573 s against 593 s for yices on the same build of
+  the flow, and the row keeps yices.
+- M120: ``abc pdr`` was still in its second frame after 10 minutes, and we
+  stopped it.
+- M039: ``abc pdr`` took 208 s against 93 s for yices.
+
+A plain flatten and ``opt -fast`` in place of ``prep`` and ``opt -full``
+read M412's miter in 75 instead of 132 processor seconds, but it leaves
+undefined constants in the model, which the PDR engine refuses (M033) and
+which smtbmc would treat differently from before, so we kept the
+optimization as it was.
 
 Waivers
 ~~~~~~~
