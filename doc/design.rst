@@ -2321,11 +2321,12 @@ flag to the flag pipe stage by stage: where the flag has just risen, that
 stage holds the first chunk of a slot 0 row, and a later chunk of slot 0 in
 any stage has the flag set. Without it PDR had not closed when we stopped
 it after 4 minutes of search, and by our reckoning k-induction would need a
-depth of about 18, which we did not run. With it the row
-also passes with ``abc pdr`` in 208 processor seconds. Without the
+depth of about 18, which we did not run. With it the row also passes with
+``abc pdr`` in 208 processor seconds. Without the
 assumption the invariant fails three cycles after reset, and a control
 fault that also sends first chunks through the loop is not proved (its
 induction fails on ``loop_valid``).
+
 M015, M023, M072, M078 and M082 are top-level rows. We ran their proofs
 with ``dv/mutants/proof/prove.sh`` on its own, on the RTL of eb9c840, and
 each passed at k-induction depth 1 in under 10 processor seconds. Each also
@@ -2388,13 +2389,15 @@ Proof times
 without their tests. It makes each row's single-fault copy of ``rtl/`` as
 ``dv/mutants/run.sh`` does, runs ``prove.sh`` on it and prints the verdict
 with the row's wall and processor seconds, which count every process of the
-row (both Yosys reads, the miter, SymbiYosys and its solvers). We ran all 32
-rows with it, three at a time under ``nice``, on the shared 8-core machine
-while other builds held its load average between 19 and 25 (RTL of
-fcaa27e). Every row passes, in 2,380 processor seconds in all. The wall
-times add up to 4,945 s, so they run about twice the processor times on
-that load. M033 was run again on its own after its engine was changed to
-bitwuzla, and its figures are from that run.
+row (both Yosys reads, the miter, SymbiYosys and its solvers). We ran the
+32 unit rows with it, three at a time under ``nice``, on the shared 8-core
+machine while other builds held its load average between 19 and 25, and
+then the seven top-level rows M015, M023, M072, M078, M082, M134 and M135
+the same way at a load of 25 to 31 (RTL of fcaa27e). All 39 rows pass, in
+2,589 processor seconds in all. The wall times add up to 5,189 s, so they
+run about twice the processor times on that load. M033 was run again on its
+own after its engine was changed to bitwuzla, and its figures are from that
+run.
 
 .. list-table::
    :header-rows: 1
@@ -2429,6 +2432,12 @@ bitwuzla, and its figures are from that run.
      - 2
      - 199
      - 325
+   * - M134
+     - ``emb_tdt_epoch``
+     - smtbmc yices
+     - 5
+     - 189
+     - 207
    * - M121
      - ``emb_rob``
      - smtbmc yices
@@ -2555,6 +2564,12 @@ bitwuzla, and its figures are from that run.
      - 2
      - 7
      - 19
+   * - M015
+     - ``emb_cq_fetch``
+     - smtbmc yices
+     - 1
+     - 6
+     - 11
    * - M196
      - ``emb_fence``
      - smtbmc yices
@@ -2567,6 +2582,18 @@ bitwuzla, and its figures are from that run.
      - 1
      - 4
      - 9
+   * - M023
+     - ``emb_csr_log``
+     - smtbmc yices
+     - 1
+     - 4
+     - 7
+   * - M072
+     - ``emb_csr_log``
+     - smtbmc yices
+     - 1
+     - 4
+     - 6
    * - M148
      - ``emb_fp32_mul``
      - smtbmc yices
@@ -2597,6 +2624,24 @@ bitwuzla, and its figures are from that run.
      - 1
      - 2
      - 7
+   * - M078
+     - ``emb_deq_qmul``
+     - smtbmc yices
+     - 1
+     - 2
+     - 4
+   * - M082
+     - ``emb_deq_scale``
+     - smtbmc yices
+     - 1
+     - 2
+     - 5
+   * - M135
+     - ``emb_bf16_to_fp32``
+     - smtbmc yices
+     - 1
+     - 2
+     - 4
 
 Reading and optimizing the miter, not the solver, takes most of the time of
 the large rows. Each SymbiYosys task used to read and optimize its own copy,
