@@ -2335,9 +2335,10 @@ rows without their output conditions, the M072 row with the bypass word
 compared in every cycle, and the faults that set the shift limit of
 ``emb_deq_qmul`` to 6 and clear bit 0 of the count of ``emb_deq_scale``.
 
-The M134 proof took 138 and 200 processor seconds in two runs. With ``oldest`` and the tree
-compared from the third cycle after reset it fails, and at depth 7 its
-base case shows ``oldest`` differing in that cycle.
+The M134 proof, run the same way, took 138 and 200 processor seconds in
+two runs. With ``oldest`` and the tree compared from the third cycle after
+reset it fails, and at depth 7 its base case shows ``oldest`` differing in
+that cycle.
 
 The M135 proof passed in about 2 processor seconds. It fails in the base
 case when the whole output is compared, and the same row fails on M137,
