@@ -1,8 +1,8 @@
 set clk_period 2500
 
 # CLOCKS
-# The ports are timed against clk_io, a virtual copy of clk. Its latency stays zero up to clock
-# tree synthesis and is then set to the insertion delay of the unit's own flops (syn/pnr_cts.tcl),
+# Up to clock tree synthesis the ports are timed against clk_io, a virtual copy of clk with no
+# latency. Once the tree is built, syn/pnr_cts.tcl moves them onto clk at the unit's own flops,
 # because in emb_top the flops on the far side of every port sit on the same tree.
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name clk_io -period $clk_period
@@ -10,7 +10,8 @@ create_clock -name clk_io -period $clk_period
 # PORT BUDGET
 # The reset is timed like the other inputs, with no false path as in synthesis. A unit's rst_n
 # comes from the reset synchronizer in emb_top, so its release must meet recovery and removal at
-# every flop through the buffer tree that placement builds.
+# every flop through the buffer tree that placement builds. syn/pnr_latency.tcl uses the same
+# budget after clock tree synthesis.
 set io_max [expr {0.2 * $clk_period}]
 set io_min 50
 

@@ -3,7 +3,7 @@ emb_set_port_latency
 
 # REPAIR
 # The flow's own repair after clock tree synthesis is skipped (SKIP_CTS_REPAIR_TIMING) and run
-# here, once the port clock has its latency.
+# here, once the ports are timed against the built tree.
 repair_timing_helper
 
 set result [catch {detailed_placement} msg]

@@ -6,14 +6,14 @@ from pathlib import Path
 
 NUMBER = r"-?\d+(?:\.\d+)?"
 CORNERS = ("WC", "BC")
-REQUIRED = ("unit", "cells", "core_area", "utilization", "port_latency", "unrouted")
+REQUIRED = ("unit", "cells", "core_area", "utilization", "unrouted")
 
 SUMMARY_FORMS = {
     "unit": re.compile(r"emb_\w+"),
     "cells": re.compile(r"\d+"),
     "core_area": re.compile(NUMBER),
     "utilization": re.compile(NUMBER),
-    "port_latency": re.compile(rf"{NUMBER} {NUMBER}"),
+    "port_latency": re.compile(rf"(WC|BC) {NUMBER} {NUMBER}"),
     "unrouted": re.compile(r"\d+"),
     "macro": re.compile(r"(\S+) (\d+) (\d+)"),
     "slack": re.compile(rf"(WC|BC) (max|min) (?:none|({NUMBER}) ({NUMBER}) (\S+) (\S+))"),
@@ -29,7 +29,7 @@ ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-\d+\]\s+Number of violations = (\d+)\
 
 
 def read_summary(path):
-    fields = {"macro": [], "slack": {}}
+    fields = {"macro": [], "slack": {}, "port_latency": set()}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         key, _, value = line.partition(" ")
         form = SUMMARY_FORMS.get(key)
@@ -38,6 +38,10 @@ def read_summary(path):
             raise ValueError(f"{path}:{number}: unparsed line: {line!r}")
         if key == "macro":
             fields["macro"].append((match.group(1), int(match.group(2)), int(match.group(3))))
+        elif key == "port_latency":
+            if match.group(1) in fields["port_latency"]:
+                raise ValueError(f"{path}:{number}: repeated port_latency {match.group(1)}")
+            fields["port_latency"].add(match.group(1))
         elif key == "slack":
             corner, min_max, wns, tns, start, end = match.groups()
             if (corner, min_max) in fields["slack"]:
@@ -48,6 +52,8 @@ def read_summary(path):
         else:
             fields[key] = value
     missing = [key for key in REQUIRED if key not in fields]
+    missing += [f"port_latency {corner}" for corner in CORNERS
+                if corner not in fields["port_latency"]]
     missing += [f"slack {corner} {min_max}" for corner in CORNERS for min_max in ("max", "min")
                 if (corner, min_max) not in fields["slack"]]
     if missing:

@@ -4,10 +4,10 @@ load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
-# The port clock latency set after clock tree synthesis came from placement parasitics. It is
-# taken again from the routed clock tree, so that the ports are checked against the final tree.
+# The port delays set after clock tree synthesis came from placement parasitics. They are set
+# again from the routed clock tree, so that the ports are checked against the final tree.
 source [file join [file dirname [info script]] pnr_latency.tcl]
-lassign [emb_set_port_latency] port_early port_late
+set port_clock [emb_set_port_latency]
 
 set block [ord::get_db_block]
 set lines [list "unit $::env(DESIGN_NAME)"]
@@ -37,7 +37,9 @@ set core_area [expr {[ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$c
 lappend lines "cells $cells"
 lappend lines [format "core_area %.1f" $core_area]
 lappend lines [format "utilization %.1f" [expr {100.0 * $cell_area / $core_area}]]
-lappend lines [format "port_latency %.1f %.1f" $port_early $port_late]
+foreach {corner early late} $port_clock {
+    lappend lines [format "port_latency %s %.1f %.1f" $corner $early $late]
+}
 
 # MACROS
 dict for {name states} $macros {
