@@ -3672,8 +3672,8 @@ Flow settings:
   timing repair and for routing. OpenROAD runs with three threads.
 * The flow's timing repair after clock tree synthesis is moved into
   ``syn/pnr_cts.tcl`` (``SKIP_CTS_REPAIR_TIMING = 1`` and ``POST_CTS_TCL``),
-  which first sets the port clock latency (Constraints, below) and then runs
-  the same repair and detailed placement.
+  which first moves the port delays onto the built tree (Constraints,
+  below) and then runs the same repair and detailed placement.
 * Everything else is the flow's default: automatic macro placement, the
   platform's power grid with its macro grids, clock tree synthesis, timing
   repair at both corners at every other step up to global routing, and up to
@@ -3687,15 +3687,21 @@ Constraints (``syn/pnr.sdc``):
   an input delay of 500 ps (maximum) and 50 ps (minimum), driven by a
   ``BUFx2`` cell, and every output has an output delay of 500 ps (maximum)
   and 50 ps (minimum) into 3.9 fF.
-* The port delays are given against ``clk_io``, a virtual clock with the
-  period of ``clk``. It has no latency up to clock tree synthesis. Once the
-  tree is built, ``syn/pnr_latency.tcl`` gives it a source latency equal to
-  the earliest rising clock arrival at the unit's flops over both corners
-  (minimum) and the latest (maximum). In ``emb_top`` the flop on the far
-  side of a port hangs on the same clock tree, so the budget is counted from
-  the clock at the flops on both sides. One SDC serves both corners, so the
-  early value comes from BC and the late one from WC, which is pessimistic
-  at either corner for setup and hold alike.
+* Up to clock tree synthesis the port delays are given against ``clk_io``,
+  a virtual clock with the period of ``clk`` and no latency. Once the tree
+  is built, ``syn/pnr_latency.tcl`` moves them onto ``clk`` at a reference
+  pin, the clock pin of the unit's own flop (or macro) that sees the clock
+  latest at WC. In ``emb_top`` the flop on the far side of a port hangs on
+  the same clock tree, so the budget is counted from the clock at the flops
+  on both sides. The arrival at a reference pin is taken at the corner
+  being timed, so each corner sees its own tree.
+* Each port delay is widened by the largest gap, over both corners, between
+  the reference pin and the earliest or the latest clock pin of that
+  corner. An input is then launched no earlier than the latest flop of the
+  corner for setup and no later than the earliest for hold, and an output
+  is captured at the earliest flop for setup and the latest for hold. The
+  gaps are taken from the min arrivals for hold and the max arrivals for
+  setup, because OpenSTA times hold on the one and setup on the other.
 * The reset is timed like every other input. The synthesis SDC cuts the
   paths from ``rst_n`` and to the asynchronous pins, because the reset net
   is not buffered before placement. The flow buffers it in layout, and a
@@ -3712,9 +3718,27 @@ stopped when the hold repair reached the resizer's buffer limit after 1,479
 buffers. The same inputs had been credited that latency in their setup
 checks, and the outputs charged it.
 
+The reference pin replaced a first form of the port clock, in which
+``clk_io`` kept the port delays and took a source latency of the earliest
+clock arrival at the unit's flops over both corners (minimum) and the
+latest (maximum). OpenSTA reads a minimum source latency as the early
+arrival and a maximum as the late one, and a latency holds at every corner,
+so a hold check at WC launched an input at the early arrival of BC and an
+output was captured for hold at BC at the late arrival of WC. On
+``emb_tdt`` these were 173 ps apart, and the timing repair after clock tree
+synthesis inserted 897 hold buffers on port paths. ``set_clock_latency``
+has no corner option here. OpenSTA can give each corner its own SDC as a
+mode of its own, but the flow reads one SDC per step into a single mode, so
+we did not take that road. ``set_input_delay`` and ``set_output_delay``
+have ``-reference_pin``, and only one reference pin is kept per port and
+clock edge, hence the one pin and the widened delays. What remains of the
+pessimism is the difference between the corners' gaps, a few picoseconds
+on ``emb_csr``.
+
 ``syn/pnr_sta.tcl`` loads each routed design with its extracted parasitics in
-the flow's environment, sets the port clock latency again from the routed
-clock tree, and writes a summary: that latency, the worst setup and hold slack
+the flow's environment, sets the port delays again from the routed clock
+tree, and writes a summary: the earliest and latest clock arrival of each
+corner, the worst setup and hold slack
 and the total negative slack at each corner apart (the flow's own reports
 give the worst over both corners), the core area, the utilization (cell and
 macro area over the core area, with fill and decap cells left out), each
@@ -3734,8 +3758,11 @@ Results
 
 We laid out ``emb_csr`` on the RTL of commit c6a3930, and then started
 ``emb_tdt`` on b54b198, whose RTL differs from c6a3930 only in ``emb_rc``.
-Each run had a flow slot of its own with three threads, on a machine shared
-with simulations and a synthesis at a load of 16 to 21.
+Both ran with the first form of the port clock. ``emb_tdt`` was started
+again with the reference pin on eb9c840, whose RTL is that of c6a3930,
+beside ``emb_cq`` on the same RTL with the first form. Each run had a flow
+slot of its own with three threads, on a machine shared with simulations
+and syntheses at a load of 15 to 27.
 
 .. list-table::
    :header-rows: 1
@@ -3763,7 +3790,15 @@ with simulations and a synthesis at a load of 16 to 21.
      - 46.2%
      - 0
 
-``syn/pnr_report.py`` passes ``emb_csr``. The count of unrouted nets was
+``syn/pnr_report.py`` passes ``emb_csr``. These figures predate the
+reference pin. ``syn/pnr_sta.tcl`` run with the reference pin on a copy of
+the routed design (through the flow's ``run`` target, as ``make
+pnr-sta-emb_csr`` does) gives 918.5 ps of setup at WC and 1,226.4 ps at BC,
+and 12.2 ps of hold at BC and 63.3 ps at WC. The port clock then spans
+134.4 to 158.1 ps at WC and 76.5 to 91.6 ps at BC, the reference pin is
+``int_status_q[4]``, and the hold delays of the ports shrink by 11.6 ps
+(inputs) and 12.1 ps (outputs). The layout was not redone with the
+reference pin. The count of unrouted nets was
 added to the summary after this run, and ``make pnr-sta-emb_csr`` on a copy
 of the routed design wrote the summary again with 0 unrouted nets of 8,525
 and the same figures. The same count on the design after global routing,
@@ -3799,14 +3834,13 @@ What the run showed:
   does not read these, and we read them in the flow's reports.
 * The flow writes its report after clock tree synthesis
   (``4_cts_final.rpt``) before ``syn/pnr_cts.tcl`` runs, so that report
-  times the ports without the port clock latency and before the hold
+  times the ports before they move onto the built tree and before the hold
   repair. The slack after clock tree synthesis is read in the repair's own
   lines of ``4_1_cts.log``.
 
-``emb_tdt`` (RTL of b54b198) had not finished when these notes were
-written, 65 minutes after it started. It had passed placement and clock
-tree synthesis and was in the timing repair after global routing, so it has
-no routing, DRC or slack result. What its steps so far showed:
+The first attempt at ``emb_tdt`` (RTL of b54b198) was stopped 65 minutes
+after it started, in the timing repair after global routing, so it has no
+routing, DRC or slack result. What its steps showed:
 
 * The flow's synthesis gave 40,469 cells with 2 ``fakeregfile_128x64``
   macros and 6,979 flops, and the floorplan added 7,098 ``TIEHIx1``
