@@ -3855,14 +3855,52 @@ routing, DRC or slack result. What its steps showed:
   ``wr_data_q``) and outputs (such as ``ring_weight`` and ``class_mask``).
 * Global routing left no overflow on 49,142 nets, with 268,689 um of wire.
 
-The hold buffers of ``emb_tdt`` answer the pessimism of the port clock
-latency, which checks a port path against the early arrival at BC and the
-late one at WC together. Each repair found no setup violation before it
-started on hold. We expect a latency taken at each corner apart to remove
-most of these buffers, but that was not tried.
+The second attempt at ``emb_tdt`` (RTL of eb9c840, the same ``emb_tdt``
+RTL and the same 40,469 cells) ran with the reference pin. It had not
+finished when these notes were written. It was in detailed routing
+1 h 28 min after the start, so it has no routing, DRC or slack result either. What its
+steps showed:
 
-``emb_bxp`` (54,924 cells synthesized), ``emb_rd`` (59,284) and ``emb_cq``
-(46,496) have not been laid out.
+* After clock tree synthesis the tree reached the flops between 300.6 and
+  371.8 ps at WC and between 198.9 and 254.9 ps at BC. The earliest pin is
+  the clock of a ``fakeregfile_128x64`` macro at both corners, and the
+  latest pin differs between the corners, so the gaps widened the port
+  delays to 500.1 and 2.6 ps for inputs and 571.2 and 26.2 ps for outputs
+  (maximum and minimum).
+* The repair after clock tree synthesis found no setup and no hold
+  violation and inserted no buffer, against 685 end points and 897 hold
+  buffers in the first attempt. After global routing it again found none,
+  and the repair of slew and capacitance inserted 1 buffer.
+* Global routing left no overflow on 48,245 nets, with 267,292 um of wire.
+  Its pin access took 26 of the step's 33 minutes.
+
+``emb_cq`` (RTL of eb9c840) was started with the first form of the port
+clock, before the reference pin was written. Global routing failed with
+congestion 1 h 37 min after the start, so it has no routing, DRC or slack
+result. What its steps showed:
+
+* The flow's synthesis gave 46,496 cells with 5 ``fakeregfile_128x64`` and
+  12 ``fakeregfile_32x46`` macros.
+* The port clock took 252.0 ps early and 450.3 ps late, a spread of 198 ps.
+  The repair after clock tree synthesis found 6 end points failing setup,
+  which it repaired, and 2,940 failing hold (worst -133.2 ps, at the write
+  data of a ``fakeregfile_32x46`` macro in ``u_fetch``). The end points
+  that its log names include output ports (such as ``cq_cancel_abort`` and
+  ``bdsp_cmd``), but we did not count how many of the 2,940 are port
+  paths. It inserted 9,241 hold buffers (7.2% more area), and the unit grew
+  from 55,090 to 64,334 cells, above the 60,000 that route in 24 GB.
+* Global routing of 66,408 nets, with 469,616 um of wire, left a total
+  overflow of 56, spread over M2 to M7, after its 30 extra iterations and
+  stopped with the flow's congestion error. Pin access took 30 of the step's 52 minutes.
+
+The core of ``emb_cq`` was sized for its synthesized area, so the hold
+buffers took up room that placement had left for routing. We did not try
+the unit without them, so it is our reading, not a measurement, that they
+caused the congestion. ``emb_cq`` needs a second attempt with the reference
+pin. ``emb_rd`` (59,284 cells synthesized, RTL of eb9c840) was started with
+the reference pin when the slot of ``emb_cq`` freed up, and it had not
+finished when these notes were written (in synthesis after 2 minutes). ``emb_bxp`` (54,924) has
+not been laid out.
 
 Known limits
 ------------

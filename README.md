@@ -276,10 +276,20 @@ tap cells, and utilization is cell and macro area over the core area.
 | unit | RTL | cells | macros | setup WNS / TNS, WC (ps) | hold WNS, BC (ps) | core area (um²) | utilization | DRC | result |
 |---|---|---|---|---|---|---|---|---|---|
 | `emb_csr` | c6a3930 | 6,885 | 2 x fakeregfile_64x64, both placed | 860.7 / 0.0 | 12.2 | 2,617.8 | 46.2% | 0 | met |
+| `emb_tdt` | eb9c840 | 40,469 synthesized | 2 x fakeregfile_128x64 | not finished | not finished | not finished | not finished | not finished | not finished, in detailed routing after 1 h 28 min |
+| `emb_cq` | eb9c840 | 46,496 synthesized | 5 x fakeregfile_128x64, 12 x fakeregfile_32x46 | none | none | none | none | none | failed global routing (congestion) after 1 h 37 min |
+| `emb_rd` | eb9c840 | 59,284 synthesized | | not finished | not finished | not finished | not finished | not finished | not finished, in synthesis after 2 min |
+| `emb_bxp` | none | 54,924 synthesized | | not run | not run | not run | not run | not run | not run |
 
-Setup at BC has 1,168.6 ps and hold at WC 5.5 ps. The other units have no
-layout yet (Known issues). `doc/design.rst` (Layout) gives the flow
-settings, the constraints and what the run showed.
+Setup at BC has 1,168.6 ps and hold at WC 5.5 ps on `emb_csr`. These
+figures predate the port constraint of the current flow, which times a port
+against the unit's own clock tree at each corner apart. Timed again with it
+on its routed design, `emb_csr` has 918.5 ps of setup at WC and 12.2 ps of
+hold at BC (setup at BC 1,226.4 ps, hold at WC 63.3 ps), but its layout was
+not redone. The cells of the unfinished and unrun units are those of the
+flow's own synthesis. `emb_cq` ran with the earlier port constraint
+(Known issues). `doc/design.rst` (Layout) gives the flow settings, the
+constraints and what the runs showed.
 
 ## Known issues
 
@@ -448,24 +458,33 @@ settings, the constraints and what the run showed.
   points have a written reason in `dv/coverage_reasons.txt` instead of a
   test. `make coverage` is not in CI; the large build's coverage build took
   about 19 minutes and its top-level runs 16 minutes on the loaded machine.
-- `make pnr` has laid out only `emb_csr`, which passes `syn/pnr_report.py`
-  with little hold margin (12.2 ps at BC, 5.5 ps at WC). `emb_tdt` (40,469
-  cells in the flow's synthesis) was still in the timing repair after global
-  routing when the run was stopped, 65 minutes after it started, so it has no
-  routing, DRC or slack result. Its repairs inserted 897 hold buffers after
-  clock tree synthesis and more after global routing, on the port paths that
-  their logs name, because the port clock latency checks a port against the
-  early arrival at BC and the late one at WC together (173 ps apart on
-  `emb_tdt`). `emb_bxp` (54,924 cells synthesized), `emb_rd` (59,284) and
-  `emb_cq` (46,496) have not been laid out, so their routing, DRC and slack
-  after routing are unknown. Detailed routing of `emb_csr` (6,885 cells)
-  took 54 minutes on the shared machine, where the router averaged 1.3 of
-  its three threads. `make pnr` covers only the units of 60,000 cells or
-  fewer, and the other units and the port slice have no layout. The report
-  script does not check slew, capacitance, fanout or antenna results. For
-  `emb_csr` the flow's final report lists no slew, capacitance or fanout
-  violator and the router's antenna check found none, which we read in the
-  flow's reports.
+- `make pnr` has a finished layout only of `emb_csr`, which passes
+  `syn/pnr_report.py` with 12.2 ps of hold at BC. Its figures come from the
+  earlier port constraint, which gave a virtual port clock the early
+  arrival at BC and the late one at WC together, and the layout was not
+  redone with the current one. The second attempt at `emb_tdt` (the first
+  was stopped in the timing repair after global routing) ran with the
+  current constraint and had not finished when these notes were written. It
+  was in detailed routing after 1 h 28 min, so it has no DRC or slack after
+  routing. Its repairs after clock tree synthesis and after global routing
+  found no hold or setup violation, where the first attempt inserted 897
+  hold buffers. `emb_cq` was started before the change, with the earlier
+  constraint, and its repair after clock tree synthesis inserted 9,241 hold
+  buffers (7.2% more area), which took it to 64,334 cells, and global
+  routing then failed with a total overflow of 56 after its 30 extra
+  iterations, 1 h 37 min after the start. It has no second attempt, and
+  it needs one with the current constraint. `emb_rd` (59,284 cells
+  synthesized) was started in the freed slot and had not finished when
+  these notes were written, and `emb_bxp` (54,924) was not started, so
+  their routing, DRC and slack are unknown.
+  Detailed routing of `emb_csr` (6,885 cells) took 54 minutes on the shared
+  machine, where the router averaged 1.3 of its three threads, and the pin
+  access of global routing alone took 26 minutes on `emb_tdt` and 30 on
+  `emb_cq`. `make pnr` covers only the units of 60,000 cells or fewer, and
+  the other units and the port slice have no layout. The report script does
+  not check slew, capacitance, fanout or antenna results. For `emb_csr` the
+  flow's final report lists no slew, capacitance or fanout violator and the
+  router's antenna check found none, which we read in the flow's reports.
 - Where requests meet, `doc/interface.rst` now gives the outcome of
   `INT_STATUS` and error log writes against events, a ring disabled with
   jobs in flight, `RESUME` before the jobs retire, a `CLASS_MASK` commit
