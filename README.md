@@ -276,18 +276,19 @@ tap cells, and utilization is cell and macro area over the core area.
 | unit | RTL | cells | macros | setup WNS / TNS, WC (ps) | hold WNS, BC (ps) | core area (um²) | utilization | DRC | result |
 |---|---|---|---|---|---|---|---|---|---|
 | `emb_csr` | c6a3930 | 6,885 | 2 x fakeregfile_64x64, both placed | 860.7 / 0.0 | 12.2 | 2,617.8 | 46.2% | 0 | met |
-| `emb_tdt` | eb9c840 | 40,469 synthesized | 2 x fakeregfile_128x64 | not finished | not finished | not finished | not finished | not finished | not finished, in detailed routing after 1 h 28 min |
+| `emb_tdt` | eb9c840 | 40,469 synthesized | 2 x fakeregfile_128x64 | not finished | not finished | not finished | not finished | not finished | not finished, in detailed routing after 1 h 40 min |
 | `emb_cq` | eb9c840 | 46,496 synthesized | 5 x fakeregfile_128x64, 12 x fakeregfile_32x46 | none | none | none | none | none | failed global routing (congestion) after 1 h 37 min |
-| `emb_rd` | eb9c840 | 59,284 synthesized | | not finished | not finished | not finished | not finished | not finished | not finished, in synthesis after 2 min |
-| `emb_bxp` | none | 54,924 synthesized | | not run | not run | not run | not run | not run | not run |
+| `emb_rd` | eb9c840 | 59,284 synthesized | 4 x fakeregfile_32x46 | not finished | not finished | not finished | not finished | not finished | not finished, in synthesis after 13 min |
+| `emb_bxp` | none | 54,924 synthesized | 24 x fakeregfile_32x46, 8 x fakeregfile_64x64 | not run | not run | not run | not run | not run | not run |
 
 Setup at BC has 1,168.6 ps and hold at WC 5.5 ps on `emb_csr`. These
 figures predate the port constraint of the current flow, which times a port
 against the unit's own clock tree at each corner apart. Timed again with it
 on its routed design, `emb_csr` has 918.5 ps of setup at WC and 12.2 ps of
 hold at BC (setup at BC 1,226.4 ps, hold at WC 63.3 ps), but its layout was
-not redone. The cells of the unfinished and unrun units are those of the
-flow's own synthesis. `emb_cq` ran with the earlier port constraint
+not redone. The cells of `emb_tdt` and `emb_cq` are those of the flow's
+own synthesis, and those of `emb_rd` and `emb_bxp` come from the
+synthesis table above. `emb_cq` ran with the earlier port constraint
 (Known issues). `doc/design.rst` (Layout) gives the flow settings, the
 constraints and what the runs showed.
 
@@ -465,7 +466,7 @@ constraints and what the runs showed.
   redone with the current one. The second attempt at `emb_tdt` (the first
   was stopped in the timing repair after global routing) ran with the
   current constraint and had not finished when these notes were written. It
-  was in detailed routing after 1 h 28 min, so it has no DRC or slack after
+  was in detailed routing after 1 h 40 min, so it has no DRC or slack after
   routing. Its repairs after clock tree synthesis and after global routing
   found no hold or setup violation, where the first attempt inserted 897
   hold buffers. `emb_cq` was started before the change, with the earlier
