@@ -3856,10 +3856,10 @@ routing, DRC or slack result. What its steps showed:
 * Global routing left no overflow on 49,142 nets, with 268,689 um of wire.
 
 The second attempt at ``emb_tdt`` (RTL of eb9c840, the same ``emb_tdt``
-RTL and the same 40,469 cells) ran with the reference pin. It had not
-finished when these notes were written. After 1 h 40 min it was in the
-first iteration of detailed routing, 10% of the way through, so it has no
-routing, DRC or slack result either. What its steps showed:
+RTL and the same 40,469 cells) ran with the reference pin. We stopped it
+1 h 45 min after the start, in the first iteration of detailed routing, 10%
+of the way through, to free the machine, so it has no routing, DRC or slack
+result either. What its steps showed:
 
 * After clock tree synthesis the tree reached the flops between 300.6 and
   371.8 ps at WC and between 198.9 and 254.9 ps at BC. The earliest pin is
@@ -3898,9 +3898,9 @@ buffers took up room that placement had left for routing. We did not try
 the unit without them, so it is our reading, not a measurement, that they
 caused the congestion. ``emb_cq`` needs a second attempt with the reference
 pin. ``emb_rd`` (59,284 cells synthesized, RTL of eb9c840) was started with
-the reference pin when the slot of ``emb_cq`` freed up. It had not
-finished when these notes were written, and after 13 minutes it was still
-in the flow's synthesis. ``emb_bxp`` (54,924) has not been laid out.
+the reference pin when the slot of ``emb_cq`` freed up, and it was
+stopped with ``emb_tdt``, 19 minutes after its start, in the flow's
+synthesis. ``emb_bxp`` (54,924) has not been laid out.
 
 Known limits
 ------------

@@ -276,9 +276,9 @@ tap cells, and utilization is cell and macro area over the core area.
 | unit | RTL | cells | macros | setup WNS / TNS, WC (ps) | hold WNS, BC (ps) | core area (um²) | utilization | DRC | result |
 |---|---|---|---|---|---|---|---|---|---|
 | `emb_csr` | c6a3930 | 6,885 | 2 x fakeregfile_64x64, both placed | 860.7 / 0.0 | 12.2 | 2,617.8 | 46.2% | 0 | met |
-| `emb_tdt` | eb9c840 | 40,469 synthesized | 2 x fakeregfile_128x64 | not finished | not finished | not finished | not finished | not finished | not finished, in detailed routing after 1 h 40 min |
+| `emb_tdt` | eb9c840 | 40,469 synthesized | 2 x fakeregfile_128x64 | not finished | not finished | not finished | not finished | not finished | stopped in its first detailed-routing iteration after 1 h 45 min |
 | `emb_cq` | eb9c840 | 46,496 synthesized | 5 x fakeregfile_128x64, 12 x fakeregfile_32x46 | none | none | none | none | none | failed global routing (congestion) after 1 h 37 min |
-| `emb_rd` | eb9c840 | 59,284 synthesized | 4 x fakeregfile_32x46 | not finished | not finished | not finished | not finished | not finished | not finished, in synthesis after 13 min |
+| `emb_rd` | eb9c840 | 59,284 synthesized | 4 x fakeregfile_32x46 | not finished | not finished | not finished | not finished | not finished | stopped in the flow's synthesis after 19 min |
 | `emb_bxp` | none | 54,924 synthesized | 24 x fakeregfile_32x46, 8 x fakeregfile_64x64 | not run | not run | not run | not run | not run | not run |
 
 Setup at BC has 1,168.6 ps and hold at WC 5.5 ps on `emb_csr`. These
@@ -465,9 +465,9 @@ constraints and what the runs showed.
   arrival at BC and the late one at WC together, and the layout was not
   redone with the current one. The second attempt at `emb_tdt` (the first
   was stopped in the timing repair after global routing) ran with the
-  current constraint and had not finished when these notes were written. It
-  was in detailed routing after 1 h 40 min, so it has no DRC or slack after
-  routing. Its repairs after clock tree synthesis and after global routing
+  current constraint and was stopped in its first detailed-routing iteration
+  (10% done) 1 h 45 min after the start, to free the machine, so it has no
+  DRC or slack after routing. Its repairs after clock tree synthesis and after global routing
   found no hold or setup violation, where the first attempt inserted 897
   hold buffers. `emb_cq` was started before the change, with the earlier
   constraint, and its repair after clock tree synthesis inserted 9,241 hold
@@ -475,8 +475,8 @@ constraints and what the runs showed.
   routing then failed with a total overflow of 56 after its 30 extra
   iterations, 1 h 37 min after the start. It has no second attempt, and
   it needs one with the current constraint. `emb_rd` (59,284 cells
-  synthesized) was started in the freed slot and had not finished when
-  these notes were written, and `emb_bxp` (54,924) was not started, so
+  synthesized) was started in the freed slot and stopped in the flow's
+  synthesis with the `emb_tdt` run, and `emb_bxp` (54,924) was not started, so
   their routing, DRC and slack are unknown.
   Detailed routing of `emb_csr` (6,885 cells) took 54 minutes on the shared
   machine, where the router averaged 1.3 of its three threads, and the pin
