@@ -1718,6 +1718,16 @@ enabled it, and the model saw a completion record for command 0 in cycle
 cycle watchdog. With M012 the shadow ``CTRL`` of ring 0 read 1 after reset.
 Both are killed by ``rings_reset_state``.
 
+M070 sets the index position of the log's own events, command fetch errors
+and completion record write errors, to all ones instead of zero. It passed
+the nine tests of the ``emb_csr`` list, because the model takes a fetch
+error record by its ring and command index alone. ``errlog_fetch_error``
+logs records of out-of-range indices first, then makes a command fetch
+fail, reads the log itself and checks every field of the fetch error
+record: ring 1, command index in ``ERR_DATA2``, and tag, table, cookie and
+``ERR_DATA3`` zero. With M070 ``ERR_DATA3`` read 0xFFFFFFFF, and the row
+is killed by ``errlog_fetch_error``, second in the list.
+
 M241 inverts the beat count of the second burst of a bag or record write,
 so a write that needs one burst gets a second, long one. In ``smoke`` that
 burst crosses a 4 KB page, and the writer's bound checker stops the test on
