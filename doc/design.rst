@@ -1101,41 +1101,91 @@ that moves a drawn line fixes the row's line number in the same commit. A
 row whose line is gone and which has no result comes back under a new id on
 the line that now does the same job (see Rows that left the table).
 
-``dv/mutants/run.sh`` applies each fault to a copy of ``rtl/`` under
-``build/mutants/<id>/`` and runs the row's test on the large build. A mutant
-is killed when its test fails, an assertion or the testbench's cycle watchdog
-included. A build error or a wall-clock time-out is no kill. A mutant whose
-test passes or times out fails the run unless it is proved equivalent or
-waived.
+``dv/mutants/run.sh`` runs each row's test against its fault, on the build
+that the row names. A mutant is killed when its test fails, an assertion or
+the testbench's cycle watchdog included. A build error or a wall-clock
+time-out is no kill. A mutant whose test passes or times out fails the run
+unless it is proved equivalent or waived.
 
-``make mutants`` runs the rows of the units in
-``dv/mutants/ci_units.list``, apart from the rows held out in
-``dv/mutants/ci_pending.list``. The units whose only tests are the top-level
-tests are not listed, because a top-level build per mutant does not fit the
-CI budget.
+``make mutants`` runs every row of the table, unit and top-level rows on
+both builds, and is part of CI. It prints one line per row, the time of
+each unit's rows and of each build, and the counts of killed, proved,
+surviving and waived rows. ``make mutants-top`` runs the top-level rows
+alone, and ``dv/mutants/run.sh ID...`` runs the rows given.
 
-A unit row runs only those testbenches of its ``make test-unit-<name>``
-target whose sources contain the mutated file, because the others build and
-run exactly as without the fault. Its testbench is compiled at ``-O0``
-(``MUTANT_UNIT_OPT``), which builds in about half the time of ``-O1``.
+The faults are applied to copies of ``rtl/`` under ``build/mutants/``, and
+``rtl/`` itself is never changed. ``dv/mutants/schema.py`` writes one copy
+that holds every selected row at once (a mutant schema), and a row is
+switched on at run time by the plusarg ``+EMB_MUTANT=N``, where N is the
+row's number (5 for M005). Every module with a row gets one added line
+after its header, which declares the select ``emb_mutant_sel`` and reads it
+from the plusarg in an initial block, 0 when the plusarg is absent. The
+row's line stays one line, and it computes the new text when the select is
+N and the old text otherwise. The first of these forms that fits is taken:
 
-``make mutants-top`` runs the rows whose test is top-level. For each unit,
-``dv/mutants/top_tests.tsv`` names the build and the top-level tests that
-run against its mutants, in order. The first test builds the mutated copy,
-and the others run on that build one at a time until one fails. Only one
-mutant build runs at a time, and ``MUTANT_TOP_LOCK`` may name a command
-that each build waits on, such as a machine-wide build lock. The target is
-not part of ``make test`` or CI.
+- the changed operand alone where it is one token, such as a constant,
+- the innermost parenthesized or braced expression around the change, or
+  the item of it between commas or semicolons,
+- the right-hand side of an assignment that ends on the line,
+- the whole statement as ``if (emb_mutant_sel == N) begin NEW end else
+  begin OLD end``, when the next line does not start with ``else``.
 
-A top-level row verilates the whole testbench and compiles only the
-generated files that differ from a finished build of the unmutated RTL with
-the same testbench (``dv/run_tests.py --reuse``). That build is
-``build/<build>`` of the reference tree, ``MUTANT_REFERENCE`` or else
-``build/mutants/reference``, and the first row of a run makes it when it is
-missing. A fault changes one design file, which recompiles one of the eight
-compile units. A change to the testbench changes its class header, which
-every object includes through the precompiled header, so the reference must
-be built again after the tests change.
+The first three become ``((emb_mutant_sel == N) ? (NEW) : (OLD))``. Both
+arms of the ?: take their width and signedness from the context of the
+original expression, so the line computes exactly the old or the new value.
+A row whose old and new text differ in signedness would break this and is
+left out of the schema. None of the present rows does.
+
+``schema.py`` checks each rewritten line by fixing the select both ways and
+comparing the text that results with the row's old and new lines. It then
+compiles the copy with slang on both builds and on the large build with
+``EMB_MACROS``. A form that slang rejects, such as a select inside a
+constant expression, gives way to the next wider one. M200 and M237 have
+no form, because the changed operator's expression goes on past the line,
+so they are built on their own as below.
+
+Each testbench that the schema rows need is built from the schema once:
+the testbenches of a row's ``make test-unit-<name>`` target whose sources
+contain the mutated file, and the top-level testbench of each build that
+a top-level row names. Every build first runs with no row selected
+(``+EMB_MUTANT=0``), the whole unit testbench or every top-level test that
+its rows use, and it must pass as the unchanged RTL does. Otherwise none of
+its rows runs and the run fails, because a broken schema is never a kill.
+Then each row is a run of that binary with its own plusarg,
+``MUTANT_JOBS`` rows at a time. A unit row runs the testbenches in the
+order of the target and stops at the first that fails. A top-level row runs
+its unit's list in ``dv/mutants/top_tests.tsv``, which names the build and
+the tests in order, and stops at the first failure.
+
+Every row is still applied alone to a copy under ``build/mutants/<id>/``,
+and that copy must pass the build checks before the row runs: Verilator lint
+of the module, slang on the whole build and a Yosys read of the module. A
+fault that does not build on its own is a build error, never a kill. A
+survivor with a row in ``dv/mutants/proofs.tsv`` is proved on that copy.
+
+The schema builds compile the testbench code at ``-O0``
+(``MUTANT_UNIT_OPT``) for unit testbenches and at ``-O1`` for the design
+code of the top-level testbench, as ``make test`` does. They take the
+objects of every generated file that they leave unchanged from a finished
+build of the unmutated RTL with the same testbench, where one is there
+(``MUTANT_REFERENCE``, the checkout after ``make test`` in CI). They make
+no reference of their own, because the schema changes most design files
+and a reference would cost about as much as the build itself. The
+top-level builds wait on ``build/mutants/top.lock``, so one runs at a time,
+and on ``MUTANT_TOP_LOCK`` when that names a command such as a machine-wide
+build lock.
+
+A row without a schema form, or every row with ``dv/mutants/run.sh
+--per-row``, is built from its own copy. A unit row builds only the
+testbenches that hold the mutated file. A top-level row builds its copy with
+the first test of its list and runs the rest on that build. These builds
+verilate the whole testbench and compile only the generated files that
+differ from a reference build of the unmutated RTL (``dv/mutants/reuse.sh``
+and ``dv/run_tests.py --reuse``), which the first such row makes in
+``build/mutants/reference`` when ``MUTANT_REFERENCE`` is not set. A change
+to the testbench changes its class header, which every object includes
+through the precompiled header, so the reference must be built again after
+the tests change.
 
 Rows are drawn so that every unit and every leaf file with candidate lines
 has at least four. Files with fewer candidate lines have all of them drawn:
@@ -1173,23 +1223,14 @@ load low.
 Results
 ~~~~~~~
 
-The table gives the result of every row in the table of this commit. On
-the RTL of 570bdc6 we ran with ``dv/mutants/run.sh``:
-
-- the rows whose tests or proofs changed in the last merge (M033, M057,
-  M058, M065, M120, M194, M224, M227, M228, M234, M237, M239, M245 and
-  M407),
-- the unit rows that had never run: M152 to M154, M161, M163 to M180,
-  M188, M189, M191 to M193, M212, M264 and M265, and the new rows M412,
-  M413, M415 and M416,
-- M060, M127 and M129, and 22 more rows held out of CI, to time them.
-
-Since then only ``emb_rc.v`` has changed (fcaa27e), and M033 passed its
-test and proof again on that RTL. M208 and M253 (a top-level
-row) were run with ``dv/mutants/proof/prove.sh`` alone. M127 and M129 were proved with it
-before their runs, and M167, M169, M179, M188 and M412, which survived
-their first runs, were proved with it afterwards. The other rows keep the
-result of their last run, on earlier RTL.
+The table gives the result of every row in the table of this commit from one
+run of the whole table with the schema, on the RTL of eb9c840, with
+``dv/mutants/run.sh`` (the unit rows, the top-level rows and M067 on the
+small build as three runs over the same schema builds). The run was stopped
+before 32 rows had finished, and those are counted as not run. Every row
+that ran and had a result from an earlier run, built on its own, gave the
+same verdict with the schema, except M208, whose proof needs a longer limit
+than ``dv/mutants/run.sh`` gives it (see Equivalence proofs).
 
 .. list-table::
    :header-rows: 1
@@ -1208,8 +1249,8 @@ result of their last run, on earlier RTL.
      - 0
      - 0
      - 0
-     - 0
      - 1
+     - 0
    * - ``emb_bwd``
      - ``make test-unit-bwd``
      - 25
@@ -1221,19 +1262,19 @@ result of their last run, on earlier RTL.
    * - ``emb_bxp``
      - ``make test-unit-bwd``
      - 16
-     - 14
+     - 10
      - 2
      - 0
      - 0
-     - 0
+     - 4
    * - ``emb_cq``
      - ``make test-unit-cqjob``, top-level
-     - 13
-     - 9
-     - 1
+     - 12
+     - 5
      - 0
      - 0
-     - 3
+     - 2
+     - 5
    * - ``emb_crd_arb``
      - ``make test-unit-bwd``
      - 4
@@ -1260,28 +1301,28 @@ result of their last run, on earlier RTL.
      - 0
    * - ``emb_csr``
      - top-level
-     - 9
-     - 2
+     - 8
+     - 5
      - 0
      - 0
+     - 3
      - 0
-     - 7
    * - ``emb_deq``
      - top-level
      - 12
-     - 1
+     - 10
      - 0
      - 0
+     - 2
      - 0
-     - 11
    * - ``emb_fence``
      - ``make test-unit-rob``
      - 8
-     - 7
+     - 5
      - 1
      - 0
      - 0
-     - 0
+     - 2
    * - ``emb_fifo``
      - ``make test-unit-red``
      - 4
@@ -1293,11 +1334,11 @@ result of their last run, on earlier RTL.
    * - ``emb_fp16_to_fp32``
      - top-level
      - 4
+     - 1
      - 0
      - 0
      - 0
-     - 0
-     - 4
+     - 3
    * - ``emb_fp32_add``
      - ``make test-unit-red``
      - 4
@@ -1348,28 +1389,28 @@ result of their last run, on earlier RTL.
      - 0
    * - ``emb_idx``
      - top-level
-     - 30
-     - 2
+     - 28
+     - 17
      - 1
      - 0
      - 0
-     - 27
+     - 10
    * - ``emb_opt``
      - ``make test-unit-opt``
      - 28
      - 21
-     - 7
+     - 5
      - 0
-     - 0
-     - 0
+     - 1
+     - 1
    * - ``emb_out``
      - ``make test-unit-opt``, top-level
      - 8
-     - 2
+     - 3
      - 1
      - 0
-     - 0
-     - 5
+     - 1
+     - 3
    * - ``emb_ram_1p``
      - ``make test-unit-rob``
      - 2
@@ -1452,31 +1493,38 @@ result of their last run, on earlier RTL.
      - 2
    * - ``emb_tdt``
      - top-level
-     - 9
-     - 1
-     - 0
-     - 0
-     - 0
      - 8
-   * - all
-     - 
-     - 258
-     - 156
-     - 30
+     - 6
+     - 0
+     - 0
      - 2
      - 0
-     - 70
+   * - all
+     -
+     - 253
+     - 180
+     - 27
+     - 2
+     - 12
+     - 32
 
 The proved rows are M005, M033, M035, M038, M047, M055, M058, M061, M065,
-M120, M121, M127, M129, M148, M157, M167, M169, M179, M188, M196, M208,
-M210, M219, M222, M224, M228, M239, M253, M407 and M412, and M039 and M060
-are waived. No row survives without a proof or a waiver. The rows not run
-are top-level rows: M002, M003, M008 to M010, M012 to M015, M017, M020,
-M022 to M024, M027, M028, M030, M066, M068 to M074, M076 to M084, M091 to
-M102, M130 to M139, M181, M182, M241, M247, M249, M256 to M259, M261 to
-M263, M266 and M414. The top-level counts are taken from the results below
-as they stood when this table was made (M026, M067, M075 and M250 to M255),
-and ``make mutants-top`` runs those rows outside CI.
+M120, M121, M127, M129, M148, M157, M167, M169, M179, M188, M196, M210,
+M219, M222, M224, M228, M239 and M407, and M039 and M060 are waived. M208
+survived in this run only because its proof reached the limit of
+``dv/mutants/proof/prove.sh``, and it passes with a limit of 3,000 s. The
+rows M003, M012, M015, M020, M023, M070, M072, M078, M082, M134 and M135
+survive with neither a proof nor a waiver, and none of them had run before.
+Seven of them change the reset value of a register (M003, M012, M015, M020,
+M023, M072 and M134), and whether each of those registers is always loaded
+before it is read has not been checked. M070 changes the default of a
+combinational position. M078 changes a comparison at the one value where
+both branches give the same shift, so it is equivalent by argument, and it
+has no proof. M135 detects a BF16 NaN only when its fraction is all ones, as
+M155 did before its test was added. M082 has not been looked at. ``make
+mutants`` fails on these rows until each has a proof, a test or a waiver.
+The rows not run are M091, M093, M137 to M139, M181, M182, M241, M247, M249
+to M259, M261 to M263, M266, M408, M409 and M411 to M416.
 
 M110, M145 and M155 needed tests of their own. M110 (a control read
 requested whenever the initialization is done) is seen only on port 0,
@@ -2711,83 +2759,76 @@ and we did not add such a model.
 Run time
 ~~~~~~~~
 
-A row verilates its testbench again and compiles only the generated files
-that its fault changed, taking the other objects from a build of the
-unmutated testbench (see Continuous integration). The latest runs ran the
-rows with ``dv/mutants/run.sh`` at two rows at a time
-(``MUTANT_JOBS=2``), ``UNIT_JOBS=1`` and ``nice``, against reference
-builds in the checkout's ``build/unit`` (``MUTANT_REFERENCE``), as CI runs
-them after ``make test``. The machine was shared with other simulation,
-synthesis and layout runs at a load average of 15 to 25 on eight cores, so
-a row's wall time was two to seven times its processor time, and only the
+A run of the table builds the schema once per testbench and top-level
+build, and each row then costs its build checks, the runs of its tests and,
+where it survives, its proof. We ran the unit rows with
+``dv/mutants/run.sh`` at three rows at a time (``MUTANT_JOBS=3``,
+``UNIT_JOBS=1``, ``nice``) and the top-level rows at two and then four at a
+time, with the top-level builds at ``MUTANT_TOP_JOBS=3``. No reference builds were there,
+so every schema build compiled whole. The machine was shared with other
+simulation, synthesis and layout runs at a load average of 19 to 25 on eight
+cores, and the top-level builds waited for a machine-wide build slot, so only
 processor time (user and system, which ``dv/mutants/run.sh`` reports per
-row) is given. The reference builds were made before the rows and are not
-in these figures.
+build and per row) is given.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Rows timed
+   * - Schema build, with its run with no row selected
+     - Processor time
+   * - ``red_tb``, ``rsqrt_tb``, ``crd_arb_tb``, ``cqjob_tb``, ``ram_tb``
+       (large)
+     - 87, 20, 20, 42 and 73 s
+   * - ``rc_tb``, ``bwd_tb``, ``opt_tb`` (large)
+     - 106, 163 and 174 s
+   * - ``rob_tb``, large and small
+     - 193 and 214 s
+   * - Top-level testbench, large build (30 tests with no row selected)
+     - 917 s
+   * - Top-level testbench, small build (9 tests with no row selected)
+     - 377 s
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Rows run
      - Processor time per row
      - Sum
-   * - ``emb_red``, ``emb_fp32_add``, ``emb_fp32_mul``, ``emb_recip_u32``,
-       ``emb_fifo`` (``make test-unit-red``)
-     - 16
-     - 16 to 39 s
-     - 421 s
-   * - ``emb_fp32_rsqrt`` (``rsqrt_tb``)
-     - 4
-     - 13 to 34 s
-     - 73 s
-   * - ``emb_rc``, ``emb_rd``, ``emb_rob``, ``emb_fence``
-     - 13
-     - 32 to 532 s (M120 and its proof)
-     - 1,597 s
-   * - ``emb_bwd``, ``emb_bxp``, ``emb_crd_issue``, ``emb_crd_ret``,
-       ``emb_rr_arb``, ``emb_crd_arb``
-     - 29
-     - 12 to 245 s (M065 and its proof)
-     - 2,456 s
-   * - ``emb_opt``, ``emb_out`` (``make test-unit-opt``)
-     - 9
-     - 45 to 267 s
-     - 1,458 s
-   * - ``emb_cq`` (``make test-unit-cqjob``), ``emb_ram_1r1w``
-       (``make test-unit-ram``)
-     - 2
-     - 8 and 42 s
-     - 50 s
+   * - Unit rows without a proof
+     - 139
+     - 2 to 138 s
+     - 3,159 s
+   * - Unit rows with a proof
+     - 27
+     - 18 to 1,125 s
+     - 4,065 s
+   * - Top-level rows without a proof
+     - 54
+     - 2 to 231 s
+     - 1,955 s
+   * - Top-level rows with a proof
+     - 1
+     - 132 s
+     - 132 s
 
-Most rows stopped early by an assertion or a failed check took 8 to 60 s,
-rows whose test failed late or ran to the end 39 to 196 s, and a row with a
-proof adds the proof's time (M120 with its proof on the full reorder buffer
-took 532 s).
+A row that fails early in its first test costs 2 to 20 processor seconds,
+its build checks included. A row that runs its tests to the end costs up to a few
+minutes, and a proof adds its own time: M055 took 299 s with its proof on
+the full backward unit, and M208 1,125 s until its proof reached its limit
+(see Equivalence proofs). The ten unit schema builds took 1,092 processor
+seconds together, and the two top-level builds 1,294 s, each with its run
+with no row selected.
 
-CI ran whole on two cores in 4,456 s (74 minutes) for commit 969adbe, of
-which the lane of ``make test`` and ``make mutants`` took 4,244 s (see
-Continuous integration). To stay under 90 minutes that lane can take about
-800 s more, which at two rows at a time on two cores is about 1,600
-processor seconds. We moved into ``make mutants`` the 26 held rows that were
-killed or proved and took least processor time, 1,529 s together: M054,
-M057, M059, M062 to M064, M103 to M106, M111, M116, M117, M119, M122,
-M127, M140 to M142, M186, M187, M191, M212, M227, M265 and M407. That
-should add about 770 s, for about 87 minutes in all. ``make mutants`` now
-runs 56 rows, and CI has not been run with them.
-
-The 61 rows still held in ``dv/mutants/ci_pending.list`` are:
-
-- timed rows that did not fit in the budget, all killed or
-  proved: M058, M061, M065, M120, M129, M192, M206, M207, M224, M228, M264
-  and M413, 146 to 532 s each,
-- M060, which is waived, and M412, which was proved only after its run
-  (its proof took 506 s alone),
-- M208, whose proof passes only with a longer limit (see Equivalence
-  proofs) and took 1,209 s alone,
-- the rows not timed, whose results come from earlier runs:
-  M055, M107 to M110, M112, M121, M123 to M126, M128, M198 to M200, M202
-  to M205, M209 to M211, M214, M215, M218 to M223, M225, M226, M231 to
-  M233, M400 to M406 and M408 to M411.
+For CI on two cores this gives about 14,000 processor seconds for the whole
+table: the builds, the 221 rows we ran (9,311 s) and 60 s for each of the 32
+rows the run did not reach. With the reference builds of ``make test`` the
+schema builds reuse the testbench objects and take less. At two rows at a
+time that is about 113 minutes after ``make test``, which puts the lane of
+``make test`` and ``make mutants`` at about 166 minutes, over the target of
+90 minutes and the limit of 120 minutes, where ``make test`` took 3,161 s in
+the two-core run below. The rows with a proof take about a third of it. ``make
+mutants`` has not been timed whole on two cores.
 
 Continuous integration
 ----------------------
@@ -2820,13 +2861,12 @@ so the builds compile as little as they can:
   the sequences of all tests.
 * Unit testbenches are compiled at ``-O0``, because each one takes longer to
   build than to run, and with one object per generated file.
-* A mutant row verilates its copy and compiles only the generated files that
-  differ from those of the same testbench built without the fault
-  (``dv/mutants/reuse.sh``). The other objects are copied from that
-  reference, which is the build of ``make test`` in CI and otherwise a build
-  that ``make mutants`` makes once per testbench under
-  ``build/mutants/reference``. In the rows we ran, the fault changed one or
-  two files.
+* ``make mutants`` builds each unit testbench and each top-level build
+  that its rows need once, from the mutant schema, and every row is a run of
+  that binary. A schema build compiles only the generated files that differ
+  from the build of ``make test`` and copies the other objects from there
+  (``dv/mutants/reuse.sh`` and ``dv/run_tests.py --reuse``). The two rows
+  without a schema form build their own copy the same way.
 
 We measured the processor time (user and system) of the parts on the shared
 eight-core machine, loaded far beyond its cores, so wall times are not
@@ -2936,6 +2976,10 @@ and ``make mutants`` is the longest, and the other two lanes run beside it.
    * - ``make formal``
      - 488 s
      - 630 s
+
+In that run ``make mutants`` ran 56 rows, each built on its own. It now runs
+the whole table from the schema, and CI has not been run on two cores with
+it. Run time (under Mutants) gives its processor time and an estimate of its wall time.
 
 Coverage
 --------

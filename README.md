@@ -106,8 +106,8 @@ and where that is an earlier commit, what changed in the RTL since.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys (read_slang) elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
 | `make test` | NumPy/ml-dtypes cross-check of the C model's numerics, unit testbenches and top-level tests on both builds |
-| `make mutants` | the planted one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.list`, apart from the rows held out in `dv/mutants/ci_pending.list` |
-| `make mutants-top` | the planted faults of the units tested only at the top level, each against its unit's list of top-level tests in `dv/mutants/top_tests.tsv` (not part of CI, every row verilates the top-level testbench again and compiles the files that its fault changed) |
+| `make mutants` | every planted one-line fault of `dv/mutants/mutants.tsv`, unit and top-level rows on both builds, each a run of a schema build with `+EMB_MUTANT=N` (see `doc/design.rst`, Mutants) |
+| `make mutants-top` | the top-level rows alone, each against its unit's list of top-level tests in `dv/mutants/top_tests.tsv` |
 | `make formal` | SymbiYosys proofs of the FIFO, round-robin arbiter, control read issue and return modules, `emb_rd`, `emb_tdt`, the reorder buffer and the optimizer's hazard table at reduced sizes (`dv/formal/proofs.tsv`) |
 | `make formal-release` | the reorder buffer proof by k-induction and bounded to 10 cycles, both at reduced sizes, and the hazard table with at most 6 live entries (not part of CI) |
 | `make model` | the Murphi models of the version and line life cycle and of the row cache pipeline in `model/`, checked with rumur, and their planted bugs |
@@ -196,25 +196,18 @@ beside backward jobs) gives the breakdown.
 | `.ci/run` from a clean clone of 6285baa (release RTL) with an empty HOME on the shared eight-core machine | passed, 431 passed and 0 failed, in 2,963 s (49 minutes), with `make mutants` running its 56 rows | none on eight cores |
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
-The mutant table `dv/mutants/mutants.tsv` holds 258 deliberate one-line
-faults: 161 were killed by their tests when last run, 31 are proved
-equivalent, M039 and M060 are waived, and 64 top-level rows have no
-recorded run. Every unit row has run, and none survives without a proof or
-a waiver. `make mutants` runs the 56 rows of `emb_red`,
-`emb_fp32_add`, `emb_rd`, `emb_rob`, `emb_bwd`, `emb_rc`, `emb_opt`,
-`emb_bxp` and `emb_crd_arb` that are not held out in
-`dv/mutants/ci_pending.list` (61 rows), each killed, proved or waived. The
-last 26 rows moved into it took 1,529 processor seconds together, about
-13 minutes on two cores, so CI on two cores should take about 87 minutes,
-and it has not been measured there with them. `make mutants-top` ran 15
-top-level rows on the large build (RTL of b54b198, whose top-level RTL
-differs from the release only in `emb_rc`, where none of these rows lies):
-M026, M067, M241, M247, M250, M251, M252, M254, M255, M258, M259 and M414
-were killed, M253 and M262 proved, and M256 was stopped from outside
-before its first test, with no verdict. Those 14 rows took 4,274 processor
-seconds. `doc/design.rst` (Mutants) gives the counts per unit, the tests
-added for some rows, the proofs and the sizes they hold at, the waivers, the
-run times and the rows that left the table.
+The mutant table `dv/mutants/mutants.tsv` holds 253 deliberate one-line
+faults, and `make mutants` runs all of them in CI from a mutant schema: one
+copy of the RTL under `build/` holds every fault behind a run-time select
+(`+EMB_MUTANT=N`), each testbench is built from it once, and each row is a
+run of that build. `rtl/` itself never holds a fault. In the schema run of
+the RTL of eb9c840, 180 rows were killed, 27 proved equivalent, M039 and
+M060 are waived, 12 survived and 32 did not finish before the run was
+stopped. Every row with an earlier result gave the same verdict, apart from
+M208, whose proof needs a longer limit than the runner gives it.
+`doc/design.rst` (Mutants) gives the counts per unit, the tests added for
+some rows, the proofs and the sizes they hold at, the waivers and the run
+times.
 
 Twenty-four rows have left the table, twelve whose lines were rewritten and
 twelve that do not build. Five of the first had never run, and their faults
@@ -357,17 +350,13 @@ constraints and what the runs showed.
   drain's row information reads) delays only reads of an internal RAM, so
   the miter cannot compare the two copies. With the fault every `bwd_tb`
   test ends in the same cycle as without it.
-- 61 rows of the units in `dv/mutants/ci_units.list` stay held out of
-  `make mutants` in `dv/mutants/ci_pending.list`: twelve timed rows that
-  did not fit in the CI budget (146 to 532 processor seconds
-  each), M060 (waived), M412 (its test took 133 s and its proof 506 s),
-  M208 (whose proof passes only with a limit of 3,000 s) and 46 rows not
-  timed.
-- 64 top-level rows have no recorded run: M249, M256, M257, M261, M263 and
-  M266, and the older rows of `emb_idx`, `emb_deq`, `emb_tdt`, `emb_csr`,
-  `emb_out` and the format conversions. `make mutants-top` has never run
-  whole, and no small-build row has run. They run only with `make mutants-top`, outside CI. The macro
-  tiles have no rows.
+- `make mutants` now runs the whole table and fails while any row survives
+  without a proof or a waiver. With the rows that survived the schema run
+  (M208 at its proof limit, and eleven rows that had never run before: M003,
+  M012, M015, M020, M023, M070, M072, M078, M082, M134 and M135), it fails.
+  The whole table costs about 14,000 processor seconds, an estimate from 221
+  rows, which on two cores would put CI over 120 minutes. It has not been
+  run whole on two cores. The macro tiles have no rows.
 - `a_slot_read_ahead`, the new assertion of the optimizer's bound checker
   that kills M264, was run in `make test-unit-opt` on both builds but not
   in the top-level tests, which bind the same checker.
