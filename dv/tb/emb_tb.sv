@@ -529,6 +529,7 @@ module emb_tb;
       "bwd_least_share": test_bwd_least_share();
       "bwd_throughput": test_bwd_throughput();
       "fwd_one_row": test_fwd_one_row();
+      "fwd_page_cross": test_fwd_page_cross();
       "fwd_mixed_len": test_fwd_mixed_len();
       "fwd_b2b_rings": test_fwd_b2b_rings();
       "fwd_wsum_int64": test_fwd_wsum_int64();

@@ -1251,6 +1251,25 @@
     wait_done(200000);
   endtask
 
+  // Memory-output bags that cross a 4 KB page
+  // Strides of 576 and 1280 bytes put bag 7 of table 1 and bag 3 of table 4 across the first page
+  // boundary, so each of those bags is written as two bursts.
+  task automatic test_fwd_page_cross();
+    set_fast();
+    fwd_tables();
+    for (int i = 0; i < 6; i++) begin
+      int t = i % 2 == 0 ? 1 : 4;
+      js_basic(t, 10 + emb_rand(8), 1, 6);
+      emb_js_set("pool", i % 4);
+      emb_js_set("wflag", i % 4 == 1);
+      emb_js_set("ofmt", i % 3);
+      emb_js_set("mem", 1);
+      emb_js_set("ostride", t == 1 ? 576 : 1280);
+      submit(i % 2);
+    end
+    wait_done(200000);
+  endtask
+
   // Bags of 1 to 300 rows mixed with empty and one-row bags
   task automatic test_fwd_mixed_len();
     set_fast();
