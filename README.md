@@ -376,8 +376,13 @@ constraints and what the runs showed.
   small build with 4 MSHRs and 4 merge entries instead of 64, and M055 with
   a segment capacity of 128 rows instead of 512, so these proofs do not
   cover the full size. Where a proof compares an output only while its valid
-  is high (M047, M061, M210, M219, M222), or `dlv_data` only for ROW items
-  (M120), that its reader does the same was read in the RTL, not proved. The
+  is high (M015, M023, M047, M061, M210, M219, M222), or `dlv_data` only for ROW items
+  (M120), that its reader does the same was read in the RTL, not proved.
+  The same holds for M134, whose epoch tree is compared from the fourth
+  cycle after reset because no register read reaches `emb_tdt` before the
+  initialization sweep ends, and M135, whose BF16 NaNs are compared only as
+  NaNs because every reader of the conversion gives the canonical NaN for
+  any NaN. The
   M239 proof assumes that a record's write response comes only while its
   write is outstanding, which AXI4 requires of the memory. The M127 and
   M129 proofs compare the reorder buffer's row flags only for rows
