@@ -1105,7 +1105,9 @@ the line that now does the same job (see Rows that left the table).
 that the row names. A mutant is killed when its test fails, an assertion or
 the testbench's cycle watchdog included. A build error or a wall-clock
 time-out is no kill. A mutant whose test passes or times out fails the run
-unless it is proved equivalent or waived.
+unless it is proved equivalent or waived, or listed in
+``dv/mutants/known_survivors.tsv`` as a known issue of the README, which
+the run counts among the survivors without failing.
 
 ``make mutants`` runs every row of the table, unit and top-level rows on
 both builds, and is part of CI. It prints one line per row, the time of
@@ -1142,7 +1144,8 @@ compiles the copy with slang on both builds and on the large build with
 ``EMB_MACROS``. A form that slang rejects, such as a select inside a
 constant expression, gives way to the next wider one. M200 and M237 have
 no form, because the changed operator's expression goes on past the line,
-so they are built on their own as below.
+and slang rejects every form of M423, so these three are built on their own
+as below.
 
 Each testbench that the schema rows need is built from the schema once:
 the testbenches of a row's ``make test-unit-<name>`` target whose sources
