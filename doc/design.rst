@@ -1226,14 +1226,26 @@ load low.
 Results
 ~~~~~~~
 
-The table gives the result of every row in the table of this commit from one
-run of the whole table with the schema, on the RTL of eb9c840, with
-``dv/mutants/run.sh`` (the unit rows, the top-level rows and M067 on the
-small build as three runs over the same schema builds). The run was stopped
-before 32 rows had finished, and those are counted as not run. Every row
-that ran and had a result from an earlier run, built on its own, gave the
-same verdict with the schema, except M208, whose proof needs a longer limit
-than ``dv/mutants/run.sh`` gives it (see Equivalence proofs).
+The table gives the result of every row of this commit. All of it comes
+from runs of ``dv/mutants/run.sh`` and ``dv/mutants/proof/prove.sh`` on the
+RTL of eb9c840, which the later commits leave unchanged, and the latest
+result of a row counts:
+
+- one schema run of the 253 rows of eb9c840, stopped after 221 had
+  finished,
+- a schema run of the rows that run did not reach, the rows brought back
+  (M420 to M424) and the survivors that new tests target, and the mutant
+  lane of a clean-clone ``.ci/run`` of 795e30b, neither finished when this
+  table was made,
+- runs of single rows built on their own: M003 killed by
+  ``rings_reset_state``, M093, M137, M139, M181 and M263 killed by the
+  tests of their lists, M420 to M423 killed, and M241, M247, M250 to M252,
+  M254, M255, M258, M259 and M414 killed on the RTL of b54b198 (whose
+  top-level RTL differs from eb9c840 only in ``emb_rc``, where none of
+  these rows lies), with M253 and M262 proved,
+- ``dv/mutants/proof/prove.sh`` alone for M015, M023, M072, M078, M082,
+  M134, M135 and M208, whose tests had passed in the schema run before their
+  proof rows were written or, for M208, before its proof was made faster.
 
 .. list-table::
    :header-rows: 1
@@ -1250,34 +1262,34 @@ than ``dv/mutants/run.sh`` gives it (see Equivalence proofs).
      - top-level
      - 1
      - 0
-     - 0
-     - 0
      - 1
+     - 0
+     - 0
      - 0
    * - ``emb_bwd``
      - ``make test-unit-bwd``
      - 25
      - 19
-     - 4
-     - 2
+     - 5
+     - 1
      - 0
      - 0
    * - ``emb_bxp``
      - ``make test-unit-bwd``
      - 16
-     - 10
+     - 14
      - 2
      - 0
      - 0
-     - 4
+     - 0
    * - ``emb_cq``
      - ``make test-unit-cqjob``, top-level
-     - 12
-     - 5
-     - 0
-     - 0
+     - 13
+     - 11
      - 2
-     - 5
+     - 0
+     - 0
+     - 0
    * - ``emb_crd_arb``
      - ``make test-unit-bwd``
      - 4
@@ -1304,28 +1316,28 @@ than ``dv/mutants/run.sh`` gives it (see Equivalence proofs).
      - 0
    * - ``emb_csr``
      - top-level
-     - 8
-     - 5
+     - 9
+     - 7
+     - 2
      - 0
      - 0
-     - 3
      - 0
    * - ``emb_deq``
      - top-level
      - 12
      - 10
-     - 0
-     - 0
      - 2
+     - 0
+     - 0
      - 0
    * - ``emb_fence``
      - ``make test-unit-rob``
      - 8
-     - 5
+     - 7
      - 1
      - 0
      - 0
-     - 2
+     - 0
    * - ``emb_fifo``
      - ``make test-unit-red``
      - 4
@@ -1337,11 +1349,11 @@ than ``dv/mutants/run.sh`` gives it (see Equivalence proofs).
    * - ``emb_fp16_to_fp32``
      - top-level
      - 4
-     - 1
-     - 0
-     - 0
-     - 0
      - 3
+     - 0
+     - 0
+     - 0
+     - 1
    * - ``emb_fp32_add``
      - ``make test-unit-red``
      - 4
@@ -1392,28 +1404,28 @@ than ``dv/mutants/run.sh`` gives it (see Equivalence proofs).
      - 0
    * - ``emb_idx``
      - top-level
-     - 28
-     - 17
-     - 1
+     - 30
+     - 24
+     - 2
      - 0
      - 0
-     - 10
+     - 4
    * - ``emb_opt``
      - ``make test-unit-opt``
      - 28
      - 21
-     - 5
+     - 7
      - 0
-     - 1
-     - 1
+     - 0
+     - 0
    * - ``emb_out``
      - ``make test-unit-opt``, top-level
      - 8
-     - 3
+     - 5
      - 1
      - 0
      - 1
-     - 3
+     - 1
    * - ``emb_ram_1p``
      - ``make test-unit-rob``
      - 2
@@ -1423,7 +1435,7 @@ than ``dv/mutants/run.sh`` gives it (see Equivalence proofs).
      - 0
      - 0
    * - ``emb_ram_1r1w``
-     - ``make test-unit-ram``, ``make test-unit-red``
+     - ``make test-unit-red``, ``make test-unit-ram``
      - 3
      - 3
      - 0
@@ -1433,11 +1445,11 @@ than ``dv/mutants/run.sh`` gives it (see Equivalence proofs).
    * - ``emb_ram_1r1w_mask``
      - top-level
      - 2
+     - 1
      - 0
      - 0
      - 0
-     - 0
-     - 2
+     - 1
    * - ``emb_rc``
      - ``make test-unit-rc``, ``make test-unit-rob``
      - 16
@@ -1489,45 +1501,48 @@ than ``dv/mutants/run.sh`` gives it (see Equivalence proofs).
    * - ``emb_rst_sync``
      - top-level
      - 2
+     - 1
      - 0
      - 0
      - 0
-     - 0
-     - 2
+     - 1
    * - ``emb_tdt``
      - top-level
+     - 9
      - 8
-     - 6
+     - 1
      - 0
      - 0
-     - 2
      - 0
    * - all
-     -
-     - 253
-     - 180
-     - 27
-     - 2
-     - 12
-     - 32
+     - 
+     - 258
+     - 209
+     - 39
+     - 1
+     - 1
+     - 8
 
-The proved rows are M005, M033, M035, M038, M047, M055, M058, M061, M065,
-M120, M121, M127, M129, M148, M157, M167, M169, M179, M188, M196, M210,
-M219, M222, M224, M228, M239 and M407, and M039 and M060 are waived. M208
-survived in this run only because its proof reached the limit of
-``dv/mutants/proof/prove.sh``, and it passes with a limit of 3,000 s. The
-rows M003, M012, M015, M020, M023, M070, M072, M078, M082, M134 and M135
-survive with neither a proof nor a waiver, and none of them had run before.
-Seven of them change the reset value of a register (M003, M012, M015, M020,
-M023, M072 and M134), and whether each of those registers is always loaded
-before it is read has not been checked. M070 changes the default of a
-combinational position. M078 changes a comparison at the one value where
-both branches give the same shift, so it is equivalent by argument, and it
-has no proof. M135 detects a BF16 NaN only when its fraction is all ones, as
-M155 did before its test was added. M082 has not been looked at. ``make
-mutants`` fails on these rows until each has a proof, a test or a waiver.
-The rows not run are M091, M093, M137 to M139, M181, M182, M241, M247, M249
-to M259, M261 to M263, M266, M408, M409 and M411 to M416.
+The proved rows are M005, M015, M023, M033, M035, M038, M039, M047, M055,
+M058, M061, M065, M072, M078, M082, M120, M121, M127, M129, M134, M135,
+M148, M157, M167, M169, M179, M188, M196, M208, M210, M219, M222, M224,
+M228, M239, M253, M262, M407 and M412. M060 is the only waiver. M020
+survived the ``emb_out`` list before ``fwd_page_cross`` was added to it,
+and no run with that test had finished, so it is listed in
+``dv/mutants/known_survivors.tsv``. M091, M138, M182, M249, M256, M257,
+M261 and M266 had not run when the table was made. They are in
+``make mutants`` with every other row, and a survivor among them fails it.
+
+Every row that the schema ran and that had a result from an earlier run
+built on its own gave the same verdict, apart from M208, whose proof then
+ran past the limit of ``dv/mutants/proof/prove.sh`` before it was made
+faster (see Equivalence proofs). Eleven rows had never run before the
+schema run and survived it: M003, M012, M015, M020, M023, M070, M072, M078,
+M082, M134 and M135. M003 and M012 are killed by ``rings_reset_state``,
+which reads the ring registers after reset and runs ring 0 from its reset
+bases, and M070 by ``errlog_fetch_error``, which reads a fetch error record
+from the log field by field. M015, M023, M072, M078, M082, M134 and M135
+are proved (see Equivalence proofs), and M020 is the known survivor above.
 
 M110, M145 and M155 needed tests of their own. M110 (a control read
 requested whenever the initialization is done) is seen only on port 0,
