@@ -2999,6 +2999,35 @@ In that run ``make mutants`` ran 56 rows, each built on its own. It now runs
 the whole table from the schema, and CI has not been run on two cores with
 it. Run time (under Mutants) gives its processor time and an estimate of its wall time.
 
+We ran ``.ci/run`` from a clean clone of 795e30b, the first commit whose
+``make mutants`` runs the whole table, with an empty home folder on the
+shared eight-core machine, at a load of 20 to 35 from other runs. Its first
+lanes passed: ``make lint`` in 77 s, ``make elab`` in 132 s, ``make test``
+in 1,923 s (3,992 processor seconds), ``make test-macros-short`` in
+1,836 s (1,390), ``make model`` in 1,723 s (311) and ``make formal`` in
+243 s (590). ``make mutants`` started after ``make test``, with one row per
+core, and its schema builds took the objects of ``make test`` where the
+schema left a file unchanged:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Schema build
+     - Wall time
+     - Processor time
+   * - top-level testbench, large build
+     - 868 s
+     - 1,077 s
+   * - ``bwd_tb``, ``opt_tb``, ``rc_tb``, ``rob_tb`` (large and small)
+     - 246 to 340 s each
+     - 124 to 223 s each
+   * - ``red_tb``, ``ram_tb``, ``cqjob_tb``, ``crd_arb_tb``, ``rsqrt_tb``
+     - 26 to 119 s each
+     - 10 to 90 s each
+
+The lane had not finished when these notes were written, so the wall time
+of the whole run is not known.
+
 Coverage
 --------
 
