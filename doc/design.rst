@@ -1237,15 +1237,11 @@ result of a row counts:
   (M420 to M424) and the survivors that new tests target, and the mutant
   lane of a clean-clone ``.ci/run`` of 795e30b, neither finished when this
   table was made,
-- runs of single rows built on their own: M003 killed by
-  ``rings_reset_state``, M093, M137, M139, M181 and M263 killed by the
-  tests of their lists, M420 to M423 killed, and M241, M247, M250 to M252,
-  M254, M255, M258, M259 and M414 killed on the RTL of b54b198 (whose
-  top-level RTL differs from eb9c840 only in ``emb_rc``, where none of
-  these rows lies), with M253 and M262 proved,
-- ``dv/mutants/proof/prove.sh`` alone for M015, M023, M072, M078, M082,
-  M134, M135 and M208, whose tests had passed in the schema run before their
-  proof rows were written or, for M208, before its proof was made faster.
+- M423 built on its own (it has no schema form), killed by the tests of
+  ``emb_csr``, and M262 proved with ``dv/mutants/proof/prove.sh`` alone,
+- ``dv/mutants/proof/prove.sh`` alone for M015, M023, M072, M078, M082 and
+  M134, whose tests had passed in the schema run before their proof rows
+  were written.
 
 .. list-table::
    :header-rows: 1
@@ -1349,11 +1345,11 @@ result of a row counts:
    * - ``emb_fp16_to_fp32``
      - top-level
      - 4
-     - 3
+     - 4
      - 0
      - 0
      - 0
-     - 1
+     - 0
    * - ``emb_fp32_add``
      - ``make test-unit-red``
      - 4
@@ -1405,11 +1401,11 @@ result of a row counts:
    * - ``emb_idx``
      - top-level
      - 30
-     - 24
+     - 28
      - 2
      - 0
      - 0
-     - 4
+     - 0
    * - ``emb_opt``
      - ``make test-unit-opt``
      - 28
@@ -1421,11 +1417,11 @@ result of a row counts:
    * - ``emb_out``
      - ``make test-unit-opt``, top-level
      - 8
-     - 5
+     - 6
      - 1
      - 0
      - 1
-     - 1
+     - 0
    * - ``emb_ram_1p``
      - ``make test-unit-rob``
      - 2
@@ -1445,11 +1441,11 @@ result of a row counts:
    * - ``emb_ram_1r1w_mask``
      - top-level
      - 2
-     - 1
+     - 2
      - 0
      - 0
      - 0
-     - 1
+     - 0
    * - ``emb_rc``
      - ``make test-unit-rc``, ``make test-unit-rob``
      - 16
@@ -1517,11 +1513,11 @@ result of a row counts:
    * - all
      - 
      - 258
-     - 209
+     - 216
      - 39
      - 1
      - 1
-     - 8
+     - 1
 
 The proved rows are M005, M015, M023, M033, M035, M038, M039, M047, M055,
 M058, M061, M065, M072, M078, M082, M120, M121, M127, M129, M134, M135,
@@ -1529,9 +1525,9 @@ M148, M157, M167, M169, M179, M188, M196, M208, M210, M219, M222, M224,
 M228, M239, M253, M262, M407 and M412. M060 is the only waiver. M020
 survived the ``emb_out`` list before ``fwd_page_cross`` was added to it,
 and no run with that test had finished, so it is listed in
-``dv/mutants/known_survivors.tsv``. M091, M138, M182, M249, M256, M257,
-M261 and M266 had not run when the table was made. They are in
-``make mutants`` with every other row, and a survivor among them fails it.
+``dv/mutants/known_survivors.tsv``. M182 had not run when the table was
+made. It is in ``make mutants`` with every other row, and it fails the run
+if it survives.
 
 Every row that the schema ran and that had a result from an earlier run
 built on its own gave the same verdict, apart from M208, whose proof then
@@ -3025,8 +3021,9 @@ schema left a file unchanged:
      - 26 to 119 s each
      - 10 to 90 s each
 
-The lane had not finished when these notes were written, so the wall time
-of the whole run is not known.
+The lane had run 162 of the 258 rows (135 killed, 26 proved and M060
+waived, no other survivor) 33 minutes after it started, when these notes
+were written, so the wall time of the whole run is not known.
 
 Coverage
 --------

@@ -194,7 +194,7 @@ beside backward jobs) gives the breakdown.
 | `.ci/run` from a clean clone of 969adbe on two cores (`taskset -c 0,1`), the other cores busy | passed in 4,456 s (74 minutes), the `make test` and `make mutants` lane 4,244 s of it; not measured again since 26 mutant rows joined `make mutants` | under 90 minutes on two cores (the requirements aim at half an hour) |
 | `make coverage` without toggle points (`dv/coverage.py`, report in `doc/coverage_report.txt`), seed 1 | every unit at 96.6% of its line points and 93.5% of its branch points or more, and 263 of 263 functional bins, on both builds; the large build on the RTL of 570bdc6, the small one on the release RTL | 90% of lines and of branches per unit, every bin |
 | `.ci/run` from a clean clone of 6285baa (release RTL) with an empty HOME on the shared eight-core machine | passed, 431 passed and 0 failed, in 2,963 s (49 minutes), with `make mutants` running its 56 rows | none on eight cores |
-| `.ci/run` from a clean clone of 795e30b (release RTL, the whole mutant table) with an empty HOME on the shared eight-core machine at a load of 20 to 35 | `make lint` 77 s, `make elab` 132 s, `make test` 1,923 s (3,992 processor seconds), `make test-macros-short` 1,836 s, `make model` 1,723 s and `make formal` 243 s, all passed; `make mutants` (one row per core) started after `make test` and had finished about half of the 258 rows, with no unlisted survivor, when these notes were written | none on eight cores |
+| `.ci/run` from a clean clone of 795e30b (release RTL, the whole mutant table) with an empty HOME on the shared eight-core machine at a load of 20 to 35 | `make lint` 77 s, `make elab` 132 s, `make test` 1,923 s (3,992 processor seconds), `make test-macros-short` 1,836 s, `make model` 1,723 s and `make formal` 243 s, all passed; `make mutants` (one row per core) started after `make test` and had run 162 of the 258 rows (135 killed, 26 proved, M060 waived), with no other survivor, when these notes were written | none on eight cores |
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
 The mutant table `dv/mutants/mutants.tsv` holds 258 deliberate one-line
@@ -205,10 +205,9 @@ run of that build. `rtl/` itself never holds a fault. It prints a line per
 row and the counts of killed, proved, surviving, waived and known rows, and
 fails on any other survivor. On the RTL of eb9c840 (unchanged since), the
 latest runs of the rows, whole-table schema runs, single rows and proofs
-alone, give 209 killed, 39 proved equivalent, M060 waived, M020 surviving
-as a listed known issue, and 8 rows not yet run (M091, M138, M182, M249,
-M256, M257, M261 and M266). No clean-clone CI run of the whole table had
-finished when these notes were written. `doc/design.rst` (Mutants) gives
+alone, give 216 killed, 39 proved equivalent, M060 waived, M020 surviving
+as a listed known issue, and M182 not yet run. No clean-clone CI run of the
+whole table had finished when these notes were written. `doc/design.rst` (Mutants) gives
 which run each result comes from, the counts per unit, the tests added
 for some rows, the proofs and the sizes they hold at, the waiver and the
 run times.
