@@ -53,6 +53,11 @@ rows() {
   awk -F'\t' '!/^#/ && $1 ~ /^M[0-9]+$/' "$table"
 }
 
+# The second field of a row's line in a table of ids, empty when the row or the table is absent
+field_of() {
+  [ -f "$1" ] && awk -F'\t' -v id="$2" '!/^#/ && $1 == id { print $2; exit }' "$1"
+}
+
 # A run of its own selection, so that two runs can share build/mutants.
 mkdir -p "$out"
 selected=$(mktemp "$out/selected.XXXXXX")
@@ -342,7 +347,7 @@ run_one() {
   fi
 
   mode=single
-  [ $per_row -eq 1 ] || mode=$(awk -F'\t' -v id="$id" '$1 == id { print $2; exit }' "$schema/schema.tsv")
+  [ $per_row -eq 1 ] || mode=$(field_of "$schema/schema.tsv" "$id")
   number=$((10#${id#M}))
   : >"$dir/test.log"
   if [ "$mode" = schema ] && ! wait_builds "$dir" "$file" "${test%%:*}" "$build"; then
@@ -459,7 +464,7 @@ if [ $per_row -eq 0 ] && [ $keep_schema -eq 0 ]; then
   needs=$logs/needs
   : >"$needs"
   while IFS=$'\t' read -r id file line unit class old new test; do
-    mode=$(awk -F'\t' -v id="$id" '$1 == id { print $2; exit }' "$schema/schema.tsv")
+    mode=$(field_of "$schema/schema.tsv" "$id")
     [ "$mode" = schema ] || continue
     build=${test##*:}
     if [ "${test%%:*}" = top ]; then
@@ -570,19 +575,13 @@ while IFS=$'\t' read -r id file line unit class old new test; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo "error no result")
   status=${result%% *}
   detail=${result#* }
-  waiver=""
-  if [ -f "$waivers" ]; then
-    waiver=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id { print $2; exit }' "$waivers")
-  fi
+  waiver=$(field_of "$waivers" "$id")
   case $status in
     killed) killed=$((killed + 1)) ;;
     proved) proved=$((proved + 1)) ;;
     survived | timeout)
       survived=$((survived + 1))
-      known_reason=""
-      if [ -f "$known_survivors" ]; then
-        known_reason=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id { print $2; exit }' "$known_survivors")
-      fi
+      known_reason=$(field_of "$known_survivors" "$id")
       if [ -n "$waiver" ]; then
         detail="$detail (waived: $waiver)"
         waived=$((waived + 1))
