@@ -30,6 +30,7 @@ rtl/units/emb_bwd_cam_bank.v
 rtl/units/emb_bwd_comb.v
 rtl/units/emb_bwd_drain.v
 rtl/units/emb_bwd_grad.v
+rtl/units/emb_bwd_store.v
 rtl/units/emb_bwd_sumsq.v
 rtl/units/emb_bxp.v
 rtl/units/emb_bxp_fetch.v

@@ -26,6 +26,9 @@ module emb_bwd_sva #(
     input logic              tok_skip,
     input logic              st_wr_en,
     input logic              st_wr_half,
+    input logic              st_rd_en,
+    input logic              st_rd_half,
+    input logic              dr_rd_en,
     input logic              drain_busy,
     input logic              drain_half,
     input logic              fill_half,
@@ -84,14 +87,17 @@ module emb_bwd_sva #(
   assert property (tok_alloc |-> !seg_full);
   a_cam_unique :
   assert property (tok_go && !tok_skip |-> $onehot0(cam_match));
+  // The store writes in the cycle after st_wr_en.
   a_no_write_to_drain :
-  assert property (st_wr_en && drain_busy |-> st_wr_half != drain_half);
+  assert property ($past(st_wr_en) && drain_busy |-> $past(st_wr_half) != drain_half);
+  a_one_reader_per_half :
+  assert property (st_rd_en && dr_rd_en |-> st_rd_half != drain_half);
   a_fill_not_drain :
   assert property (drain_busy |-> fill_half != drain_half);
   a_no_hazard_issue :
   assert property (is_op |-> !is_hazard);
   a_write_has_op :
-  assert property (st_wr_en |-> $past(is_op, 6));
+  assert property (st_wr_en |-> $past(is_op, 5));
   a_release_fetched :
   assert property (rel_valid |-> rel_ready);
   a_gradient_owned :
@@ -126,7 +132,7 @@ bind emb_bwd emb_bwd_sva #(
     .rel_ready(u_grad.ent_out[u_grad.q_rel_slot] == '0 && u_grad.q_rel != u_grad.q_acc),
     .sq_push(u_drain.sum_valid),
     .sq_push_ready(u_drain.sq_f_in_ready),
-    .ch_push(u_drain.or_rd_q),
+    .ch_push(u_drain.or_rd_q[1]),
     .ch_push_ready(u_drain.ch_f_in_ready),
     .in_push(u_drain.in_rd_q),
     .in_push_ready(u_drain.in_f_in_ready),

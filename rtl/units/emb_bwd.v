@@ -280,7 +280,7 @@ module emb_bwd (
   reg is_half;
   reg is_bag_last;
   reg [31:0] is_scale;
-  reg [GBUF_ADDR_W-1:0] is_gbase;
+  reg [GBUF_ADDR_W-1:0] is_gchunk;  // gradient chunk of the operation at issue
   reg [CHUNKS_W-1:0] is_chunks;
   reg [LANE_W:0] is_tail;
   reg [CHUNKS_W-1:0] is_chunk;
@@ -348,14 +348,15 @@ module emb_bwd (
       is_half     <= 1'b0;
       is_bag_last <= 1'b0;
       is_scale    <= 32'd0;
-      is_gbase    <= {GBUF_ADDR_W{1'b0}};
+      is_gchunk   <= {GBUF_ADDR_W{1'b0}};
       is_chunks   <= {CHUNKS_W{1'b0}};
       is_tail     <= {(LANE_W + 1) {1'b0}};
       is_chunk    <= {CHUNKS_W{1'b0}};
     end else begin
       // issue stage
       if (is_op) begin
-        is_chunk <= is_chunk + 1'b1;
+        is_chunk  <= is_chunk + 1'b1;
+        is_gchunk <= is_gchunk + 1'b1;
       end
       if (is_fin) begin
         is_valid <= 1'b0;
@@ -368,7 +369,7 @@ module emb_bwd (
         is_half     <= a2_half;
         is_bag_last <= a2_bag_last;
         is_scale    <= a2_scale;
-        is_gbase    <= a2_gbase;
+        is_gchunk   <= a2_gbase;
         is_chunks   <= a2_chunks;
         is_tail     <= a2_tail;
         is_chunk    <= {CHUNKS_W{1'b0}};
@@ -422,11 +423,6 @@ module emb_bwd (
   wire [CHUNK_BITS-1:0] st_wr_data;
   wire cb_done_valid;
   wire cb_done_half;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Chunk number widened to the buffer address, which is narrower on the large build.
-  wire [15:0] is_chunk_wide = {{(16 - CHUNKS_W) {1'b0}}, is_chunk};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [GBUF_ADDR_W-1:0] is_gchunk = is_gbase + is_chunk_wide[GBUF_ADDR_W-1:0];
   wire [LANE_W:0] is_elems = is_chunk_last ? is_tail : LANES[LANE_W:0];
 
   emb_bwd_comb u_comb (
@@ -463,7 +459,14 @@ module emb_bwd (
   wire [SEG_SLOT_W-1:0] dr_info_addr;
   wire [CHUNK_BITS-1:0] half_rd_data[0:1];
   wire [INFO_W-1:0] half_info_data[0:1];
-  reg st_rd_half_q;
+  reg [1:0] st_rd_half_q;  // half of the fill read, in the read and the data cycle
+
+  // The row information is written a cycle after the allocation, so that the write enable and
+  // the token fields reach the macros from flops.
+  reg [1:0] info_wr_en;
+  reg [SEG_SLOT_W-1:0] info_wr_addr;
+  reg [INFO_W-1:0] info_wr_data;
+
   genvar h;
 
   generate
@@ -471,18 +474,15 @@ module emb_bwd (
       wire fill_rd = st_rd_en && (st_rd_half == h);
       wire drain_rd = dr_rd_en && (drain_half == h);
 
-      emb_ram_1r1w #(
-          .WIDTH (CHUNK_BITS),
-          .DEPTH (STORE_WORDS),
-          .ADDR_W(STORE_ADDR_W)
-      ) u_store (
-          .clk    (clk),
-          .wr_en  (st_wr_en && (st_wr_half == h)),
-          .wr_addr(st_wr_addr),
-          .wr_data(st_wr_data),
-          .rd_en  (fill_rd || drain_rd),
-          .rd_addr(fill_rd ? st_rd_addr : dr_rd_addr),
-          .rd_data(half_rd_data[h])
+      emb_bwd_store u_store (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .rd_req     (fill_rd || drain_rd),
+          .rd_req_addr(fill_rd ? st_rd_addr : dr_rd_addr),
+          .rd_data    (half_rd_data[h]),
+          .wr_req     (st_wr_en && (st_wr_half == h)),
+          .wr_req_addr(st_wr_addr),
+          .wr_data    (st_wr_data)
       );
 
       emb_ram_1r1w #(
@@ -491,9 +491,9 @@ module emb_bwd (
           .ADDR_W(SEG_SLOT_W)
       ) u_info (
           .clk    (clk),
-          .wr_en  (tok_alloc && (fill_half == h)),
-          .wr_addr(fill_count[SEG_SLOT_W-1:0]),
-          .wr_data({btk_row, btk_bag, btk_pos}),
+          .wr_en  (info_wr_en[h]),
+          .wr_addr(info_wr_addr),
+          .wr_data(info_wr_data),
           .rd_en  (dr_info_en && (drain_half == h)),
           .rd_addr(dr_info_addr),
           .rd_data(half_info_data[h])
@@ -503,13 +503,25 @@ module emb_bwd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_rd_half_q <= 1'b0;
+      st_rd_half_q <= 2'b00;
+      info_wr_en   <= 2'b00;
+      info_wr_addr <= {SEG_SLOT_W{1'b0}};
     end else begin
-      st_rd_half_q <= st_rd_half;
+      st_rd_half_q <= {st_rd_half_q[0], st_rd_half};
+      info_wr_en   <= {tok_alloc && fill_half, tok_alloc && !fill_half};
+      if (tok_alloc) begin
+        info_wr_addr <= fill_count[SEG_SLOT_W-1:0];
+      end
     end
   end
 
-  assign st_rd_data = half_rd_data[st_rd_half_q];
+  always @(posedge clk) begin
+    if (tok_alloc) begin
+      info_wr_data <= {btk_row, btk_bag, btk_pos};
+    end
+  end
+
+  assign st_rd_data = half_rd_data[st_rd_half_q[1]];
 
   // SEGMENT CONTROL
   wire dr_start = cl_valid && (half_pend[cl_half] == {PEND_W{1'b0}}) && !drain_busy;

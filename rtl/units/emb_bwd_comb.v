@@ -72,7 +72,7 @@ module emb_bwd_comb (
   reg [STAGES-1:1] pipe_new;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [STAGES-1:1] pipe_last;
-  reg [STORE_ADDR_W-1:0] pipe_addr[1:STAGES-1];
+  reg [STORE_ADDR_W-1:0] pipe_addr[1:STAGES-2];  // the store takes the write address in stage 5
   reg [LANE_W:0] elems_s1;
   reg [LANE_W:0] elems_s2;
   reg [LANE_W:0] elems_s3;
@@ -89,7 +89,7 @@ module emb_bwd_comb (
       elems_s2   <= {(LANE_W + 1) {1'b0}};
       elems_s3   <= {(LANE_W + 1) {1'b0}};
       scale_s1   <= 32'd0;
-      for (s = 1; s < STAGES; s = s + 1) begin
+      for (s = 1; s < STAGES - 1; s = s + 1) begin
         pipe_addr[s] <= {STORE_ADDR_W{1'b0}};
       end
     end else begin
@@ -98,7 +98,7 @@ module emb_bwd_comb (
       pipe_new <= {pipe_new[STAGES-2:1], op_new};
       pipe_last <= {pipe_last[STAGES-2:1], op_last};
       pipe_addr[1] <= op_addr;
-      for (s = 2; s < STAGES; s = s + 1) begin
+      for (s = 2; s < STAGES - 1; s = s + 1) begin
         pipe_addr[s] <= pipe_addr[s-1];
       end
       elems_s1 <= op_elems;
@@ -135,10 +135,11 @@ module emb_bwd_comb (
     end
   endgenerate
 
-  // STORE READ, ONE CYCLE BEFORE THE PRODUCT
-  assign st_rd_en   = pipe_valid[2];
-  assign st_rd_half = pipe_half[2];
-  assign st_rd_addr = pipe_addr[2];
+  // STORE READ REQUEST
+  // The store registers the request and reads in stage 2, one cycle before the product.
+  assign st_rd_en   = pipe_valid[1];
+  assign st_rd_half = pipe_half[1];
+  assign st_rd_addr = pipe_addr[1];
 
   // ADD, A NEW ROW ADDS -0 SO THAT ITS FIRST CONTRIBUTION IS TAKEN AS IS
   // Lanes past the dimension add +0 to +0 whatever the scale, because the sum of
@@ -159,9 +160,10 @@ module emb_bwd_comb (
     end
   endgenerate
 
-  assign st_wr_en   = pipe_valid[6];
-  assign st_wr_half = pipe_half[6];
-  assign st_wr_addr = pipe_addr[6];
+  // STORE WRITE, REQUESTED IN STAGE 5 AND WRITTEN IN STAGE 6
+  assign st_wr_en   = pipe_valid[5];
+  assign st_wr_half = pipe_half[5];
+  assign st_wr_addr = pipe_addr[5];
   assign done_valid = pipe_valid[6] && pipe_last[6];
   assign done_half  = pipe_half[6];
 

@@ -121,9 +121,9 @@ module emb_bwd_drain (
 
   // ROW READER
   reg [STORE_ADDR_W:0] or_addr;
+  reg [STORE_ADDR_W:0] or_words;  // rows times chunks, taken at the segment start
   reg [CHUNKS_W-1:0] or_chunk;
   reg [2:0] or_credit;
-  wire [STORE_ADDR_W:0] or_words = dr_count * dr_chunks;
   wire or_read = busy && !dr_phase && (or_addr != or_words) && (or_credit != 3'd0);
   wire or_chunk_last = (or_chunk == dr_chunks - 1'b1);
 
@@ -139,30 +139,32 @@ module emb_bwd_drain (
   assign info_rd_addr = in_row[SEG_SLOT_W-1:0];
 
   // READ RETURNS
-  reg sq_rd_q;
-  reg sq_rd_slot_q;
-  reg sq_rd_first_q;
-  reg sq_rd_last_q;
-  reg or_rd_q;
-  reg or_rd_last_q;
+  // The store registers the read address, so its word comes two cycles after the request. The
+  // row information comes one cycle after.
+  reg [1:0] sq_rd_q;
+  reg [1:0] sq_rd_slot_q;
+  reg [1:0] sq_rd_first_q;
+  reg [1:0] sq_rd_last_q;
+  reg [1:0] or_rd_q;
+  reg [1:0] or_rd_last_q;
   reg in_rd_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_rd_q       <= 1'b0;
-      sq_rd_slot_q  <= 1'b0;
-      sq_rd_first_q <= 1'b0;
-      sq_rd_last_q  <= 1'b0;
-      or_rd_q       <= 1'b0;
-      or_rd_last_q  <= 1'b0;
+      sq_rd_q       <= 2'b00;
+      sq_rd_slot_q  <= 2'b00;
+      sq_rd_first_q <= 2'b00;
+      sq_rd_last_q  <= 2'b00;
+      or_rd_q       <= 2'b00;
+      or_rd_last_q  <= 2'b00;
       in_rd_q       <= 1'b0;
     end else begin
-      sq_rd_q       <= sq_read;
-      sq_rd_slot_q  <= sq_slot;
-      sq_rd_first_q <= (sq_chunk == {CHUNKS_W{1'b0}});
-      sq_rd_last_q  <= sq_chunk_last;
-      or_rd_q       <= or_read;
-      or_rd_last_q  <= or_chunk_last;
+      sq_rd_q       <= {sq_rd_q[0], sq_read};
+      sq_rd_slot_q  <= {sq_rd_slot_q[0], sq_slot};
+      sq_rd_first_q <= {sq_rd_first_q[0], sq_chunk == {CHUNKS_W{1'b0}}};
+      sq_rd_last_q  <= {sq_rd_last_q[0], sq_chunk_last};
+      or_rd_q       <= {or_rd_q[0], or_read};
+      or_rd_last_q  <= {or_rd_last_q[0], or_chunk_last};
       in_rd_q       <= in_read;
     end
   end
@@ -174,11 +176,11 @@ module emb_bwd_drain (
   emb_bwd_sumsq u_sumsq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (sq_rd_q),
+      .in_valid (sq_rd_q[1]),
       .in_data  (rd_data),
-      .in_slot  (sq_rd_slot_q),
-      .in_first (sq_rd_first_q),
-      .in_last  (sq_rd_last_q),
+      .in_slot  (sq_rd_slot_q[1]),
+      .in_first (sq_rd_first_q[1]),
+      .in_last  (sq_rd_last_q[1]),
       .out_valid(sum_valid),
       .out_sum  (sum_value)
   );
@@ -248,7 +250,7 @@ module emb_bwd_drain (
   ) u_chunk_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (or_rd_q),
+      .in_valid (or_rd_q[1]),
       .in_ready (ch_f_in_ready),
       .in_data  (rd_data),
       .out_valid(ch_f_valid),
@@ -264,9 +266,9 @@ module emb_bwd_drain (
   ) u_chunk_last_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (or_rd_q),
+      .in_valid (or_rd_q[1]),
       .in_ready (cl_f_in_ready),
-      .in_data  (or_rd_last_q),
+      .in_data  (or_rd_last_q[1]),
       .out_valid(cl_f_valid),
       .out_ready(ch_f_pop),
       .out_data (ch_f_last),
@@ -313,6 +315,7 @@ module emb_bwd_drain (
       sq_base0   <= {STORE_ADDR_W{1'b0}};
       sq_credit  <= SQ_DEPTH[SQ_W:0];
       or_addr    <= {(STORE_ADDR_W + 1) {1'b0}};
+      or_words   <= {(STORE_ADDR_W + 1) {1'b0}};
       or_chunk   <= {CHUNKS_W{1'b0}};
       or_credit  <= FIFO_DEPTH[2:0];
       in_row     <= {SEG_ROWS_W{1'b0}};
@@ -346,6 +349,7 @@ module emb_bwd_drain (
         sq_row    <= {SEG_ROWS_W{1'b0}};
         sq_base0  <= {STORE_ADDR_W{1'b0}};
         or_addr   <= {(STORE_ADDR_W + 1) {1'b0}};
+        or_words  <= start_count * start_chunks;
         or_chunk  <= {CHUNKS_W{1'b0}};
         in_row    <= {SEG_ROWS_W{1'b0}};
         em_row    <= {SEG_ROWS_W{1'b0}};

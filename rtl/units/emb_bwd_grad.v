@@ -312,9 +312,31 @@ module emb_bwd_grad (
   assign id_tag_busy = id_tag_or;
 
   // GRADIENT BUFFER, EVEN AND ODD BEATS IN TWO BANKS
-  wire [1:0] gb_wr_en = {ret_valid && ret_pos[0], ret_valid && !ret_pos[0]};
+  // A return beat is written a cycle after it is placed, so that the write enable and the
+  // address from the ID's position reach the macros from flops.
+  reg [1:0] gb_wr_en;
+  reg [GBUF_ADDR_W-1:0] gb_wr_chunk;
+  reg [DATA_W-1:0] gb_wr_data;
   wire [DATA_W-1:0] gb_rd_even;
   wire [DATA_W-1:0] gb_rd_odd;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gb_wr_en    <= 2'b00;
+      gb_wr_chunk <= {GBUF_ADDR_W{1'b0}};
+    end else begin
+      gb_wr_en <= {ret_valid && ret_pos[0], ret_valid && !ret_pos[0]};
+      if (ret_valid) begin
+        gb_wr_chunk <= ret_pos[POS_W_GB-1:1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ret_valid) begin
+      gb_wr_data <= ret_data;
+    end
+  end
 
   emb_ram_1r1w #(
       .WIDTH (DATA_W),
@@ -323,8 +345,8 @@ module emb_bwd_grad (
   ) u_gb_even (
       .clk    (clk),
       .wr_en  (gb_wr_en[0]),
-      .wr_addr(ret_pos[POS_W_GB-1:1]),
-      .wr_data(ret_data),
+      .wr_addr(gb_wr_chunk),
+      .wr_data(gb_wr_data),
       .rd_en  (rd_en),
       .rd_addr(rd_chunk),
       .rd_data(gb_rd_even)
@@ -337,8 +359,8 @@ module emb_bwd_grad (
   ) u_gb_odd (
       .clk    (clk),
       .wr_en  (gb_wr_en[1]),
-      .wr_addr(ret_pos[POS_W_GB-1:1]),
-      .wr_data(ret_data),
+      .wr_addr(gb_wr_chunk),
+      .wr_data(gb_wr_data),
       .rd_en  (rd_en),
       .rd_addr(rd_chunk),
       .rd_data(gb_rd_odd)
