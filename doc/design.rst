@@ -373,12 +373,12 @@ columns x rows. A dash means that the array stays in flops.
      - 12 x 1 (\-)
      - 24
      - 0
-   * - ``emb_bwd``
-     - ``u_store``, 2 halves
+   * - ``emb_bwd_store``
+     - ``u_bank``, 4 (8) per half, 2 halves
      - 1R1W
-     - 1024 x 512 (512 x 1024)
+     - 1024 x 128 (512 x 128)
      - ``fakeregfile_128x64``
-     - 16 x 4 (8 x 8)
+     - 16 x 1 (8 x 1)
      - 128
      - 128
    * - ``emb_bwd``

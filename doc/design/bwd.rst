@@ -39,6 +39,8 @@ forward jobs of every ring go on while a backward job runs.
      - scale and combine datapath, ``LANES`` multipliers and adders
    * - ``emb_bwd_drain``
      - segment drain to ``bop``, row, info and sum-of-squares readers
+   * - ``emb_bwd_store``
+     - one store half, its banks and their address and enable registers
    * - ``emb_bwd_sumsq``
      - square, add tree and chunk-order loop
 
@@ -161,7 +163,8 @@ a context (the stream in ``emb_bxp_fetch``, the queue entry in
 ``emb_bwd_grad``) and the buffer position of the next beat, which counts up
 as beats return. Return beats are registered once in ``emb_crd_ret`` before
 they are placed, and an ID is free again in the cycle after its last beat
-is placed.
+is placed. ``emb_bwd_grad`` registers each placed beat with its write
+enable and chunk address and writes it into the buffer a cycle later.
 
 ``emb_bwd_grad`` keeps a 16-entry queue of bag items. An item is taken only
 when the gradient buffer has room for its ``ceil(dim / LANES)`` chunks, and
@@ -182,23 +185,36 @@ row's chunks at words ``j x K`` to ``j x K + K - 1``, with ``K`` the chunks
 per row, so slots are in order of first occurrence and the drain reads the
 words in address order.
 
+Each half is built of banks of 128 words, one row of ``fakeregfile_128x64``
+macros each, so the large build has four banks per half and the small build
+eight. Every store access is requested a cycle ahead. Each bank registers its
+own read and write enables and word addresses from the request, and loads an
+address only for an access to itself. An address register thus drives the
+16 macros of one bank on the large build and 8 on the small, and no
+multiplier or multiplexer sits between a register and the macro pins. A read
+word comes back two cycles after its request, and the bank of each read is
+registered for the select of the word.
+
 The accept stage takes a token when its bag's gradient is complete. It
 compares the row with the 512-entry tag CAM of the open segment in the same
-cycle and, on a miss, writes the CAM entry and the row information at the
-next free slot, so the next token already sees it. The CAM's 512 tags of 32
-bits are flops, since every tag is compared in every cycle. Two stages
-follow: the match vector is encoded to a slot, and the slot is multiplied by
-``K``. The issue stage sends one chunk operation per cycle. A token that is skipped,
-belongs to a cut job or whose gradient had an error only releases its bag.
+cycle and, on a miss, writes the CAM entry at the next free slot, so the
+next token already sees it. The row information of the slot is registered
+and written in the following cycle. The CAM's 512 tags of 32 bits are flops,
+since every tag is compared in every cycle. Two stages follow: the match
+vector is encoded to a slot, and the slot is multiplied by ``K``. The issue
+stage sends one chunk operation per cycle. A token that is skipped, belongs
+to a cut job or whose gradient had an error only releases its bag.
 
 Each chunk operation reads the gradient chunk, multiplies it by the scale in
-``LANES`` multipliers, reads the store word and adds, and writes the word six
-cycles after issue. A new row adds -0 in place of the stored word, which
-leaves every value as it is, so its first contribution is taken as is. Lanes
-past the dimension write +0. An operation waits at issue while an earlier
-operation to the same word is in the four stages before its write, because
-the RAM returns the old word on a read of the word being written. With
-``K`` of four or more, duplicates one token apart stall at most one cycle.
+``LANES`` multipliers, reads the store word two cycles after issue and adds,
+and writes the word six cycles after issue. The gradient chunk number is a
+register that counts up with the operations of a token. A new row adds -0 in
+place of the stored word, which leaves every value as it is, so its first
+contribution is taken as is. Lanes past the dimension write +0. An operation
+waits at issue while an earlier operation to the same word is in the four
+stages before its write, because the RAM returns the old word on a read of
+the word being written. With ``K`` of four or more, duplicates one token
+apart stall at most one cycle.
 
 A segment holds up to ``SEGCAP`` rows for the dimension (a table in the
 RTL). A full segment stays open, so later duplicates of its rows still
@@ -213,9 +229,11 @@ Drain and sum of squares
 
 The drained half has one read port. Odd cycles serve the sum-of-squares
 reader and even cycles the row reader, so each gets one chunk every two
-cycles. The row reader fills a four-chunk queue, from which the emitter
-sends one ``bop`` beat per cycle. A row takes one header cycle and
-``ceil(dim / (DATA_W / 32))`` beat cycles.
+cycles. The requests are made on these cycles and the words return two
+cycles later. The number of words in the segment (rows times ``K``) is
+registered when the drain starts. The row reader fills a four-chunk queue,
+from which the emitter sends one ``bop`` beat per cycle. A row takes one
+header cycle and ``ceil(dim / (DATA_W / 32))`` beat cycles.
 
 The sum-of-squares reader takes rows in pairs and alternates between them,
 chunk 0 of both rows, then chunk 1 of both, and so on. Each chunk is
@@ -268,17 +286,17 @@ FP32 dimension 128, bags of 32 indices and 30% duplicates (seed 1).
      - Large build
      - Small build
    * - one job of 3,200 indices, whole run
-     - 0.805
+     - 0.803
      - 0.873
    * - same, first to last data beat
-     - 0.860
+     - 0.858
      - 0.919
    * - four jobs of 2,048 indices back to back, whole run
-     - 0.822
-     - 0.887
+     - 0.838
+     - 0.891
    * - same, first to last data beat
-     - 0.843
-     - 0.906
+     - 0.858
+     - 0.909
 
 In the back-to-back case the testbench also counts the cycles without a
 chunk operation from each job's end token to the first operation of the
@@ -287,8 +305,8 @@ they come to 27 cycles on both builds, at most 9 per boundary, which is the
 close of the last segment and the half swap. When the next job was read only
 after ``bxp_done``, the same run gave 1,732 cycles (large) and 1,993 (small),
 up to 696 per boundary. From first to last data beat the back-to-back case
-is still 2% (large) and 1.4% (small) below one long job, which we have not
-broken down further.
+equals one long job on the large build and is 1.1% below it on the small
+build, which we have not broken down further.
 
 Every figure is above the 0.6 that the backward target needs of the whole
 path, so neither the job handling, the gradient fetch nor the scatter limits

@@ -189,7 +189,7 @@ beside backward jobs) gives the breakdown.
 | `make model` | both Murphi models pass and all seven planted bugs are found | all |
 | `make test-unit-opt`, optimizer alone | 0.695 (SGD) and 0.649 (Adagrad) row write beats per cycle (large), 0.790 and 0.795 (small) | 0.6 |
 | backward job of 4 bags beside endless forward traffic with `BWD_READ_LIMIT` at 0, `bwd_least_share` in `make test` | finished in 23,840 cycles (large) and 61,952 (small) | within 262,144 |
-| `make test-unit-bwd`, backward scatter alone | 0.805 row beats per cycle for one job, 0.811 for four jobs back to back (large), 0.873 and 0.884 (small) | 0.6 for the whole backward path |
+| `make test-unit-bwd`, backward scatter alone | 0.803 row beats per cycle for one job, 0.838 for four jobs back to back (large), 0.873 and 0.891 (small) | 0.6 for the whole backward path |
 | scatter idle cycles between back-to-back backward jobs, `bwd_throughput_jobs` in `make test-unit-bwd` | 27 over three job boundaries on both builds (1,732 large and 1,993 small on earlier RTL that read the next job only after the current one ended) | reported |
 | `.ci/run` from a clean clone of 969adbe on two cores (`taskset -c 0,1`), the other cores busy | passed in 4,456 s (74 minutes), the `make test` and `make mutants` lane 4,244 s of it; not measured again since 26 mutant rows joined `make mutants` | under 90 minutes on two cores (the requirements aim at half an hour) |
 | `make coverage` without toggle points (`dv/coverage.py`, report in `doc/coverage_report.txt`), seed 1 | every unit at 96.6% of its line points and 93.5% of its branch points or more, and 263 of 263 functional bins, on both builds; the large build on the RTL of 570bdc6, the small one on the release RTL | 90% of lines and of branches per unit, every bin |
