@@ -1241,7 +1241,11 @@ result of a row counts:
   ``emb_csr``, and M262 proved with ``dv/mutants/proof/prove.sh`` alone,
 - ``dv/mutants/proof/prove.sh`` alone for M015, M023, M072, M078, M082 and
   M134, whose tests had passed in the schema run before their proof rows
-  were written.
+  were written,
+- for the ``emb_bwd`` row, a schema run of its 29 rows with
+  ``dv/mutants/run.sh`` on the RTL of 568e678, which built the combining
+  store in banks, with the proofs of M039, M055, M058, M061 and M065 run
+  again.
 
 .. list-table::
    :header-rows: 1
@@ -1264,11 +1268,11 @@ result of a row counts:
      - 0
    * - ``emb_bwd``
      - ``make test-unit-bwd``
-     - 25
-     - 19
+     - 29
+     - 22
      - 5
      - 1
-     - 0
+     - 1
      - 0
    * - ``emb_bxp``
      - ``make test-unit-bwd``
@@ -1512,11 +1516,11 @@ result of a row counts:
      - 0
    * - all
      - 
-     - 258
-     - 216
+     - 262
+     - 219
      - 39
      - 1
-     - 1
+     - 2
      - 1
 
 The proved rows are M005, M015, M023, M033, M035, M038, M039, M047, M055,
@@ -1525,7 +1529,13 @@ M148, M157, M167, M169, M179, M188, M196, M208, M210, M219, M222, M224,
 M228, M239, M253, M262, M407 and M412. M060 is the only waiver. M020
 survived the ``emb_out`` list before ``fwd_page_cross`` was added to it,
 and no run with that test had finished, so it is listed in
-``dv/mutants/known_survivors.tsv``. M182 had not run when the table was
+``dv/mutants/known_survivors.tsv``. M425 (reset value of a store bank's
+read enable set instead of clear) survives ``make test-unit-bwd``. Its
+only effect is one read of word 0 of every bank in the first cycle after
+reset, whose word no reader takes, and every ``bwd_tb`` test ends in the
+same cycle as without it. The proof flow compares the RAM requests of both
+copies, so it cannot show this, and M425 is listed as a known survivor.
+M182 had not run when the table was
 made. It is in ``make mutants`` with every other row, and it fails the run
 if it survives.
 
@@ -1881,10 +1891,10 @@ run hit the limit first.
 Rows that left the table
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Twenty-four rows have left the table since the first draw. We read every
+Twenty-five rows have left the table since the first draw. We read every
 version of ``dv/mutants/mutants.tsv``, the commit that removed each row and
 the design notes and README of the time. Twelve left because their line was
-rewritten or reformatted, and twelve because the fault did not build.
+rewritten or reformatted, and thirteen because the fault did not build.
 
 A row whose line is gone keeps its fault when the logic it faulted is still
 in the design and the row had no recorded result. It comes back at the end
@@ -1985,6 +1995,12 @@ out while its fault still fails the build checks of ``dv/mutants/run.sh``.
      - procedural loop counted down
      - e56b166
      - wall-clock limit, no kill
+     - does not build
+   * - M429
+     - ``emb_bwd_cam.v``
+     - bank loop run one past its end
+     - d8bc1af
+     - slang rejects the bank's ``match`` select
      - does not build
 
 M041 was drawn as M033 of the backward units and renumbered when they were

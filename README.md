@@ -197,30 +197,35 @@ beside backward jobs) gives the breakdown.
 | `.ci/run` from a clean clone of 795e30b (release RTL, the whole mutant table) with an empty HOME on the shared eight-core machine at a load of 20 to 35 | `make lint` 77 s, `make elab` 132 s, `make test` 1,923 s (3,992 processor seconds), `make test-macros-short` 1,836 s, `make model` 1,723 s and `make formal` 243 s, all passed; `make mutants` (one row per core) started after `make test` and had run 162 of the 258 rows (135 killed, 26 proved, M060 waived), with no other survivor, when these notes were written | none on eight cores |
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
-The mutant table `dv/mutants/mutants.tsv` holds 258 deliberate one-line
+The mutant table `dv/mutants/mutants.tsv` holds 262 deliberate one-line
 faults, and `make mutants` runs all of them in CI from a mutant schema: one
 copy of the RTL under `build/` holds every fault behind a run-time select
 (`+EMB_MUTANT=N`), each testbench is built from it once, and each row is a
 run of that build. `rtl/` itself never holds a fault. It prints a line per
 row and the counts of killed, proved, surviving, waived and known rows, and
-fails on any other survivor. On the RTL of eb9c840 (unchanged since), the
+fails on any other survivor. On the RTL of eb9c840, the
 latest runs of the rows, whole-table schema runs, single rows and proofs
 alone, give 216 killed, 39 proved equivalent, M060 waived, M020 surviving
-as a listed known issue, and M182 not yet run. No clean-clone CI run of the
+as a listed known issue, and M182 not yet run. The 29 rows of the `emb_bwd`
+files ran again on the RTL of 568e678, which built the combining store in
+banks: 22 killed, the same 5 proved, M060 waived and M425 surviving as a
+listed known issue. No clean-clone CI run of the
 whole table had finished when these notes were written. `doc/design.rst` (Mutants) gives
 which run each result comes from, the counts per unit, the tests added
 for some rows, the proofs and the sizes they hold at, the waiver and the
 run times.
 
-Twenty-four rows have left the table, twelve whose lines were rewritten and
-twelve that do not build. Five of the first had never run, and their faults
+Twenty-five rows have left the table, twelve whose lines were rewritten and
+thirteen that do not build. Five of the first had never run, and their faults
 are back as M420 to M424 on the lines that now do the same job. On the RTL
 of eb9c840 all five are killed, M424 by the job table testbench and M420 to
 M423 by the top-level tests of their units. M185, also never run, is the
 same fault as M415, and the other six were killed before they left. The
 twelve that do not build, and six faults dropped before their draws were
 committed (M183, M184, M190, M201, M213 and M216), still fail the build
-checks of `dv/mutants/run.sh` on that RTL.
+checks of `dv/mutants/run.sh` on that RTL. The thirteenth, M429 (the bank
+loop of `emb_bwd_cam` run one past its end), was drawn on 568e678 and
+rejected by slang there.
 
 Synthesis and timing come from `make synth` (ASAP7 flow synthesis, OpenSTA at
 2,500 ps at the slow corner, no wires and no buffering of nets yet). The
@@ -360,6 +365,12 @@ constraints and what the runs showed.
   M020 against it had not finished when this list was written, so M020 is
   listed in `dv/mutants/known_survivors.tsv` and does not fail
   `make mutants` if it survives.
+- M425 (`emb_bwd_store`, the reset value of a bank's read enable set
+  instead of clear) survives `make test-unit-bwd`. It reads word 0 of every
+  bank once after reset, and no reader takes that word. Every `bwd_tb` test
+  ends in the same cycle as without it, but the proof flow compares the RAM
+  requests of both copies and cannot show it equivalent, so it is listed in
+  `dv/mutants/known_survivors.tsv`.
 - `make mutants` runs the whole table in CI. It has not been run whole on
   two cores. From the processor time of the schema runs, about 14,000
   processor seconds for the rows with their proofs and about 2,400 for the
