@@ -164,8 +164,8 @@ repeated on this commit.
 | dimension 16, 20% R stalls | reported | 0.541 | 0.577 |
 | steady state of the swap run (dimension 128, 20% R stalls) | 0.85 | 0.868 | 0.864 |
 | other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 1.006, every commit applied within 6 cycles | 1.032, every commit applied within 6 cycles |
-| backward SGD, row write beats per cycle | 0.6 | 0.859 | 0.683 |
-| backward row-wise Adagrad, row write beats per cycle | 0.6 | 0.858 | 0.610 |
+| backward SGD, row write beats per cycle | 0.6 | 0.856 | 0.677 |
+| backward row-wise Adagrad, row write beats per cycle | 0.6 | 0.858 | 0.628 |
 | forward throughput of another ring beside back-to-back backward jobs (`tp_bwd_beside`), share of steady state, seeds 1 to 4 | 0.95 | 0.992, 0.964, 0.974, 0.981 | 0.905, 0.909, 0.977, 0.939, a miss on seeds 1, 2 and 4 |
 | the same over a 4,000-cycle window (`bwd_beside_fwd_short` in `make test`), seeds 1 to 4 | 0.95 | 0.985, 0.918, 1.011, 1.016, a miss on seed 2 | 0.924, 0.916, 1.031, 0.959, a miss on seeds 1 and 2 |
 
@@ -348,6 +348,7 @@ constraints and what the runs showed.
   per cycle against 0.6 (`tp_bwd_adagrad`, RTL of 39d6c5b), down from
   0.636 before the backward expander read the next job ahead and the
   control read arbiter changed. Which of the two cost it was not measured.
+  With the combining store in banks (RTL of 568e678) it gives 0.628.
 - A reducer finish one cycle earlier gave 46 cycles of latency on the large
   build, and it was taken out because it lowered the small build's short
   throughput run from 0.91 to 0.83. The short run's 3,000-cycle window is
