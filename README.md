@@ -152,7 +152,9 @@ entries of `tp_bwd_beside` and `bwd_beside_fwd_short` hold seed 1, and their
 seeds 2 to 4 were run with the same plusargs. The exceptions are
 `make crosscheck` and `make model`, which do not simulate the RTL, and the
 `.ci/run` and `make formal` rows, which come from earlier runs and were not
-repeated on this commit.
+repeated on this commit, and the backward SGD, backward Adagrad and
+`make test-unit-bwd` rows, which were measured again on the RTL of 568e678,
+where the combining store is built in banks.
 
 | run | target | large | small |
 |---|---|---|---|
