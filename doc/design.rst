@@ -3558,13 +3558,13 @@ timing finished. Slack is the worst setup slack at the slow corner against
      - 289.1
      - ``hdr_row_q[14]`` to ``open_ptr_q[7]``
      - met
-   * - ``emb_bwd`` (RTL of 277fe06)
+   * - ``emb_bwd`` (RTL of 34e1581)
      - hierarchical
-     - 657,100
+     - 668,205
      - 160 x ``fakeregfile_128x64``
-     - -279.5
-     - ``u_drain/dr_chunks[0]`` to ``g_half[0].u_store.g_macros.u_tiles/g_row[0].g_col[0].g_128x64.u_macro/raddr_in[6]``
-     - missed
+     - 37.8
+     - ``u_comb/scale_s1[30]`` to ``u_comb/g_mul[0].u_mul/mul_exp_s1[8]``
+     - met
    * - ``emb_slice`` (RTL of 6d6c6d9)
      - hierarchical
      - 1,041,014
@@ -3590,16 +3590,35 @@ Rows without a commit ran on a2df840.
   pointer through one inverter that drives 44 loads (184 fF) unbuffered. On
   277fe06, with the per-tag bag numbers, the output buffer group has 349.0
   ps and the worst path ends in the stream FIFO (51.0 ps).
-* The worst path of ``emb_bwd`` reaches the last gate at 661 ps. That gate,
-  the store read address in ``emb_bwd``, drives the ``raddr_in`` pins of the
-  64 macros of a store half (320 fF) across the kept hierarchy of the RAM
-  wrapper, where ABC does not buffer, and takes 2,068 ps. The other groups
-  meet: ``u_cam`` 503.3 ps, ``u_drain`` 708.2 ps, ``u_grad`` 615.6 ps and
-  ``u_comb`` 37.8 ps. The first run of ``emb_bwd`` stalled in technology
-  mapping on the CAM's variable part-select write, and the second spent
-  over 90 minutes in ABC on the CAM inside ``emb_bwd``. The CAM is now
-  ``emb_bwd_cam``, eight banks of ``emb_bwd_cam_bank``, and the run took
-  about two and a half hours at a machine load of 25 to 40.
+* On 277fe06 ``emb_bwd`` missed by 279.5 ps (657,100 cells). Its worst path
+  ran from ``u_drain/dr_chunks[0]`` through the drain's address logic to the
+  store read address, whose last gate drove the ``raddr_in`` pins of the 64
+  macros of a store half (320 fF) across the kept hierarchy of the RAM
+  wrapper, where ABC does not buffer, and took 2,068 ps of it. On 34e1581
+  each store half is four banks of one macro row (``emb_bwd_store``), and
+  every bank takes its enables and word addresses from registers of its own,
+  loaded a cycle ahead, so each address register drives 16 macros. The
+  drain's word count is registered at the start of a segment, and the
+  gradient buffer and row information writes and the gradient read address
+  also come from registers. The store groups ``g_half[0]`` and
+  ``g_half[1]`` then have 1,552.9 ps, ending at a bank's read address
+  register. OpenSTA on the same netlist and SDC, with ``report_checks``
+  to the input pins of the 160 macros, gives 1,830.5 ps to the read and
+  write addresses, where a bank's register drives its 16 macros through
+  one inverter (531 ps into 80 fF), 1,847.1 ps to the write enables and
+  2,281.9 ps to the write data. The read enables of the gradient buffer
+  still come from the hazard logic (``is_op``) and have 1,536.8 ps, the
+  least of any macro pin.
+* The worst path of ``emb_bwd`` on 34e1581 runs in ``u_comb``, from the
+  scale register to the first stage of the 32 multipliers (37.8 ps), and
+  ``u_comb`` had the same slack on 277fe06. The other groups have ``u_cam``
+  718.7 ps, ``u_drain`` 790.9 ps and ``u_grad`` 866.9 ps.
+* The first run of ``emb_bwd`` stalled in technology mapping on the CAM's
+  variable part-select write, and the second spent over 90 minutes in ABC on
+  the CAM inside ``emb_bwd``. The CAM is now ``emb_bwd_cam``, eight banks of
+  ``emb_bwd_cam_bank``. The run on 277fe06 took about two and a half hours
+  at a machine load of 25 to 40, and the run on 34e1581 about 56 minutes at
+  a load of 19 to 25.
 * The port slice misses on a path between units: the row cache's lookup
   (``c_line_q`` through the MSHR match in ``u_rc``, 1,846 ps) drives
   ``emb_rd`` (1,948 ps) and the reorder buffer's row tracker (``done_q``

@@ -251,22 +251,24 @@ unit ran on the RTL named beside it:
 | `emb_out` | 277fe06 | hierarchical | 192,525 | 44 x fakeregfile_128x64 | 51.0 | `rd_ptr_q[5]` to `u_stream/fifo_mem[0][531]` | met |
 | `emb_red` | 6a8b01b | hierarchical | 516,160 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
 | `emb_opt` | f0ec129 | hierarchical | 474,667 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 289.1 | `hdr_row_q[14]` to `open_ptr_q[7]` | met |
-| `emb_bwd` | 277fe06 | hierarchical | 657,100 | 160 x fakeregfile_128x64 | -279.5 | `u_drain/dr_chunks[0]` to a store macro's `raddr_in[6]` | missed |
+| `emb_bwd` | 34e1581 | hierarchical | 668,205 | 160 x fakeregfile_128x64 | 37.8 | `u_comb/scale_s1[30]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | met |
 | port slice `emb_slice` | 6d6c6d9 | hierarchical | 1,041,014 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | -234.5 | `u_rc/c_line_q[2]` through `u_rd` to `u_rob/u_track/g_row[99].done_q` | missed |
 
 The release RTL differs from the RTL of these runs in `emb_tdt`, `emb_csr`,
 `emb_rd`, `emb_rob`, `emb_idx`, `emb_rc`, `emb_red` and `emb_opt`, and in
 the shared include files and common modules that most units use, and those
 runs were not repeated on it. The other units differ only in the `VERSION`
-constants of the include file. `emb_csr` was synthesized again as the first
+constants of the include file. `emb_bwd` ran on 34e1581, whose `emb_bwd`
+files build the combining store in banks with registered inputs, which the
+release RTL does not. `emb_csr` was synthesized again as the first
 step of its layout, on c6a3930 (below).
 
 Most worst paths of the flat runs start at input ports and use the 500 ps
 port budget of `syn/emb.sdc`. `emb_deq`, synthesized the same way before the
 RAM mapping was merged (it has no arrays), gave 150,744 cells and 705.1 ps,
 and inside the port slice 189.6 ps. `emb_opt` ran before the optimizer was
-split into modules, which moved logic without changing it. The two misses
-are in the Known issues. The small build has no synthesis result, whole or
+split into modules, which moved logic without changing it. The miss of
+the port slice is in the Known issues. The small build has no synthesis result, whole or
 unit by unit. `doc/design.rst` (Synthesis and timing) gives the
 constraints and the details.
 
@@ -428,15 +430,6 @@ constraints and what the runs showed.
   CI. Arrays of 4,096 bits or less stay in flops with the macros too, so a
   unit that relies on their read hold would not be shown by it or by
   `make test-macros`.
-- `emb_bwd` misses 2,500 ps by 279.5 ps after two attempts (`make synth`,
-  RTL of 277fe06). The logic of the path ends at 661 ps. The rest is one
-  gate in `emb_bwd` that drives the read address of the 64 register-file
-  macros of a store half, 320 fF unbuffered, across the kept hierarchy of
-  the RAM wrapper, where synthesis does not buffer. Placement's buffering
-  is expected to remove it, but that was not run. Its row CAM (503.3 ps)
-  and drain (708.2 ps) meet, and the combining datapath meets with 37.8 ps.
-  The first attempt had rewritten the CAM write, the second put the CAM in
-  banks of its own module so that its mapping finished.
 - The port slice whole misses by 234.5 ps after two attempts (`make synth`,
   RTL of 6d6c6d9, whose slice RTL is the release's), on a path that no
   unit run sees: the row cache's lookup (`c_line_q` through the MSHR match,
