@@ -3617,8 +3617,8 @@ Rows without a commit ran on a2df840.
   variable part-select write, and the second spent over 90 minutes in ABC on
   the CAM inside ``emb_bwd``. The CAM is now ``emb_bwd_cam``, eight banks of
   ``emb_bwd_cam_bank``. The run on 277fe06 took about two and a half hours
-  at a machine load of 25 to 40, and the run on 34e1581 about 56 minutes at
-  a load of 19 to 25.
+  at a machine load of 25 to 40, and the run on 34e1581 about 53 minutes at
+  a load of 19 to 26.
 * The port slice misses on a path between units: the row cache's lookup
   (``c_line_q`` through the MSHR match in ``u_rc``, 1,846 ps) drives
   ``emb_rd`` (1,948 ps) and the reorder buffer's row tracker (``done_q``
