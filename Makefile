@@ -20,7 +20,7 @@ help:
 	@echo "mutants     planted one-line faults against their tests"
 	@echo "mutants-top planted faults of the units tested only at the top level, against their test lists"
 	@echo "model       Murphi models of the row cache, checked with rumur"
-	@echo "synth       ASAP7 synthesis and slow-corner timing, large build by unit, small build whole"
+	@echo "synth       ASAP7 synthesis and slow-corner timing of every unit and port slice of both builds"
 	@echo "test-macros unit and top-level tests with the RAM macro mapping (EMB_MACROS)"
 
 # LINT

@@ -3388,13 +3388,54 @@ Synthesis and timing
 
 ``make synth`` runs the synthesis step of the OpenROAD flow scripts on the
 ASAP7 platform and times each netlist with OpenSTA at the slow corner (WC
-libraries, 0.63 V, 100 C). The large build is synthesized unit by unit, each
-unit as the top of its own flat netlist with the build's parameters, from one
+libraries, 0.63 V, 100 C). Both builds are synthesized unit by unit, each
+unit as the top of its own netlist with its build's parameters, from one
 flow config (``syn/config.mk``) and one SDC (``syn/emb.sdc``). The port slice
-is also synthesized whole, with its row cache, read engine, reorder buffer,
-dequantizer and reducer. The small build is synthesized whole. Each run works
-in ``build/synth/<build>/<unit>``, where the target writes the run's own
-config, which includes ``syn/config.mk``.
+is also synthesized whole in each build, with its row cache, read engine,
+reorder buffer, dequantizer and reducer. The small build has the same unit
+tops as the large build, and each of them elaborates with the small build's
+include file. Each run is named ``<build>/<unit>`` and works in
+``build/synth/<build>/<unit>``, where the target writes the run's own config,
+which includes ``syn/config.mk``.
+
+The small build is not synthesized as one design (``emb_top``), because a run
+of the whole design never finished. Its unit runs and its slice cover the
+same logic except the wiring of ``emb_ctl`` and ``emb_top``, which has no
+registers of its own. A path that crosses units there is timed only against
+the port budgets.
+
+The targets are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+   * - ``make synth``
+     - every run of both builds, then ``syn/report.py`` on all of them
+   * - ``make synth-large-runs``, ``make synth-small-runs``
+     - every run of one build
+   * - ``make synth-<build>/<unit>``
+     - one run, for example ``make synth-small/emb_csr``
+   * - ``make synth-report``, ``make synth-large-report``,
+       ``make synth-small-report``
+     - ``syn/report.py`` on the runs that exist, with ``SYNTH_REPORT_ARGS``
+       passed on
+
+A run records the last commit that changed ``rtl/``, marked ``-dirty`` when
+``rtl/`` differs from it. Runs made from later commits of the flow or the
+documents then still count as one RTL commit.
+
+Runs of more than 400,000 cells take one lock (``build/synth/big.lock``)
+around synthesis and timing, and only one of them runs at a time whatever
+``-j`` the caller gives. These are ``emb_red``, ``emb_opt``, ``emb_bwd`` and
+the slice of the large build and ``emb_bwd`` and the slice of the small
+build. The small build's sizes are estimates, the large run's cells scaled
+by the ratio of flop bits and of operator bits that Yosys elaborates for the
+unit in each build. Most small units come out at a half to four fifths of
+the large unit, not an eighth, because a slice has 16 lanes against 32 and
+the tag, ID and MSHR counts do not shrink. The small ``emb_opt`` is expected
+at 260,000 to 380,000 cells and is not on the list.
 
 Flow settings:
 
@@ -3404,13 +3445,18 @@ Flow settings:
   boxes from their Liberty and LEF files.
 * ``SYNTH_ARGS = -noabc`` and an empty ``ADDER_MAP_FILE``. The flow then maps
   the logic with ABC against the 2,500 ps clock. A flat run maps the whole
-  unit in one ABC call. The units listed in ``SYNTH_HIER`` (``emb_idx``,
-  ``emb_rc``, ``emb_red``, ``emb_out``, ``emb_bwd``, ``emb_opt``, the port
-  slice and the small build) are synthesized with
-  ``SYNTH_HIERARCHICAL = 1``, which keeps their modules and maps each one
-  alone, because their flat mapping ran for over an hour without finishing.
-  OpenSTA times the hierarchical netlist as it is, and nothing is optimized
-  across a kept module's ports.
+  unit in one ABC call. The runs listed in ``SYNTH_HIER`` are synthesized
+  with ``SYNTH_HIERARCHICAL = 1``, which keeps their modules and maps each
+  one alone. These are ``emb_idx``, ``emb_rc``, ``emb_red``, ``emb_out``,
+  ``emb_bwd``, ``emb_opt`` and the port slice of the large build, whose flat
+  mapping ran for over an hour without finishing, and the same units of the
+  small build less ``emb_idx``. The small ``emb_idx`` is expected at 80,000
+  to 100,000 cells, about the size of ``emb_rob``, whose flat run finished,
+  and it is mapped flat. The other small units on the list are expected at
+  110,000 cells or more and at three fifths or more of a large unit whose
+  flat mapping stalled, and they keep their hierarchy. OpenSTA times the
+  hierarchical netlist as it is, and nothing is optimized across a kept
+  module's ports.
 * An array over 4,096 bits that is not behind a RAM wrapper is refused by
   the flow. We let the flow shrink it to one word
   (``SYNTH_MOCK_LARGE_MEMORIES``) so that the rest of the unit is still
@@ -3432,11 +3478,24 @@ Constraints:
   wire delay that placement and routing will add.
 
 ``syn/report.py`` reads each run's STA summary, its per-submodule worst
-paths, OpenSTA's ``check_setup`` report, the flow's list of shrunk arrays,
-and the RTL commit and synthesis style that the target records for the run.
-It fails on a missing report, an unparsed line, a ``check_setup`` warning,
-a shrunk array or negative slack, and prints the table. It is not part of CI,
-because one pass of ``make synth`` takes hours on a shared machine.
+paths, OpenSTA's ``check_setup`` report, the flow's list of shrunk arrays
+and its synthesis log, and the RTL commit, build, unit and synthesis style
+that the target records for the run. It fails on any of these:
+
+* a missing run, report or log, or an unparsed line in any of them
+* a ``check_setup`` warning or a shrunk array
+* a summary of another build or unit than the run's, or a clock period
+  other than that of ``syn/emb.sdc``
+* negative slack, or no constrained path
+* runs on more than one RTL commit, or on RTL that differs from its commit
+
+It prints the RTL commit and then one row per run with the build, unit,
+commit, synthesis style, cells, macros, worst slack and worst path, and a
+row per kept module or flattened instance. ``--mixed-commits`` accepts runs
+on several commits for a partial look, and the output then begins with the
+commits and the number of runs on each instead of a single commit. The
+report is not part of CI, because one pass of ``make synth`` takes hours on
+a shared machine.
 
 Results
 ~~~~~~~

@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
 
+import argparse
 import re
 import sys
 from pathlib import Path
 
-REQUIRED = ("unit", "build", "period", "cells", "slack", "start", "end", "tns")
+SDC = Path(__file__).resolve().parent / "emb.sdc"
+STA_REPORTS = ("summary.txt", "groups.txt", "check_setup.rpt", "worst_path.rpt", "endpoints.rpt")
+REQUIRED = ("unit", "build", "period", "cells", "slack", "tns")
 NUMBER = r"-?\d+(\.\d+)?"
 
 SUMMARY_FORMS = {
@@ -13,17 +16,34 @@ SUMMARY_FORMS = {
     "period": re.compile(NUMBER),
     "cells": re.compile(r"\d+"),
     "macro": re.compile(r"(fake\w+) (\d+)"),
-    "slack": re.compile(NUMBER),
+    "slack": re.compile(rf"none|{NUMBER}"),
     "start": re.compile(r"\S+"),
     "end": re.compile(r"\S+"),
     "tns": re.compile(NUMBER),
 }
 GROUP_FORM = re.compile(rf"(\S+) (\d+) (?:none|({NUMBER}) (\S+) (\S+))")
+CONFIG_FORM = re.compile(r"EMB_(BUILD|UNIT) += (\S+)")
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ValueError(f"{path}: missing")
+    try:
+        return path.read_text()
+    except UnicodeDecodeError as error:
+        raise ValueError(f"{path}: not text ({error.reason})")
+
+
+def read_period():
+    match = re.search(rf"^set clk_period ({NUMBER})$", read_text(SDC), re.M)
+    if match is None:
+        raise ValueError(f"{SDC}: no clock period")
+    return float(match.group(1))
 
 
 def read_summary(path):
     fields = {"macro": []}
-    for number, line in enumerate(path.read_text().splitlines(), 1):
+    for number, line in enumerate(read_text(path).splitlines(), 1):
         key, _, value = line.partition(" ")
         form = SUMMARY_FORMS.get(key)
         match = form.fullmatch(value) if form else None
@@ -35,7 +55,8 @@ def read_summary(path):
             raise ValueError(f"{path}:{number}: repeated {key}")
         else:
             fields[key] = value
-    missing = [key for key in REQUIRED if key not in fields]
+    required = REQUIRED if fields.get("slack") == "none" else REQUIRED + ("start", "end")
+    missing = [key for key in required if key not in fields]
     if missing:
         raise ValueError(f"{path}: missing {', '.join(missing)}")
     return fields
@@ -43,7 +64,7 @@ def read_summary(path):
 
 def read_groups(path):
     groups = []
-    for number, line in enumerate(path.read_text().splitlines(), 1):
+    for number, line in enumerate(read_text(path).splitlines(), 1):
         match = GROUP_FORM.fullmatch(line)
         if match is None:
             raise ValueError(f"{path}:{number}: unparsed line: {line!r}")
@@ -55,7 +76,7 @@ def read_groups(path):
 
 def read_mocked(path):
     arrays = []
-    lines = path.read_text().splitlines()
+    lines = read_text(path).splitlines()
     for number in range(0, len(lines), 3):
         block = lines[number:number + 3]
         module = re.fullmatch(r"(\S+):", block[0])
@@ -67,67 +88,103 @@ def read_mocked(path):
     return arrays
 
 
+def short(commit):
+    name, dirty, _ = commit.partition("-dirty")
+    return name[:7] + dirty
+
+
 def read_setup(run_dir):
+    if not run_dir.is_dir():
+        raise ValueError(f"{run_dir}: no such run")
     commit_file = run_dir / "rtl_commit.txt"
-    config_file = run_dir / "config.mk"
-    if not commit_file.is_file() or not config_file.is_file():
-        raise ValueError(f"{run_dir}: no RTL commit or run config")
-    commit = commit_file.read_text().strip()
+    commit = read_text(commit_file).strip()
     if not re.fullmatch(r"[0-9a-f]{7,40}(-dirty)?", commit):
         raise ValueError(f"{commit_file}:1: unparsed line: {commit!r}")
-    hierarchical = re.search(r"^export SYNTH_HIERARCHICAL = 1$", config_file.read_text(), re.M)
-    return commit, "hierarchical" if hierarchical else "flat"
+
+    config_file = run_dir / "config.mk"
+    config = read_text(config_file)
+    names = dict(match.groups() for match in CONFIG_FORM.finditer(config))
+    if set(names) != {"BUILD", "UNIT"}:
+        raise ValueError(f"{config_file}: no EMB_BUILD or EMB_UNIT")
+    hierarchical = re.search(r"^export SYNTH_HIERARCHICAL = 1$", config, re.M)
+    return commit, names["BUILD"], names["UNIT"], "hierarchical" if hierarchical else "flat"
 
 
-def check_run(run_dir, errors):
-    commit, style = read_setup(run_dir)
+def check_run(run_dir, period, errors):
+    commit, build, unit, style = read_setup(run_dir)
     sta_dir = run_dir / "sta"
-    summary = sta_dir / "summary.txt"
-    if not summary.is_file():
-        errors.append(f"{run_dir}: no timing summary (synthesis or STA did not finish)")
-        return []
-    fields = read_summary(summary)
-    if float(fields["slack"]) < 0:
+    missing = [name for name in STA_REPORTS if not (sta_dir / name).is_file()]
+    if missing:
+        errors.append(f"{run_dir}: no {', '.join(missing)} (synthesis or STA did not finish)")
+        return commit, []
+
+    fields = read_summary(sta_dir / "summary.txt")
+    if (fields["build"], fields["unit"]) != (build, unit):
+        errors.append(f"{run_dir}: summary is of {fields['build']}/{fields['unit']}, "
+                      f"run is {build}/{unit}")
+    if float(fields["period"]) != period:
+        errors.append(f"{run_dir}: timed at {fields['period']} ps, {SDC.name} has {period:g} ps")
+    if fields["slack"] == "none":
+        errors.append(f"{run_dir}: no constrained path")
+    elif float(fields["slack"]) < 0:
         errors.append(f"{run_dir}: negative slack {fields['slack']} ps, "
                       f"{fields['start']} -> {fields['end']}")
 
     check = sta_dir / "check_setup.rpt"
-    if not check.is_file():
-        errors.append(f"{run_dir}: no check_setup report")
-    else:
-        errors += [f"{check}: {line}" for line in check.read_text().splitlines() if line.strip()]
+    errors += [f"{check}: {line}" for line in read_text(check).splitlines() if line.strip()]
 
-    mocked = run_dir / "reports" / "asap7" / fields["unit"] / "base" / "synth_mocked_memories.txt"
-    if not mocked.is_file():
-        errors.append(f"{run_dir}: no list of shrunk arrays")
-    else:
-        arrays = read_mocked(mocked)
-        log = run_dir / "logs" / "asap7" / fields["unit"] / "base" / "1_2_yosys.log"
-        text = log.read_text() if log.is_file() else ""
-        names = re.findall(r"^Shrunk memory (\S+) from \d+ rows to 1$", text, re.M)
-        if len(names) != len(arrays):
-            errors.append(f"{log}: {len(names)} shrunk arrays named against {len(arrays)} listed")
-        errors += [f"{run_dir}: array over 4,096 bits outside a RAM wrapper, shrunk: {name}, {array}"
-                   for name, array in zip(names, arrays)]
+    # Shrunk arrays
+    flow_reports = run_dir / "reports" / "asap7" / unit / "base"
+    arrays = read_mocked(flow_reports / "synth_mocked_memories.txt")
+    log = run_dir / "logs" / "asap7" / unit / "base" / "1_2_yosys.log"
+    names = re.findall(r"^Shrunk memory (\S+) from \d+ rows to 1$", read_text(log), re.M)
+    if len(names) != len(arrays):
+        errors.append(f"{log}: {len(names)} shrunk arrays named against {len(arrays)} listed")
+    errors += [f"{run_dir}: array over 4,096 bits outside a RAM wrapper, shrunk: {name}, {array}"
+               for name, array in zip(names, arrays)]
 
-    groups = sta_dir / "groups.txt"
-    if not groups.is_file():
-        errors.append(f"{run_dir}: no submodule report")
-        return []
     macros = ", ".join(f"{count} x {name}" for name, count in fields["macro"]) or "none"
-    row = (fields["build"], fields["unit"], commit, style, fields["cells"], macros,
-           fields["slack"], f"{fields['start']} -> {fields['end']}")
-    return [row] + read_groups(groups)
+    worst = f"{fields['start']} -> {fields['end']}" if "start" in fields else "no constrained path"
+    row = (build, unit, short(commit), style, fields["cells"], macros, fields["slack"],
+           worst)
+    return commit, [row] + read_groups(sta_dir / "groups.txt")
 
 
-def main(run_dirs):
+def main():
+    parser = argparse.ArgumentParser(description="Check synthesis runs and print their table.")
+    parser.add_argument("runs", nargs="*", type=Path, help="run folders, build/synth/<build>/<unit>")
+    parser.add_argument("--mixed-commits", action="store_true",
+                        help="allow runs on different or uncommitted RTL, for a partial look")
+    args = parser.parse_args()
+
     rows = []
-    errors = [] if run_dirs else ["no synthesis run named"]
-    for run_dir in map(Path, run_dirs):
+    commits = {}
+    errors = [] if args.runs else ["no synthesis run named"]
+    try:
+        period = read_period()
+    except ValueError as error:
+        errors.append(str(error))
+        period = None
+    for run_dir in args.runs if period is not None else []:
         try:
-            rows += check_run(run_dir, errors)
-        except ValueError as error:
+            commit, run_rows = check_run(run_dir, period, errors)
+            commits.setdefault(commit, []).append(run_dir)
+            rows += run_rows
+        except (ValueError, OSError) as error:
             errors.append(str(error))
+
+    # One RTL commit
+    clean = [commit for commit in commits if not commit.endswith("-dirty")]
+    if len(commits) == 1 and clean:
+        print(f"RTL commit {clean[0]}")
+    elif commits:
+        listing = ", ".join(f"{short(commit)} ({len(runs)} run{'s' * (len(runs) > 1)})"
+                            for commit, runs in commits.items())
+        if args.mixed_commits:
+            print(f"Mixed RTL commits, not a one-commit table: {listing}")
+        else:
+            errors.append(f"runs are not on one committed RTL: {listing} "
+                          "(--mixed-commits for a partial look)")
 
     header = ("build", "unit", "rtl", "synthesis", "cells", "macros", "slack (ps)", "worst path")
     widths = [max(len(row[i]) for row in [header] + rows) for i in range(len(header))]
@@ -140,4 +197,4 @@ def main(run_dirs):
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1:]))
+    sys.exit(main())

@@ -1,48 +1,82 @@
 # SYNTHESIS
-# Large build unit by unit, small build whole. Each run has its own work folder and generated
-# config under build/synth, and every run starts from a clean folder.
+# A run is <build>/<unit>, with its own work folder and generated config under build/synth, and it
+# starts from a clean folder. The small build is not synthesized whole, because that run never
+# finished, and its units and slice take its place.
 SYNTH_DIR   := $(BUILD_DIR)/synth
-SYNTH_LARGE := emb_cq emb_idx emb_tdt emb_csr emb_rd emb_rc emb_rob emb_deq emb_red emb_out emb_crd_arb \
-               emb_bxp emb_bwd emb_opt emb_slice
-SYNTH_SMALL := emb_top
-SYNTH_RUNS  := $(addprefix large/,$(SYNTH_LARGE)) $(addprefix small/,$(SYNTH_SMALL))
+SYNTH_UNITS := emb_crd_arb emb_csr emb_tdt emb_cq emb_rd emb_bxp emb_rob emb_idx emb_deq emb_rc \
+               emb_out emb_red emb_opt emb_bwd emb_slice
+SYNTH_LARGE := $(addprefix large/,$(SYNTH_UNITS))
+SYNTH_SMALL := $(addprefix small/,$(SYNTH_UNITS))
+SYNTH_RUNS  := $(SYNTH_LARGE) $(SYNTH_SMALL)
 
-# These units keep their module hierarchy through synthesis, so ABC maps each module once instead
-# of the flat unit, which ran for over an hour without finishing.
-SYNTH_HIER  := emb_idx emb_rc emb_red emb_out emb_bwd emb_opt emb_slice emb_top
+# These runs keep their module hierarchy through synthesis, so ABC maps each module alone. The
+# flat mapping of these large units ran for over an hour without finishing. The small emb_idx,
+# expected at about 90,000 cells, is mapped flat. Nothing is buffered across a kept module's ports.
+SYNTH_HIER  := $(addprefix large/,emb_idx emb_rc emb_out emb_red emb_opt emb_bwd emb_slice) \
+               $(addprefix small/,emb_rc emb_out emb_red emb_opt emb_bwd emb_slice)
+
+# Runs of more than 400,000 cells, the small ones by estimate, take one lock, so that only one of
+# them synthesizes at a time whatever the -j of the caller.
+SYNTH_BIG   := $(addprefix large/,emb_red emb_opt emb_bwd emb_slice) \
+               $(addprefix small/,emb_bwd emb_slice)
+SYNTH_LOCK  := $(SYNTH_DIR)/big.lock
+
+SYNTH_REPORT_ARGS ?=
 
 ORFS_MAKE = $(MAKE) -S -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath $(SYNTH_DIR)/$*/config.mk) WORK_HOME=$(abspath $(SYNTH_DIR)/$*)
 
-.PHONY: synth synth-runs synth-report
+synth_build = $(word 1,$(subst /, ,$*))
+synth_unit  = $(word 2,$(subst /, ,$*))
+
+.PHONY: synth synth-runs synth-report synth-large-runs synth-small-runs synth-large-report \
+        synth-small-report
 synth:
 	-$(MAKE) -k synth-runs
-	$(PYTHON) syn/report.py $(addprefix $(SYNTH_DIR)/,$(SYNTH_RUNS))
+	$(PYTHON) syn/report.py $(SYNTH_REPORT_ARGS) $(addprefix $(SYNTH_DIR)/,$(SYNTH_RUNS))
 
-synth-runs: $(addprefix synth-,$(SYNTH_RUNS))
+synth-runs: synth-large-runs synth-small-runs
+
+synth-large-runs: $(addprefix synth-,$(SYNTH_LARGE))
+
+synth-small-runs: $(addprefix synth-,$(SYNTH_SMALL))
 
 synth-report:
-	$(PYTHON) syn/report.py $(addprefix $(SYNTH_DIR)/,$(SYNTH_RUNS))
+	$(PYTHON) syn/report.py $(SYNTH_REPORT_ARGS) $(addprefix $(SYNTH_DIR)/,$(SYNTH_RUNS))
 
+synth-large-report:
+	$(PYTHON) syn/report.py $(SYNTH_REPORT_ARGS) $(addprefix $(SYNTH_DIR)/,$(SYNTH_LARGE))
+
+synth-small-report:
+	$(PYTHON) syn/report.py $(SYNTH_REPORT_ARGS) $(addprefix $(SYNTH_DIR)/,$(SYNTH_SMALL))
+
+# ONE RUN
+# The run records the last commit that changed rtl/, marked dirty if rtl/ differs from it.
 .PHONY: $(addprefix synth-,$(SYNTH_RUNS))
 $(addprefix synth-,$(SYNTH_RUNS)): synth-%:
 	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "FLOW_HOME does not hold the ASAP7 platform"; exit 1; }
 	rm -rf $(SYNTH_DIR)/$*
 	mkdir -p $(SYNTH_DIR)/$*/sta
 	printf 'EMB_ROOT  = %s\nEMB_BUILD = %s\nEMB_UNIT  = %s\ninclude $$(EMB_ROOT)/syn/config.mk\n' \
-	    $(CURDIR) $(word 1,$(subst /, ,$*)) $(word 2,$(subst /, ,$*)) > $(SYNTH_DIR)/$*/config.mk
-	$(if $(filter $(word 2,$(subst /, ,$*)),$(SYNTH_HIER)),echo 'export SYNTH_HIERARCHICAL = 1' >> $(SYNTH_DIR)/$*/config.mk)
-	echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl || echo -dirty)" \
+	    $(CURDIR) $(synth_build) $(synth_unit) > $(SYNTH_DIR)/$*/config.mk
+	$(if $(filter $*,$(SYNTH_HIER)),echo 'export SYNTH_HIERARCHICAL = 1' >> $(SYNTH_DIR)/$*/config.mk)
+	echo "$$(git log -1 --format=%H -- rtl)$$(test -z "$$(git status --porcelain -- rtl)" || echo -dirty)" \
 	    > $(SYNTH_DIR)/$*/rtl_commit.txt
+	$(if $(filter $*,$(SYNTH_BIG)),mkdir -p $(SYNTH_DIR) && flock $(SYNTH_LOCK)) \
+	    $(MAKE) --no-print-directory synth-flow-$*
+
+.PHONY: $(addprefix synth-flow-,$(SYNTH_RUNS))
+$(addprefix synth-flow-,$(SYNTH_RUNS)): synth-flow-%:
 	$(ORFS_MAKE) synth > $(SYNTH_DIR)/$*/flow.log 2>&1 || { tail -30 $(SYNTH_DIR)/$*/flow.log; exit 1; }
 	$(MAKE) --no-print-directory sta-$*
 
 .PHONY: $(addprefix sta-,$(SYNTH_RUNS))
 $(addprefix sta-,$(SYNTH_RUNS)): sta-%:
+	rm -rf $(SYNTH_DIR)/$*/sta
 	mkdir -p $(SYNTH_DIR)/$*/sta
-	EMB_UNIT=$(word 2,$(subst /, ,$*)) EMB_BUILD=$(word 1,$(subst /, ,$*)) \
+	EMB_UNIT=$(synth_unit) EMB_BUILD=$(synth_build) \
 	EMB_STA_DIR=$(SYNTH_DIR)/$*/sta \
-	EMB_NETLIST=$(SYNTH_DIR)/$*/results/asap7/$(word 2,$(subst /, ,$*))/base/1_2_yosys.v \
+	EMB_NETLIST=$(SYNTH_DIR)/$*/results/asap7/$(synth_unit)/base/1_2_yosys.v \
 	SDC_FILE=syn/emb.sdc \
 	LIB_FILES="$$($(ORFS_MAKE) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	    sta -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/$*/sta/sta.log 2>&1 \

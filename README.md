@@ -119,7 +119,8 @@ and where that is an earlier commit, what changed in the RTL since.
 | `make flops` | Yosys elaboration of each large-build unit with the macros as black boxes, and its flop bits per register or array (not part of CI) |
 | `make coverage` | Verilator line, branch and toggle coverage of both builds over the top-level tests and the unit testbenches, and the testbench's covergroups, against 90% of the line points and of the branch points of each unit and every bin, report in `doc/coverage_report.txt` (not part of CI) |
 | `make pnr` | ASAP7 layout in the OpenROAD flow through detailed routing at 2,500 ps of `emb_csr`, `emb_tdt`, `emb_cq`, `emb_bxp` and `emb_rd` of the large build, one at a time, then `syn/pnr_report.py` (setup and hold at WC and BC, DRC, unrouted nets, macros placed; not part of CI) |
-| `make synth` | ASAP7 synthesis in the OpenROAD flow and OpenSTA at 2,500 ps at the slow corner, large build unit by unit, small build whole, then `syn/report.py` (not part of CI, a run takes hours) |
+| `make synth` | ASAP7 synthesis in the OpenROAD flow and OpenSTA at 2,500 ps at the slow corner, every unit and the port slice of both builds, then `syn/report.py` (not part of CI, a pass takes hours) |
+| `make synth-large-runs`, `make synth-small-runs` | the synthesis runs of one build, and `make synth-<build>/<unit>` one run |
 
 The test command, which CI runs through `.ci/run`, is:
 
@@ -223,12 +224,15 @@ committed (M183, M184, M190, M201, M213 and M216), still fail the build
 checks of `dv/mutants/run.sh` on that RTL.
 
 Synthesis and timing come from `make synth` (ASAP7 flow synthesis, OpenSTA at
-2,500 ps at the slow corner, no wires and no buffering of nets yet). The
-large build is synthesized unit by unit and the port slice whole. A flat run
-maps the whole unit in one ABC call. A hierarchical run (`SYNTH_HIER` in
+2,500 ps at the slow corner, no wires and no buffering of nets yet). Both
+builds are synthesized unit by unit and their port slices whole. The small
+build is not synthesized as one design, because a run of the whole design
+never finished, and its unit and slice runs take its place. A flat run maps the
+whole unit in one ABC call. A hierarchical run (`SYNTH_HIER` in
 `syn/synth.mk`) keeps the unit's modules and maps each one alone, which we
-use for the units whose flat mapping did not finish in over an hour. Each
-unit ran on the RTL named beside it:
+use for the units whose flat mapping did not finish in over an hour.
+`syn/report.py` fails unless every run it is given is on one RTL commit.
+The large build's units ran on the RTL named beside each:
 
 | unit | RTL | synthesis | cells | macros | worst slack (ps) | worst path | result |
 |---|---|---|---|---|---|---|---|
