@@ -3429,13 +3429,21 @@ documents then still count as one RTL commit.
 Runs of more than 400,000 cells take one lock (``build/synth/big.lock``)
 around synthesis and timing, and only one of them runs at a time whatever
 ``-j`` the caller gives. These are ``emb_red``, ``emb_opt``, ``emb_bwd`` and
-the slice of the large build and ``emb_bwd`` and the slice of the small
-build. The small build's sizes are estimates, the large run's cells scaled
-by the ratio of flop bits and of operator bits that Yosys elaborates for the
-unit in each build. Most small units come out at a half to four fifths of
-the large unit, not an eighth, because a slice has 16 lanes against 32 and
-the tag, ID and MSHR counts do not shrink. The small ``emb_opt`` is expected
-at 260,000 to 380,000 cells and is not on the list.
+the slice of the large build and ``emb_opt``, ``emb_bwd`` and the slice of
+the small build.
+
+The sizes of the small build's units are estimates until their runs exist.
+Yosys elaborates each unit in both builds, and we scale the large run's
+cells by the ratio of a weighted bit count, two per flop bit, one per
+operator output bit and 5.3 per bit of an array that stays in flops. The
+weights fit the small runs of ``emb_cq``, ``emb_tdt`` and ``emb_bxp`` to
+within 15%. Most small units come out at half the large unit or more, not
+an eighth, because a slice has 16 lanes against 32 and the tag,
+ID, MSHR and version counts do not shrink. Some are larger. An array that is
+over 4,096 bits in the large build can fall under it in the small build and
+stay in flops, and the small ``emb_cq`` has 100,040 cells against 46,496 for
+that reason. The small ``emb_opt`` is expected at about 400,000 cells and is
+on the list.
 
 Flow settings:
 
@@ -3450,13 +3458,12 @@ Flow settings:
   one alone. These are ``emb_idx``, ``emb_rc``, ``emb_red``, ``emb_out``,
   ``emb_bwd``, ``emb_opt`` and the port slice of the large build, whose flat
   mapping ran for over an hour without finishing, and the same units of the
-  small build less ``emb_idx``. The small ``emb_idx`` is expected at 80,000
-  to 100,000 cells, about the size of ``emb_rob``, whose flat run finished,
-  and it is mapped flat. The other small units on the list are expected at
-  110,000 cells or more and at three fifths or more of a large unit whose
-  flat mapping stalled, and they keep their hierarchy. OpenSTA times the
-  hierarchical netlist as it is, and nothing is optimized across a kept
-  module's ports.
+  small build less ``emb_idx`` and ``emb_out``. Those two are expected under
+  80,000 cells, below ``emb_rob``, whose flat run finished, and they are
+  mapped flat. The small ``emb_rc`` is expected at about 110,000 cells,
+  three fifths of a large unit whose flat mapping stalled, and keeps its
+  hierarchy. OpenSTA times the hierarchical netlist as it is, and nothing
+  is optimized across a kept module's ports.
 * An array over 4,096 bits that is not behind a RAM wrapper is refused by
   the flow. We let the flow shrink it to one word
   (``SYNTH_MOCK_LARGE_MEMORIES``) so that the rest of the unit is still

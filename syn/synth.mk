@@ -10,15 +10,16 @@ SYNTH_SMALL := $(addprefix small/,$(SYNTH_UNITS))
 SYNTH_RUNS  := $(SYNTH_LARGE) $(SYNTH_SMALL)
 
 # These runs keep their module hierarchy through synthesis, so ABC maps each module alone. The
-# flat mapping of these large units ran for over an hour without finishing. The small emb_idx,
-# expected at about 90,000 cells, is mapped flat. Nothing is buffered across a kept module's ports.
+# flat mapping of these large units ran for over an hour without finishing. The small emb_idx and
+# emb_out, expected under 80,000 cells, are mapped flat. Nothing is buffered across a kept
+# module's ports.
 SYNTH_HIER  := $(addprefix large/,emb_idx emb_rc emb_out emb_red emb_opt emb_bwd emb_slice) \
-               $(addprefix small/,emb_rc emb_out emb_red emb_opt emb_bwd emb_slice)
+               $(addprefix small/,emb_rc emb_red emb_opt emb_bwd emb_slice)
 
 # Runs of more than 400,000 cells, the small ones by estimate, take one lock, so that only one of
 # them synthesizes at a time whatever the -j of the caller.
 SYNTH_BIG   := $(addprefix large/,emb_red emb_opt emb_bwd emb_slice) \
-               $(addprefix small/,emb_bwd emb_slice)
+               $(addprefix small/,emb_opt emb_bwd emb_slice)
 SYNTH_LOCK  := $(SYNTH_DIR)/big.lock
 
 SYNTH_REPORT_ARGS ?=
