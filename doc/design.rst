@@ -3419,8 +3419,8 @@ The targets are:
      - one run, for example ``make synth-small/emb_csr``
    * - ``make synth-report``, ``make synth-large-report``,
        ``make synth-small-report``
-     - ``syn/report.py`` on the runs that exist, with ``SYNTH_REPORT_ARGS``
-       passed on
+     - ``syn/report.py`` on every run or on one build's runs, with
+       ``SYNTH_REPORT_ARGS`` passed on
 
 A run records the last commit that changed ``rtl/``, marked ``-dirty`` when
 ``rtl/`` differs from it. Runs made from later commits of the flow or the
