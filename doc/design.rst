@@ -1526,7 +1526,7 @@ result of a row counts:
 The proved rows are M005, M015, M023, M033, M035, M038, M039, M047, M055,
 M058, M061, M065, M072, M078, M082, M120, M121, M127, M129, M134, M135,
 M148, M157, M167, M169, M179, M188, M196, M208, M210, M219, M222, M224,
-M228, M239, M253, M262, M407 and M412. M060 is the only waiver. M020
+M228, M239, M253, M262, M407 and M412. M060 and M425 are waived. M020
 survived the ``emb_out`` list before ``fwd_page_cross`` was added to it,
 and no run with that test had finished, so it is listed in
 ``dv/mutants/known_survivors.tsv``. M425 (reset value of a store bank's
@@ -1534,7 +1534,7 @@ read enable set instead of clear) survives ``make test-unit-bwd``. Its
 only effect is one read of word 0 of every bank in the first cycle after
 reset, whose word no reader takes, and every ``bwd_tb`` test ends in the
 same cycle as without it. The proof flow compares the RAM requests of both
-copies, so it cannot show this, and M425 is listed as a known survivor.
+copies, so it cannot show this, and M425 is waived (Waivers, below).
 M182 had not run when the table was
 made. It is in ``make mutants`` with every other row, and it fails the run
 if it survives.
@@ -2762,8 +2762,8 @@ optimization as it was.
 Waivers
 ~~~~~~~
 
-``dv/mutants/waivers.tsv`` allows two waivers and holds one, argued and not
-proved. M039, which was waived before, now has a proof (see Equivalence
+``dv/mutants/waivers.tsv`` allows two waivers and holds both, argued and
+not proved. M039, which was waived before, now has a proof (see Equivalence
 proofs).
 
 - M060, three credits instead of four for the row information reads of
@@ -2777,6 +2777,15 @@ proofs).
   the unit shows the fault. With the fault every one of the 17 tests of
   ``bwd_tb`` (large build, seed 1) ends in the same cycle as on the
   unchanged RTL, which supports the argument but does not prove it.
+
+- M425, the reset value of every store bank's read enable in
+  ``emb_bwd_store`` set instead of clear. The banks then read word 0 once in
+  the first cycle after reset. The read stage flags of ``emb_bwd_drain``
+  that hand a store word to the sum of squares or to the chunk queue are
+  clear after reset, so nothing takes that word, and every ``bwd_tb`` test
+  ends in the same cycle as without the fault. The miter puts each copy's
+  RAM requests on its outputs, so the extra read differs there and the
+  proof flow cannot show the equivalence.
 
 A proof of M060 would need the information RAM inside the miter, read by
 each copy at its own times from one shared array whose contents hold still

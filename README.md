@@ -211,11 +211,10 @@ latest runs of the rows, whole-table schema runs, single rows and proofs
 alone, give 216 killed, 39 proved equivalent, M060 waived, M020 surviving
 as a listed known issue, and M182 not yet run. The 29 rows of the `emb_bwd`
 files ran again on the RTL of 568e678, which built the combining store in
-banks: 22 killed, the same 5 proved, M060 waived and M425 surviving as a
-listed known issue. No clean-clone CI run of the
+banks: 22 killed, the same 5 proved, and M060 and M425 waived. No clean-clone CI run of the
 whole table had finished when these notes were written. `doc/design.rst` (Mutants) gives
 which run each result comes from, the counts per unit, the tests added
-for some rows, the proofs and the sizes they hold at, the waiver and the
+for some rows, the proofs and the sizes they hold at, the waivers and the
 run times.
 
 Twenty-five rows have left the table, twelve whose lines were rewritten and
@@ -363,7 +362,7 @@ constraints and what the runs showed.
   noisier still than the 20,000-cycle one, and the earlier finish has not
   been measured with `tp_d128_long`.
 - M060 (`emb_bwd_drain`, one read credit fewer for the drain's row
-  information) is waived by argument, the only waiver of the table, and it
+  information) is waived by argument, one of the two waivers of the table, and it
   is not proved. It delays only reads of an internal RAM, and the miter
   gives both copies the same read data in the same cycle, so it cannot
   compare them. With the fault every `bwd_tb` test ends in the same cycle as
@@ -375,11 +374,11 @@ constraints and what the runs showed.
   listed in `dv/mutants/known_survivors.tsv` and does not fail
   `make mutants` if it survives.
 - M425 (`emb_bwd_store`, the reset value of a bank's read enable set
-  instead of clear) survives `make test-unit-bwd`. It reads word 0 of every
-  bank once after reset, and no reader takes that word. Every `bwd_tb` test
-  ends in the same cycle as without it, but the proof flow compares the RAM
-  requests of both copies and cannot show it equivalent, so it is listed in
-  `dv/mutants/known_survivors.tsv`.
+  instead of clear) survives `make test-unit-bwd` and is the second and
+  last waiver, argued and not proved. It reads word 0 of every bank once
+  after reset, and no reader takes that word. Every `bwd_tb` test ends in
+  the same cycle as without it, but the proof flow compares the RAM
+  requests of both copies and cannot show it equivalent.
 - `make mutants` runs the whole table in CI. It has not been run whole on
   two cores. From the processor time of the schema runs, about 14,000
   processor seconds for the rows with their proofs and about 2,400 for the
