@@ -33,7 +33,6 @@ module emb_rd_formal #(
     iss_tag,
     iss_mshr_valid,
     iss_mshr_merged,
-    cwr_valid,
     fnc_stall
 );
 
@@ -73,7 +72,6 @@ module emb_rd_formal #(
   input wire [TAG_W-1:0] iss_tag;
   input wire iss_mshr_valid;
   input wire iss_mshr_merged;
-  input wire cwr_valid;
   input wire fnc_stall;
 
   wire [AXI_ID_W-1:0] m_axi_arid;
@@ -178,19 +176,17 @@ module emb_rd_formal #(
       .alc_opt        (alc_opt),
       .alc_entry      (),
       .alc_state      (),
-      .alc_start      ({ROB_ADDR_W{1'b0}}),
-      .alc_row        ({ROW_W{1'b0}}),
       .rob_free_beats (rob_free_beats),
       .rob_free_rows  (rob_free_rows),
       .cnl_valid      (),
       .cnl_row        (),
       .cnl_beats      (),
       .cnl_abort      (),
-      .wr_valid       (wr_valid),
-      .wr_addr        (wr_addr),
-      .wr_row         (),
-      .wr_data        (),
-      .wr_resp        (),
+      .rwr_valid      (wr_valid),
+      .rwr_addr       (wr_addr),
+      .rwr_row        (),
+      .rwr_data       (),
+      .rwr_resp       (),
       .rel_valid      (rel_valid),
       .rel_tag        (rel_tag),
       .rel_row        (rel_row),
@@ -200,15 +196,12 @@ module emb_rd_formal #(
       .lkp_ready      (lkp_ready),
       .lkp_addr       (),
       .lkp_beats      (),
-      .lkp_start      (),
-      .lkp_row        (),
       .lkp_tag        (),
       .lkp_table      (),
       .lkp_version    (),
       .lkp_class      (),
       .lkp_nocache    (),
       .iss_valid      (iss_valid),
-      .iss_pop        (),
       .iss_addr       ({ADDR_W{1'b0}}),
       .iss_beats      (iss_beats),
       .iss_start      (iss_start),
@@ -217,7 +210,8 @@ module emb_rd_formal #(
       .iss_mshr_valid (iss_mshr_valid),
       .iss_mshr       ({RC_MSHR_W{1'b0}}),
       .iss_lbeat      ({RC_LBEAT_W{1'b0}}),
-      .iss_mshr_merged(iss_mshr_merged),
+      .iss_credit     (),
+      .mshr_merged    ({MSHRS{iss_mshr_merged}}),
       .drp_valid      (),
       .drp_mshr       (),
       .fil_valid      (),
@@ -225,13 +219,7 @@ module emb_rd_formal #(
       .fil_lbeat      (),
       .fil_last       (),
       .rwr_next       (),
-      .cwr_valid      (cwr_valid),
-      .cwr_addr       ({ROB_ADDR_W{1'b0}}),
-      .cwr_row        ({ROW_W{1'b0}}),
-      .cwr_data       ({DATA_W{1'b0}}),
-      .cwr_resp       (2'b00),
-      .fnc_check_valid(),
-      .fnc_check_addr (),
+      .fnc_next_addr  (),
       .fnc_stall      (fnc_stall),
       .fnc_passed     (),
       .fnc_delivered  ()
@@ -259,7 +247,7 @@ module emb_rd_formal #(
   wire [AXI_ID_W-1:0] r0_id = u_rd.r0_id;
   wire [AXI_ID_W:0] fill_count = u_rd.rd_fill_q;
   wire [FREE_W-1:0] opt_beats = u_rd.rd_opt_beats_q;
-  wire rwr_valid = u_rd.rwr_valid_q;
+  wire rwr_valid = u_rd.rwr_valid;
 
   // ID MODEL
   // An ID is busy from its issue until its last beat is taken at the port.
@@ -308,7 +296,7 @@ module emb_rd_formal #(
       end
       if (row_take) begin
         busy_q[fid_head]      <= 1'b1;
-        next_beat_q[fid_head] <= iss_start;
+        next_beat_q[fid_head] <= u_rd.head_start;
       end
     end
   end
@@ -400,9 +388,9 @@ module emb_rd_formal #(
         assume (m_axi_rready && sent_q[m_axi_rid] && (left_q[m_axi_rid] != 0));
         assume (m_axi_rlast == (left_q[m_axi_rid] == 1));
       end
-      // The cache writes the ROB only in cycles that no R beat takes.
-      if (cwr_valid) begin
-        assume (!rwr_valid);
+      // emb_rc sends a read only with a credit, so the issue queue has room.
+      if (iss_valid) begin
+        assume (u_rd.isq_in_ready);
       end
       // No row is longer than the reorder buffer's row beat count can hold.
       if (alc_valid && !alc_first) begin

@@ -119,11 +119,16 @@ module emb_rob_formal #(
       .cnl_row       (cnl_row),
       .cnl_beats     (cnl_beats),
       .cnl_abort     (cnl_abort),
-      .wr_valid      (wr_valid),
-      .wr_addr       (wr_addr),
-      .wr_row        (wr_row),
-      .wr_data       ({DATA_W{1'b0}}),
-      .wr_resp       (wr_resp),
+      .rwr_valid     (wr_valid),
+      .rwr_addr      (wr_addr),
+      .rwr_row       (wr_row),
+      .rwr_data      ({DATA_W{1'b0}}),
+      .rwr_resp      (wr_resp),
+      .cwr_valid     (1'b0),
+      .cwr_addr      ({ROB_ADDR_W{1'b0}}),
+      .cwr_row       ({ROW_W{1'b0}}),
+      .cwr_data      ({DATA_W{1'b0}}),
+      .cwr_resp      (2'b00),
       .rel_valid     (rel_valid),
       .rel_tag       (rel_tag),
       .rel_row       (rel_row),
@@ -459,7 +464,8 @@ module emb_rob_formal #(
             end else begin
               assert (tail == row_start_q[g] + row_beats_q[g]);
             end
-            if ((age >= fetched) && (age < closed)) begin
+            // The newest closed row may still wait in the write register.
+            if ((age >= fetched) && (age + u_rob.rq_write_q < closed)) begin
               assert (rq_match(ram_word, g));
             end
             for (beat = 0; beat < ROB_BEATS; beat = beat + 1) begin
@@ -492,6 +498,13 @@ module emb_rob_formal #(
       assert (rows_q <= ROWS && used_q <= ROB_BEATS && used_sum == used_q);
       assert (u_rob.rob_closed_q == closed_count && fetched <= closed);
       assert (head_level <= 4 && fetched == head_level + u_rob.rq_inflight_q);
+      if (u_rob.rq_write_q) begin
+        assert (closed != 0 && u_rob.rq_write_row_q == closed_count[ROW_W-1:0] - 1'b1);
+        assert (rq_match(u_rob.rq_write_data_q, closed_count[ROW_W-1:0] - 1'b1));
+      end
+      if (u_rob.rq_fetch_en_q) begin
+        assert (fetched + u_rob.rq_write_q < closed);
+      end
       assert (u_rob.u_head_fifo.fifo_wr_ptr == u_rob.u_head_fifo.fifo_rd_ptr + head_level[1:0]);
       assert (alc_start == tail);
       if (open_q) begin

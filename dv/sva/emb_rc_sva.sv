@@ -1,6 +1,7 @@
 // Bound checker for emb_rc.
 module emb_rc_sva #(
     parameter HITQ = 4,
+    parameter ISSQ = 12,
     parameter SETS = 32
 ) (
     input logic clk,
@@ -16,7 +17,7 @@ module emb_rc_sva #(
     input logic o_alloc,
     input logic o_bypass,
     input logic o_issue,
-    input logic iq_in_ready,
+    input logic [4:0] cred_q,
     input logic [2:0] hitq_count,
     input logic c_pres_any,
     input logic [7:0] c_pend,
@@ -51,8 +52,8 @@ module emb_rc_sva #(
   assert property (!(c_look_q && c_inv_q));
 
   // RESERVED QUEUES
-  a_issue_room :
-  assert property (o_issue |-> iq_in_ready);
+  a_credit_range :
+  assert property (cred_q <= 5'(ISSQ));
   a_hit_room :
   assert property (o_hit |-> hitq_count < 3'(HITQ));
 
@@ -92,6 +93,7 @@ endmodule
 
 bind emb_rc emb_rc_sva #(
     .HITQ(RC_HITQ),
+    .ISSQ(RC_ISSQ),
     .SETS(RC_SETS)
 ) u_emb_rc_sva (
     .clk(clk),
@@ -107,7 +109,7 @@ bind emb_rc emb_rc_sva #(
     .o_alloc(o_alloc),
     .o_bypass(o_bypass),
     .o_issue(o_issue),
-    .iq_in_ready(iq_in_ready),
+    .cred_q(cred_q),
     .hitq_count(hitq_count),
     .c_pres_any(c_pres_any),
     .c_pend(c_pend),

@@ -48,21 +48,26 @@ module emb_rd_sva #(
     input logic alc_valid,
     input logic tok_is_row,
     input logic lkp_ready,
-    input logic iss_mshr_valid,
-    input logic iss_mshr_merged,
-    input logic rwr_valid_q,
-    input logic cwr_valid,
+    input logic head_valid,
+    input logic head_mshr_valid,
+    input logic [5:0] head_mshr,
+    input logic [63:0] mshr_merged,
+    input logic [3:0] head_tag,
+    input logic head_drop,
+    input logic head_direct,
+    input logic head_pop,
     input logic iss_valid,
-    input logic [3:0] iss_tag,
-    input logic cnl_valid,
+    input logic isq_in_ready,
+    input logic [47:0] tok_addr,
+    input logic [47:0] fnc_next_addr,
     input logic row_take,
     input logic [7:0] fid_head,
     input logic [8:0] fid_level,
     input logic [8:0] rd_fill_q,
     input logic rd_fill_active,
-    input logic [8:0] iss_start,
-    input logic wr_valid,
-    input logic [8:0] wr_addr,
+    input logic [8:0] head_start,
+    input logic rwr_valid,
+    input logic [8:0] rwr_addr,
     input logic rel_opt,
     input logic [7:0] rel_beats,
     input logic alc_last,
@@ -132,6 +137,9 @@ module emb_rd_sva #(
   assert property (alc_valid |-> lkp_nocache == alc_opt);
   a_fenced_row_held :
   assert property (alc_valid && !alc_opt && alc_first && fnc_check_valid |-> !fnc_stall);
+  // The fence registers its answer for the address sent a cycle before.
+  a_fence_next_head :
+  assert property (tok_valid && $past(rst_n) |-> tok_addr == $past(fnc_next_addr));
 
   // BACKWARD SHARE
   a_opt_beats_in_rob :
@@ -149,18 +157,16 @@ module emb_rd_sva #(
   assert property (alc_valid && tok_is_row |-> lkp_ready);
   a_fid_room :
   assert property (fid_push |-> fid_in_ready);
+  a_issue_queue_room :
+  assert property (iss_valid && !(head_direct && head_pop) |-> isq_in_ready);
   a_free_beats_range :
   assert property (slc_free_beats <= 10'd512);
 
   // CANCELLATION
   a_cancel_only_cancelled :
-  assert property (cnl_valid |-> iss_valid && cq_cancel[iss_tag] && !(iss_mshr_valid && iss_mshr_merged));
+  assert property (head_drop |-> head_valid && cq_cancel[head_tag] && !(head_mshr_valid && mshr_merged[head_mshr]));
   a_no_issue_cancelled :
-  assert property (row_take |-> !cq_cancel[iss_tag] || (iss_mshr_valid && iss_mshr_merged));
-
-  // ROB WRITE PORT
-  a_one_rob_writer :
-  assert property (!(rwr_valid_q && cwr_valid));
+  assert property (row_take |-> !cq_cancel[head_tag] || (head_mshr_valid && mshr_merged[head_mshr]));
 
   // CONTROL RETURNS ON OTHER PORTS
   if (PORT_INDEX != 0) begin : g_other_port
@@ -204,11 +210,11 @@ module emb_rd_sva #(
       next_beat_m[r0_id] <= next_beat_m[r0_id] + 1'b1;
       rwr_addr_m <= next_beat_m[r0_id];
     end
-    if (row_take) next_beat_m[fid_head] <= iss_start;
+    if (row_take) next_beat_m[fid_head] <= head_start;
   end
 
   a_rob_write_place :
-  assert property (rwr_valid_q |-> wr_valid && wr_addr == rwr_addr_m);
+  assert property (rwr_valid |-> rwr_addr == rwr_addr_m);
 
   // BACKWARD SHARE
   // Rows in allocation order, as the ROB frees them.
@@ -325,21 +331,26 @@ bind emb_rd emb_rd_sva #(
     .alc_valid(alc_valid),
     .tok_is_row(tok_is_row),
     .lkp_ready(lkp_ready),
-    .iss_mshr_valid(iss_mshr_valid),
-    .iss_mshr_merged(iss_mshr_merged),
-    .rwr_valid_q(rwr_valid_q),
-    .cwr_valid(cwr_valid),
+    .head_valid(head_valid),
+    .head_mshr_valid(head_mshr_valid),
+    .head_mshr(head_mshr),
+    .mshr_merged(mshr_merged),
+    .head_tag(head_tag),
+    .head_drop(head_drop),
+    .head_direct(head_direct),
+    .head_pop(head_pop),
     .iss_valid(iss_valid),
-    .iss_tag(iss_tag),
-    .cnl_valid(cnl_valid),
+    .isq_in_ready(isq_in_ready),
+    .tok_addr(tok_addr),
+    .fnc_next_addr(fnc_next_addr),
     .row_take(row_take),
     .fid_head(fid_head),
     .fid_level(fid_level),
     .rd_fill_q(rd_fill_q),
     .rd_fill_active(rd_fill_active),
-    .iss_start(iss_start),
-    .wr_valid(wr_valid),
-    .wr_addr(wr_addr),
+    .head_start(head_start),
+    .rwr_valid(rwr_valid),
+    .rwr_addr(rwr_addr),
     .rel_opt(rel_opt),
     .rel_beats(rel_beats),
     .alc_last(alc_last),

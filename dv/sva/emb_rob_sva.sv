@@ -15,6 +15,8 @@ module emb_rob_sva #(
     input logic [ROW_W:0] rob_free_rows,
     input logic wr_valid,
     input logic [8:0] wr_addr,
+    input logic rwr_valid,
+    input logic cwr_valid,
     input logic cnl_valid,
     input logic rob_pop,
     input logic [ROW_W-1:0] head_row,
@@ -149,6 +151,8 @@ module emb_rob_sva #(
 
   a_alloc_clean :
   assert property (alc_valid && alc_beats != 0 |-> !beat_alloc_q[alc_start] && !beat_written_q[alc_start]);
+  a_one_writer :
+  assert property (!(rwr_valid && cwr_valid));
   a_write_allocated :
   assert property (wr_valid |-> beat_alloc_q[wr_addr]);
   a_write_once :
@@ -260,6 +264,8 @@ bind emb_rob emb_rob_sva #(
     .rob_free_rows(rob_free_rows),
     .wr_valid(wr_valid),
     .wr_addr(wr_addr),
+    .rwr_valid(rwr_valid),
+    .cwr_valid(cwr_valid),
     .cnl_valid(cnl_valid),
     .rob_pop(rob_pop),
     .head_row(head_row),

@@ -93,7 +93,7 @@ module emb_beside_mon;
     for (p = 0; p < NUM_PORTS; p++) begin : g_port
       wire row_take = emb_tb.dut.g_slice[p].u_slice.u_rd.row_take;
       wire [AXI_ID_W-1:0] row_id = emb_tb.dut.g_slice[p].u_slice.u_rd.fid_head;
-      wire [TAG_W-1:0] row_tag = emb_tb.dut.g_slice[p].u_slice.u_rd.iss_tag;
+      wire [TAG_W-1:0] row_tag = emb_tb.dut.g_slice[p].u_slice.u_rd.head_tag;
       wire r_take = emb_tb.dut.m_axi_rvalid[p] && emb_tb.dut.m_axi_rready[p];
       wire [AXI_ID_W-1:0] r_id = emb_tb.dut.m_axi_rid[p*AXI_ID_W+:AXI_ID_W];
       wire [ROB_ADDR_W:0] rob_free = emb_tb.dut.g_slice[p].u_slice.u_rd.rob_free_beats;
@@ -185,10 +185,10 @@ module emb_beside_mon;
       wire alloc_row_kind = emb_tb.dut.g_slice[p].u_slice.u_rd.alc_opt ||
           (emb_tb.dut.g_slice[p].u_slice.u_rd.alc_kind == KIND_ROW);
       wire alloc_opt = emb_tb.dut.g_slice[p].u_slice.u_rd.alc_opt;
-      wire [15:0] alloc_row = 16'(emb_tb.dut.g_slice[p].u_slice.u_rd.alc_row);
-      wire iss_head = emb_tb.dut.g_slice[p].u_slice.u_rd.iss_valid &&
-          !emb_tb.dut.g_slice[p].u_slice.u_rd.iss_cancel;
-      wire [15:0] iss_row = 16'(emb_tb.dut.g_slice[p].u_slice.u_rd.iss_row);
+      wire [15:0] alloc_row = 16'(emb_tb.dut.g_slice[p].u_slice.u_rob.alc_row);
+      wire iss_head = emb_tb.dut.g_slice[p].u_slice.u_rd.head_valid &&
+          !emb_tb.dut.g_slice[p].u_slice.u_rd.head_cancel;
+      wire [15:0] iss_row = 16'(emb_tb.dut.g_slice[p].u_slice.u_rd.head_row);
       wire row_take = emb_tb.dut.g_slice[p].u_slice.u_rd.row_take;
       wire crd_take = emb_tb.dut.g_slice[p].u_slice.u_rd.crd_take;
       wire fid_valid = emb_tb.dut.g_slice[p].u_slice.u_rd.fid_valid;

@@ -267,10 +267,10 @@
           cov_limits.sample(0);
         if (dut.g_slice[p].u_slice.u_rob.rob_free_beats < COV_LINE_BEATS) cov_limits.sample(1);
         if (dut.g_slice[p].u_slice.u_rd.init_done && !dut.g_slice[p].u_slice.u_rd.rd_fill_active &&
-            dut.g_slice[p].u_slice.u_rd.iss_valid && !dut.g_slice[p].u_slice.u_rd.iss_cancel &&
+            dut.g_slice[p].u_slice.u_rd.head_valid && !dut.g_slice[p].u_slice.u_rd.head_cancel &&
             !dut.g_slice[p].u_slice.u_rd.fid_valid)
           cov_limits.sample(2);
-        if (dut.g_slice[p].u_slice.u_fence.fnc_stall) cov_bwd_fence.sample(2);
+        if (dut.g_slice[p].u_slice.u_rd.fwd_fenced) cov_bwd_fence.sample(2);
       end
     end
   end

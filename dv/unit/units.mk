@@ -30,7 +30,7 @@ RED_SOURCES = $(UNIT_LEAVES) rtl/units/emb_red*.v $(wildcard dv/sva/emb_red_sva.
 	dv/unit/red/red_tb.sv dv/unit/red/red_ref.c dv/model/emb_num.c
 
 ROB_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rd.v rtl/units/emb_rob*.v rtl/units/emb_rc*.v rtl/units/emb_fence.v \
-	$(wildcard dv/sva/emb_rd_sva.sv dv/sva/emb_rob_sva.sv dv/sva/emb_common_sva.sv) dv/unit/rob/rob_tb.sv
+	$(wildcard dv/sva/emb_rd_sva.sv dv/sva/emb_rob_sva.sv dv/sva/emb_fence_sva.sv dv/sva/emb_common_sva.sv) dv/unit/rob/rob_tb.sv
 
 RC_SOURCES = $(UNIT_LEAVES) rtl/units/emb_rc*.v $(wildcard dv/sva/emb_rc_sva.sv) dv/unit/rc/rc_tb.sv
 

@@ -7,8 +7,7 @@ module emb_fence (
     wfn_set_addr,
     wfn_clr_valid,
     wfn_clr_entry,
-    fnc_check_valid,
-    fnc_check_addr,
+    fnc_next_addr,
     fnc_stall
 );
 
@@ -28,9 +27,8 @@ module emb_fence (
   input wire [ENTRY_W-1:0] wfn_clr_entry;
 
   // FORWARD ROW CHECK
-  input wire fnc_check_valid;
-  input wire [ADDR_W-1:0] fnc_check_addr;
-  output wire fnc_stall;
+  input wire [ADDR_W-1:0] fnc_next_addr;  // row start at the intake head in the next cycle
+  output reg fnc_stall;
 
   reg [ENTRIES-1:0] fence_valid_q;
   reg [ENTRIES*ADDR_W-1:0] fence_addr_q;
@@ -43,12 +41,13 @@ module emb_fence (
       : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] fence_clear = wfn_clr_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << wfn_clr_entry)
       : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] fence_valid_next = (fence_valid_q & ~fence_clear) | fence_set;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fence_valid_q <= {ENTRIES{1'b0}};
     end else begin
-      fence_valid_q <= (fence_valid_q & ~fence_clear) | fence_set;
+      fence_valid_q <= fence_valid_next;
     end
   end
 
@@ -63,13 +62,24 @@ module emb_fence (
   end
 
   // PARALLEL COMPARE
+  // The next head is compared with the entries as they will be in the next
+  // cycle, so the registered answer holds a row from the cycle after a set and
+  // frees it in the cycle after a clear, exactly as a compare of the entry
+  // flops in that cycle would.
   genvar e;
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_match
-      assign fence_match[e] = fence_valid_q[e] && (fence_addr_q[e*ADDR_W+:ADDR_W] == fnc_check_addr);
+      wire [ADDR_W-1:0] entry_addr = fence_set[e] ? wfn_set_addr : fence_addr_q[e*ADDR_W+:ADDR_W];
+      assign fence_match[e] = fence_valid_next[e] && (entry_addr == fnc_next_addr);
     end
   endgenerate
 
-  assign fnc_stall = fnc_check_valid && (|fence_match);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fnc_stall <= 1'b0;
+    end else begin
+      fnc_stall <= |fence_match;
+    end
+  end
 
 endmodule

@@ -14,7 +14,6 @@ module emb_rc (
     lkp_class,
     lkp_nocache,
     iss_valid,
-    iss_pop,
     iss_addr,
     iss_beats,
     iss_start,
@@ -23,7 +22,8 @@ module emb_rc (
     iss_mshr_valid,
     iss_mshr,
     iss_lbeat,
-    iss_mshr_merged,
+    iss_credit,
+    mshr_merged,
     drp_valid,
     drp_mshr,
     cq_cancel,
@@ -62,15 +62,15 @@ module emb_rc (
 
   parameter ROW_W = 8;
 
-  localparam ISS_W = ADDR_W + PIECE_BEATS_W + ROB_ADDR_W + ROW_W + TAG_W + 1 + RC_MSHR_W + RC_LBEAT_W;
   localparam HQ_W = 3;
+  localparam CRED_W = 5;
 
   input wire clk;
   input wire rst_n;
 
   // LOOKUP, AT ROB ALLOCATION
   input wire lkp_valid;
-  output wire lkp_ready;
+  output reg lkp_ready;
   input wire [ADDR_W-1:0] lkp_addr;
   input wire [PIECE_BEATS_W-1:0] lkp_beats;
   input wire [ROB_ADDR_W-1:0] lkp_start;
@@ -81,18 +81,18 @@ module emb_rc (
   input wire [CLASS_W-1:0] lkp_class;
   input wire lkp_nocache;  // optimizer read: no hit, merge, allocation or count
 
-  // ISSUE QUEUE HEAD
-  output wire iss_valid;
-  input wire iss_pop;
-  output wire [ADDR_W-1:0] iss_addr;
-  output wire [PIECE_BEATS_W-1:0] iss_beats;
-  output wire [ROB_ADDR_W-1:0] iss_start;
-  output wire [ROW_W-1:0] iss_row;
-  output wire [TAG_W-1:0] iss_tag;
-  output wire iss_mshr_valid;
-  output wire [RC_MSHR_W-1:0] iss_mshr;
-  output wire [RC_LBEAT_W-1:0] iss_lbeat;
-  output wire iss_mshr_merged;
+  // READS FOR EMB_RD'S ISSUE QUEUE
+  output reg iss_valid;
+  output reg [ADDR_W-1:0] iss_addr;
+  output reg [PIECE_BEATS_W-1:0] iss_beats;
+  output reg [ROB_ADDR_W-1:0] iss_start;
+  output reg [ROW_W-1:0] iss_row;
+  output reg [TAG_W-1:0] iss_tag;
+  output reg iss_mshr_valid;
+  output reg [RC_MSHR_W-1:0] iss_mshr;
+  output reg [RC_LBEAT_W-1:0] iss_lbeat;
+  input wire iss_credit;  // an entry left the queue
+  output wire [MSHRS-1:0] mshr_merged;
 
   // FILL READS DROPPED BY A CANCEL
   input wire drp_valid;
@@ -165,6 +165,7 @@ module emb_rc (
   // INSTALL
   wire inst_valid;
   wire inst_urgent;
+  wire inst_urgent_next;
   wire [RC_SET_W-1:0] inst_set;
   wire [RC_WAY_W-1:0] inst_way;
   wire [RC_LTAG_W-1:0] inst_ltag;
@@ -176,11 +177,6 @@ module emb_rc (
   // RESERVATIONS
   reg c_look_q;
   wire [HQ_W-1:0] hitq_count;
-  wire [3:0] iq_level;
-  wire hitq_ok = ({1'b0, hitq_count} + {3'b000, c_look_q}) < RC_HITQ[3:0];
-  wire issq_ok = ({1'b0, iq_level} + {4'b0000, c_look_q}) < RC_ISSQ[4:0];
-
-  assign lkp_ready = !inv_busy_q && !(inst_valid && inst_urgent) && hitq_ok && issq_ok;
 
   // T STAGE
   wire [RC_LINE_ADDR_W-1:0] lkp_line = lkp_addr[ADDR_W-1:8];
@@ -389,8 +385,9 @@ module emb_rc (
   // C STAGE: DECISION
   wire c_cached = c_look_q && !c_nocache_q;
   wire o_hit = c_cached && c_hit;
+  wire cand_dropped = drp_valid && (drp_mshr == cand_idx);
   wire o_merge = c_cached && !c_hit && live_match && cand_covers && merge_free && !bwd_blocked
-                 && !cand_cancelled;
+                 && !cand_cancelled && !cand_dropped;
   wire o_alloc = c_cached && !c_hit && !live_match && !bwd_blocked && (|c_whole) && free_any && victim_ok;
   wire o_bypass = c_look_q && !o_hit && !o_merge && !o_alloc;
   wire o_issue = o_alloc || o_bypass;
@@ -576,8 +573,7 @@ module emb_rc (
       .fil_resp         (fil_resp),
       .fil_set          (fil_set),
       .fil_way          (fil_way),
-      .iss_mshr         (iss_mshr),
-      .iss_merged       (iss_mshr_merged),
+      .merged           (mshr_merged),
       .drp_valid        (drp_valid),
       .drp_mshr         (drp_mshr),
       .cq_cancel        (cq_cancel),
@@ -593,6 +589,7 @@ module emb_rc (
       .inst_block       (inv_start || inv_busy_q),
       .inst_valid       (inst_valid),
       .inst_urgent      (inst_urgent),
+      .inst_urgent_next (inst_urgent_next),
       .inst_set         (inst_set),
       .inst_way         (inst_way),
       .inst_ltag        (inst_ltag),
@@ -655,44 +652,59 @@ module emb_rc (
       .cwr_resp  (cwr_resp)
   );
 
-  // ISSUE QUEUE
-  wire [ISS_W-1:0] iq_data;
+  // ISSUE REGISTER
+  // A read decided in C leaves from this register for emb_rd's issue queue,
+  // whose room is held as credits.
   wire [ADDR_W-1:0] c_issue_addr = o_alloc ? {c_addr_q[ADDR_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}} : c_addr_q;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Room is reserved before the lookup.
-  wire iq_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_valid      <= 1'b0;
+      iss_addr       <= {ADDR_W{1'b0}};
+      iss_beats      <= {PIECE_BEATS_W{1'b0}};
+      iss_start      <= {ROB_ADDR_W{1'b0}};
+      iss_row        <= {ROW_W{1'b0}};
+      iss_tag        <= {TAG_W{1'b0}};
+      iss_mshr_valid <= 1'b0;
+      iss_mshr       <= {RC_MSHR_W{1'b0}};
+      iss_lbeat      <= {RC_LBEAT_W{1'b0}};
+    end else begin
+      iss_valid <= o_issue;
+      if (o_issue) begin
+        iss_addr       <= c_issue_addr;
+        iss_beats      <= c_beats_q;
+        iss_start      <= c_start_q;
+        iss_row        <= c_row_q;
+        iss_tag        <= c_tag_q;
+        iss_mshr_valid <= o_alloc;
+        iss_mshr       <= free_idx;
+        iss_lbeat      <= c_lb0_q;
+      end
+    end
+  end
 
-  // A read decided in C goes straight to the AR arbiter when the queue is
-  // empty, so a miss costs no cycle over a read without a cache. A cancelled
-  // piece takes the queue, where its drop finds its MSHR allocated.
-  wire iq_valid;
-  wire [ISS_W-1:0] c_issue_data = {
-    c_issue_addr, c_beats_q, c_start_q, c_row_q, c_tag_q, o_alloc, free_idx, c_lb0_q
-  };
-  wire iq_direct = o_issue && !iq_valid && !cq_cancel[c_tag_q];
-  wire iq_push = o_issue && !(iq_direct && iss_pop);
+  // LOOKUP READY
+  // Every lookup takes a credit in T. A piece that issues no read gives it back
+  // a cycle after C, the others when emb_rd returns it. The ready flop looks a
+  // cycle ahead, so the hit queue is reserved for the pieces in T and C as well.
+  reg [CRED_W-1:0] cred_q;
+  reg c_spare_q;  // the piece in C last cycle issued no read
+  wire [CRED_W-1:0] cred_next = cred_q - {{(CRED_W - 1) {1'b0}}, lkp_valid} + {{(CRED_W - 1) {1'b0}}, c_spare_q}
+                                + {{(CRED_W - 1) {1'b0}}, iss_credit};
+  wire inv_busy_next = inv_start || (inv_busy_q && !inv_last);
+  wire hitq_ok_next = ({1'b0, hitq_count} + {3'b000, c_look_q} + {3'b000, lkp_valid}) < RC_HITQ[3:0];
 
-  emb_fifo #(
-      .WIDTH (ISS_W),
-      .DEPTH (RC_ISSQ),
-      .ADDR_W(3)
-  ) u_iss_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(iq_push),
-      .in_ready(iq_in_ready),
-      .in_data(c_issue_data),
-      .out_valid(iq_valid),
-      .out_ready(iss_pop && iq_valid),
-      .out_data(iq_data),
-      .level(iq_level)
-  );
-
-  assign iss_valid = iq_valid || iq_direct;
-  assign {iss_addr, iss_beats, iss_start, iss_row, iss_tag, iss_mshr_valid, iss_mshr, iss_lbeat} =
-      iq_valid ? iq_data : c_issue_data;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cred_q    <= RC_ISSQ[CRED_W-1:0];
+      c_spare_q <= 1'b0;
+      lkp_ready <= 1'b0;
+    end else begin
+      cred_q    <= cred_next;
+      c_spare_q <= c_look_q && !o_issue;
+      lkp_ready <= !inv_busy_next && !inst_urgent_next && hitq_ok_next && (cred_next != {CRED_W{1'b0}});
+    end
+  end
 
   // COUNTERS
   always @(posedge clk or negedge rst_n) begin

@@ -34,8 +34,7 @@ module emb_rc_mshr (
     fil_resp,
     fil_set,
     fil_way,
-    iss_mshr,
-    iss_merged,
+    merged,
     drp_valid,
     drp_mshr,
     cq_cancel,
@@ -51,6 +50,7 @@ module emb_rc_mshr (
     inst_block,
     inst_valid,
     inst_urgent,
+    inst_urgent_next,
     inst_set,
     inst_way,
     inst_ltag,
@@ -129,8 +129,7 @@ module emb_rc_mshr (
   output wire [RC_WAY_W-1:0] fil_way;
 
   // CANCELLED FILL READS
-  input wire [RC_MSHR_W-1:0] iss_mshr;
-  output wire iss_merged;
+  output wire [MSHRS-1:0] merged;
   input wire drp_valid;
   input wire [RC_MSHR_W-1:0] drp_mshr;
   input wire [NUM_TAGS-1:0] cq_cancel;
@@ -150,6 +149,7 @@ module emb_rc_mshr (
   input wire inst_block;
   output wire inst_valid;
   output reg inst_urgent;
+  output wire inst_urgent_next;
   output wire [RC_SET_W-1:0] inst_set;
   output wire [RC_WAY_W-1:0] inst_way;
   output wire [RC_LTAG_W-1:0] inst_ltag;
@@ -397,16 +397,18 @@ module emb_rc_mshr (
   assign c_b0 = ms_b0[c_idx*RC_LBEAT_W+:RC_LBEAT_W];
   assign c_b1 = ms_b1[c_idx*RC_LBEAT_W+:RC_LBEAT_W];
   assign c_cancelled = cq_cancel[ms_tag[c_idx*TAG_W+:TAG_W]];
-  assign iss_merged = ms_merges[iss_mshr] && (ms_state[iss_mshr*2+:2] == ST_FILL);
+  assign merged = ms_merges;
   assign fil_set = ms_line[fil_mshr*RC_LINE_ADDR_W+:RC_SET_W];
   assign fil_way = ms_way[fil_mshr*RC_WAY_W+:RC_WAY_W];
   assign mshr_busy = (ms_state != {(MSHRS * 2) {1'b0}});
+
+  assign inst_urgent_next = (inst_count_c >= RC_INSTALL_URGENT[6:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inst_urgent <= 1'b0;
     end else begin
-      inst_urgent <= (inst_count_c >= RC_INSTALL_URGENT[6:0]);
+      inst_urgent <= inst_urgent_next;
     end
   end
 

@@ -77,19 +77,17 @@ module emb_rd (
     alc_opt,
     alc_entry,
     alc_state,
-    alc_start,
-    alc_row,
     rob_free_beats,
     rob_free_rows,
     cnl_valid,
     cnl_row,
     cnl_beats,
     cnl_abort,
-    wr_valid,
-    wr_addr,
-    wr_row,
-    wr_data,
-    wr_resp,
+    rwr_valid,
+    rwr_addr,
+    rwr_row,
+    rwr_data,
+    rwr_resp,
     rel_valid,
     rel_tag,
     rel_row,
@@ -99,15 +97,12 @@ module emb_rd (
     lkp_ready,
     lkp_addr,
     lkp_beats,
-    lkp_start,
-    lkp_row,
     lkp_tag,
     lkp_table,
     lkp_version,
     lkp_class,
     lkp_nocache,
     iss_valid,
-    iss_pop,
     iss_addr,
     iss_beats,
     iss_start,
@@ -116,7 +111,8 @@ module emb_rd (
     iss_mshr_valid,
     iss_mshr,
     iss_lbeat,
-    iss_mshr_merged,
+    iss_credit,
+    mshr_merged,
     drp_valid,
     drp_mshr,
     fil_valid,
@@ -124,13 +120,7 @@ module emb_rd (
     fil_lbeat,
     fil_last,
     rwr_next,
-    cwr_valid,
-    cwr_addr,
-    cwr_row,
-    cwr_data,
-    cwr_resp,
-    fnc_check_valid,
-    fnc_check_addr,
+    fnc_next_addr,
     fnc_stall,
     fnc_passed,
     fnc_delivered
@@ -152,6 +142,8 @@ module emb_rd (
   localparam CTRL_PORT = (PORT_INDEX == 0);
   localparam ORQ_W = ADDR_W + PIECE_BEATS_W + 1 + TAG_W + ORQ_ENTRY_W + 1;
   localparam ORQ_ADDR_W = 1;
+  localparam ISS_W = ADDR_W + PIECE_BEATS_W + ROB_ADDR_W + ROW_W + TAG_W + 1 + RC_MSHR_W + RC_LBEAT_W;
+  localparam ISSQ_ADDR_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -242,23 +234,21 @@ module emb_rd (
   output wire alc_opt;
   output wire [ORQ_ENTRY_W-1:0] alc_entry;
   output wire alc_state;
-  input wire [ROB_ADDR_W-1:0] alc_start;
-  input wire [ROW_W-1:0] alc_row;
   input wire [FREE_W-1:0] rob_free_beats;
   input wire [ROW_W:0] rob_free_rows;
 
   // CANCELLED PIECES
-  output wire cnl_valid;
-  output wire [ROW_W-1:0] cnl_row;
-  output wire [PIECE_BEATS_W-1:0] cnl_beats;
-  output wire cnl_abort;
+  output reg cnl_valid;
+  output reg [ROW_W-1:0] cnl_row;
+  output reg [PIECE_BEATS_W-1:0] cnl_beats;
+  output reg cnl_abort;
 
-  // ROB BEAT WRITES
-  output wire wr_valid;
-  output wire [ROB_ADDR_W-1:0] wr_addr;
-  output wire [ROW_W-1:0] wr_row;
-  output wire [DATA_W-1:0] wr_data;
-  output wire [1:0] wr_resp;
+  // R BEAT WRITES
+  output reg rwr_valid;
+  output reg [ROB_ADDR_W-1:0] rwr_addr;
+  output reg [ROW_W-1:0] rwr_row;
+  output reg [DATA_W-1:0] rwr_data;
+  output reg [1:0] rwr_resp;
 
   // DELIVERED ROWS
   input wire rel_valid;
@@ -272,17 +262,14 @@ module emb_rd (
   input wire lkp_ready;
   output wire [ADDR_W-1:0] lkp_addr;
   output wire [PIECE_BEATS_W-1:0] lkp_beats;
-  output wire [ROB_ADDR_W-1:0] lkp_start;
-  output wire [ROW_W-1:0] lkp_row;
   output wire [TAG_W-1:0] lkp_tag;
   output wire [TABLE_W-1:0] lkp_table;
   output wire [VER_W-1:0] lkp_version;
   output wire [CLASS_W-1:0] lkp_class;
   output wire lkp_nocache;
 
-  // CACHE ISSUE QUEUE
+  // CACHE READS
   input wire iss_valid;
-  output wire iss_pop;
   input wire [ADDR_W-1:0] iss_addr;
   input wire [PIECE_BEATS_W-1:0] iss_beats;
   input wire [ROB_ADDR_W-1:0] iss_start;
@@ -291,9 +278,10 @@ module emb_rd (
   input wire iss_mshr_valid;
   input wire [RC_MSHR_W-1:0] iss_mshr;
   input wire [RC_LBEAT_W-1:0] iss_lbeat;
-  input wire iss_mshr_merged;
-  output wire drp_valid;
-  output wire [RC_MSHR_W-1:0] drp_mshr;
+  output reg iss_credit;
+  input wire [MSHRS-1:0] mshr_merged;
+  output reg drp_valid;
+  output reg [RC_MSHR_W-1:0] drp_mshr;
 
   // FILL BEATS AND CACHE BEATS
   output reg fil_valid;
@@ -301,15 +289,9 @@ module emb_rd (
   output reg [RC_LBEAT_W-1:0] fil_lbeat;
   output reg fil_last;
   output wire rwr_next;
-  input wire cwr_valid;
-  input wire [ROB_ADDR_W-1:0] cwr_addr;
-  input wire [ROW_W-1:0] cwr_row;
-  input wire [DATA_W-1:0] cwr_data;
-  input wire [1:0] cwr_resp;
 
   // ROW FENCE
-  output wire fnc_check_valid;
-  output wire [ADDR_W-1:0] fnc_check_addr;
+  output wire [ADDR_W-1:0] fnc_next_addr;
   input wire fnc_stall;
   output reg [FNC_CNT_W-1:0] fnc_passed;
   output reg [FNC_CNT_W-1:0] fnc_delivered;
@@ -344,8 +326,12 @@ module emb_rd (
   wire [TABLE_W-1:0] tok_table;
   wire [VER_W-1:0] tok_version;
   wire [CLASS_W-1:0] tok_class;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the row address of the next head goes to the fence.
+  wire [TOK_W-1:0] tok_next_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign sreq_ready = tok_in_ready && init_done;
+  assign sreq_ready = tok_in_ready;
   assign slt_write  = sreq_take && sreq_bag_first;
 
   // The queue takes a whole bag while the ROB is full, so emb_idx, which has one request
@@ -357,6 +343,7 @@ module emb_rd (
   ) u_tok_fifo (
       .clk(clk),
       .rst_n(rst_n),
+      .in_enable(init_done),
       .in_valid(sreq_take),
       .in_ready(tok_in_ready),
       .in_data({
@@ -377,7 +364,8 @@ module emb_rd (
       }),
       .out_valid(tok_valid),
       .out_ready(tok_pop),
-      .out_data(tok_data)
+      .out_data(tok_data),
+      .next_data(tok_next_data)
   );
 
   assign {tok_kind, tok_addr, tok_beats, tok_row_last, tok_tag, tok_slot, tok_bag_first,
@@ -449,6 +437,7 @@ module emb_rd (
   reg rd_alc_opt_q;  // the open row is an optimizer read
   reg rd_opt_turn_q;  // the last row started was forward, so an optimizer read goes next
   wire tok_is_row = (tok_kind == KIND_ROW);
+  wire fnc_check_valid = tok_valid && tok_is_row && !rd_alc_open_q;
   wire fwd_fenced = fnc_check_valid && fnc_stall;
   wire fwd_want = tok_valid && !fwd_fenced;
   wire opt_go = fwd_want ? (rd_opt_turn_q && opt_room) : (opt_room || !fwd_in_rob);
@@ -464,9 +453,9 @@ module emb_rd (
   wire alc_beats_ok = ({{(FREE_W - PIECE_BEATS_W) {1'b0}}, sel_beats} <= rob_free_beats);
   wire alc_rows_ok = rd_alc_open_q || (rob_free_rows != {(ROW_W + 1) {1'b0}});
 
-  // The fence is asked once per forward row, at its first piece.
-  assign fnc_check_valid = tok_valid && tok_is_row && !rd_alc_open_q;
-  assign fnc_check_addr = tok_addr;
+  // The fence answers from a flop for the token that heads the queue in the
+  // next cycle. Only the first piece of a forward row heeds the answer.
+  assign fnc_next_addr = tok_next_data[TOK_W-KIND_W-1-:ADDR_W];
 
   assign alc_valid = sel_valid && alc_rows_ok && (sel_opt || !fwd_fenced)
                      && (!sel_is_row || (alc_beats_ok && lkp_ready));
@@ -521,8 +510,6 @@ module emb_rd (
   assign lkp_nocache = sel_opt;
   assign lkp_addr    = sel_addr;
   assign lkp_beats   = sel_beats;
-  assign lkp_start   = alc_start;
-  assign lkp_row     = alc_row;
   assign lkp_tag     = sel_tag;
   assign lkp_table   = tok_table;
   assign lkp_version = tok_version;
@@ -543,17 +530,77 @@ module emb_rd (
     end
   end
 
+  // ISSUE QUEUE
+  // emb_rc sends every read it decides from a flop and holds a credit for each
+  // entry, so the queue never overflows. A read that finds the queue empty is
+  // offered to the AR arbiter in the cycle it arrives.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Credits keep the queue from filling.
+  wire isq_in_ready;
+  wire [ISSQ_ADDR_W:0] isq_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire isq_valid;
+  wire [ISS_W-1:0] isq_data;
+  wire head_pop;
+  wire head_valid = isq_valid || iss_valid;
+  wire head_direct = !isq_valid && iss_valid;
+  wire [ISS_W-1:0] iss_data = {iss_addr, iss_beats, iss_start, iss_row, iss_tag, iss_mshr_valid, iss_mshr, iss_lbeat};
+  wire [ADDR_W-1:0] head_addr;
+  wire [PIECE_BEATS_W-1:0] head_beats;
+  wire [ROB_ADDR_W-1:0] head_start;
+  wire [ROW_W-1:0] head_row;
+  wire [TAG_W-1:0] head_tag;
+  wire head_mshr_valid;
+  wire [RC_MSHR_W-1:0] head_mshr;
+  wire [RC_LBEAT_W-1:0] head_lbeat;
+
+  emb_fifo #(
+      .WIDTH (ISS_W),
+      .DEPTH (RC_ISSQ),
+      .ADDR_W(ISSQ_ADDR_W)
+  ) u_iss_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (iss_valid && !(head_direct && head_pop)),
+      .in_ready (isq_in_ready),
+      .in_data  (iss_data),
+      .out_valid(isq_valid),
+      .out_ready(head_pop && isq_valid),
+      .out_data (isq_data),
+      .level    (isq_level)
+  );
+
+  assign {head_addr, head_beats, head_start, head_row, head_tag, head_mshr_valid, head_mshr, head_lbeat} =
+      isq_valid ? isq_data : iss_data;
+
   // Pieces of a cancelled job are dropped here, before they take an ID. A piece
-  // whose MSHR already has merged pieces is read, because they wait for its fill.
-  wire iss_cancel = cq_cancel[iss_tag] && !(iss_mshr_valid && iss_mshr_merged);
+  // whose MSHR already has merged pieces is read, because they wait for its
+  // fill. The merged flags are emb_rc's own flops, and merges into an MSHR stop
+  // in the cycle its tag is cancelled, so the drop sees every merge.
+  wire head_cancel = cq_cancel[head_tag] && !(head_mshr_valid && mshr_merged[head_mshr]);
+  wire head_drop = head_valid && head_cancel;
 
-  assign drp_valid = cnl_valid && iss_mshr_valid;
-  assign drp_mshr  = iss_mshr;
-
-  assign cnl_valid = iss_valid && iss_cancel;
-  assign cnl_row   = iss_row;
-  assign cnl_beats = iss_beats;
-  assign cnl_abort = cq_cancel_abort[iss_tag];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnl_valid  <= 1'b0;
+      cnl_row    <= {ROW_W{1'b0}};
+      cnl_beats  <= {PIECE_BEATS_W{1'b0}};
+      cnl_abort  <= 1'b0;
+      drp_valid  <= 1'b0;
+      drp_mshr   <= {RC_MSHR_W{1'b0}};
+      iss_credit <= 1'b0;
+    end else begin
+      cnl_valid  <= head_drop;
+      drp_valid  <= head_drop && head_mshr_valid;
+      iss_credit <= head_pop;
+      if (head_drop) begin
+        cnl_row   <= head_row;
+        cnl_beats <= head_beats;
+        cnl_abort <= cq_cancel_abort[head_tag];
+        drp_mshr  <= head_mshr;
+      end
+    end
+  end
 
   // FREE ID LIST
   // The list is filled with every row ID during the initialization sweep.
@@ -603,9 +650,9 @@ module emb_rd (
   wire       row_take = ar_load && ar_grant[0];
   wire       crd_take = ar_load && ar_grant[1];
 
-  assign ar_req[0] = init_done && !rd_fill_active && iss_valid && !iss_cancel && fid_valid;
+  assign ar_req[0] = init_done && !rd_fill_active && head_valid && !head_cancel && fid_valid;
   assign ar_req[1] = CTRL_PORT && init_done && crd_req_valid;
-  assign iss_pop = cnl_valid || row_take;
+  assign head_pop = head_drop || row_take;
   assign fid_pop = row_take;
   assign crd_req_ready = CTRL_PORT && ar_free && ar_grant[1];
 
@@ -637,8 +684,8 @@ module emb_rd (
       m_axi_arvalid <= ar_load;
       if (row_take) begin
         m_axi_arid   <= fid_head;
-        m_axi_araddr <= iss_addr;
-        m_axi_arlen  <= {{(AXI_LEN_W - PIECE_BEATS_W) {1'b0}}, iss_beats - 1'b1};
+        m_axi_araddr <= head_addr;
+        m_axi_arlen  <= {{(AXI_LEN_W - PIECE_BEATS_W) {1'b0}}, head_beats - 1'b1};
       end else if (crd_take) begin
         m_axi_arid   <= CTRL_ID_BASE | {{(AXI_ID_W - CTRL_ID_W) {1'b0}}, crd_req_id};
         m_axi_araddr <= crd_req_addr;
@@ -657,11 +704,11 @@ module emb_rd (
 
   always @(posedge clk) begin
     if (row_take) begin
-      id_beat_q[fid_head]  <= iss_start;
-      id_row_q[fid_head]   <= iss_row;
-      id_fill_q[fid_head]  <= iss_mshr_valid;
-      id_mshr_q[fid_head]  <= iss_mshr;
-      id_lbeat_q[fid_head] <= iss_lbeat;
+      id_beat_q[fid_head]  <= head_start;
+      id_row_q[fid_head]   <= head_row;
+      id_fill_q[fid_head]  <= head_mshr_valid;
+      id_mshr_q[fid_head]  <= head_mshr;
+      id_lbeat_q[fid_head] <= head_lbeat;
     end
     if (r0_row) begin
       id_beat_q[r0_id]  <= id_beat_q[r0_id] + 1'b1;
@@ -695,49 +742,38 @@ module emb_rd (
   end
 
   // ROB WRITE REGISTER
-  reg                  rwr_valid_q;
-  reg [ROB_ADDR_W-1:0] rwr_addr_q;
-  reg [     ROW_W-1:0] rwr_row_q;
-  reg [    DATA_W-1:0] rwr_data_q;
-  reg [           1:0] rwr_resp_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rwr_valid_q <= 1'b0;
-      rwr_addr_q  <= {ROB_ADDR_W{1'b0}};
-      rwr_row_q   <= {ROW_W{1'b0}};
-      rwr_resp_q  <= 2'b00;
-      fil_valid   <= 1'b0;
-      fil_mshr    <= {RC_MSHR_W{1'b0}};
-      fil_lbeat   <= {RC_LBEAT_W{1'b0}};
-      fil_last    <= 1'b0;
+      rwr_valid <= 1'b0;
+      rwr_addr  <= {ROB_ADDR_W{1'b0}};
+      rwr_row   <= {ROW_W{1'b0}};
+      rwr_resp  <= 2'b00;
+      fil_valid <= 1'b0;
+      fil_mshr  <= {RC_MSHR_W{1'b0}};
+      fil_lbeat <= {RC_LBEAT_W{1'b0}};
+      fil_last  <= 1'b0;
     end else begin
-      rwr_valid_q <= r0_row;
-      fil_valid   <= r0_row && id_fill_q[r0_id];
+      rwr_valid <= r0_row;
+      fil_valid <= r0_row && id_fill_q[r0_id];
       if (r0_row) begin
-        rwr_addr_q <= id_beat_q[r0_id];
-        rwr_row_q  <= id_row_q[r0_id];
-        rwr_resp_q <= r0_resp;
-        fil_mshr   <= id_mshr_q[r0_id];
-        fil_lbeat  <= id_lbeat_q[r0_id];
-        fil_last   <= r0_last;
+        rwr_addr  <= id_beat_q[r0_id];
+        rwr_row   <= id_row_q[r0_id];
+        rwr_resp  <= r0_resp;
+        fil_mshr  <= id_mshr_q[r0_id];
+        fil_lbeat <= id_lbeat_q[r0_id];
+        fil_last  <= r0_last;
       end
     end
   end
 
   always @(posedge clk) begin
     if (r0_row) begin
-      rwr_data_q <= r0_data;
+      rwr_data <= r0_data;
     end
   end
 
   // An R beat owns the ROB write port, and the cache only writes in the cycles it leaves.
   assign rwr_next = r0_row;
-  assign wr_valid = rwr_valid_q || cwr_valid;
-  assign wr_addr  = rwr_valid_q ? rwr_addr_q : cwr_addr;
-  assign wr_row   = rwr_valid_q ? rwr_row_q : cwr_row;
-  assign wr_data  = rwr_valid_q ? rwr_data_q : cwr_data;
-  assign wr_resp  = rwr_valid_q ? rwr_resp_q : cwr_resp;
 
   // CONTROL RETURNS
   generate

@@ -37,11 +37,16 @@ module emb_rob (
     cnl_row,
     cnl_beats,
     cnl_abort,
-    wr_valid,
-    wr_addr,
-    wr_row,
-    wr_data,
-    wr_resp,
+    rwr_valid,
+    rwr_addr,
+    rwr_row,
+    rwr_data,
+    rwr_resp,
+    cwr_valid,
+    cwr_addr,
+    cwr_row,
+    cwr_data,
+    cwr_resp,
     rel_valid,
     rel_tag,
     rel_row,
@@ -152,12 +157,17 @@ module emb_rob (
   input wire [PIECE_BEATS_W-1:0] cnl_beats;
   input wire cnl_abort;
 
-  // BEAT WRITES
-  input wire wr_valid;
-  input wire [ROB_ADDR_W-1:0] wr_addr;
-  input wire [ROW_W-1:0] wr_row;
-  input wire [DATA_W-1:0] wr_data;
-  input wire [1:0] wr_resp;
+  // BEAT WRITES FROM R AND FROM THE CACHE
+  input wire rwr_valid;
+  input wire [ROB_ADDR_W-1:0] rwr_addr;
+  input wire [ROW_W-1:0] rwr_row;
+  input wire [DATA_W-1:0] rwr_data;
+  input wire [1:0] rwr_resp;
+  input wire cwr_valid;
+  input wire [ROB_ADDR_W-1:0] cwr_addr;
+  input wire [ROW_W-1:0] cwr_row;
+  input wire [DATA_W-1:0] cwr_data;
+  input wire [1:0] cwr_resp;
 
   // DELIVERED ROWS
   output wire rel_valid;
@@ -203,7 +213,7 @@ module emb_rob (
   output wire [TAG_W-1:0] odl_tag;
 
   // ERROR EVENTS
-  output wire ev_valid;
+  output reg ev_valid;
   input wire ev_ready;
   output wire [ERR_CODE_W-1:0] ev_code;
   output wire [TAG_W-1:0] ev_tag;
@@ -215,12 +225,21 @@ module emb_rob (
 
   integer slot;
 
+  // WRITE PORT
+  // The cache writes only in cycles without an R beat, and both come from flops.
+  wire wr_valid = rwr_valid || cwr_valid;
+  wire [ROB_ADDR_W-1:0] wr_addr = rwr_valid ? rwr_addr : cwr_addr;
+  wire [ROW_W-1:0] wr_row = rwr_valid ? rwr_row : cwr_row;
+  wire [DATA_W-1:0] wr_data = rwr_valid ? rwr_data : cwr_data;
+  wire [1:0] wr_resp = rwr_valid ? rwr_resp : cwr_resp;
+
   /* verilator lint_off UNUSEDSIGNAL */
   // Room in these queues is reserved before they are written, and the bound checker asserts it.
   wire head_in_ready;
   wire out_in_ready;
-  wire [1:0] ev_level;
+  wire ev_fifo_valid;  // equal to ev_valid
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] ev_level;
 
   // BAG SLOT TABLE
   reg [BAG_W-1:0] slot_bag_q[0:BAG_SLOTS-1];
@@ -323,7 +342,15 @@ module emb_rob (
   wire meta_two = (meta_end > BEAT_BYTES[BEAT_SHIFT:0]);
 
   // ROW QUEUE
+  // The row RAM's write and read enable leave from flops, because each drives
+  // every macro of the RAM. A row entry is written a cycle after its last
+  // piece is allocated, and a fetch is decided a cycle ahead. Every row
+  // counted in rob_closed_q is written by the end of the cycle, so it can be
+  // read in the next.
   reg [ROW_W:0] rq_fetch_q;
+  reg rq_write_q;
+  reg [ROW_W-1:0] rq_write_row_q;
+  reg rq_fetch_en_q;  // the row RAM is read in this cycle
   reg rq_inflight_q;
   reg [ROW_W-1:0] rq_inflight_row_q;
   wire [RQ_W-1:0] rq_wdata = {
@@ -345,9 +372,12 @@ module emb_rob (
     alc_entry,
     alc_state
   };
+  reg [RQ_W-1:0] rq_write_data_q;
   wire [RQ_W-1:0] rq_rdata;
   wire [2:0] ri_level;
-  wire rq_fetch = (rq_fetch_q != rob_closed_q) && ({1'b0, ri_level} + {3'b000, rq_inflight_q} < 4'd4);
+  wire [2:0] ri_level_next = ri_level + {2'b00, rq_inflight_q} - {2'b00, rob_pop};
+  wire [ROW_W:0] rq_fetch_next = rq_fetch_q + {{ROW_W{1'b0}}, rq_fetch_en_q};
+  wire rq_fetch_go = (rq_fetch_next != rob_closed_q) && ({1'b0, ri_level_next} + {3'b000, rq_fetch_en_q} < 4'd4);
 
   emb_ram_1r1w #(
       .WIDTH (RQ_W),
@@ -355,10 +385,10 @@ module emb_rob (
       .ADDR_W(ROW_W)
   ) u_row_ram (
       .clk    (clk),
-      .wr_en  (alc_valid && alc_last),
-      .wr_addr(rob_closed_q[ROW_W-1:0]),
-      .wr_data(rq_wdata),
-      .rd_en  (rq_fetch),
+      .wr_en  (rq_write_q),
+      .wr_addr(rq_write_row_q),
+      .wr_data(rq_write_data_q),
+      .rd_en  (rq_fetch_en_q),
       .rd_addr(rq_fetch_q[ROW_W-1:0]),
       .rd_data(rq_rdata)
   );
@@ -366,14 +396,26 @@ module emb_rob (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rq_fetch_q        <= {(ROW_W + 1) {1'b0}};
+      rq_write_q        <= 1'b0;
+      rq_write_row_q    <= {ROW_W{1'b0}};
+      rq_fetch_en_q     <= 1'b0;
       rq_inflight_q     <= 1'b0;
       rq_inflight_row_q <= {ROW_W{1'b0}};
     end else begin
-      rq_inflight_q <= rq_fetch;
-      if (rq_fetch) begin
-        rq_fetch_q        <= rq_fetch_q + 1'b1;
+      rq_write_q     <= alc_valid && alc_last;
+      rq_write_row_q <= rob_closed_q[ROW_W-1:0];
+      rq_fetch_en_q  <= rq_fetch_go;
+      rq_fetch_q     <= rq_fetch_next;
+      rq_inflight_q  <= rq_fetch_en_q;
+      if (rq_fetch_en_q) begin
         rq_inflight_row_q <= rq_fetch_q[ROW_W-1:0];
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alc_valid && alc_last) begin
+      rq_write_data_q <= rq_wdata;
     end
   end
 
@@ -584,30 +626,71 @@ module emb_rob (
   assign {odl_entry, odl_state, odl_first, odl_last, odl_offset, odl_resp, odl_cut, odl_tag} = s1_opt_sideband_q;
 
   // DELIVERY QUEUE
+  // The head item sits in a register, so dlv_* leave from flops. emb_deq's
+  // dlv_ready looks at the item, and it only moves this register.
+  reg out_head_valid_q;
+  reg [OUT_W-1:0] out_head_q;
   wire [OUT_W-1:0] out_data;
+  wire [OUT_W-1:0] out_fifo_data;
+  wire out_fifo_valid;
+  wire [2:0] out_fifo_level;
+  wire out_in = s1_valid_q && !s1_opt_q;
+  wire [OUT_W-1:0] out_in_data = {s1_read_q ? store_rdata : {DATA_W{1'b0}}, s1_sideband_q};
+  wire out_head_free = !out_head_valid_q || dlv_ready;
+  wire out_load_in = out_head_free && !out_fifo_valid && out_in;
 
   emb_fifo #(
       .WIDTH (OUT_W),
-      .DEPTH (OUT_DEPTH),
+      .DEPTH (OUT_DEPTH - 1),
       .ADDR_W(2)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s1_valid_q && !s1_opt_q),
+      .in_valid (out_in && !out_load_in),
       .in_ready (out_in_ready),
-      .in_data  ({s1_read_q ? store_rdata : {DATA_W{1'b0}}, s1_sideband_q}),
-      .out_valid(dlv_valid),
-      .out_ready(dlv_ready),
-      .out_data (out_data),
-      .level    (out_level)
+      .in_data  (out_in_data),
+      .out_valid(out_fifo_valid),
+      .out_ready(out_head_free),
+      .out_data (out_fifo_data),
+      .level    (out_fifo_level)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_head_valid_q <= 1'b0;
+    end else if (out_head_free) begin
+      out_head_valid_q <= out_fifo_valid || out_in;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_head_free) begin
+      out_head_q <= out_fifo_valid ? out_fifo_data : out_in_data;
+    end
+  end
+
+  assign out_level = out_fifo_level + {2'b00, out_head_valid_q};
+  assign dlv_valid = out_head_valid_q;
+  assign out_data = out_head_q;
 
   assign {dlv_data, dlv_kind, dlv_meta, dlv_row_first, dlv_row_last, dlv_offset, dlv_cut, dlv_flags,
           dlv_tag, dlv_slot, dlv_bag_first, dlv_bag_last, dlv_weight, dlv_bag_len, dlv_out_addr,
           dlv_fmt, dlv_scale, dlv_dim, dlv_pool, dlv_ofmt} = out_data;
 
   // ERROR EVENTS
+  // ev_valid is a flop of its own that follows the queue count, so the event
+  // arbiter's ready only moves the queue.
   wire [EV_W-1:0] ev_data;
+  wire ev_push = emit_token && head_is_row && head_event;
+  wire [1:0] ev_level_next = ev_level + {1'b0, ev_push} - {1'b0, ev_valid && ev_ready};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_valid <= 1'b0;
+    end else begin
+      ev_valid <= (ev_level_next != 2'd0);
+    end
+  end
 
   emb_fifo #(
       .WIDTH (EV_W),
@@ -616,7 +699,7 @@ module emb_rob (
   ) u_ev_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(emit_token && head_is_row && head_event),
+      .in_valid(ev_push),
       .in_ready(ev_in_ready),
       .in_data({
         head_decerr ? ERR_ROW_DECERR : ERR_ROW_SLVERR,
@@ -626,7 +709,7 @@ module emb_rob (
         head_policy == POLICY_FAULT,
         head_policy == POLICY_ZERO
       }),
-      .out_valid(ev_valid),
+      .out_valid(ev_fifo_valid),
       .out_ready(ev_ready),
       .out_data(ev_data),
       .level(ev_level)

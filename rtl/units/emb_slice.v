@@ -299,11 +299,11 @@ module emb_slice (
   wire [ROW_W-1:0] cnl_row;
   wire [PIECE_BEATS_W-1:0] cnl_beats;
   wire cnl_abort;
-  wire wr_valid;
-  wire [ROB_ADDR_W-1:0] wr_addr;
-  wire [ROW_W-1:0] wr_row;
-  wire [DATA_W-1:0] wr_data;
-  wire [1:0] wr_resp;
+  wire rwr_valid;
+  wire [ROB_ADDR_W-1:0] rwr_addr;
+  wire [ROW_W-1:0] rwr_row;
+  wire [DATA_W-1:0] rwr_data;
+  wire [1:0] rwr_resp;
   wire rel_valid;
   wire [TAG_W-1:0] rel_tag;
   wire rel_row;
@@ -315,15 +315,12 @@ module emb_slice (
   wire lkp_ready;
   wire [ADDR_W-1:0] lkp_addr;
   wire [PIECE_BEATS_W-1:0] lkp_beats;
-  wire [ROB_ADDR_W-1:0] lkp_start;
-  wire [ROW_W-1:0] lkp_row;
   wire [TAG_W-1:0] lkp_tag;
   wire [TABLE_W-1:0] lkp_table;
   wire [VER_W-1:0] lkp_version;
   wire [CLASS_W-1:0] lkp_class;
   wire lkp_nocache;
   wire iss_valid;
-  wire iss_pop;
   wire [ADDR_W-1:0] iss_addr;
   wire [PIECE_BEATS_W-1:0] iss_beats;
   wire [ROB_ADDR_W-1:0] iss_start;
@@ -332,7 +329,8 @@ module emb_slice (
   wire iss_mshr_valid;
   wire [RC_MSHR_W-1:0] iss_mshr;
   wire [RC_LBEAT_W-1:0] iss_lbeat;
-  wire iss_mshr_merged;
+  wire iss_credit;
+  wire [MSHRS-1:0] mshr_merged;
   wire drp_valid;
   wire [RC_MSHR_W-1:0] drp_mshr;
   wire fil_valid;
@@ -347,8 +345,7 @@ module emb_slice (
   wire [1:0] cwr_resp;
 
   // ROW FENCE CHECK
-  wire fnc_check_valid;
-  wire [ADDR_W-1:0] fnc_check_addr;
+  wire [ADDR_W-1:0] fnc_next_addr;
   wire fnc_stall;
 
 
@@ -480,19 +477,17 @@ module emb_slice (
       .alc_opt        (alc_opt),
       .alc_entry      (alc_entry),
       .alc_state      (alc_state),
-      .alc_start      (alc_start),
-      .alc_row        (alc_row),
       .rob_free_beats (rob_free_beats),
       .rob_free_rows  (rob_free_rows),
       .cnl_valid      (cnl_valid),
       .cnl_row        (cnl_row),
       .cnl_beats      (cnl_beats),
       .cnl_abort      (cnl_abort),
-      .wr_valid       (wr_valid),
-      .wr_addr        (wr_addr),
-      .wr_row         (wr_row),
-      .wr_data        (wr_data),
-      .wr_resp        (wr_resp),
+      .rwr_valid      (rwr_valid),
+      .rwr_addr       (rwr_addr),
+      .rwr_row        (rwr_row),
+      .rwr_data       (rwr_data),
+      .rwr_resp       (rwr_resp),
       .rel_valid      (rel_valid),
       .rel_tag        (rel_tag),
       .rel_row        (rel_row),
@@ -502,15 +497,12 @@ module emb_slice (
       .lkp_ready      (lkp_ready),
       .lkp_addr       (lkp_addr),
       .lkp_beats      (lkp_beats),
-      .lkp_start      (lkp_start),
-      .lkp_row        (lkp_row),
       .lkp_tag        (lkp_tag),
       .lkp_table      (lkp_table),
       .lkp_version    (lkp_version),
       .lkp_class      (lkp_class),
       .lkp_nocache    (lkp_nocache),
       .iss_valid      (iss_valid),
-      .iss_pop        (iss_pop),
       .iss_addr       (iss_addr),
       .iss_beats      (iss_beats),
       .iss_start      (iss_start),
@@ -519,7 +511,8 @@ module emb_slice (
       .iss_mshr_valid (iss_mshr_valid),
       .iss_mshr       (iss_mshr),
       .iss_lbeat      (iss_lbeat),
-      .iss_mshr_merged(iss_mshr_merged),
+      .iss_credit     (iss_credit),
+      .mshr_merged    (mshr_merged),
       .drp_valid      (drp_valid),
       .drp_mshr       (drp_mshr),
       .fil_valid      (fil_valid),
@@ -527,13 +520,7 @@ module emb_slice (
       .fil_lbeat      (fil_lbeat),
       .fil_last       (fil_last),
       .rwr_next       (rwr_next),
-      .cwr_valid      (cwr_valid),
-      .cwr_addr       (cwr_addr),
-      .cwr_row        (cwr_row),
-      .cwr_data       (cwr_data),
-      .cwr_resp       (cwr_resp),
-      .fnc_check_valid(fnc_check_valid),
-      .fnc_check_addr (fnc_check_addr),
+      .fnc_next_addr  (fnc_next_addr),
       .fnc_stall      (fnc_stall),
       .fnc_passed     (fnc_passed),
       .fnc_delivered  (fnc_delivered)
@@ -541,16 +528,15 @@ module emb_slice (
 
   // ROW FENCE
   emb_fence u_fence (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .wfn_set_valid  (wfn_set_valid),
-      .wfn_set_entry  (wfn_set_entry),
-      .wfn_set_addr   (wfn_set_addr),
-      .wfn_clr_valid  (wfn_clr_valid),
-      .wfn_clr_entry  (wfn_clr_entry),
-      .fnc_check_valid(fnc_check_valid),
-      .fnc_check_addr (fnc_check_addr),
-      .fnc_stall      (fnc_stall)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wfn_set_valid(wfn_set_valid),
+      .wfn_set_entry(wfn_set_entry),
+      .wfn_set_addr (wfn_set_addr),
+      .wfn_clr_valid(wfn_clr_valid),
+      .wfn_clr_entry(wfn_clr_entry),
+      .fnc_next_addr(fnc_next_addr),
+      .fnc_stall    (fnc_stall)
   );
 
   // ROW CACHE
@@ -563,15 +549,14 @@ module emb_slice (
       .lkp_ready        (lkp_ready),
       .lkp_addr         (lkp_addr),
       .lkp_beats        (lkp_beats),
-      .lkp_start        (lkp_start),
-      .lkp_row          (lkp_row),
+      .lkp_start        (alc_start),
+      .lkp_row          (alc_row),
       .lkp_tag          (lkp_tag),
       .lkp_table        (lkp_table),
       .lkp_version      (lkp_version),
       .lkp_class        (lkp_class),
       .lkp_nocache      (lkp_nocache),
       .iss_valid        (iss_valid),
-      .iss_pop          (iss_pop),
       .iss_addr         (iss_addr),
       .iss_beats        (iss_beats),
       .iss_start        (iss_start),
@@ -580,7 +565,8 @@ module emb_slice (
       .iss_mshr_valid   (iss_mshr_valid),
       .iss_mshr         (iss_mshr),
       .iss_lbeat        (iss_lbeat),
-      .iss_mshr_merged  (iss_mshr_merged),
+      .iss_credit       (iss_credit),
+      .mshr_merged      (mshr_merged),
       .drp_valid        (drp_valid),
       .drp_mshr         (drp_mshr),
       .cq_cancel        (cq_cancel),
@@ -588,8 +574,8 @@ module emb_slice (
       .fil_mshr         (fil_mshr),
       .fil_lbeat        (fil_lbeat),
       .fil_last         (fil_last),
-      .fil_data         (wr_data),
-      .fil_resp         (wr_resp),
+      .fil_data         (rwr_data),
+      .fil_resp         (rwr_resp),
       .rwr_next         (rwr_next),
       .cwr_valid        (cwr_valid),
       .cwr_addr         (cwr_addr),
@@ -656,11 +642,16 @@ module emb_slice (
       .cnl_row       (cnl_row),
       .cnl_beats     (cnl_beats),
       .cnl_abort     (cnl_abort),
-      .wr_valid      (wr_valid),
-      .wr_addr       (wr_addr),
-      .wr_row        (wr_row),
-      .wr_data       (wr_data),
-      .wr_resp       (wr_resp),
+      .rwr_valid     (rwr_valid),
+      .rwr_addr      (rwr_addr),
+      .rwr_row       (rwr_row),
+      .rwr_data      (rwr_data),
+      .rwr_resp      (rwr_resp),
+      .cwr_valid     (cwr_valid),
+      .cwr_addr      (cwr_addr),
+      .cwr_row       (cwr_row),
+      .cwr_data      (cwr_data),
+      .cwr_resp      (cwr_resp),
       .rel_valid     (rel_valid),
       .rel_tag       (rel_tag),
       .rel_row       (rel_row),

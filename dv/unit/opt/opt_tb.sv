@@ -205,8 +205,7 @@ module opt_tb;
       .wfn_set_addr   (wfn_set_addr),
       .wfn_clr_valid  (wfn_clr_valid),
       .wfn_clr_entry  (wfn_clr_entry),
-      .fnc_check_valid(fnc_check_valid),
-      .fnc_check_addr (fnc_check_addr),
+      .fnc_next_addr  (fnc_check_addr),
       .fnc_stall      (fnc_stall)
   );
 
@@ -348,19 +347,24 @@ module opt_tb;
     end
   end
 
-  // Fence copy check: a set entry stalls a check of its address from the next cycle
+  // Fence copy check: a set entry stalls a check of its address from the next
+  // cycle. The fence answers from a flop for the address given a cycle before.
   bit model_fence_live[64];
   longint model_fence_addr[64];
+  logic last_check_valid;
+  logic [ADDR_W-1:0] last_check_addr;
   always @(posedge clk) begin
-    if (rst_n && fnc_check_valid) begin
+    if (rst_n && last_check_valid) begin
       automatic bit expect_stall;
       expect_stall = 0;
-      for (int e = 0; e < 64; e++) if (model_fence_live[e] && model_fence_addr[e] == fnc_check_addr) expect_stall = 1;
+      for (int e = 0; e < 64; e++) if (model_fence_live[e] && model_fence_addr[e] == last_check_addr) expect_stall = 1;
       if (fnc_stall !== expect_stall) begin
         errors++;
-        $display("ERROR fence stall %0d for %h, expected %0d", fnc_stall, fnc_check_addr, expect_stall);
+        $display("ERROR fence stall %0d for %h, expected %0d", fnc_stall, last_check_addr, expect_stall);
       end
     end
+    last_check_valid <= rst_n && fnc_check_valid;
+    last_check_addr  <= fnc_check_addr;
     if (rst_n) begin
       if (wfn_set_valid) begin
         model_fence_live[wfn_set_entry] <= 1;

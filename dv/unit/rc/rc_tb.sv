@@ -30,7 +30,6 @@ module rc_tb;
   logic [CLASS_W-1:0] lkp_class;
   logic lkp_nocache;
   wire iss_valid;
-  logic iss_pop;
   wire [ADDR_W-1:0] iss_addr;
   wire [PIECE_BEATS_W-1:0] iss_beats;
   wire [ROB_ADDR_W-1:0] iss_start;
@@ -39,7 +38,8 @@ module rc_tb;
   wire iss_mshr_valid;
   wire [RC_MSHR_W-1:0] iss_mshr;
   wire [RC_LBEAT_W-1:0] iss_lbeat;
-  wire iss_mshr_merged;
+  logic iss_credit;
+  wire [MSHRS-1:0] mshr_merged;
   logic drp_valid;
   logic [RC_MSHR_W-1:0] drp_mshr;
   logic [NUM_TAGS-1:0] cq_cancel;
@@ -90,7 +90,6 @@ module rc_tb;
       .lkp_class(lkp_class),
       .lkp_nocache(lkp_nocache),
       .iss_valid(iss_valid),
-      .iss_pop(iss_pop),
       .iss_addr(iss_addr),
       .iss_beats(iss_beats),
       .iss_start(iss_start),
@@ -99,7 +98,8 @@ module rc_tb;
       .iss_mshr_valid(iss_mshr_valid),
       .iss_mshr(iss_mshr),
       .iss_lbeat(iss_lbeat),
-      .iss_mshr_merged(iss_mshr_merged),
+      .iss_credit(iss_credit),
+      .mshr_merged(mshr_merged),
       .drp_valid(drp_valid),
       .drp_mshr(drp_mshr),
       .cq_cancel(cq_cancel),
@@ -272,25 +272,45 @@ module rc_tb;
   endtask
 
   // ISSUE CONSUMER AND MEMORY
-  task automatic take_issue();
+  // emb_rd's issue queue is modelled here: reads arrive from the cache's issue
+  // register, and the credit and the drop of a popped read reach the cache a
+  // cycle after the pop, as from emb_rd's flops.
+  typedef struct {
+    longint addr;
+    logic [PIECE_BEATS_W-1:0] beats;
+    logic [ROB_ADDR_W-1:0] start;
+    logic [ROW_ENTRIES_W-1:0] row;
+    logic [TAG_W-1:0] tag;
+    logic mshr_valid;
+    logic [RC_MSHR_W-1:0] mshr;
+    logic [RC_LBEAT_W-1:0] lbeat;
+  } iss_entry_t;
+  iss_entry_t iss_queue[$];
+  iss_entry_t ie;
+  logic credit_next;
+  logic drp_next;
+  logic [RC_MSHR_W-1:0] drp_next_mshr;
+
+  // Returns 1 when the read is dropped.
+  function automatic bit take_issue();
     int p;
     read_t rd;
-    p = rob_owner[iss_start];
-    if (p < 0 || pieces[p].start != int'(iss_start)) begin
-      $display("ERROR issue for ROB beat %0d that no piece starts", iss_start);
+    p = rob_owner[ie.start];
+    if (p < 0 || pieces[p].start != int'(ie.start)) begin
+      $display("ERROR issue for ROB beat %0d that no piece starts", ie.start);
       errors++;
-      return;
+      return 0;
     end
-    if (iss_beats != pieces[p].beats[PIECE_BEATS_W-1:0] || iss_row != pieces[p].row[ROW_ENTRIES_W-1:0]
-        || (iss_addr >> BEAT_SHIFT) != (pieces[p].addr >> BEAT_SHIFT)) begin
+    if (ie.beats != pieces[p].beats[PIECE_BEATS_W-1:0] || ie.row != pieces[p].row[ROW_ENTRIES_W-1:0]
+        || (ie.addr >> BEAT_SHIFT) != (pieces[p].addr >> BEAT_SHIFT)) begin
       $display("ERROR issue fields differ from piece %0d", p);
       errors++;
     end
-    if (iss_mshr_valid && (iss_addr[BEAT_SHIFT-1:0] != 0 || int'(iss_lbeat) != int'((pieces[p].addr >> BEAT_SHIFT) % LINE_BEATS))) begin
+    if (ie.mshr_valid && (ie.addr[BEAT_SHIFT-1:0] != 0 || int'(ie.lbeat) != int'((pieces[p].addr >> BEAT_SHIFT) % LINE_BEATS))) begin
       $display("ERROR fill read of piece %0d not beat aligned or wrong line beat", p);
       errors++;
     end
-    if (pieces[p].nocache && iss_mshr_valid) begin
+    if (pieces[p].nocache && ie.mshr_valid) begin
       $display("ERROR optimizer piece %0d issued as a fill", p);
       errors++;
     end
@@ -300,21 +320,21 @@ module rc_tb;
       errors++;
     end
     last_issue_lookup = pieces[p].t_lookup;
-    if (cq_cancel[iss_tag] && !(iss_mshr_valid && iss_mshr_merged)) begin
+    if (cq_cancel[ie.tag] && !(ie.mshr_valid && mshr_merged[ie.mshr])) begin
       // dropped as emb_rd drops it: the ROB row is cut and no read is made
       pieces[p].cut = 1;
       for (int b = 0; b < pieces[p].beats; b++) begin
         pieces[p].written[b] = 1;
         pieces[p].got_resp[b] = RESP_OKAY;
       end
-      return;
+      return 1;
     end
-    if (cq_cancel[iss_tag]) cancelled_reads++;
+    if (cq_cancel[ie.tag]) cancelled_reads++;
     pieces[p].issued = 1;
     rd.piece = p;
-    rd.fill = iss_mshr_valid;
-    rd.mshr = iss_mshr;
-    rd.lbeat = iss_lbeat;
+    rd.fill = ie.mshr_valid;
+    rd.mshr = ie.mshr;
+    rd.lbeat = ie.lbeat;
     rd.beats = pieces[p].beats;
     rd.next = 0;
     rd.due = cycle + $urandom_range(lat_max, lat_min);
@@ -327,7 +347,8 @@ module rc_tb;
     rd.t_done = -1;
     if (rd.err_beat >= 0) pieces[p].read_err = 1;
     reads.push_back(rd);
-  endtask
+    return 0;
+  endfunction
 
   // R beat chosen in cycle t is written in cycle t + 1, as in emb_rd.
   bit r_stage_valid;
@@ -479,7 +500,6 @@ module rc_tb;
         rob_write((pieces[fil_next.piece].start + fil_next.next) % ROB_BEATS, pieces[fil_next.piece].row,
                   fil_next_data, fil_next_resp, "R");
       end
-      if (iss_valid && iss_pop) take_issue();
       check_pieces();
     end
   end
@@ -499,9 +519,24 @@ module rc_tb;
       fil_data = r_stage_data;
       fil_resp = r_stage_resp;
       pick_r_beat();
-      iss_pop = iss_valid && ($urandom_range(99) >= iss_stall_pct);
-      drp_valid = iss_pop && iss_mshr_valid && cq_cancel[iss_tag] && !iss_mshr_merged;
-      drp_mshr = iss_mshr;
+      iss_credit = credit_next;
+      drp_valid = drp_next;
+      drp_mshr = drp_next_mshr;
+      credit_next = 1'b0;
+      drp_next = 1'b0;
+      if (iss_valid) begin
+        iss_queue.push_back('{iss_addr, iss_beats, iss_start, iss_row, iss_tag, iss_mshr_valid, iss_mshr, iss_lbeat});
+      end
+      if (iss_queue.size() > RC_ISSQ) begin
+        $display("ERROR %0d reads in an issue queue of %0d", iss_queue.size(), RC_ISSQ);
+        errors++;
+      end
+      if (iss_queue.size() != 0 && $urandom_range(99) >= iss_stall_pct) begin
+        ie = iss_queue.pop_front();
+        credit_next = 1'b1;
+        drp_next = take_issue() && ie.mshr_valid;
+        drp_next_mshr = ie.mshr;
+      end
       drive_lookup();
     end
   end
@@ -550,7 +585,11 @@ module rc_tb;
     running = 0;
     rst_n = 1'b0;
     lkp_valid = 1'b0;
-    iss_pop = 1'b0;
+    iss_credit = 1'b0;
+    credit_next = 1'b0;
+    drp_next = 1'b0;
+    drp_next_mshr = '0;
+    iss_queue.delete();
     drp_valid = 1'b0;
     drp_mshr = '0;
     cq_cancel = '0;

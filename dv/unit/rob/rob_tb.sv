@@ -300,11 +300,11 @@ module rob_tb;
   wire [ROW_ENTRIES_W-1:0] cnl_row;
   wire [PIECE_BEATS_W-1:0] cnl_beats;
   wire cnl_abort;
-  wire wr_valid;
-  wire [ROB_ADDR_W-1:0] wr_addr;
-  wire [ROW_ENTRIES_W-1:0] wr_row;
-  wire [DATA_W-1:0] wr_data;
-  wire [1:0] wr_resp;
+  wire rwr_valid;
+  wire [ROB_ADDR_W-1:0] rwr_addr;
+  wire [ROW_ENTRIES_W-1:0] rwr_row;
+  wire [DATA_W-1:0] rwr_data;
+  wire [1:0] rwr_resp;
   wire rel_valid;
   wire [TAG_W-1:0] rel_tag;
 
@@ -353,15 +353,13 @@ module rob_tb;
   wire lkp_ready;
   wire [ADDR_W-1:0] lkp_addr;
   wire [PIECE_BEATS_W-1:0] lkp_beats;
-  wire [ROB_ADDR_W-1:0] lkp_start;
-  wire [ROW_ENTRIES_W-1:0] lkp_row;
   wire [TAG_W-1:0] lkp_tag;
   wire [TABLE_W-1:0] lkp_table;
   wire [VER_W-1:0] lkp_version;
   wire [CLASS_W-1:0] lkp_class;
   wire lkp_nocache;
   wire iss_valid;
-  wire iss_pop;
+  wire iss_credit;
   wire [ADDR_W-1:0] iss_addr;
   wire [PIECE_BEATS_W-1:0] iss_beats;
   wire [ROB_ADDR_W-1:0] iss_start;
@@ -370,7 +368,7 @@ module rob_tb;
   wire iss_mshr_valid;
   wire [RC_MSHR_W-1:0] iss_mshr;
   wire [RC_LBEAT_W-1:0] iss_lbeat;
-  wire iss_mshr_merged;
+  wire [MSHRS-1:0] mshr_merged;
   wire drp_valid;
   wire [RC_MSHR_W-1:0] drp_mshr;
   wire fil_valid;
@@ -383,8 +381,7 @@ module rob_tb;
   wire [ROW_ENTRIES_W-1:0] cwr_row;
   wire [DATA_W-1:0] cwr_data;
   wire [1:0] cwr_resp;
-  wire fnc_check_valid;
-  wire [ADDR_W-1:0] fnc_check_addr;
+  wire [ADDR_W-1:0] fnc_next_addr;
   wire [FNC_CNT_W-1:0] fnc_passed;
   wire [FNC_CNT_W-1:0] fnc_delivered;
   wire sweep_wrap;
@@ -475,19 +472,17 @@ module rob_tb;
       .alc_opt(alc_opt),
       .alc_entry(alc_entry),
       .alc_state(alc_state),
-      .alc_start(alc_start),
-      .alc_row(alc_row),
       .rob_free_beats(rob_free_beats),
       .rob_free_rows(rob_free_rows),
       .cnl_valid(cnl_valid),
       .cnl_row(cnl_row),
       .cnl_beats(cnl_beats),
       .cnl_abort(cnl_abort),
-      .wr_valid(wr_valid),
-      .wr_addr(wr_addr),
-      .wr_row(wr_row),
-      .wr_data(wr_data),
-      .wr_resp(wr_resp),
+      .rwr_valid(rwr_valid),
+      .rwr_addr(rwr_addr),
+      .rwr_row(rwr_row),
+      .rwr_data(rwr_data),
+      .rwr_resp(rwr_resp),
       .rel_valid(rel_valid),
       .rel_tag(rel_tag),
       .rel_row(rel_row),
@@ -497,15 +492,12 @@ module rob_tb;
       .lkp_ready(lkp_ready),
       .lkp_addr(lkp_addr),
       .lkp_beats(lkp_beats),
-      .lkp_start(lkp_start),
-      .lkp_row(lkp_row),
       .lkp_tag(lkp_tag),
       .lkp_table(lkp_table),
       .lkp_version(lkp_version),
       .lkp_class(lkp_class),
       .lkp_nocache(lkp_nocache),
       .iss_valid(iss_valid),
-      .iss_pop(iss_pop),
       .iss_addr(iss_addr),
       .iss_beats(iss_beats),
       .iss_start(iss_start),
@@ -514,7 +506,8 @@ module rob_tb;
       .iss_mshr_valid(iss_mshr_valid),
       .iss_mshr(iss_mshr),
       .iss_lbeat(iss_lbeat),
-      .iss_mshr_merged(iss_mshr_merged),
+      .iss_credit(iss_credit),
+      .mshr_merged(mshr_merged),
       .drp_valid(drp_valid),
       .drp_mshr(drp_mshr),
       .fil_valid(fil_valid),
@@ -522,13 +515,7 @@ module rob_tb;
       .fil_lbeat(fil_lbeat),
       .fil_last(fil_last),
       .rwr_next(rwr_next),
-      .cwr_valid(cwr_valid),
-      .cwr_addr(cwr_addr),
-      .cwr_row(cwr_row),
-      .cwr_data(cwr_data),
-      .cwr_resp(cwr_resp),
-      .fnc_check_valid(fnc_check_valid),
-      .fnc_check_addr(fnc_check_addr),
+      .fnc_next_addr(fnc_next_addr),
       .fnc_stall(fnc_stall),
       .fnc_passed(fnc_passed),
       .fnc_delivered(fnc_delivered)
@@ -543,8 +530,7 @@ module rob_tb;
       .wfn_set_addr(wfn_set_addr),
       .wfn_clr_valid(wfn_clr_valid),
       .wfn_clr_entry(wfn_clr_entry),
-      .fnc_check_valid(fnc_check_valid),
-      .fnc_check_addr(fnc_check_addr),
+      .fnc_next_addr(fnc_next_addr),
       .fnc_stall(fnc_stall)
   );
 
@@ -559,15 +545,14 @@ module rob_tb;
       .lkp_ready(lkp_ready),
       .lkp_addr(lkp_addr),
       .lkp_beats(lkp_beats),
-      .lkp_start(lkp_start),
-      .lkp_row(lkp_row),
+      .lkp_start(alc_start),
+      .lkp_row(alc_row),
       .lkp_tag(lkp_tag),
       .lkp_table(lkp_table),
       .lkp_version(lkp_version),
       .lkp_class(lkp_class),
       .lkp_nocache(lkp_nocache),
       .iss_valid(iss_valid),
-      .iss_pop(iss_pop),
       .iss_addr(iss_addr),
       .iss_beats(iss_beats),
       .iss_start(iss_start),
@@ -576,7 +561,8 @@ module rob_tb;
       .iss_mshr_valid(iss_mshr_valid),
       .iss_mshr(iss_mshr),
       .iss_lbeat(iss_lbeat),
-      .iss_mshr_merged(iss_mshr_merged),
+      .iss_credit(iss_credit),
+      .mshr_merged(mshr_merged),
       .drp_valid(drp_valid),
       .drp_mshr(drp_mshr),
       .cq_cancel(cq_cancel),
@@ -584,8 +570,8 @@ module rob_tb;
       .fil_mshr(fil_mshr),
       .fil_lbeat(fil_lbeat),
       .fil_last(fil_last),
-      .fil_data(wr_data),
-      .fil_resp(wr_resp),
+      .fil_data(rwr_data),
+      .fil_resp(rwr_resp),
       .rwr_next(rwr_next),
       .cwr_valid(cwr_valid),
       .cwr_addr(cwr_addr),
@@ -651,11 +637,16 @@ module rob_tb;
       .cnl_row(cnl_row),
       .cnl_beats(cnl_beats),
       .cnl_abort(cnl_abort),
-      .wr_valid(wr_valid),
-      .wr_addr(wr_addr),
-      .wr_row(wr_row),
-      .wr_data(wr_data),
-      .wr_resp(wr_resp),
+      .rwr_valid(rwr_valid),
+      .rwr_addr(rwr_addr),
+      .rwr_row(rwr_row),
+      .rwr_data(rwr_data),
+      .rwr_resp(rwr_resp),
+      .cwr_valid(cwr_valid),
+      .cwr_addr(cwr_addr),
+      .cwr_row(cwr_row),
+      .cwr_data(cwr_data),
+      .cwr_resp(cwr_resp),
       .rel_valid(rel_valid),
       .rel_tag(rel_tag),
       .rel_row(rel_row),
@@ -1277,9 +1268,9 @@ module rob_tb;
     if (fwd_pops < fwd_delivered || fwd_pops > fwd_delivered + 5)
       error($sformatf("%0d forward rows released and %0d delivered", fwd_pops, fwd_delivered));
 
-    if (fnc_stall) begin
+    if (u_rd.fnc_check_valid && fnc_stall) begin
       fence_stall_cycles++;
-      foreach (fences[k]) if (fences[k].addr == longint'(fnc_check_addr)) fences[k].stalled = 1;
+      foreach (fences[k]) if (fences[k].addr == longint'(u_rd.tok_addr)) fences[k].stalled = 1;
     end
 
     if (u_rd.alc_valid && u_rd.alc_first && !u_rd.alc_opt && u_rd.alc_kind == KIND_ROW) begin
@@ -1827,9 +1818,11 @@ module rob_tb;
       // CANCELS
       if (cancels_done < cfg.cancels && rows_made > (cancels_done + 1) * cfg.rows /
           (cfg.cancels + 1) && expected.size() > 0) begin
-        // half the cancels hit a tag with optimizer pieces still to issue
+        // half the cancels hit a tag with optimizer pieces still to issue, and
+        // every second one does when the test must see an optimizer read cut
         int t = expected[expected.size()-1].tag;
-        if (opt_pieces.size() > 0 && chance(50)) t = opt_pieces[opt_pieces.size()-1].group.tag;
+        if (opt_pieces.size() > 0 && ((cfg.need_opt_cut != 0 && cancels_done % 2 == 1) || chance(50)))
+          t = opt_pieces[opt_pieces.size()-1].group.tag;
         if (!cancelled[t]) begin
           bit abort = chance(50);
           cancelled[t] = 1;
