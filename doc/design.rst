@@ -758,6 +758,14 @@ class from its dispatch snapshot.
      - ``TABLE_W``, ``VER_W``, ``CLASS_W``
      - table, version slot and cache class of the job
 
+``sreq_valid`` and the token fields come from ``emb_idx``'s request
+register, and the job fields (``sreq_tag``, ``sreq_fmt`` to ``sreq_ofmt``,
+``sreq_table``, ``sreq_version``, ``sreq_class``) are read out of its job
+table by the register's job index. ``emb_rd`` launches ``sreq_ready`` from a
+flop that looks a cycle ahead at the room of its intake queue. The slice
+captures the token in its intake queue and the bag fields in ``emb_rob``'s
+slot table, both in the cycle of the handshake.
+
 Pieces of one row go to one slice back to back. ``emb_idx`` allocates bag
 slots per slice, eight per slice. A slot is busy from its bag's first token
 until ``emb_red`` frees it. A bag of more than 512 elements takes an aligned
@@ -786,6 +794,11 @@ both.
 
 Delivery: emb_rob to emb_deq
 ----------------------------
+
+``emb_rob`` launches ``dlv_valid`` and every ``dlv_*`` field from the head
+register of its delivery queue. ``emb_deq`` computes ``dlv_ready`` from the
+item it sees, and in ``emb_rob`` the ready only loads that head register and
+pops the queue behind it.
 
 One item per cycle, and a row's items back to back. For INT8 and INT4 rows
 the beat or two beats that hold the scale and bias come first with
@@ -835,6 +848,12 @@ on every item of a row.
 Chunks: emb_deq to emb_red
 --------------------------
 
+``emb_deq`` launches ``chk_valid`` and every ``chk_*`` field from its output
+register. ``chk_ready`` is the not-full flag of ``emb_red``'s two-entry input
+queue (one compare of its count), and in ``emb_deq`` it moves only the output
+register and its skid entry, never a pipeline enable or ``dlv_ready``.
+``emb_red`` captures the chunk in its input queue.
+
 A chunk is ``LANES`` FP32 elements of one row. Chunk ``c`` holds elements
 ``c x LANES`` to ``c x LANES + LANES - 1``. ``emb_deq`` sends at most one
 chunk per cycle, and the chunks of a row in order. A ZERO token becomes
@@ -880,6 +899,13 @@ them from the bag's end token.
 Output words: emb_red to emb_out
 --------------------------------
 
+``ow_valid`` is the not-empty flag of ``emb_red``'s output queue and
+``ow_data`` its head entry, and ``emb_out``'s slice arbiter forms ``ow_ready``
+from every slice's ``ow_valid``. A path therefore runs from ``emb_red``'s
+queue count through ``emb_out``'s arbiter back into ``emb_red``'s pop in one
+cycle. It is the one path at the slice's boundary that crosses two unit
+boundaries with logic on each side, and it has not been cut.
+
 ``emb_red`` packs the finished bag into 512-bit words in the stream layout
 and writes them in order to the words reserved for the bag. Bags of one
 slice leave in the order in which their end tokens arrived, which with
@@ -908,6 +934,117 @@ word per cycle in all, the slice of the head bag first.
    * - ``ow_flags``
      - 3 per slice
      - bag flags (empty, error, aborted), the same on every word
+
+Interfaces inside the port slice
+--------------------------------
+
+Each unit of the slice hands its decisions to the next from flops, so a path
+between flops has logic in at most two units: the sender's logic that ends
+in its output flop, or the receiver's logic that starts at a flop of the
+sender. ``emb_slice`` itself only wires the units together. No signal passes
+through a unit as a bare wire. The row cache's ROB beat and row entry
+(``lkp_start``, ``lkp_row``) come straight from ``emb_rob``'s allocation
+pointers for that reason, not through ``emb_rd``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - From, to
+     - Launched from
+     - Taken by
+   * - ``lkp_valid``, ``lkp_addr``, ``lkp_beats``, ``lkp_tag``,
+       ``lkp_table``, ``lkp_version``, ``lkp_class``, ``lkp_nocache``
+     - emb_rd to emb_rc
+     - ``emb_rd``'s allocation logic, whose inputs are its own flops,
+       ``rob_free_*``, ``fnc_stall`` and ``lkp_ready``
+     - the tag RAM address and the MSHR match, ending in the C-stage
+       registers
+   * - ``lkp_ready``
+     - emb_rc to emb_rd
+     - a flop set from the next cycle's invalidation, install, hit queue
+       and credit state
+     - the allocation logic
+   * - ``lkp_start``, ``lkp_row``
+     - emb_rob to emb_rc
+     - ``rob_tail_q``, ``rob_closed_q``
+     - the C-stage registers
+   * - ``iss_valid``, ``iss_*``
+     - emb_rc to emb_rd
+     - the issue register, loaded from the decision in C
+     - the issue queue, or the AR arbiter and the drop check when the queue
+       is empty
+   * - ``mshr_merged``
+     - emb_rc to emb_rd
+     - the MSHRs' merge flags
+     - the drop check at the queue head
+   * - ``iss_credit``, ``drp_valid``, ``drp_mshr``
+     - emb_rd to emb_rc
+     - flops loaded by the queue head's pop and drop
+     - the credit counter, the MSHR state and the merge check
+   * - ``fil_*``, ``rwr_data``, ``rwr_resp``
+     - emb_rd to emb_rc
+     - the ROB write register
+     - the data bank write and the MSHR fill state
+   * - ``rwr_next``
+     - emb_rd to emb_rc
+     - the R input register, through one ID compare
+     - the read sequencer's bank choice
+   * - ``cwr_*``
+     - emb_rc to emb_rob
+     - the sequencer's write register and the data bank
+     - the ROB write port
+   * - ``rwr_*``, ``cnl_*``
+     - emb_rd to emb_rob
+     - the ROB write register and the drop register
+     - the ROB write port and the row tracker
+   * - ``alc_*``, ``slt_write``
+     - emb_rd to emb_rob
+     - the allocation logic
+     - the allocation pointers, the row tracker, the slot table and the row
+       RAM's write register
+   * - ``rob_free_beats``, ``rob_free_rows``
+     - emb_rob to emb_rd
+     - flops
+     - the allocation logic
+   * - ``rel_*``
+     - emb_rob to emb_rd
+     - the delivery sequencer's pop
+     - counters in ``emb_rd`` (tag busy, optimizer beats, ``fnc_delivered``)
+   * - ``fnc_next_addr``
+     - emb_rd to emb_fence
+     - the intake queue's next head
+     - the entry compare, ending in ``fnc_stall``
+   * - ``fnc_stall``
+     - emb_fence to emb_rd
+     - a flop
+     - the allocation logic
+   * - ``wfn_*``
+     - emb_opt to emb_fence
+     - ``emb_opt``'s registers
+     - the fence entries and the compare
+   * - ``cq_cancel``, ``cq_cancel_abort``
+     - emb_cq to emb_rd and emb_rc
+     - ``emb_cq``'s job table flops
+     - the drop check and ``cnl_abort`` in ``emb_rd``, the merge check in
+       ``emb_rc``
+
+Cancel and abort take these steps. A tag's ``cq_cancel`` rises from a flop
+and stays high until the tag is dispatched again. In the cycle it is first
+high, ``emb_rc`` stops merging into MSHRs allocated by that tag, and
+``emb_rd`` drops every piece of the tag that reaches the head of its issue
+queue, unless the piece owns an MSHR whose merge flag is set. The drop check
+reads the merge flags straight from the MSHR flops, so it sees every merge
+made before its cycle. One cycle after the drop, ``cnl_*`` cut the piece's
+row entry in the row tracker and ``drp_*`` close its MSHR, which takes no
+merge in that cycle either. A cut row then leaves the ROB in order as a
+zero row with ``dlv_cut``, flagged aborted or error by ``cq_cancel_abort``.
+
+Two paths at the slice's edge still have logic in three units. The
+handshake term of ``rd_tag_busy`` compares ``sreq_tag``, which ``emb_idx``
+reads out of its job table, and goes on into ``emb_cq``'s OR of the busy
+inputs. The output word handshake runs from ``emb_red`` through ``emb_out``
+and back (see Output words). Both are short, and neither has been cut.
 
 Bag reservation: emb_idx to emb_out
 -----------------------------------
@@ -1881,10 +2018,10 @@ run hit the limit first.
 Rows that left the table
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Twenty-four rows have left the table since the first draw. We read every
+Thirty rows have left the table since the first draw. We read every
 version of ``dv/mutants/mutants.tsv``, the commit that removed each row and
-the design notes and README of the time. Twelve left because their line was
-rewritten or reformatted, and twelve because the fault did not build.
+the design notes and README of the time. Eighteen left because their line
+was rewritten or reformatted, and twelve because the fault did not build.
 
 A row whose line is gone keeps its fault when the logic it faulted is still
 in the design and the row had no recorded result. It comes back at the end
@@ -1986,6 +2123,34 @@ out while its fault still fails the build checks of ``dv/mutants/run.sh``.
      - e56b166
      - wall-clock limit, no kill
      - does not build
+   * - M089, M197
+     - ``emb_fence.v``
+     - ``==`` to ``!=`` in the entry compare, ``|`` to ``&`` over the
+       matches
+     - 7d23f9a
+     - killed
+     - out, the compare and the answer were rewritten when the answer was
+       registered
+   * - M107, M108
+     - ``emb_rc_intake.v``
+     - ``DEPTH[ADDR_W+1:0]`` to ``DEPTH[ADDR_W-1:0]`` in ``in_ready``, a
+       zero pad set to ones in the count
+     - 7d23f9a
+     - killed
+     - out, ``in_ready`` became a flop set from the next cycle's count
+   * - M112
+     - ``emb_rd.v``
+     - ROB write address register inverted
+     - 7d23f9a
+     - killed
+     - out, the register became the output ``rwr_addr``
+   * - M120
+     - ``emb_rob.v``
+     - zero data of a token item set to ones at the delivery queue input
+     - 7d23f9a
+     - proved
+     - out, the input moved to ``out_in_data`` of the delivery head
+       register, and its proof row went with it
 
 M041 was drawn as M033 of the backward units and renumbered when they were
 merged beside the row cache rows. It left without a word in its commit when
@@ -2015,6 +2180,15 @@ M201, M213 and M216 went the same way before 4108a0d and 945f192 were
 committed. Drawn again with the seeds of those commits, M201 counts the
 bank loop of ``emb_bwd_cam.v`` down, and M213 and M216 run the lane loop of
 ``emb_opt_upd.v`` and the port loop of ``emb_opt_wb.v`` one past their ends.
+
+The six rows that left in 7d23f9a had results, so none comes back. In the
+same commit M416's line number was set by hand, because its text
+(``: {ENTRIES{1'b0}};``) now occurs twice in ``emb_fence.v`` and the runner
+finds a moved line only by a text that occurs once. M425 to M428 were drawn
+with the seed ``registered-slice``, two in ``emb_rc_intake.v`` and one each
+in ``emb_rd.v`` and ``emb_rob.v``, so that each of those files keeps four
+rows. The two intake rows run against the reorder buffer testbench, which
+is the one that instantiates the intake queue.
 
 On the RTL of eb9c840 the build checks of ``dv/mutants/run.sh`` still fail
 all eighteen faults that did not build. M115 and M201 fail the Verilator
@@ -3604,7 +3778,10 @@ Rows without a commit ran on a2df840.
   ``make throughput``), and ``rings`` and ``commit_swap_short`` failed on
   the small build, so it was taken back (fcaa27e), and the cause of the
   throughput loss was not found. The slice stays a miss after two
-  attempts.
+  attempts. The slice's boundaries were then registered as a whole (see
+  Interfaces inside the port slice and the port slice section). Both paths
+  end at a flop of the unit they leave in that RTL, but it has not been
+  synthesized.
 * ``emb_rc`` and ``emb_idx`` were timed on a flattened copy of their
   hierarchical netlists, with the same SDC and libraries.
 * ``emb_idx`` missed on 81f0586 by 363.7 ps, because the stream buffer's

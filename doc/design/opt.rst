@@ -197,18 +197,16 @@ that value (compared as a signed 16-bit difference).
      - 6
      - in
      - hazard entry of the row
-   * - ``fnc_check_valid``
-     - 1
-     - in
-     - a forward row is at the check
-   * - ``fnc_check_addr``
+   * - ``fnc_next_addr``
      - 48
      - in
-     - start byte address of the forward row
+     - start byte address of the token that heads the slice's intake queue
+       in the next cycle
    * - ``fnc_stall``
      - 1
      - out
-     - hold the row, combinational from the check inputs and the entries
+     - hold the row, a flop set from ``fnc_next_addr`` and the entries as
+       they will be in the next cycle
 
 The rules for the slice side are:
 

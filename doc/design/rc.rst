@@ -32,9 +32,9 @@ sectors and a valid bit per sector.
    * - beats per line, per sector
      - 4, 1
      - 8, 2
-   * - MSHRs, merge entries, hit queue, issue queue
-     - 64, 64, 4, 8
-     - 64, 64, 4, 8
+   * - MSHRs, merge entries, hit queue, issue credits (``RC_ISSQ``)
+     - 64, 64, 4, 12
+     - 64, 64, 4, 12
 
 A line is known by (table, version slot, line tag), so two versions of a
 table never alias and neither do two tables that share memory. A piece never
@@ -82,11 +82,11 @@ Tables
      - 4
      - set, way, first line beat, beats, ROB beat, ROB row entry
      - flops
-   * - issue queue
-     - 8
+   * - issue register
+     - 1
      - address, beats, ROB beat, ROB row entry, tag, MSHR and its valid
        bit, first line beat
-     - flops
+     - flops (the issue queue behind it is in ``emb_rd``)
    * - way masks
      - 8 classes
      - ``class_mask``, read live from the control plane
@@ -128,6 +128,11 @@ We number the cycles of one piece from its ROB allocation.
    * - 2 + k
      - D
      - beat k of the hit is written into the ROB
+   * - 2
+     - I (issue)
+     - a read decided in C (miss or bypass) sits in the issue register and
+       reaches ``emb_rd``. With its issue queue empty, ``emb_rd`` offers it to
+       the AR arbiter in this cycle, so ``ARVALID`` can rise in cycle 3
 
 The hit path therefore has no register between the tag compare and the data
 bank address, and a hit writes its first beat into the ROB two cycles after
@@ -135,13 +140,27 @@ its allocation. The tag compare, the set's line state and the MSHR match
 are all ready at the start of C, so nothing after the compare waits.
 
 Allocation of a row piece in cycle 0 waits (a stall before the lookup,
-never after it) while any of these holds:
+never after it) while ``lkp_ready`` is low or ``fnc_stall`` is high for the
+first piece of a forward row (optimizer groups may go ahead meanwhile).
+``lkp_ready`` is a flop, set from the state of the next cycle. It is low in
+a cycle when:
 
-* the tag port is given to an invalidation or an install in this cycle;
-* the hit queue has fewer free entries than pieces in C plus one;
-* the issue queue has fewer free entries than pieces in C plus one;
-* ``fnc_stall`` is high for the first piece of a forward row (optimizer
-  groups may go ahead meanwhile).
+* an invalidation walks its lines;
+* eight or more installs wait (``inst_urgent``), so an install takes the tag
+  port;
+* the hit queue has fewer free entries than pieces in T and C plus one,
+  because the flop decides a cycle before the piece it admits is looked up;
+* no issue credit is left.
+
+``emb_rc`` holds ``RC_ISSQ`` (12) credits, one for each entry of the issue
+queue in ``emb_rd``. Every lookup takes one in T. A piece that issues no
+read (hit, merge) gives it back one cycle after C, and a read gives it back
+when ``emb_rd`` returns it on ``iss_credit``, one cycle after the read
+leaves the queue. A credit is held for at least four cycles (T, C, I and
+the return), so four credits keep one lookup a cycle going. The earlier
+design admitted up to eight pieces between T and the AR register. The issue
+register and the credit return each hold a piece one cycle longer, so ten
+credits match it, and we keep two more for AR stalls.
 
 ZERO and END tokens take no lookup and allocate as before.
 
@@ -195,19 +214,28 @@ merge into is a bypass.
 Issue and fill
 ^^^^^^^^^^^^^^
 
-The issue queue feeds the AR arbiter of ``emb_rd`` in order. When it is
-empty, a read decided in C is offered to the arbiter in the same cycle and
-enters the queue only if the arbiter does not take it, so a miss reaches the
-AR register no later than a read did before the cache. A piece of a
-cancelled tag always passes through the queue. An MSHR read is
-sent at the address of the piece rounded down to its beat, so the first beat
-holds a whole beat of the line. A piece of a cancelled tag is dropped at the
-queue head without an AXI read, as a non-allocating read is, unless it owns
-an MSHR that already has merged pieces, which is read because they wait for
-its fill. A dropped MSHR goes to DONE as stale with nothing to install or
-replay. Each MSHR keeps the tag of the piece that allocated it, and nothing
-merges into an MSHR whose tag is cancelled, so from the cycle a tag is
-cancelled its MSHRs gain no merges.
+A read decided in C is loaded into the issue register and goes from there
+to the issue queue of ``emb_rd``, which feeds its AR arbiter in order. When
+the queue is empty, ``emb_rd`` offers the arriving read to the arbiter in
+the same cycle, so a miss loads the AR register one cycle after its C
+stage, one cycle later than with the direct path of the earlier design. An
+MSHR read
+is sent at the address of the piece rounded down to its beat, so the first
+beat holds a whole beat of the line.
+
+A piece of a cancelled tag is dropped at the queue head without an AXI
+read, as a non-allocating read is, unless it owns an MSHR that already has
+merged pieces, which is read because they wait for its fill. ``emb_rd``
+reads the merged flags straight from the MSHR flops (``mshr_merged``), and
+``drp_valid`` reaches the MSHR from a flop in the next cycle. A dropped MSHR
+goes to DONE as stale with nothing to install or replay. Each MSHR keeps the
+tag of the piece that allocated it, and nothing merges into an MSHR whose
+tag is cancelled, so from the cycle a tag is cancelled its MSHRs gain no
+merges and the drop has seen every merge. A piece in C also does not merge
+into an MSHR named by ``drp_valid`` in that cycle. An MSHR allocated in C
+is already FILL when its read reaches the queue head, because the issue
+register lies between them, so a cancelled piece needs no detour through
+the queue.
 
 This is an exception to the rule of the specification that a cut job issues
 no further row reads. While the cache allocates, an MSHR of a cancelled tag
@@ -347,9 +375,10 @@ pieces read memory in lookup order, never count and leave no line.
 Row fence hook
 ^^^^^^^^^^^^^^
 
-The first piece of every forward row drives ``fnc_check_valid`` and
-``fnc_check_addr`` in the cycle it stands at the head of the intake queue
-and holds its allocation, and so its lookup, while ``fnc_stall`` is high.
+The first piece of every forward row holds its allocation, and so its
+lookup, while ``fnc_stall`` is high. ``fnc_stall`` is registered by
+``emb_fence`` from the address that ``emb_rd`` sent on ``fnc_next_addr``
+in the cycle before, so the fence's compare never reaches the lookup.
 ``emb_fence`` and the two counters are described with the port slice.
 
 Counters
@@ -412,12 +441,17 @@ Interfaces of emb_rc
    * - ``lkp_valid``, ``lkp_ready``
      - 1, 1
      - rd to rc, rc to rd
-     - a row piece is allocated in this cycle; ``lkp_ready`` must be high
-       for its allocation and never depends on ``lkp_valid``
-   * - ``lkp_addr``, ``lkp_beats``, ``lkp_start``, ``lkp_row``, ``lkp_tag``
-     - 48, 4, 9, 8, 4
+     - a row piece is allocated in this cycle. ``lkp_ready`` is a flop and
+       must be high for the allocation
+   * - ``lkp_addr``, ``lkp_beats``, ``lkp_tag``
+     - 48, 4, 4
      - rd to rc
-     - the piece, its ROB beat and row entry
+     - the piece
+   * - ``lkp_start``, ``lkp_row``
+     - 9, 8
+     - rob to rc
+     - its ROB beat and row entry, ``alc_start`` and ``alc_row`` of
+       ``emb_rob``
    * - ``lkp_table``, ``lkp_version``, ``lkp_class``
      - ``TABLE_W``, 2, 3
      - rd to rc
@@ -426,10 +460,10 @@ Interfaces of emb_rc
      - 1
      - rd to rc
      - the piece is an optimizer read, a bypass that is not counted
-   * - ``iss_valid``, ``iss_pop``
-     - 1, 1
-     - rc to rd, rd to rc
-     - head of the issue queue and its removal (AR sent or piece dropped)
+   * - ``iss_valid``
+     - 1
+     - rc to rd
+     - the issue register holds a read for the issue queue, no ready
    * - ``iss_addr``, ``iss_beats``, ``iss_start``, ``iss_row``, ``iss_tag``
      - 48, 4, 9, 8, 4
      - rc to rd
@@ -438,16 +472,29 @@ Interfaces of emb_rc
      - 1, 6, 3
      - rc to rd
      - the read fills this MSHR, starting at this line beat
+   * - ``iss_credit``
+     - 1
+     - rd to rc
+     - a read left the issue queue (AR taken or piece dropped) in the cycle
+       before
+   * - ``mshr_merged``
+     - 64
+     - rc to rd
+     - the merge flag of every MSHR
+   * - ``drp_valid``, ``drp_mshr``
+     - 1, 6
+     - rd to rc
+     - the read of this MSHR was dropped by a cancel in the cycle before
    * - ``fil_valid``, ``fil_mshr``, ``fil_lbeat``, ``fil_last``
      - 1, 6, 3, 1
      - rd to rc
      - the ROB write stage holds a beat of an MSHR read, with
-       ``wr_data`` and ``wr_resp``
+       ``rwr_data`` and ``rwr_resp``
    * - ``rwr_next``
      - 1
      - rd to rc
      - an R beat will be written into the ROB in the next cycle
    * - ``cwr_valid``, ``cwr_addr``, ``cwr_row``, ``cwr_data``, ``cwr_resp``
      - 1, 9, 8, ``DATA_W``, 2
-     - rc to rd
+     - rc to rob
      - a beat of a read job for the ROB write port, no ready

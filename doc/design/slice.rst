@@ -11,9 +11,12 @@ Token flow
 
 We take one token per cycle from the slice request into a 32-entry intake
 queue. The queue is a 1R1W RAM with a four-entry output buffer in flops, and a
-token that finds the RAM empty goes straight into the buffer, so it can be
-allocated in the cycle after its handshake. ``sreq_ready`` is low until
-``init_done``. The queue holds a whole bag
+token that finds the RAM path empty goes straight into the buffer, so it can
+be allocated in the cycle after its handshake. The RAM's write enable, write
+data and read enable come from flops: a token is written a cycle after its
+handshake, and a read is decided a cycle ahead from the counts of the next
+cycle. ``sreq_ready`` is a flop too, set from the next cycle's count, and is
+low until ``init_done``. The queue holds a whole bag
 of one-piece rows while the reorder buffer is full, because ``emb_idx`` has
 one request register for all slices and would otherwise wait on this slice
 instead of sending the next bag to another. The token at the head of the
@@ -31,8 +34,10 @@ beat count less the beats of pieces still in the intake queue, and it is
 registered.
 
 Allocated row pieces look up the row cache (next section), and hits never
-reach the AXI port. Misses and non-allocating reads wait in the cache's
-eight-entry issue queue. The piece at its head takes
+reach the AXI port. Misses and non-allocating reads leave the cache's issue
+register for a 12-entry issue queue (``RC_ISSQ``) in ``emb_rd``, whose room
+the cache holds as credits. A read that finds the queue empty goes to the
+AR arbiter in the cycle it arrives. The piece at the head takes
 the oldest free ID from the free ID list and is sent as one INCR burst at
 ``sreq_addr`` with ``ARLEN`` = beats - 1. The address is used as given, so a
 row of an 8, 16 or 32-byte stride goes out at its own address and its byte
@@ -76,15 +81,19 @@ and whether the cut came from an abort. These flags are cleared when the
 entry is reused.
 
 Pieces are checked against ``cq_cancel`` at the head of the issue queue. A
-piece of a cancelled tag is dropped there without taking an ID, and its row
-entry is marked cut. Pieces that already have their AR are read as usual.
+piece of a cancelled tag is dropped there without taking an ID. The drop is
+registered, and ``cnl_*`` mark its row entry cut and take its beats away in
+the next cycle. Pieces that already have their AR are read as usual.
 
 Delivery
 ^^^^^^^^
 
 Row entries are prefetched from the row queue RAM into a four-entry head
-queue, so a new row can start in every cycle. The head row is handled as
-follows.
+queue, so a new row can start in every cycle. The row RAM is written from
+flops a cycle after the last piece of a row is allocated, and each fetch is
+decided a cycle ahead, so its read enable is a flop as well. A row is in the
+head queue four cycles after its allocation, which is before a hit can
+complete it. The head row is handled as follows.
 
 .. list-table::
    :header-rows: 1
@@ -190,12 +199,20 @@ hazard entry.
 Row fence
 ^^^^^^^^^
 
-``emb_fence`` sits in the slice beside the intake queue. The first piece of
-every forward row asks it with ``fnc_check_addr`` (the row start) in every
-cycle that the piece waits at the head of the queue. While ``fnc_stall`` is
-high the row is neither looked up nor allocated, and allocation goes on with
-optimizer groups. ``wfn_*`` come straight from ``emb_opt``'s registers, so an
-entry holds rows from the cycle after its set.
+``emb_fence`` sits in the slice beside the intake queue. In every cycle the
+intake queue works out which token will be at its head in the next cycle,
+and ``emb_rd`` sends that token's address on ``fnc_next_addr``. The fence
+compares it with its entries as they will be in the next cycle (this
+cycle's set and clear applied) and registers the answer as ``fnc_stall``.
+The first piece of a forward row heeds ``fnc_stall`` in every cycle that it
+waits at the head. While it is high the row is neither looked up nor
+allocated, and allocation goes on with optimizer groups. ``wfn_*`` come
+straight from ``emb_opt``'s registers, so an entry holds rows from the cycle
+after its set and frees them in the cycle after its clear, exactly as the
+unregistered compare of the earlier design did. The contract with
+``emb_opt`` below is therefore unchanged, and the bound checkers assert
+that the head address equals the address sent a cycle before and that the
+registered answer equals a compare of that cycle's entries.
 
 .. list-table::
    :header-rows: 1
@@ -220,8 +237,9 @@ optimizer group is taken, and falls when the group leaves the ROB.
 A row's beats and its row entry are freed in the cycle its last item is read.
 Items pass a one-cycle read stage into a four-entry delivery queue, and a new
 item is read only while the queue and the read stage together have room. The
-error events go through a two-entry queue. A row that needs an event waits
-until it has room.
+head of the delivery queue is a register, so ``dlv_*`` leave from flops. The
+error events go through a two-entry queue, whose ``ev_valid`` is a flop. A
+row that needs an event waits until it has room.
 
 ``rd_tag_busy[t]`` is also set in the cycle that a row's first token is
 taken, so it covers pieces still queued, reads outstanding and rows waiting
@@ -268,8 +286,9 @@ Interface between emb_rd and emb_rob
        flag
    * - ``alc_start``, ``alc_row``
      - 9, 8
-     - rob to rd
-     - first beat and row entry given to the piece
+     - rob to rc
+     - first beat and row entry given to the piece, flops, straight to the
+       cache's C-stage registers
    * - ``rob_free_beats``, ``rob_free_rows``
      - 10, 9
      - rob to rd
@@ -277,11 +296,16 @@ Interface between emb_rd and emb_rob
    * - ``cnl_valid``, ``cnl_row``, ``cnl_beats``, ``cnl_abort``
      - 1, 8, 4, 1
      - rd to rob
-     - a piece was dropped by a cancel
-   * - ``wr_valid``, ``wr_addr``, ``wr_row``, ``wr_data``, ``wr_resp``
+     - a piece was dropped by a cancel in the cycle before, flops
+   * - ``rwr_valid``, ``rwr_addr``, ``rwr_row``, ``rwr_data``, ``rwr_resp``
      - 1, 9, 8, ``DATA_W``, 2
      - rd to rob
-     - an R beat for a beat of a row, registered, no ready
+     - an R beat for a beat of a row, flops, no ready
+   * - ``cwr_valid``, ``cwr_addr``, ``cwr_row``, ``cwr_data``, ``cwr_resp``
+     - 1, 9, 8, ``DATA_W``, 2
+     - rc to rob
+     - a cache beat, only in cycles without an R beat. ``emb_rob`` muxes the
+       two onto its write port
    * - ``rel_valid``, ``rel_tag``, ``rel_row``
      - 1, 4, 1
      - rob to rd
@@ -293,6 +317,40 @@ allocation, so the check is exact.
 
 Timing and rates
 ^^^^^^^^^^^^^^^^
+
+A piece that misses the cache, with every queue empty, goes through the
+slice as follows. Cycle 0 is the cycle it heads the intake queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Unit
+     - Event
+   * - -1
+     - ``emb_rd``, ``emb_fence``
+     - the piece is the next head, its address goes out on
+       ``fnc_next_addr`` and the answer is registered
+   * - 0
+     - ``emb_rd``, ``emb_rob``, ``emb_rc``
+     - ROB allocation and tag read (T)
+   * - 1
+     - ``emb_rc``
+     - decision in C, loaded into the issue register
+   * - 2
+     - ``emb_rd``
+     - the read reaches the empty issue queue and the AR arbiter, the AR
+       register loads
+   * - 3
+     - ``emb_rd``
+     - ``ARVALID``
+   * - 3
+     - ``emb_rc``
+     - the credit is back (``iss_credit``), usable by a lookup in cycle 4
+
+A dropped piece leaves the queue in cycle 2, and its row entry is cut in
+cycle 3. A hit writes its first beat into the ROB in cycle 2 (see the row
+cache section).
 
 A row beat reaches the write stage two cycles after its R handshake, its row
 can be seen as complete one cycle later, and the read stage and delivery
@@ -307,6 +365,42 @@ beat is held from allocation until every older row has been delivered, which
 is about the longest read latency plus the queueing in the memory. Quantized
 rows add one or two meta beats per row to the delivery, so short INT8 and
 INT4 rows are limited by delivery at one item per cycle.
+
+RAM requests
+^^^^^^^^^^^^
+
+A RAM input that fans out to more than one macro tile is driven from a flop
+wherever a register costs no cycle of the hit latency. The table lists every
+RAM input of the slice's read path that is driven by logic on some build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Inputs
+     - Tiles (large, small)
+     - Driven by
+   * - intake queue (``emb_rc_intake``)
+     - write enable, write data, read enable
+     - 4, 4
+     - flops: the write register and the read decided a cycle ahead
+   * - row queue (``emb_rob``)
+     - write enable, write data, read enable
+     - 4 (write data 2), 4 (write data 2)
+     - flops: the write register and the fetch decided a cycle ahead
+   * - beat storage banks (``emb_rob_store``)
+     - enable, write enable, address
+     - 2, 1
+     - logic: the head row's beat address and the write buffer's choice
+   * - row cache data banks (``emb_rc_data``)
+     - enable, write enable, address
+     - 2, 1
+     - logic: the hit decided in C and the fill write
+
+The last two stay logic on the large build. A register in front of the beat
+storage would read a complete row a cycle later, and one in front of the
+data banks would read a hit a cycle later, and either would make the
+cache-hit bag take 49 cycles against the 48 of the requirement.
 
 Unit test
 ^^^^^^^^^

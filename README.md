@@ -440,7 +440,11 @@ constraints and what the runs showed.
   still missed, by 44.1 ps, on a new path from `emb_rd`'s token FIFO
   through the row fence and `emb_rd` into the MSHR match of `emb_rc`
   (`c_qidx_q`). So the release RTL keeps the miss of 234.5 ps, and the
-  best slice figure of the two attempts is -44.1 ps.
+  best slice figure of the two attempts is -44.1 ps. The slice's unit
+  boundaries have since been registered (`doc/design.rst`, Interfaces
+  inside the port slice), which takes both paths out of the RTL, but the
+  slice has not been synthesized on that RTL, so these are still the last
+  measured figures.
 - The small build has not been synthesized whole: a run was started and
   stopped unfinished, and no later run fitted beside the port slice and the
   layouts on this machine. Its units are those of the large build at
