@@ -3459,7 +3459,9 @@ other traffic. Each row is one line piece of two beats and two chunks.
 
 The rows below are counted from the design, the row cache's hit path as
 built included. ``make latency`` measures the same bag: 48 cycles on the
-large build (RTL of 39d6c5b), which agrees with the count. A finish that
+large build (RTL of 39d6c5b), which agrees with the count, and 48 again on
+the RTL of 6933cb8, whose registered slice boundaries leave every row of
+the table in its cycle. A finish that
 started one cycle earlier gave 46 cycles (large) and 57 (small) but lowered
 the small build's short throughput run from 0.91 to 0.83, so it was taken
 out. That run's

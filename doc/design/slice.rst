@@ -360,6 +360,36 @@ queue add two more, so the last beat of a row at the head can be on
 A group on ``odl_*`` leaves at the same pace as a forward row on
 ``dlv_*``.
 
+The cycle that a miss spends in the cache's issue register costs no forward
+throughput, although the short windows of ``make throughput`` move when it
+is added. The earlier attempt, which sent every read through the cache's
+issue queue, lowered ``tp_d16`` from 0.541 to 0.481 and ``tp_wsum_int64``
+from 0.891 to 0.853 on the large build, and these are the causes:
+
+* Any change of a cycle reshuffles the memory model's random stream, and
+  the 20,000-cycle window of a run scatters by about 0.02 over seeds. Over
+  100,000 cycles ``tp_wsum_int64`` gives 0.872, 0.865, 0.857 and 0.868 on
+  seeds 1 to 4 with the release RTL and 0.863, 0.876, 0.859 and 0.871 with
+  the added cycle, both in the earlier attempt and in this design, so the
+  means (0.866 and 0.867) are equal.
+* ``tp_d16`` has two operating points, near 0.54 and near 0.43, on the
+  release RTL as well, and the seed decides which one a run settles in.
+  Rows of dimension 16 are one chunk, so consecutive rows of one bag use the
+  same accumulator, which the reducer's add loop takes only every third
+  cycle. When all eight bag slots of a slice are busy, ``emb_idx`` admits
+  one new bag per released slot, the slice sees rows of one bag at a time,
+  the reducer runs at a third of a row per cycle, bags hold their slots
+  longer and the state sustains itself. The read path is not the limit in
+  either state (the intake queue is empty in over half of the cycles, and
+  no read waits for the issue queue, a free ID or the AR register).
+
+On the small build ``rings`` (ring 1's share of 20 stream bags under
+weights 1 and 3) and ``commit_swap_short`` (a 6,000-cycle window) fail on
+seed 1 with the added cycle, as they did with the earlier attempt: 10:20
+against at least 2.5 and 0.947 against 0.95. They are threshold checks on
+short samples of the same scatter, and ``rings`` passes on seeds 2 to 7
+(shares 3.33 and 2.86). The README names both among the known issues.
+
 At one R beat per cycle the 512 beats of the buffer are the limit, because a
 beat is held from allocation until every older row has been delivered, which
 is about the longest read latency plus the queueing in the memory. Quantized

@@ -169,6 +169,37 @@ repeated on this commit.
 | forward throughput of another ring beside back-to-back backward jobs (`tp_bwd_beside`), share of steady state, seeds 1 to 4 | 0.95 | 0.992, 0.964, 0.974, 0.981 | 0.905, 0.909, 0.977, 0.939, a miss on seeds 1, 2 and 4 |
 | the same over a 4,000-cycle window (`bwd_beside_fwd_short` in `make test`), seeds 1 to 4 | 0.95 | 0.985, 0.918, 1.011, 1.016, a miss on seed 2 | 0.924, 0.916, 1.031, 0.959, a miss on seeds 1 and 2 |
 
+The slice's unit boundaries were registered after that release (RTL of
+6933cb8). On that RTL we ran `make throughput` and `make latency` again on
+both builds, and the 100,000-cycle rows below with `dv/run_tests.py
+--no-build` and a list of the same plusargs plus `+tp_window=100000`:
+
+| run | target | large | small |
+|---|---|---|---|
+| dimension 128, 20% R stalls | 0.85 | 0.859 | 0.869 |
+| dimension 128, 20% R stalls, 100,000-cycle window (`tp_d128_long`), seeds 1 to 4 | 0.85 | 0.865, 0.870, 0.868, 0.871, mean 0.869 | 0.885, 0.883, 0.881, 0.875, mean 0.881 |
+| dimension 128, no R stalls | 0.85 | 0.937 | 0.938 |
+| dimension 128, weighted INT64 jobs, no R stalls | 0.85 | 0.853 | 0.891 |
+| the same over 100,000 cycles, seeds 1 to 4 | 0.85 | 0.863, 0.876, 0.859, 0.871, mean 0.867 | not run |
+| dimension 64, 20% R stalls | reported | 0.808 | 0.846 |
+| the same over 100,000 cycles, seeds 1 to 4 | reported | 0.833, 0.816, 0.828, 0.837 | not run |
+| dimension 16, 20% R stalls | reported | 0.549 | 0.581 |
+| steady state of the swap run | 0.85 | 0.877 | 0.896 |
+| other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 0.970, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles |
+| backward SGD, row write beats per cycle | 0.6 | 0.858 | 0.685 |
+| backward row-wise Adagrad, row write beats per cycle | 0.6 | 0.858 | 0.613 |
+| `tp_bwd_beside`, seed 1 | 0.95 | 0.993 | 0.932, a miss (listed) |
+| cache-hit bag latency (`make latency`) | 48 (large) | 48 | 58 |
+
+Against the release figures above, the 100,000-cycle rows and the
+no-stall, dimension 16 and backward rows hold or rise. Several
+20,000-cycle rows fall by more than 0.01 (dimension 128 with stalls on the
+large build, the weighted INT64 row on both builds, dimension 64 and the
+swap share), which is within the scatter that a one-cycle change brings to
+that window: the weighted INT64 row over 100,000 cycles has the same mean as
+the release RTL (0.866 on seeds 1 to 4). The 100,000-cycle dimension 64 row
+has no release figure to compare with.
+
 The 20,000-cycle window moves with the seed by several hundredths (0.856
 for seed 1 on the small build, against 0.868 to 0.881 over 100,000
 cycles), so it cannot show a change of 0.01 in the design, and changes are
@@ -290,6 +321,16 @@ constraints and what the runs showed.
 
 ## Known issues
 
+- With the slice's unit boundaries registered, `rings` and
+  `commit_swap_short` fail on the small build (seed 1 of `make test`):
+  weighted round-robin 1:3 gives 10:20 stream bags against a share of at
+  least 2.5, and table 0 keeps 0.947 of its steady throughput under commits
+  against 0.95. The earlier attempt that sent every miss through the
+  cache's issue queue failed the same two (9:20 and 0.947). `rings` passes
+  on seeds 2 to 7 of the same build. Both are threshold checks on short
+  samples of the scatter that a one-cycle change of the read path brings
+  to every short window (`doc/design/slice.rst`, Timing and rates), and
+  they have not been settled.
 - Forward throughput of another ring beside back-to-back backward jobs
   misses 0.95 of its steady state on the small build after two attempts:
   0.905, 0.909, 0.977 and 0.939 in `tp_bwd_beside` (`make throughput-bwd`,
