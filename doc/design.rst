@@ -2181,7 +2181,13 @@ committed. Drawn again with the seeds of those commits, M201 counts the
 bank loop of ``emb_bwd_cam.v`` down, and M213 and M216 run the lane loop of
 ``emb_opt_upd.v`` and the port loop of ``emb_opt_wb.v`` one past their ends.
 
-The six rows that left in 7d23f9a had results, so none comes back. In the
+The six rows that left in 7d23f9a had results, so none comes back. On the
+RTL of 6933cb8 ``dv/mutants/run.sh`` (``MUTANT_JOBS=3``) ran the 38 rows of
+``emb_rc.v``, ``emb_rc_data.v``, ``emb_rc_intake.v``, ``emb_rc_mshr.v``,
+``emb_rd.v``, ``emb_rob.v``, ``emb_rob_store.v``, ``emb_rob_track.v`` and
+``emb_fence.v`` from one schema: 31 killed, and M033, M035, M038, M121,
+M127, M129 and M196 proved equivalent again by their proofs, with no
+survivor. In the
 same commit M416's line number was set by hand, because its text
 (``: {ENTRIES{1'b0}};``) now occurs twice in ``emb_fence.v`` and the runner
 finds a moved line only by a text that occurs once. M425 to M428 were drawn

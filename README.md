@@ -228,7 +228,7 @@ beside backward jobs) gives the breakdown.
 | `.ci/run` from a clean clone of 795e30b (release RTL, the whole mutant table) with an empty HOME on the shared eight-core machine at a load of 20 to 35 | `make lint` 77 s, `make elab` 132 s, `make test` 1,923 s (3,992 processor seconds), `make test-macros-short` 1,836 s, `make model` 1,723 s and `make formal` 243 s, all passed; `make mutants` (one row per core) started after `make test` and had run 162 of the 258 rows (135 killed, 26 proved, M060 waived), with no other survivor, when these notes were written | none on eight cores |
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
-The mutant table `dv/mutants/mutants.tsv` holds 258 deliberate one-line
+The mutant table `dv/mutants/mutants.tsv` holds 256 deliberate one-line
 faults, and `make mutants` runs all of them in CI from a mutant schema: one
 copy of the RTL under `build/` holds every fault behind a run-time select
 (`+EMB_MUTANT=N`), each testbench is built from it once, and each row is a
@@ -243,8 +243,13 @@ which run each result comes from, the counts per unit, the tests added
 for some rows, the proofs and the sizes they hold at, the waiver and the
 run times.
 
-Twenty-four rows have left the table, twelve whose lines were rewritten and
-twelve that do not build. Five of the first had never run, and their faults
+Thirty rows have left the table, eighteen whose lines were rewritten and
+twelve that do not build. The last six (M089, M107, M108, M112, M120 and
+M197) left with the registered slice boundaries, all with results, and
+M425 to M428 were drawn in their files. On the RTL of 6933cb8
+`dv/mutants/run.sh` ran the 38 rows of the slice's files (`MUTANT_JOBS=3`):
+31 killed and 7 proved equivalent (M033, M035, M038, M121, M127, M129 and
+M196), no survivor. Five of the first had never run, and their faults
 are back as M420 to M424 on the lines that now do the same job. On the RTL
 of eb9c840 all five are killed, M424 by the job table testbench and M420 to
 M423 by the top-level tests of their units. M185, also never run, is the
