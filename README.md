@@ -336,6 +336,10 @@ constraints and what the runs showed.
   samples of the scatter that a one-cycle change of the read path brings
   to every short window (`doc/design/slice.rst`, Timing and rates), and
   they have not been settled.
+- On the RTL of 6933cb8 the release proof `rob_kind` (`make
+  formal-release`) did not finish within its 2,400 s at a machine load of
+  about 28, so it is undecided. The proofs `rd` and `rob` of `make formal`
+  and `rob_small` pass on that RTL.
 - Forward throughput of another ring beside back-to-back backward jobs
   misses 0.95 of its steady state on the small build after two attempts:
   0.905, 0.909, 0.977 and 0.939 in `tp_bwd_beside` (`make throughput-bwd`,
