@@ -764,7 +764,9 @@ register, and the job fields (``sreq_tag``, ``sreq_fmt`` to ``sreq_ofmt``,
 table by the register's job index. ``emb_rd`` launches ``sreq_ready`` from a
 flop that looks a cycle ahead at the room of its intake queue. The slice
 captures the token in its intake queue and the bag fields in ``emb_rob``'s
-slot table, both in the cycle of the handshake.
+slot table, both in the cycle of the handshake. ``slc_free_beats`` leaves
+``emb_rd`` from a flop, and ``red_slot_free`` and ``red_slot_id`` leave
+``emb_red``'s finish stage from flops.
 
 Pieces of one row go to one slice back to back. ``emb_idx`` allocates bag
 slots per slice, eight per slice. A slot is busy from its bag's first token
