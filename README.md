@@ -184,6 +184,7 @@ both builds, and the 100,000-cycle rows below with `dv/run_tests.py
 | dimension 64, 20% R stalls | reported | 0.808 | 0.846 |
 | the same over 100,000 cycles, seeds 1 to 4 | reported | 0.833, 0.816, 0.828, 0.837 | not run |
 | dimension 16, 20% R stalls | reported | 0.549 | 0.581 |
+| the same over 100,000 cycles, seeds 1 to 4 | reported | 0.541, 0.542, 0.537, 0.536 | not run |
 | steady state of the swap run | 0.85 | 0.877 | 0.896 |
 | other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 0.970, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles |
 | backward SGD, row write beats per cycle | 0.6 | 0.858 | 0.685 |
