@@ -383,12 +383,24 @@ from 0.891 to 0.853 on the large build, and these are the causes:
   either state (the intake queue is empty in over half of the cycles, and
   no read waits for the issue queue, a free ID or the AR register).
 
-On the small build ``rings`` (ring 1's share of 20 stream bags under
-weights 1 and 3) and ``commit_swap_short`` (a 6,000-cycle window) fail on
-seed 1 with the added cycle, as they did with the earlier attempt: 10:20
-against at least 2.5 and 0.947 against 0.95. They are threshold checks on
-short samples of the same scatter, and ``rings`` passes on seeds 2 to 7
-(shares 3.33 and 2.86). The README names both among the known issues.
+On the small build ``rings`` and ``commit_swap_short`` fail on seed 1
+with the added cycle, as they did with the earlier attempt (10:20 against
+a share of at least 2.5, and 0.947 against 0.95). Both checks are decided
+outside the slice:
+
+* In ``rings`` every job is one bag, so the stream order is the dispatch
+  order. The weighted round-robin leaves a ring early when that ring's next
+  descriptor, a control read on port 0, has not arrived, and it counts only
+  from the fifth bag until one ring has 20. One or two dispatches moved by
+  that race decide the check, whose only values are 3.33, 2.86 and 2.22.
+  Our build passes on seeds 2 to 7 (3.33 and 2.86), and with the release
+  RTL the late descriptor is seen too.
+* ``commit_swap_short`` divides two 6,000-cycle windows. The release RTL
+  fails it on seed 6 (0.926), and every failing run has an unusually high
+  steady window. Our build gives 1.038, 1.006, 0.997 and 0.982 on seeds 2
+  to 5, the same figures as the earlier attempt.
+
+The README names both among the known issues.
 
 At one R beat per cycle the 512 beats of the buffer are the limit, because a
 beat is held from allocation until every older row has been delivered, which
