@@ -172,6 +172,38 @@ where the combining store is built in banks.
 | forward throughput of another ring beside back-to-back backward jobs (`tp_bwd_beside`), share of steady state, seeds 1 to 4 | 0.95 | 0.992, 0.964, 0.974, 0.981 | 0.905, 0.909, 0.977, 0.939, a miss on seeds 1, 2 and 4 |
 | the same over a 4,000-cycle window (`bwd_beside_fwd_short` in `make test`), seeds 1 to 4 | 0.95 | 0.985, 0.918, 1.011, 1.016, a miss on seed 2 | 0.924, 0.916, 1.031, 0.959, a miss on seeds 1 and 2 |
 
+The slice's unit boundaries were registered after that release (RTL of
+6933cb8). On that RTL we ran `make throughput` and `make latency` again on
+both builds, and the 100,000-cycle rows below with `dv/run_tests.py
+--no-build` and a list of the same plusargs plus `+tp_window=100000`:
+
+| run | target | large | small |
+|---|---|---|---|
+| dimension 128, 20% R stalls | 0.85 | 0.859 | 0.869 |
+| dimension 128, 20% R stalls, 100,000-cycle window (`tp_d128_long`), seeds 1 to 4 | 0.85 | 0.865, 0.870, 0.868, 0.871, mean 0.869 | 0.885, 0.883, 0.881, 0.875, mean 0.881 |
+| dimension 128, no R stalls | 0.85 | 0.937 | 0.938 |
+| dimension 128, weighted INT64 jobs, no R stalls | 0.85 | 0.853 | 0.891 |
+| the same over 100,000 cycles, seeds 1 to 4 | 0.85 | 0.863, 0.876, 0.859, 0.871, mean 0.867 | not run |
+| dimension 64, 20% R stalls | reported | 0.808 | 0.846 |
+| the same over 100,000 cycles, seeds 1 to 4 | reported | 0.833, 0.816, 0.828, 0.837 | not run |
+| dimension 16, 20% R stalls | reported | 0.549 | 0.581 |
+| the same over 100,000 cycles, seeds 1 to 4 | reported | 0.541, 0.542, 0.537, 0.536 | not run |
+| steady state of the swap run | 0.85 | 0.877 | 0.896 |
+| other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 0.970, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles |
+| backward SGD, row write beats per cycle | 0.6 | 0.858 | 0.685 |
+| backward row-wise Adagrad, row write beats per cycle | 0.6 | 0.858 | 0.613 |
+| `tp_bwd_beside`, seed 1 | 0.95 | 0.993 | 0.932, a miss (listed) |
+| cache-hit bag latency (`make latency`) | 48 (large) | 48 | 58 |
+
+Against the release figures above, the 100,000-cycle rows and the
+no-stall, dimension 16 and backward rows hold or rise. Several
+20,000-cycle rows fall by more than 0.01 (dimension 128 with stalls on the
+large build, the weighted INT64 row on both builds, dimension 64 and the
+swap share), which is within the scatter that a one-cycle change brings to
+that window: the weighted INT64 row over 100,000 cycles has the same mean as
+the release RTL (0.866 on seeds 1 to 4). The 100,000-cycle dimension 64 row
+has no release figure to compare with.
+
 The 20,000-cycle window moves with the seed by several hundredths (0.856
 for seed 1 on the small build, against 0.868 to 0.881 over 100,000
 cycles), so it cannot show a change of 0.01 in the design, and changes are
@@ -200,7 +232,7 @@ beside backward jobs) gives the breakdown.
 | `.ci/run` from a clean clone of 795e30b (release RTL, the whole mutant table) with an empty HOME on the shared eight-core machine at a load of 20 to 35 | `make lint` 77 s, `make elab` 132 s, `make test` 1,923 s (3,992 processor seconds), `make test-macros-short` 1,836 s, `make model` 1,723 s and `make formal` 243 s, all passed; `make mutants` (one row per core) started after `make test` and had run 162 of the 258 rows (135 killed, 26 proved, M060 waived), with no other survivor, when these notes were written | none on eight cores |
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
-The mutant table `dv/mutants/mutants.tsv` holds 262 deliberate one-line
+The mutant table `dv/mutants/mutants.tsv` holds 260 deliberate one-line
 faults, and `make mutants` runs all of them in CI from a mutant schema: one
 copy of the RTL under `build/` holds every fault behind a run-time select
 (`+EMB_MUTANT=N`), each testbench is built from it once, and each row is a
@@ -217,8 +249,13 @@ which run each result comes from, the counts per unit, the tests added
 for some rows, the proofs and the sizes they hold at, the waivers and the
 run times.
 
-Twenty-five rows have left the table, twelve whose lines were rewritten and
-thirteen that do not build. Five of the first had never run, and their faults
+Thirty-one rows have left the table, eighteen whose lines were rewritten and
+thirteen that do not build. The last six (M089, M107, M108, M112, M120 and
+M197) left with the registered slice boundaries, all with results, and
+M430 to M433 were drawn in their files. On the RTL of 6933cb8
+`dv/mutants/run.sh` ran the 38 rows of the slice's files (`MUTANT_JOBS=3`):
+31 killed and 7 proved equivalent (M033, M035, M038, M121, M127, M129 and
+M196), no survivor. Five of the first had never run, and their faults
 are back as M420 to M424 on the lines that now do the same job. On the RTL
 of eb9c840 all five are killed, M424 by the job table testbench and M420 to
 M423 by the top-level tests of their units. M185, also never run, is the
@@ -302,6 +339,22 @@ constraints and what the runs showed.
 
 ## Known issues
 
+- With the slice's unit boundaries registered, `rings` and
+  `commit_swap_short` fail on the small build (seed 1 of `make test`):
+  weighted round-robin 1:3 gives 10:20 stream bags against a share of at
+  least 2.5, and table 0 keeps 0.947 of its steady throughput under commits
+  against 0.95. The earlier attempt that sent every miss through the
+  cache's issue queue failed the same two (9:20 and 0.947). `rings` passes
+  on seeds 2 to 7 of the same build and `commit_swap_short` on seeds 2 to
+  5. Both checks are decided by races outside the slice that any change of
+  a cycle redraws, the dispatcher against a ring's descriptor fetch and the
+  ratio of two short windows, and the release RTL fails
+  `commit_swap_short` on seed 6 (`doc/design/slice.rst`, Timing and rates).
+  They have not been settled.
+- On the RTL of 6933cb8 the release proof `rob_kind` (`make
+  formal-release`) did not finish within its 2,400 s at a machine load of
+  about 28, so it is undecided. The proofs `rd` and `rob` of `make formal`
+  and `rob_small` pass on that RTL.
 - Forward throughput of another ring beside back-to-back backward jobs
   misses 0.95 of its steady state on the small build after two attempts:
   0.905, 0.909, 0.977 and 0.939 in `tp_bwd_beside` (`make throughput-bwd`,
@@ -450,7 +503,11 @@ constraints and what the runs showed.
   still missed, by 44.1 ps, on a new path from `emb_rd`'s token FIFO
   through the row fence and `emb_rd` into the MSHR match of `emb_rc`
   (`c_qidx_q`). So the release RTL keeps the miss of 234.5 ps, and the
-  best slice figure of the two attempts is -44.1 ps.
+  best slice figure of the two attempts is -44.1 ps. The slice's unit
+  boundaries have since been registered (`doc/design.rst`, Interfaces
+  inside the port slice), which takes both paths out of the RTL, but the
+  slice has not been synthesized on that RTL, so these are still the last
+  measured figures.
 - The small build has not been synthesized whole: a run was started and
   stopped unfinished, and no later run fitted beside the port slice and the
   layouts on this machine. Its units are those of the large build at
