@@ -1384,6 +1384,11 @@ result of a row counts:
 - for the ``emb_bwd`` row, a schema run of its 29 rows with
   ``dv/mutants/run.sh`` on the RTL of 568e678, which built the combining
   store in banks, with the proofs of M039, M055, M058, M061 and M065 run
+  again,
+- for the ``emb_rc``, ``emb_rd``, ``emb_rob`` and ``emb_fence`` rows, a
+  schema run of the 38 rows of their files with ``dv/mutants/run.sh`` on
+  the RTL of 6933cb8, which registered the port slice's unit boundaries,
+  with the proofs of M033, M035, M038, M121, M127, M129 and M196 run
   again.
 
 .. list-table::
@@ -1410,8 +1415,8 @@ result of a row counts:
      - 29
      - 22
      - 5
-     - 1
-     - 1
+     - 2
+     - 0
      - 0
    * - ``emb_bxp``
      - ``make test-unit-bwd``
@@ -1471,8 +1476,8 @@ result of a row counts:
      - 0
    * - ``emb_fence``
      - ``make test-unit-rob``
-     - 8
-     - 7
+     - 6
+     - 5
      - 1
      - 0
      - 0
@@ -1624,8 +1629,8 @@ result of a row counts:
    * - ``emb_rob``
      - ``make test-unit-rob``
      - 12
-     - 8
-     - 4
+     - 9
+     - 3
      - 0
      - 0
      - 0
@@ -1655,17 +1660,18 @@ result of a row counts:
      - 0
    * - all
      - 
-     - 262
-     - 219
-     - 39
-     - 1
+     - 260
+     - 218
+     - 38
      - 2
+     - 1
      - 1
 
 The proved rows are M005, M015, M023, M033, M035, M038, M039, M047, M055,
-M058, M061, M065, M072, M078, M082, M120, M121, M127, M129, M134, M135,
+M058, M061, M065, M072, M078, M082, M121, M127, M129, M134, M135,
 M148, M157, M167, M169, M179, M188, M196, M208, M210, M219, M222, M224,
-M228, M239, M253, M262, M407 and M412. M060 and M425 are waived. M020
+M228, M239, M253, M262, M407 and M412. M120, also proved, left the table
+with the registered slice boundaries. M060 and M425 are waived. M020
 survived the ``emb_out`` list before ``fwd_page_cross`` was added to it,
 and no run with that test had finished, so it is listed in
 ``dv/mutants/known_survivors.tsv``. M425 (reset value of a store bank's
@@ -2208,7 +2214,7 @@ M127, M129 and M196 proved equivalent again by their proofs, with no
 survivor. In the
 same commit M416's line number was set by hand, because its text
 (``: {ENTRIES{1'b0}};``) now occurs twice in ``emb_fence.v`` and the runner
-finds a moved line only by a text that occurs once. M425 to M428 were drawn
+finds a moved line only by a text that occurs once. M430 to M433 were drawn
 with the seed ``registered-slice``, two in ``emb_rc_intake.v`` and one each
 in ``emb_rd.v`` and ``emb_rob.v``, so that each of those files keeps four
 rows. The two intake rows run against the reorder buffer testbench, which

@@ -238,12 +238,12 @@ copy of the RTL under `build/` holds every fault behind a run-time select
 (`+EMB_MUTANT=N`), each testbench is built from it once, and each row is a
 run of that build. `rtl/` itself never holds a fault. It prints a line per
 row and the counts of killed, proved, surviving, waived and known rows, and
-fails on any other survivor. On the RTL of eb9c840, the
-latest runs of the rows, whole-table schema runs, single rows and proofs
-alone, give 216 killed, 39 proved equivalent, M060 waived, M020 surviving
-as a listed known issue, and M182 not yet run. The 29 rows of the `emb_bwd`
-files ran again on the RTL of 568e678, which built the combining store in
-banks: 22 killed, the same 5 proved, and M060 and M425 waived. No clean-clone CI run of the
+fails on any other survivor. The latest result of every row gives 218
+killed, 38 proved equivalent, M060 and M425 waived, M020 surviving as a
+listed known issue, and M182 not yet run. Most rows ran on the RTL of
+eb9c840, the 29 rows of the `emb_bwd` files again on 568e678, which built
+the combining store in banks, and the 38 rows of the slice's files on
+6933cb8, which registered the slice's unit boundaries. No clean-clone CI run of the
 whole table had finished when these notes were written. `doc/design.rst` (Mutants) gives
 which run each result comes from, the counts per unit, the tests added
 for some rows, the proofs and the sizes they hold at, the waivers and the
@@ -252,10 +252,7 @@ run times.
 Thirty-one rows have left the table, eighteen whose lines were rewritten and
 thirteen that do not build. The last six (M089, M107, M108, M112, M120 and
 M197) left with the registered slice boundaries, all with results, and
-M430 to M433 were drawn in their files. On the RTL of 6933cb8
-`dv/mutants/run.sh` ran the 38 rows of the slice's files (`MUTANT_JOBS=3`):
-31 killed and 7 proved equivalent (M033, M035, M038, M121, M127, M129 and
-M196), no survivor. Five of the first had never run, and their faults
+M430 to M433 were drawn in their files. Five of the first had never run, and their faults
 are back as M420 to M424 on the lines that now do the same job. On the RTL
 of eb9c840 all five are killed, M424 by the job table testbench and M420 to
 M423 by the top-level tests of their units. M185, also never run, is the
