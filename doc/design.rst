@@ -588,7 +588,7 @@ Job status between the control units
        tag
    * - ``cq_cancel``, ``cq_cancel_abort``
      - 16, 16
-     - emb_cq to emb_idx and every emb_rd
+     - emb_cq to emb_idx, emb_opt and every emb_rd and emb_rc
      - the tag is faulted or aborted (``cq_cancel_abort`` tells which).
        Held until the tag is dispatched again, and sampled from the cycle
        after dispatch
@@ -940,10 +940,18 @@ word per cycle in all, the slice of the head bag first.
 Interfaces inside the port slice
 --------------------------------
 
-Each unit of the slice hands its decisions to the next from flops, so a path
-between flops has logic in at most two units: the sender's logic that ends
-in its output flop, or the receiver's logic that starts at a flop of the
-sender. ``emb_slice`` itself only wires the units together. No signal passes
+Each unit of the slice hands its decisions to the next from flops, except
+the allocation decision of ``emb_rd``, so a path between flops has logic in
+at most two units: the sender's logic that ends in its output flop, or the
+receiver's logic that starts at a flop of the sender. The allocation logic
+of ``emb_rd`` takes flops of ``emb_rob`` (``rob_free_*``), ``emb_rc``
+(``lkp_ready``) and ``emb_fence`` (``fnc_stall``), and its decision goes
+on, in the same cycle, into ``emb_rob`` (``alc_*``), ``emb_rc``
+(``lkp_*``) and, through the choice of the intake queue's next head, into
+the compare of ``emb_fence`` (``fnc_next_addr``). Those paths have logic in
+two units but cross two unit boundaries. Keeping them from doing so would
+need local copies of the free counts and the ready terms in ``emb_rd``, and
+they were left as they are. ``emb_slice`` itself only wires the units together. No signal passes
 through a unit as a bare wire. The row cache's ROB beat and row entry
 (``lkp_start``, ``lkp_row``) come straight from ``emb_rob``'s allocation
 pointers for that reason, not through ``emb_rd``.
@@ -1015,7 +1023,7 @@ pointers for that reason, not through ``emb_rd``.
      - counters in ``emb_rd`` (tag busy, optimizer beats, ``fnc_delivered``)
    * - ``fnc_next_addr``
      - emb_rd to emb_fence
-     - the intake queue's next head
+     - the intake queue's next head, chosen by the allocation logic's pop
      - the entry compare, ending in ``fnc_stall``
    * - ``fnc_stall``
      - emb_fence to emb_rd

@@ -92,8 +92,12 @@ Row entries are prefetched from the row queue RAM into a four-entry head
 queue, so a new row can start in every cycle. The row RAM is written from
 flops a cycle after the last piece of a row is allocated, and each fetch is
 decided a cycle ahead, so its read enable is a flop as well. A row is in the
-head queue four cycles after its allocation, which is before a hit can
-complete it. The head row is handled as follows.
+head queue four cycles after its allocation. A hit of two or more beats
+completes later than that, but a one-beat hit row and a ZERO or END token
+are ready one cycle earlier, so on an idle reorder buffer they reach
+``dlv_valid`` six cycles after their allocation instead of the five before
+the row RAM's write and fetch were registered. The latency bag has two-beat
+rows and does not see this. The head row is handled as follows.
 
 .. list-table::
    :header-rows: 1
