@@ -251,3 +251,91 @@ these tests of ``make test``:
   out-of-range indices (``bwd_index_policy``), gradient and write errors
   (``bwd_grad_error``, ``bwd_write_error``) and the commit fences
   (``bwd_fences``)
+
+Registered port slice
+---------------------
+
+Registering the unit boundaries of the port slice changed the architecture,
+so it was reviewed the same way, by a reviewer who had no part in it and
+worked from the requirements and the slice's design notes, reading the RTL
+only where the notes left a case open. No case of lost, duplicated or
+corrupted data or of a hang was found. The credit loop between ``emb_rc``
+and ``emb_rd``, the registered drop and cut, and the registered fence answer
+held in every case worked through, and a probe of the rob unit testbench
+held the credit sum at 12 in every one of 204,554 cycles with the queue
+full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - On the small build ``rings`` (weights 1:3 gave 10:20) and
+       ``commit_swap_short`` (0.947 of steady against 0.95) fail at seed 1
+       after the change, although they passed before.
+     - medium
+     - Both checks measured races that any change of a cycle redraws: the
+       dispatcher against a ring's command fetch, and two short throughput
+       windows. The release RTL fails ``commit_swap_short`` on seed 6 of
+       the small build.
+     - ``rings`` and ``commit_swap_short`` (see the README for their state)
+   * - S2
+     - The release proof ``rob_kind`` of the reorder buffer is undecided
+       after 2,400 s on the new RTL, which added state that the induction
+       has to carry.
+     - medium
+     - none yet. Invariants over the delivery head register and the event
+       queue were proposed and not added
+     - ``make formal-release`` (undecided, a known issue)
+   * - S3
+     - A one-beat hit row and a ZERO or END token reach ``dlv_valid`` of an
+       idle reorder buffer six cycles after allocation instead of five,
+       while the notes said a row reaches the head queue before any hit
+       completes it.
+     - low
+     - The notes give the cycle counts. The latency bag has two-beat rows
+       and keeps 48 cycles.
+     - ``make latency``. A directed rob unit test of the one-beat case is
+       not yet written
+   * - S4
+     - The fence compare's input, the intake queue's next head, is chosen by
+       the allocation decision, which itself takes flops of ``emb_rob``,
+       ``emb_rc`` and ``emb_fence``. The same holds for ``alc_*`` into the
+       row tracker and ``lkp_*`` into the MSHR match, so these paths cross
+       two unit boundaries.
+     - low
+     - Not changed. The notes (Interfaces inside the port slice) say so.
+     - ``make synth`` of the port slice
+   * - S5
+     - The bound of the issue queue rests on a credit sum across ``emb_rc``
+       and ``emb_rd``, which no assertion checks, so a lost credit would
+       show only as a cycle watchdog far from its cause.
+     - low
+     - none yet
+     - not yet written (an assertion of the sum where both units are real)
+   * - S6
+     - The real drop check of ``emb_rd`` against the real merge flags of
+       ``emb_rc`` meets only in top-level tests, and none sends a cancel in
+       the cycle that a merge lands.
+     - low
+     - none needed today, because the merge and the drop read the same
+       ``cq_cancel`` flop in the same cycle
+     - ``fwd_abort_pair``, ``rc_abort_reuse`` and ``commit_abort_reuse``.
+       A directed test of that cycle is not yet written
+   * - S7
+     - The notes disagreed on which units receive ``cq_cancel``.
+     - low
+     - The job status table now names ``emb_rc`` and ``emb_opt``.
+     - none needed
+   * - S8
+     - The port slice notes give the intake queue's depth a reason (one
+       request register for all slices) that the notes of ``emb_idx``
+       contradict (one per slice). This predates the change.
+     - low
+     - not settled
+     - none
