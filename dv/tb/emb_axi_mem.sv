@@ -18,6 +18,8 @@ module emb_axi_mem #(
     input  int                  err_beat,
     input  int                  err_resp,
     input  int                  wr_apply_gap,       // 0: beats land at W, else one beat per N cycles
+    input  int                  ar_hold_len,        // 0 off, else ARREADY low for len/2 to len cycles
+    input  int                  ar_hold_gap,        // open cycles between holds, gap/2 to gap
 
     // READ
     input  logic [7:0]          arid,
@@ -58,7 +60,9 @@ module emb_axi_mem #(
     input  longint              range_hi,
     output longint              range_ars,
     input  longint              watch_addr,         // R handshake of the beat holding this byte
-    output longint              watch_cycle
+    output longint              watch_cycle,
+    output longint              ar_held,            // cycles with ARVALID waiting in a hold
+    output longint              ar_holds_met        // holds in which ARVALID was high
 );
   import emb_dpi_pkg::*;
 
@@ -80,6 +84,11 @@ module emb_axi_mem #(
   int             current;
   int             burst_number;
   longint         ar_valid_since;
+
+  // AR HOLDS
+  int             hold_left;
+  int             open_left;
+  bit             hold_met;
 
   // WRITE BURSTS
   logic [7:0]     aw_id_q     [$];
@@ -151,6 +160,11 @@ module emb_axi_mem #(
       current = -1;
       burst_number = 0;
       ar_valid_since = -1;
+      hold_left = 0;
+      open_left = 0;
+      hold_met = 1'b0;
+      ar_held <= 0;
+      ar_holds_met <= 0;
       arready <= 1'b0;
       rvalid <= 1'b0;
       rid <= '0;
@@ -219,7 +233,27 @@ module emb_axi_mem #(
                    ar_valid_since >= 0 ? ar_valid_since : cycle);
         ar_valid_since = -1;
       end
-      arready <= (busy_count < SLOTS - 4) && (emb_tb_rand(100) >= ar_bp_pct);
+
+      // AR holds
+      // The draws are made only while holds are enabled, so that other tests keep their traffic.
+      if (arvalid && !arready && hold_left > 0) begin
+        ar_held <= ar_held + 1;
+        if (!hold_met) ar_holds_met <= ar_holds_met + 1;
+        hold_met = 1'b1;
+      end
+      if (ar_hold_len <= 0) begin
+        hold_left = 0;
+        open_left = 0;
+      end else if (hold_left > 0) begin
+        hold_left = hold_left - 1;
+        if (hold_left == 0) open_left = ar_hold_gap / 2 + emb_tb_rand(ar_hold_gap - ar_hold_gap / 2 + 1);
+      end else if (open_left > 0) begin
+        open_left = open_left - 1;
+      end else begin
+        hold_left = ar_hold_len / 2 + emb_tb_rand(ar_hold_len - ar_hold_len / 2 + 1);
+        hold_met = 1'b0;
+      end
+      arready <= (busy_count < SLOTS - 4) && (emb_tb_rand(100) >= ar_bp_pct) && hold_left == 0;
 
       // next R beat, held while the engine does not take it
       if (!(rvalid && !rready)) begin

@@ -29,6 +29,8 @@ module emb_tb;
   int cfg_err_beat = 0;
   int cfg_err_resp = 2;
   int cfg_wr_apply_gap = 0;
+  int cfg_ar_hold_len = 0;
+  int cfg_ar_hold_gap = 0;
 
   // DUT PORTS
   wire [NUM_PORTS*AXI_ID_W-1:0]  m_axi_awid;
@@ -145,6 +147,8 @@ module emb_tb;
   int     outstanding[NUM_PORTS];
   longint range_ars[NUM_PORTS];
   longint watch_cycle[NUM_PORTS];
+  longint ar_held[NUM_PORTS];
+  longint ar_holds_met[NUM_PORTS];
   longint ar_range_lo = 0;
   longint ar_range_hi = 0;
   longint r_watch_addr = -1;
@@ -168,6 +172,8 @@ module emb_tb;
         .err_beat(cfg_err_beat),
         .err_resp(cfg_err_resp),
         .wr_apply_gap(cfg_wr_apply_gap),
+        .ar_hold_len(cfg_ar_hold_len),
+        .ar_hold_gap(cfg_ar_hold_gap),
         .arid(m_axi_arid[p*AXI_ID_W+:AXI_ID_W]),
         .araddr(m_axi_araddr[p*ADDR_W+:ADDR_W]),
         .arlen(m_axi_arlen[p*AXI_LEN_W+:AXI_LEN_W]),
@@ -202,7 +208,9 @@ module emb_tb;
         .range_hi(ar_range_hi),
         .range_ars(range_ars[p]),
         .watch_addr(p == 0 ? r_watch_addr : -1),
-        .watch_cycle(watch_cycle[p])
+        .watch_cycle(watch_cycle[p]),
+        .ar_held(ar_held[p]),
+        .ar_holds_met(ar_holds_met[p])
     );
   end
 
@@ -463,6 +471,7 @@ module emb_tb;
 `include "emb_rc_tests.svh"
 `include "emb_cov_tests.svh"
 `include "emb_csr_tests.svh"
+`include "emb_ar_tests.svh"
 `ifdef EMB_COVERAGE
 `include "emb_cov.svh"
 `endif
@@ -554,6 +563,10 @@ module emb_tb;
       "cov_no_bags": test_cov_no_bags();
       "reset_sweep": test_reset_sweep();
       "reset_apb_write": test_reset_apb_write();
+      "rc_ar_hold": test_rc_ar_hold();
+      "rc_abort_ar_hold": test_rc_abort_ar_hold();
+      "bwd_fwd_ar_hold": test_bwd_fwd_ar_hold();
+      "commit_ar_hold": test_commit_ar_hold();
       default: fail({"unknown test ", test_name});
     endcase
     errlog_poll = 1'b0;
