@@ -251,3 +251,9 @@ these tests of ``make test``:
   out-of-range indices (``bwd_index_policy``), gradient and write errors
   (``bwd_grad_error``, ``bwd_write_error``) and the commit fences
   (``bwd_fences``)
+* reads held before AR for up to 2,000 cycles at a time by the memory
+  model's AR holds, with every row piece and row burst accounted per round
+  (``rc_ar_hold``), an abort inside such a hold while another ring merges
+  into the aborted job's fills (``rc_abort_ar_hold``), forward reads beside
+  backward updates under holds (``bwd_fwd_ar_hold``), and commits made
+  while misses of the old version are held (``commit_ar_hold``)
