@@ -1139,8 +1139,8 @@ Errors
 
 Every fault except a write error cuts the job, and so does an abort. A cut
 job issues no further row reads, with one exception. A miss of the job that
-allocated a line in the row cache before the cut, and into which reads of
-other rows of the same line were merged before the cut, is still read once,
+allocated a line in the row cache before the cut, and into which other
+reads of the same line were merged before the cut, is still read once,
 because the merged reads wait for its data. Such a read can go out after the
 cut, at most one per miss, and the job retires only after it has returned.
 A row with a read that had not been issued
