@@ -468,8 +468,23 @@ module emb_red (
   wire red_acc_rd_en = red_fin_grant || (red_loop_req && red_enter);
   wire [ACC_ADDR_W-1:0] red_acc_rd_addr = acc_addr(red_fin_grant ? red_fin_addr : red_cand_key);
   wire [CHUNK_BITS-1:0] red_acc_rd_data;
-  wire red_acc_wr_en = red_valid_s3 && red_writer_s3;
   wire [CHUNK_BITS-1:0] red_res_s3;
+
+  // The write enable and address reach every macro, so each comes from its own flop.
+  reg red_acc_wr_en_s3;
+  reg [ACC_ADDR_W-1:0] red_acc_wr_addr_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      red_acc_wr_en_s3 <= 1'b0;
+    end else begin
+      red_acc_wr_en_s3 <= red_valid_s2 && red_writer_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    red_acc_wr_addr_s3 <= acc_addr(red_key_s2);
+  end
 
   emb_ram_1r1w #(
       .WIDTH (CHUNK_BITS),
@@ -477,8 +492,8 @@ module emb_red (
       .ADDR_W(ACC_ADDR_W)
   ) u_acc_ram (
       .clk    (clk),
-      .wr_en  (red_acc_wr_en),
-      .wr_addr(acc_addr(red_key_s3)),
+      .wr_en  (red_acc_wr_en_s3),
+      .wr_addr(red_acc_wr_addr_s3),
       .wr_data(red_res_s3),
       .rd_en  (red_acc_rd_en),
       .rd_addr(red_acc_rd_addr),
