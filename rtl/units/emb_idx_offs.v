@@ -64,6 +64,8 @@ module emb_idx_offs (
   input wire bagq_pop;
 
   // OFFSET BEAT RAM
+  // The RAM reads the beat at the read pointer in every cycle, and the reader takes it only
+  // after a read it asked for. The macro read enables then carry none of the reader's logic.
   reg               ram_rd_en;
   wire [DATA_W-1:0] ram_rd_data;
 
@@ -76,7 +78,7 @@ module emb_idx_offs (
       .wr_en  (off_wr_en),
       .wr_addr(off_wr_slot),
       .wr_data(off_wr_data),
-      .rd_en  (ram_rd_en),
+      .rd_en  (1'b1),
       .rd_addr(off_rd_ptr[4:0]),
       .rd_data(ram_rd_data)
   );

@@ -235,7 +235,18 @@ module emb_idx_ret (
   end
 
   // OFFSET BEAT WRITE
-  assign off_wr_en   = r_valid && r_is_off;
+  // The enable has its own flop because it reaches every macro of the offset RAM.
+  reg r_off_wr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_off_wr <= 1'b0;
+    end else begin
+      r_off_wr <= crd_ret_valid && ret_off;
+    end
+  end
+
+  assign off_wr_en   = r_off_wr;
   assign off_wr_slot = r_slot;
   assign off_wr_data = r_data;
 
