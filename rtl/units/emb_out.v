@@ -230,6 +230,10 @@ module emb_out (
   assign res_ready = init_done && (res_free_q >= {{(COUNT_W - BAG_WORDS_W) {1'b0}}, res_words});
   assign res_addr  = res_tail_q;
 
+  wire [COUNT_W-1:0] res_free_next = res_free_q
+      - (res_fire ? {{(COUNT_W - BAG_WORDS_W) {1'b0}}, res_words} : {COUNT_W{1'b0}})
+      + {{(COUNT_W - 1) {1'b0}}, hd_issue};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       res_tail_q <= {OUT_ADDR_W{1'b0}};
@@ -238,9 +242,7 @@ module emb_out (
       res_seq_q <= 32'd0;
       first_seq_q <= {(NUM_TAGS * 32) {1'b0}};
     end else begin
-      res_free_q <= res_free_q
-          - (res_fire ? {{(COUNT_W - BAG_WORDS_W) {1'b0}}, res_words} : {COUNT_W{1'b0}})
-          + {{(COUNT_W - 1) {1'b0}}, hd_issue};
+      res_free_q <= res_free_next;
       if (res_fire) begin
         res_tail_q <= res_tail_q + {{(OUT_ADDR_W - BAG_WORDS_W) {1'b0}}, res_words};
         res_next_bag_q[res_tag*BAG_W+:BAG_W] <= res_bag_number + 1'b1;
@@ -263,6 +265,9 @@ module emb_out (
   reg [OUT_ADDR_W-1:0] bq_rd_ptr_q;
   reg [COUNT_W-1:0] bq_count_q;
   reg bq_rd_pending_q;
+  reg bq_wr_valid_q;
+  reg [INFO_W-1:0] bq_wr_info_q;
+  reg bq_rd_armed_q;  // the queue holds a bag
   wire [INFO_W-1:0] bq_wr_info;
   wire [INFO_W-1:0] bq_rd_info;
   wire [STAGE_ADDR_W:0] pf_level;
@@ -289,22 +294,37 @@ module emb_out (
     res_mem_addr[ADDR_W-1:6]
   };
 
+  // A bag is written one cycle after its reservation, from flops, and counted once written.
+  // The RAM reads at the read pointer whenever the queue holds a bag, and the prefetch FIFO
+  // takes the word only after a read of its own.
+  wire [COUNT_W-1:0] bq_count_next = bq_count_q + {{(COUNT_W - 1) {1'b0}}, bq_wr_valid_q}
+      - {{(COUNT_W - 1) {1'b0}}, bq_rd};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bq_wr_ptr_q     <= {OUT_ADDR_W{1'b0}};
       bq_rd_ptr_q     <= {OUT_ADDR_W{1'b0}};
       bq_count_q      <= {COUNT_W{1'b0}};
       bq_rd_pending_q <= 1'b0;
+      bq_wr_valid_q   <= 1'b0;
+      bq_rd_armed_q   <= 1'b0;
     end else begin
       bq_rd_pending_q <= bq_rd;
-      if (res_fire) begin
+      bq_wr_valid_q   <= res_fire;
+      if (bq_wr_valid_q) begin
         bq_wr_ptr_q <= bq_wr_ptr_q + 1'b1;
       end
       if (bq_rd) begin
         bq_rd_ptr_q <= bq_rd_ptr_q + 1'b1;
       end
-      bq_count_q <= bq_count_q + {{(COUNT_W - 1) {1'b0}}, res_fire}
-          - {{(COUNT_W - 1) {1'b0}}, bq_rd};
+      bq_count_q    <= bq_count_next;
+      bq_rd_armed_q <= (bq_count_next != {COUNT_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (res_fire) begin
+      bq_wr_info_q <= bq_wr_info;
     end
   end
 
@@ -314,10 +334,10 @@ module emb_out (
       .ADDR_W(OUT_ADDR_W)
   ) u_bag_ram (
       .clk    (clk),
-      .wr_en  (res_fire),
+      .wr_en  (bq_wr_valid_q),
       .wr_addr(bq_wr_ptr_q),
-      .wr_data(bq_wr_info),
-      .rd_en  (bq_rd),
+      .wr_data(bq_wr_info_q),
+      .rd_en  (bq_rd_armed_q),
       .rd_addr(bq_rd_ptr_q),
       .rd_data(bq_rd_info)
   );
@@ -398,6 +418,7 @@ module emb_out (
   // PRESENT BITS
   reg [ OUT_WORDS-1:0] present_q;
   reg [OUT_ADDR_W-1:0] rd_ptr_q;
+  reg                  buf_rd_armed_q;  // some reserved word is not yet issued
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,7 +434,18 @@ module emb_out (
   end
 
   // OUTPUT BUFFER
+  // The buffer reads at the head pointer in every cycle in which a reserved word is waiting,
+  // which covers every issue, so the macro read enables come from one flop instead of the
+  // issue decision. Only the read of an issue cycle is used.
   wire [BUF_W-1:0] buf_rd_word;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_rd_armed_q <= 1'b0;
+    end else begin
+      buf_rd_armed_q <= (res_free_next != OUT_WORDS[COUNT_W-1:0]);
+    end
+  end
 
   emb_ram_1r1w #(
       .WIDTH (BUF_W),
@@ -424,7 +456,7 @@ module emb_out (
       .wr_en  (ow_s1_valid),
       .wr_addr(ow_s1_addr),
       .wr_data(ow_s1_word),
-      .rd_en  (hd_issue && !hd_bypass),
+      .rd_en  (buf_rd_armed_q),
       .rd_addr(rd_ptr_q),
       .rd_data(buf_rd_word)
   );
