@@ -188,22 +188,59 @@ module emb_opt_upd (
   );
 
   // ROW BUFFERS
+  // Writes are registered once more here, enable and address once per port, because they
+  // reach every macro of a buffer. A row is read at least three cycles after its last buffer
+  // write, so the write can land one cycle later.
   reg  [NUM_PORTS*BUF_ADDR_W-1:0] buf_rd_grad_addr;
   reg  [NUM_PORTS*BUF_ADDR_W-1:0] buf_rd_row_addr;
   wire [    NUM_PORTS*DATA_W-1:0] buf_grad_data;
   wire [    NUM_PORTS*DATA_W-1:0] buf_row_data;
+  reg  [           NUM_PORTS-1:0] grad_wr_en_q;
+  reg  [NUM_PORTS*BUF_ADDR_W-1:0] grad_wr_addr_q;
+  reg  [              DATA_W-1:0] grad_wr_data_q;  // shared by the ports
+  reg  [           NUM_PORTS-1:0] row_wr_en_q;
+  reg  [NUM_PORTS*BUF_ADDR_W-1:0] row_wr_addr_q;
+  reg  [    NUM_PORTS*DATA_W-1:0] row_wr_data_q;
+
+  always @(posedge clk) begin
+    if (grad_wr_en) begin
+      grad_wr_data_q <= grad_wr_data;
+    end
+  end
 
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_buf
+      wire grad_wr_here = grad_wr_en && (grad_wr_port == p[PORT_W-1:0]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          grad_wr_en_q[p] <= 1'b0;
+          row_wr_en_q[p]  <= 1'b0;
+        end else begin
+          grad_wr_en_q[p] <= grad_wr_here;
+          row_wr_en_q[p]  <= row_wr_en[p];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (grad_wr_here) begin
+          grad_wr_addr_q[p*BUF_ADDR_W+:BUF_ADDR_W] <= grad_wr_addr;
+        end
+        if (row_wr_en[p]) begin
+          row_wr_addr_q[p*BUF_ADDR_W+:BUF_ADDR_W] <= row_wr_addr[p*BUF_ADDR_W+:BUF_ADDR_W];
+          row_wr_data_q[p*DATA_W+:DATA_W]         <= row_wr_data[p*DATA_W+:DATA_W];
+        end
+      end
+
       emb_ram_1r1w #(
           .WIDTH (DATA_W),
           .DEPTH (1 << BUF_ADDR_W),
           .ADDR_W(BUF_ADDR_W)
       ) u_grad (
           .clk    (clk),
-          .wr_en  (grad_wr_en && (grad_wr_port == p[PORT_W-1:0])),
-          .wr_addr(grad_wr_addr),
-          .wr_data(grad_wr_data),
+          .wr_en  (grad_wr_en_q[p]),
+          .wr_addr(grad_wr_addr_q[p*BUF_ADDR_W+:BUF_ADDR_W]),
+          .wr_data(grad_wr_data_q),
           .rd_en  (1'b1),
           .rd_addr(buf_rd_grad_addr[p*BUF_ADDR_W+:BUF_ADDR_W]),
           .rd_data(buf_grad_data[p*DATA_W+:DATA_W])
@@ -215,9 +252,9 @@ module emb_opt_upd (
           .ADDR_W(BUF_ADDR_W)
       ) u_row (
           .clk    (clk),
-          .wr_en  (row_wr_en[p]),
-          .wr_addr(row_wr_addr[p*BUF_ADDR_W+:BUF_ADDR_W]),
-          .wr_data(row_wr_data[p*DATA_W+:DATA_W]),
+          .wr_en  (row_wr_en_q[p]),
+          .wr_addr(row_wr_addr_q[p*BUF_ADDR_W+:BUF_ADDR_W]),
+          .wr_data(row_wr_data_q[p*DATA_W+:DATA_W]),
           .rd_en  (1'b1),
           .rd_addr(buf_rd_row_addr[p*BUF_ADDR_W+:BUF_ADDR_W]),
           .rd_data(buf_row_data[p*DATA_W+:DATA_W])
@@ -536,7 +573,8 @@ module emb_opt_upd (
   reg [OUTQ_ADDR_W-1:0] out_rd_ptr_q;
   reg [OUTQ_ADDR_W:0] out_count_q;
   reg out_fresh_q;
-  wire out_push = bp_item_s7 && bp_emit_s7;
+  // An emitted beat is always an item, so the emit flop alone drives the macro write enables.
+  wire out_push = bp_emit_s7;
   wire out_pop;
   wire [OUTQ_ADDR_W-1:0] out_rd_addr = out_pop ? out_rd_ptr_q + 1'b1 : out_rd_ptr_q;
   wire out_valid = (out_count_q != {(OUTQ_ADDR_W + 1) {1'b0}}) && out_fresh_q;
