@@ -512,6 +512,154 @@ Checks
   data there. Arrays of 4,096 bits or less stay in flops with the define
   too, so reliance on the hold of one of those is not caught.
 
+Registered RAM inputs
+~~~~~~~~~~~~~~~~~~~~~
+
+A wrapper input that reaches several macros carries the wire to all of them
+on its path, so it must leave a flop and go to the macros with no logic in
+between. Inside the tiles the word address and the enables go to every macro
+of the array (columns x rows), and each write-data or mask bit goes to the
+macros of its column (rows). The wrappers do not register requests. ``HOLD``
+and the row register of ``emb_ram_tile_read`` sit behind the macros and do
+not count.
+
+We read every wrapper instance, with the tile counts taken from Yosys after
+elaboration of both builds with ``EMB_MACROS``. The table lists each array
+with an input that reaches more than one macro on either build. Arrays of
+one macro (the ``emb_idx`` stream buffer banks and the large build's
+``emb_cq_job`` ``u_done_ram``) and arrays in flops need no entry.
+
+* A read enable that may be high in more cycles than the reads the unit
+  takes is driven from a flop set a cycle ahead (``bq_rd_armed_q``,
+  ``buf_rd_armed_q``) or tied high. The read data is still used only in the
+  cycle after a read that the unit asked for.
+* A write that cannot be computed a cycle earlier goes through one more
+  register and lands a cycle later. Its reader is held off for that cycle by
+  the count or flag that already guards it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Tiles, large (small)
+     - Inputs from a flop
+     - Inputs still driven by logic
+   * - ``emb_out`` ``u_bag_ram``
+     - 2 x 4
+     - all: ``bq_wr_valid_q``, ``bq_wr_ptr_q``, ``bq_wr_info_q``,
+       ``bq_rd_armed_q``, ``bq_rd_ptr_q``
+     - none
+   * - ``emb_out`` ``u_buffer``
+     - 9 x 4
+     - all: ``ow_s1_valid``, ``ow_s1_addr``, ``ow_s1_word``,
+       ``buf_rd_armed_q``, ``rd_ptr_q``
+     - none
+   * - ``emb_red`` ``u_acc_ram``
+     - 16 x 1 (8 x 2)
+     - write enable and address (``red_acc_wr_en_s3``,
+       ``red_acc_wr_addr_s3``)
+     - read enable and address, and on the small build the write data
+   * - ``emb_idx`` ``u_off_ram``
+     - 12 x 1 (6 x 1)
+     - all: ``r_off_wr`` and ``r_slot`` in ``emb_idx_ret``, ``off_rd_ptr``.
+       The read enable is tied high
+     - none
+   * - ``emb_opt_wb`` ``u_records``
+     - 2 x 1
+     - write port (``ad2_valid_q``, ``ad2_entry_q``). The read enable is
+       tied high
+     - read address (``sel_entry``)
+   * - ``emb_opt_upd`` ``u_grad``, ``u_row``, per port
+     - 8 x 2 (4 x 4)
+     - write port (``grad_wr_en_q``, ``grad_wr_addr_q``, ``row_wr_en_q``,
+       ``row_wr_addr_q``, ``row_wr_data_q``, one copy per port, and
+       ``grad_wr_data_q``, shared by the ports). The read enables are tied
+       high
+     - read addresses
+   * - ``emb_opt_upd`` ``u_out_queue``
+     - 13 x 1 (7 x 1)
+     - write enable (``bp_emit_s7``) and address (``out_wr_ptr_q``). The read
+       enable is tied high
+     - read address (``out_rd_addr``)
+   * - ``emb_rc_data`` ``u_ram``, 4 per slice
+     - 2 x 1 (1 x 1)
+     - none
+     - enable, write enable and address (large build)
+   * - ``emb_rd`` ``u_tok_fifo``
+     - 4 x 1
+     - addresses (``iq_wr_ptr_q``, ``iq_rd_ptr_q``)
+     - write and read enables
+   * - ``emb_rob`` ``u_row_ram``
+     - 2 x 2
+     - addresses (``rob_closed_q``, ``rq_fetch_q``)
+     - write enable, write data and read enable
+   * - ``emb_rob_store`` ``u_ram``, 8 per slice
+     - 2 x 1 (1 x 1)
+     - none
+     - enable, write enable and address (large build)
+   * - ``emb_bwd`` ``u_store``, 2 halves
+     - 16 x 4 (8 x 8)
+     - write address and data
+     - write enable, read enable and read address
+   * - ``emb_bwd`` ``u_info``, 2 halves
+     - 2 x 4
+     - write address and data, read address
+     - write and read enables
+   * - ``emb_bwd_grad`` ``u_gb_even``, ``u_gb_odd``
+     - 8 x 1 (4 x 1)
+     - none
+     - write enable and address, read enable and address
+   * - ``emb_cq_fetch`` ``u_buf``
+     - 12 x 1 (flops)
+     - none
+     - write enable and address, read enable and address
+   * - ``emb_cq_job`` ``u_cq_ram``
+     - 4 x 1 (5 x 2)
+     - write enable (``ret_valid_q``)
+     - write address, read enable and address, and on the small build the
+       write data
+   * - ``emb_tdt`` ``u_desc_ram``
+     - 2 x 1 (flops)
+     - none
+     - write enable and address, read enable and address
+   * - ``emb_csr_log`` ``u_log_ram``
+     - 2 x 1
+     - write address (``log_wr_ptr_q``). The read enable is tied high
+     - write enable, read address (``log_rd_next``)
+   * - ``emb_bxp`` ``u_offs.u_of_ram``
+     - 12 x 1 (6 x 1)
+     - write port, read address
+     - read enable
+   * - ``emb_bxp`` ``u_walk.u_ix_ram``, ``u_walk.u_wt_ram``
+     - 8 x 1 (4 x 1), 12 x 1 (6 x 1)
+     - write port, read address
+     - read enable
+
+The inputs that are still driven by logic in ``emb_red`` and ``emb_opt``
+stay so because a register would cost a cycle that a stated figure depends
+on:
+
+* ``emb_red`` reads an accumulator in the cycle in which its chunk enters
+  the three-stage add loop, and the entry is decided in that cycle from the
+  input buffer, the multiplier and the finish queue. A read address from a
+  flop means deciding the entry a cycle earlier, which puts one more stage
+  in front of the loop and needs a fifth forwarding case behind it. The
+  count of a cache-hit bag has no cycle to spare (see Latency of a
+  cache-hit bag), so the stage cannot be added. The small build's write
+  data is the 2:1 choice between the adder and the max result, both from
+  flops. A registered copy would move the write to ``s4`` and the finish
+  reads with it, one more cycle on the same count.
+* The buffer read addresses of ``emb_opt_upd`` start each row at a base that
+  is read from the slot RAM in the cycle of the row's first beat, and
+  ``u_out_queue`` reads one word ahead of a pop that depends on the word
+  read. ``u_records`` is read with the row that the update order picks in
+  the same cycle. A read address from a flop costs a cycle per row there,
+  or per word in the output queue, on the path that the backward update
+  throughput (``make throughput-bwd``) depends on.
+
+The inputs still driven by logic in the other units are not changed yet,
+and each of them is a timing risk at 400 MHz until it is.
+
 Dispatch: emb_cq to emb_idx
 ---------------------------
 

@@ -89,7 +89,9 @@ Each port has a gradient buffer and a row buffer of the same shape, 256
 beats on the large build and 512 on the small one, reserved together at
 admission (one beat per 16 or 8 FP32 gradient elements). A delivered row
 shorter than a beat is shifted to byte 0 of the buffer, and a state word is
-kept in the entry's flops.
+kept in the entry's flops. ``emb_opt_upd`` registers every buffer write
+once more, so a beat lands in its buffer one cycle after it is taken. The
+row's first read comes at least three cycles after its last write.
 
 Space is freed in update order, which differs from admission order once a
 row waits behind its predecessor. Every admission therefore takes one of

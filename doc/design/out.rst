@@ -18,8 +18,9 @@ can be reserved again while the bag is still leaving.
 
 The fields of each reserved bag (words, bytes in the last word, tag, ring,
 memory flag, port, bag number, address) go into a second 512-entry RAM in
-reservation order. A bag always holds at least one word, so 512 entries
-cannot overflow. A four-entry prefetch FIFO in front of the head keeps the
+reservation order. They are written from a register one cycle after the
+reservation, and the bag is counted in the queue from then on. A bag always
+holds at least one word, so 512 entries cannot overflow. A four-entry prefetch FIFO in front of the head keeps the
 next bag's fields in flops, so bags follow each other without a gap.
 
 We number stream bags at reservation. ``out_first_seq[tag]`` takes the
