@@ -597,18 +597,19 @@ one macro (the ``emb_idx`` stream buffer banks and the large build's
      - 2 x 1 (1 x 1)
      - none
      - enable, write enable and address (large build)
-   * - ``emb_bwd`` ``u_store``, 2 halves
+   * - ``emb_bwd`` store, 2 halves
      - 16 x 4 (8 x 8)
-     - write address and data
-     - write enable, read enable and read address
+     - all, fixed in ``emb_bwd``: one register copy per bank of one macro
+       row, loaded a cycle ahead. The write data comes from the adder flops
+     - none
    * - ``emb_bwd`` ``u_info``, 2 halves
      - 2 x 4
-     - write address and data, read address
-     - write and read enables
+     - write port and read address, fixed in ``emb_bwd``
+     - read enable
    * - ``emb_bwd_grad`` ``u_gb_even``, ``u_gb_odd``
      - 8 x 1 (4 x 1)
-     - none
-     - write enable and address, read enable and address
+     - write port and read address, fixed in ``emb_bwd``
+     - read enable
    * - ``emb_cq_fetch`` ``u_buf``
      - 12 x 1 (flops)
      - none
@@ -657,8 +658,20 @@ on:
   or per word in the output queue, on the path that the backward update
   throughput (``make throughput-bwd``) depends on.
 
-The inputs still driven by logic in the other units are not changed yet,
-and each of them is a timing risk at 400 MHz until it is.
+The gradient buffer's read enable in ``emb_bwd`` is the operation decision
+of its cycle, and a copy registered a cycle ahead would read during hazard
+stalls. The row information read enable is the drain's read decision of its
+cycle. The inputs still driven by logic in the other units are not changed
+yet, and each of them is a timing risk at 400 MHz until it is.
+
+With the registers of ``emb_out``, ``emb_red``, ``emb_idx`` and ``emb_opt``
+in place, ``dv/tests/tests.list`` passes on both builds apart from its
+listed known issues, ``make latency`` gives the same counts as before on
+both builds, and the unit testbenches of ``emb_red`` and ``emb_opt`` pass,
+also with ``EMB_MACROS``. The throughput runs of seed 1 (``make
+throughput-bwd`` and the forward runs other than ``tp_d128_long`` and
+``tp_swap``) gave the figures of the README table. The top-level tests with
+``EMB_MACROS`` were not run.
 
 Dispatch: emb_cq to emb_idx
 ---------------------------
