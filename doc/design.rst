@@ -666,7 +666,7 @@ yet, and each of them is a timing risk at 400 MHz until it is.
 
 With the registers of ``emb_out``, ``emb_red``, ``emb_idx`` and ``emb_opt``
 in place, ``dv/tests/tests.list`` passes on both builds apart from its
-listed known issues, ``make latency`` gives the same counts as before on
+listed known issues, ``make latency`` gives the counts of the README on
 both builds, and the unit testbenches of ``emb_red`` and ``emb_opt`` pass,
 also with ``EMB_MACROS``. The throughput runs of seed 1 (``make
 throughput-bwd`` and the forward runs other than ``tp_d128_long`` and
