@@ -1404,6 +1404,14 @@ result of a row counts:
   M134, whose tests had passed in the schema run before their proof rows
   were written.
 
+The RAM inputs of ``emb_out.v``, ``emb_red.v``, ``emb_idx_offs.v``,
+``emb_idx_ret.v`` and ``emb_opt_upd.v`` were registered after eb9c840 (see
+Registered RAM inputs), and none of their rows' lines was rewritten. Their
+20 rows were run again with ``dv/mutants/run.sh`` on the RTL of daddb90,
+with the unit rows on the unit testbenches and the top-level rows on the
+large build. 19 were killed and M210 was proved again by its row of
+``dv/mutants/proofs.tsv``, so the counts below hold for that RTL too.
+
 .. list-table::
    :header-rows: 1
 
