@@ -668,10 +668,10 @@ With the registers of ``emb_out``, ``emb_red``, ``emb_idx`` and ``emb_opt``
 in place, ``dv/tests/tests.list`` passes on both builds apart from its
 listed known issues, ``make latency`` gives the counts of the README on
 both builds, and the unit testbenches of ``emb_red`` and ``emb_opt`` pass,
-also with ``EMB_MACROS``. The throughput runs of seed 1 (``make
-throughput-bwd`` and the forward runs other than ``tp_d128_long`` and
-``tp_swap``) gave the figures of the README table. The top-level tests with
-``EMB_MACROS`` were not run.
+also with ``EMB_MACROS``. Every run of ``dv/tests/throughput.list``
+(``make throughput`` and ``make throughput-bwd``) gave the figures of the
+README table, the listed miss of ``tp_bwd_beside`` on the small build
+included. The top-level tests with ``EMB_MACROS`` were not run.
 
 Dispatch: emb_cq to emb_idx
 ---------------------------
