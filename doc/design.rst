@@ -587,12 +587,14 @@ one macro (the ``emb_idx`` stream buffer banks and the large build's
      - enable, write enable and address (large build)
    * - ``emb_rd`` ``u_tok_fifo``
      - 4 x 1
-     - addresses (``iq_wr_ptr_q``, ``iq_rd_ptr_q``)
-     - write and read enables
+     - all, fixed in the slice: the write goes through a register and the
+       read is decided a cycle ahead
+     - none
    * - ``emb_rob`` ``u_row_ram``
      - 2 x 2
-     - addresses (``rob_closed_q``, ``rq_fetch_q``)
-     - write enable, write data and read enable
+     - all, fixed in the slice: the write goes through a register and the
+       fetch is decided a cycle ahead
+     - none
    * - ``emb_rob_store`` ``u_ram``, 8 per slice
      - 2 x 1 (1 x 1)
      - none
@@ -657,6 +659,12 @@ on:
   the same cycle. A read address from a flop costs a cycle per row there,
   or per word in the output queue, on the path that the backward update
   throughput (``make throughput-bwd``) depends on.
+
+The bank enables and addresses of ``emb_rc_data`` and ``emb_rob_store``
+stay on logic for the same reason as the reducer's read. The cache hit
+decided in the C stage addresses the data bank directly, and a complete row
+is read from the store in the cycle after it is seen complete, so a register
+on either adds a cycle to the cache-hit count.
 
 The gradient buffer's read enable in ``emb_bwd`` is the operation decision
 of its cycle, and a copy registered a cycle ahead would read during hazard
