@@ -512,6 +512,175 @@ Checks
   data there. Arrays of 4,096 bits or less stay in flops with the define
   too, so reliance on the hold of one of those is not caught.
 
+Registered RAM inputs
+~~~~~~~~~~~~~~~~~~~~~
+
+A wrapper input that reaches several macros carries the wire to all of them
+on its path, so it must leave a flop and go to the macros with no logic in
+between. Inside the tiles the word address and the enables go to every macro
+of the array (columns x rows), and each write-data or mask bit goes to the
+macros of its column (rows). The wrappers do not register requests. ``HOLD``
+and the row register of ``emb_ram_tile_read`` sit behind the macros and do
+not count.
+
+We read every wrapper instance, with the tile counts taken from Yosys after
+elaboration of both builds with ``EMB_MACROS``. The table lists each array
+with an input that reaches more than one macro on either build. Arrays of
+one macro (the ``emb_idx`` stream buffer banks and the large build's
+``emb_cq_job`` ``u_done_ram``) and arrays in flops need no entry.
+
+* A read enable that may be high in more cycles than the reads the unit
+  takes is driven from a flop set a cycle ahead (``bq_rd_armed_q``,
+  ``buf_rd_armed_q``) or tied high. The read data is still used only in the
+  cycle after a read that the unit asked for.
+* A write that cannot be computed a cycle earlier goes through one more
+  register and lands a cycle later. Its reader is held off for that cycle by
+  the count or flag that already guards it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Tiles, large (small)
+     - Inputs from a flop
+     - Inputs still driven by logic
+   * - ``emb_out`` ``u_bag_ram``
+     - 2 x 4
+     - all: ``bq_wr_valid_q``, ``bq_wr_ptr_q``, ``bq_wr_info_q``,
+       ``bq_rd_armed_q``, ``bq_rd_ptr_q``
+     - none
+   * - ``emb_out`` ``u_buffer``
+     - 9 x 4
+     - all: ``ow_s1_valid``, ``ow_s1_addr``, ``ow_s1_word``,
+       ``buf_rd_armed_q``, ``rd_ptr_q``
+     - none
+   * - ``emb_red`` ``u_acc_ram``
+     - 16 x 1 (8 x 2)
+     - write enable and address (``red_acc_wr_en_s3``,
+       ``red_acc_wr_addr_s3``)
+     - read enable and address, and on the small build the write data
+   * - ``emb_idx`` ``u_off_ram``
+     - 12 x 1 (6 x 1)
+     - all: ``r_off_wr`` and ``r_slot`` in ``emb_idx_ret``, ``off_rd_ptr``.
+       The read enable is tied high
+     - none
+   * - ``emb_opt_wb`` ``u_records``
+     - 2 x 1
+     - write port (``ad2_valid_q``, ``ad2_entry_q``). The read enable is
+       tied high
+     - read address (``sel_entry``)
+   * - ``emb_opt_upd`` ``u_grad``, ``u_row``, per port
+     - 8 x 2 (4 x 4)
+     - write port (``grad_wr_en_q``, ``grad_wr_addr_q``, ``row_wr_en_q``,
+       ``row_wr_addr_q``, ``row_wr_data_q``, one copy per port, and
+       ``grad_wr_data_q``, shared by the ports). The read enables are tied
+       high
+     - read addresses
+   * - ``emb_opt_upd`` ``u_out_queue``
+     - 13 x 1 (7 x 1)
+     - write enable (``bp_emit_s7``) and address (``out_wr_ptr_q``). The read
+       enable is tied high
+     - read address (``out_rd_addr``)
+   * - ``emb_rc_data`` ``u_ram``, 4 per slice
+     - 2 x 1 (1 x 1)
+     - none
+     - enable, write enable and address (large build)
+   * - ``emb_rd`` ``u_tok_fifo``
+     - 4 x 1
+     - all, fixed in the slice: the write goes through a register and the
+       read is decided a cycle ahead
+     - none
+   * - ``emb_rob`` ``u_row_ram``
+     - 2 x 2
+     - all, fixed in the slice: the write goes through a register and the
+       fetch is decided a cycle ahead
+     - none
+   * - ``emb_rob_store`` ``u_ram``, 8 per slice
+     - 2 x 1 (1 x 1)
+     - none
+     - enable, write enable and address (large build)
+   * - ``emb_bwd`` store, 2 halves
+     - 16 x 4 (8 x 8)
+     - all, fixed in ``emb_bwd``: one register copy per bank of one macro
+       row, loaded a cycle ahead. The write data comes from the adder flops
+     - none
+   * - ``emb_bwd`` ``u_info``, 2 halves
+     - 2 x 4
+     - write port and read address, fixed in ``emb_bwd``
+     - read enable
+   * - ``emb_bwd_grad`` ``u_gb_even``, ``u_gb_odd``
+     - 8 x 1 (4 x 1)
+     - write port and read address, fixed in ``emb_bwd``
+     - read enable
+   * - ``emb_cq_fetch`` ``u_buf``
+     - 12 x 1 (flops)
+     - none
+     - write enable and address, read enable and address
+   * - ``emb_cq_job`` ``u_cq_ram``
+     - 4 x 1 (5 x 2)
+     - write enable (``ret_valid_q``)
+     - write address, read enable and address, and on the small build the
+       write data
+   * - ``emb_tdt`` ``u_desc_ram``
+     - 2 x 1 (flops)
+     - none
+     - write enable and address, read enable and address
+   * - ``emb_csr_log`` ``u_log_ram``
+     - 2 x 1
+     - write address (``log_wr_ptr_q``). The read enable is tied high
+     - write enable, read address (``log_rd_next``)
+   * - ``emb_bxp`` ``u_offs.u_of_ram``
+     - 12 x 1 (6 x 1)
+     - write port, read address
+     - read enable
+   * - ``emb_bxp`` ``u_walk.u_ix_ram``, ``u_walk.u_wt_ram``
+     - 8 x 1 (4 x 1), 12 x 1 (6 x 1)
+     - write port, read address
+     - read enable
+
+The inputs that are still driven by logic in ``emb_red`` and ``emb_opt``
+stay so because a register would cost a cycle that a stated figure depends
+on:
+
+* ``emb_red`` reads an accumulator in the cycle in which its chunk enters
+  the three-stage add loop, and the entry is decided in that cycle from the
+  input buffer, the multiplier and the finish queue. A read address from a
+  flop means deciding the entry a cycle earlier, which puts one more stage
+  in front of the loop and needs a fifth forwarding case behind it. The
+  count of a cache-hit bag has no cycle to spare (see Latency of a
+  cache-hit bag), so the stage cannot be added. The small build's write
+  data is the 2:1 choice between the adder and the max result, both from
+  flops. A registered copy would move the write to ``s4`` and the finish
+  reads with it, one more cycle on the same count.
+* The buffer read addresses of ``emb_opt_upd`` start each row at a base that
+  is read from the slot RAM in the cycle of the row's first beat, and
+  ``u_out_queue`` reads one word ahead of a pop that depends on the word
+  read. ``u_records`` is read with the row that the update order picks in
+  the same cycle. A read address from a flop costs a cycle per row there,
+  or per word in the output queue, on the path that the backward update
+  throughput (``make throughput-bwd``) depends on.
+
+The bank enables and addresses of ``emb_rc_data`` and ``emb_rob_store``
+stay on logic for the same reason as the reducer's read. The cache hit
+decided in the C stage addresses the data bank directly, and a complete row
+is read from the store in the cycle after it is seen complete, so a register
+on either adds a cycle to the cache-hit count.
+
+The gradient buffer's read enable in ``emb_bwd`` is the operation decision
+of its cycle, and a copy registered a cycle ahead would read during hazard
+stalls. The row information read enable is the drain's read decision of its
+cycle. The inputs still driven by logic in the other units are not changed
+yet, and each of them is a timing risk at 400 MHz until it is.
+
+With the registers of ``emb_out``, ``emb_red``, ``emb_idx`` and ``emb_opt``
+in place, ``dv/tests/tests.list`` passes on both builds apart from its
+listed known issues, ``make latency`` gives the counts of the README on
+both builds, and the unit testbenches of ``emb_red`` and ``emb_opt`` pass,
+also with ``EMB_MACROS``. Every run of ``dv/tests/throughput.list``
+(``make throughput`` and ``make throughput-bwd``) gave the figures of the
+README table, the listed miss of ``tp_bwd_beside`` on the small build
+included. The top-level tests with ``EMB_MACROS`` were not run.
+
 Dispatch: emb_cq to emb_idx
 ---------------------------
 
@@ -1398,6 +1567,14 @@ result of a row counts:
   the RTL of 6933cb8, which registered the port slice's unit boundaries,
   with the proofs of M033, M035, M038, M121, M127, M129 and M196 run
   again.
+
+The RAM inputs of ``emb_out.v``, ``emb_red.v``, ``emb_idx_offs.v``,
+``emb_idx_ret.v`` and ``emb_opt_upd.v`` were registered after eb9c840 (see
+Registered RAM inputs), and none of their rows' lines was rewritten. Their
+20 rows were run again with ``dv/mutants/run.sh`` on the RTL of daddb90,
+with the unit rows on the unit testbenches and the top-level rows on the
+large build. 19 were killed and M210 was proved again by its row of
+``dv/mutants/proofs.tsv``, so the counts below hold for that RTL too.
 
 .. list-table::
    :header-rows: 1
