@@ -318,7 +318,7 @@ tap cells, and utilization is cell and macro area over the core area.
 | unit | RTL | cells | macros | setup WNS / TNS, WC (ps) | hold WNS, BC (ps) | core area (um²) | utilization | DRC | result |
 |---|---|---|---|---|---|---|---|---|---|
 | `emb_csr` | c6a3930 | 6,885 | 2 x fakeregfile_64x64, both placed | 860.7 / 0.0 | 12.2 | 2,617.8 | 46.2% | 0 | met |
-| `emb_tdt` | eb9c840 | 40,469 synthesized | 2 x fakeregfile_128x64 | not finished | not finished | not finished | not finished | not finished | stopped in its first detailed-routing iteration after 1 h 45 min |
+| `emb_tdt` | 02051f8 | 40,469 synthesized | 2 x fakeregfile_128x64 | not finished | not finished | not finished | not finished | not finished | killed for lack of memory in its first detailed-routing iteration (15.0 GB) after 1 h 33 min |
 | `emb_cq` | eb9c840 | 46,496 synthesized | 5 x fakeregfile_128x64, 12 x fakeregfile_32x46 | none | none | none | none | none | failed global routing (congestion) after 1 h 37 min |
 | `emb_rd` | eb9c840 | 59,284 synthesized | 4 x fakeregfile_32x46 | not finished | not finished | not finished | not finished | not finished | stopped in the flow's synthesis after 19 min |
 | `emb_bxp` | none | 54,924 synthesized | 24 x fakeregfile_32x46, 8 x fakeregfile_64x64 | not run | not run | not run | not run | not run | not run |
@@ -352,6 +352,37 @@ constraints and what the runs showed.
   formal-release`) did not finish within its 2,400 s at a machine load of
   about 28, so it is undecided. The proofs `rd` and `rob` of `make formal`
   and `rob_small` pass on that RTL.
+- At dimension 16 the forward path has a second, slow operating point.
+  When all eight bag slots of a slice in `emb_idx` are taken, a freed slot
+  admits one bag at a time, so the slice's rows come from one bag, every
+  row (one chunk) waits three cycles for its accumulator in the add loop,
+  the reorder buffer head waits for output room and bags hold their slots
+  longer. A run that enters this state stays in it: 0.425 to 0.439 against
+  about 0.54 (`tp_d16` over 100,000 cycles, large build). On the RTL of
+  02051f8 seeds 9, 10 and 22 of 36 lock, on the earlier attempt that sent
+  every miss through the issue queue 7 of 36. This was measured with
+  testbench monitors that are not in the repository, and no design change
+  has been made for it.
+- The weighted INT64 run over the 20,000-cycle window (`tp_wsum_int64`,
+  large build, RTL of 02051f8) gives 0.846 on seed 3 against the target of
+  0.85, and 0.867 to 0.891 on seeds 1, 2 and 4. Over 100,000 cycles seeds 1
+  to 4 give 0.857 to 0.872 (mean 0.866). `make throughput` runs seed 1 only.
+- The allocation decision of `emb_rd` still takes flops of `emb_rob`,
+  `emb_rc` and `emb_fence` and drives `emb_rob`, `emb_rc` and the fence's
+  compare in the same cycle, so those paths cross two unit boundaries, and
+  so do the handshake term of `rd_tag_busy` (from `emb_idx` through
+  `emb_rd` into `emb_cq`) and the output word handshake (from `emb_red`
+  through `emb_out` and back). `doc/design.rst` (Interfaces inside the port
+  slice) lists them. Whether they meet 2,500 ps is shown only by a
+  synthesis of the port slice on the registered RTL.
+- The issue queue's bound rests on a credit sum across `emb_rc` and
+  `emb_rd` that no assertion checks, and no directed test sends a cancel in
+  the cycle that a merge lands (`doc/design_review.rst`, S5 and S6).
+- The port slice rows of the registered RAM inputs that still come from
+  logic (`emb_rc_data`, `emb_rob_store`, `emb_red`'s read) would each add a
+  cycle to the cache-hit latency of 48 cycles if registered, and the
+  control-plane rows (`emb_cq`, `emb_tdt`, `emb_csr`, `emb_bxp`) were not
+  changed (`doc/design.rst`, Registered RAM inputs).
 - Forward throughput of another ring beside back-to-back backward jobs
   misses 0.95 of its steady state on the small build after two attempts:
   0.905, 0.909, 0.977 and 0.939 in `tp_bwd_beside` (`make throughput-bwd`,
@@ -539,7 +570,13 @@ constraints and what the runs showed.
   was stopped in the timing repair after global routing) ran with the
   current constraint and was stopped in its first detailed-routing iteration
   (10% done) 1 h 45 min after the start, to free the machine, so it has no
-  DRC or slack after routing. Its repairs after clock tree synthesis and after global routing
+  DRC or slack after routing. A third run on 02051f8 (`make pnr-emb_tdt`,
+  RTL of `emb_tdt` unchanged since eb9c840) reached detailed routing after
+  29 minutes and was killed by the kernel for lack of memory 64 minutes
+  later, in the first optimization iteration (half done, 7,795 violations
+  left), when the router held 15.0 GB and other builds shared the machine.
+  So `emb_tdt` needs more than 15 GB to route and must run with the
+  machine otherwise nearly idle. Its repairs after clock tree synthesis and after global routing
   found no hold or setup violation, where the first attempt inserted 897
   hold buffers. `emb_cq` was started before the change, with the earlier
   constraint, and its repair after clock tree synthesis inserted 9,241 hold
