@@ -4460,6 +4460,17 @@ result either. What its steps showed:
 * Global routing left no overflow on 48,245 nets, with 267,292 um of wire.
   Its pin access took 26 of the step's 33 minutes.
 
+A third run of ``emb_tdt`` (``make pnr-emb_tdt`` on 02051f8, whose
+``emb_tdt`` RTL is that of eb9c840) repeated the second up to global
+routing, with the same result: no setup or hold violation after clock tree
+synthesis, no overflow on 48,245 nets and 267,292 um of wire, in 29 minutes
+on a machine that was idle at first. Detailed routing then ran for 64
+minutes and was killed by the kernel for lack of memory in its first
+optimization iteration, half done with 7,795 violations left, when the
+router held 15.0 GB while other simulation and synthesis runs shared the
+machine. ``emb_tdt`` therefore needs more than 15 GB to route, and a
+fourth attempt must have the machine nearly to itself.
+
 ``emb_cq`` (RTL of eb9c840) was started with the first form of the port
 clock, before the reference pin was written. Global routing failed with
 congestion 1 h 37 min after the start, so it has no routing, DRC or slack
