@@ -4541,9 +4541,12 @@ come from ``make throughput``.
   ring prefetches four commands. With jobs of one bag the command prefetch
   of a ring of weight 3 can run dry, and the ring is then skipped, so the
   weights set the shares only while every ring has fetched commands
-  waiting. The ``rings`` test on the small build gave 2.22 of ring 0's
-  share against 2.5 to 3.5 before the backward path was connected, and
-  3.33 now, with the same four-command prefetch.
+  waiting. With jobs of 16 rows the ``rings`` test gave shares from 2.22 to
+  3.33 depending on when each descriptor arrived. Its weighted round-robin
+  part therefore uses jobs of one 64-row bag, which take longer to expand
+  than a command fetch. It prints the turns that differ from the weights
+  (``wrr_turns_off_weight``). They were zero on every run of the test, seeds
+  1 to 8 on the small build and 1 to 4 on the large build.
 * The 1R1W arrays are all built from register-file macros, because the
   wrapper cannot know whether an access pattern would allow banked one-port
   SRAM. The largest (``emb_out``'s buffer, ``emb_bwd``'s store,

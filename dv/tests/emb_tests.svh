@@ -427,6 +427,7 @@
   // RINGS
   task automatic test_rings();
     int first, n0, n1, k, ci0, ci1, status, last0;
+    int run_tid, run_length, run_count, skips;
     longint t4_base;
     set_fast();
     cfg_lat_max = 200;
@@ -444,6 +445,9 @@
     rings_two_stream_part(12);
 
     // weighted round-robin, weights 1 and 3
+    // Jobs are one bag of 64 rows, so each takes longer to expand than a command fetch and both
+    // rings keep their next command fetched. With 16 rows the weight-3 ring ran out of fetched
+    // commands and was skipped, and the share followed the fetch latency instead of the weights.
     cfg_lat_max = 40;
     cfg_tready = 100;
     wr(ring_reg(0, 'h20), 1 | (1 << 8));
@@ -453,9 +457,9 @@
     if (status[15:0] != 16'h0301) fail($sformatf("ring 1 active CTRL reads 0x%0h after the commit", status));
     first = emb_stream_bags();
     for (int i = 0; i < 24; i++) begin
-      js_basic(0, 1, 16, 16);
+      js_basic(0, 1, 64, 64);
       submit_only(0, k);
-      js_basic(1, 1, 16, 16);
+      js_basic(1, 1, 64, 64);
       submit_only(1, k);
     end
     doorbell(0);
@@ -463,12 +467,27 @@
     wait_done(200000);
     n0 = 0;
     n1 = 0;
+    run_tid = -1;
+    run_length = 0;
+    run_count = 0;
+    skips = 0;
     for (int s = first + 4; s < first + 48; s++) begin
-      if (emb_stream_tid(s) == 0) n0++;
+      int tid = emb_stream_tid(s);
+      if (tid == 0) n0++;
       else n1++;
+
+      // turns of a ring other than its weight, whole turns only
+      if (tid != run_tid) begin
+        if (run_count > 0 && run_length != (run_tid == 0 ? 1 : 3)) skips++;
+        if (run_tid >= 0) run_count++;
+        run_tid = tid;
+        run_length = 0;
+      end
+      run_length++;
       if (n0 == 20 || n1 == 20) break;
     end
     $display("METRIC wrr_share_ring1_over_ring0 %0.2f 3.00", real'(n1) / real'(n0 ? n0 : 1));
+    $display("METRIC wrr_turns_off_weight %0d none", skips);
     if (n0 == 0 || real'(n1) / real'(n0) < 2.5 || real'(n1) / real'(n0) > 3.5)
       fail($sformatf("weighted round-robin 1:3 gave %0d:%0d", n0, n1));
     wr(ring_reg(1, 'h20), 1 | (1 << 8));
