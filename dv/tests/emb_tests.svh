@@ -1177,8 +1177,9 @@
     int wsum = plusarg_int("tp_wsum", 0);
     int idx64 = plusarg_int("tp_idx64", 0);
     int bags = plusarg_int("tp_bags", 16);
+    int pairs = plusarg_int("tp_pairs", 1);
     int rings = 2;
-    real steady, swapped, steady0, swapped0;
+    real steady, swapped, steady0, swapped0, steady_sum, swapped_sum;
     longint base0;
     string name;
     cfg_lat_min = 150;
@@ -1220,18 +1221,33 @@
       $display("METRIC %s %0.3f none", name, steady);
     end
     if (swap) begin
-      storm_run = 1'b1;
-      fork
-        storm(1, window / 2000 + 2);
-      join_none
-      repeat (1000) @(posedge clk);
-      tp_measure(window, swapped, swapped0);
+      // Steady and swap windows alternate and the ratio is taken over their sums, because one
+      // pair of short windows scatters by several percent, which is as wide as the margin.
+      steady_sum = steady0;
+      swapped_sum = 0.0;
+      for (int p = 0; p < pairs; p++) begin
+        if (p > 0) begin
+          repeat (2000) @(posedge clk);
+          tp_measure(window, steady, steady0);
+          steady_sum += steady0;
+        end
+
+        storm_run = 1'b1;
+        fork
+          storm(1, window / 2000 + 2);
+        join_none
+        repeat (1000) @(posedge clk);
+        tp_measure(window, swapped, swapped0);
+        swapped_sum += swapped0;
+        $display("swap pair %0d: table 0 steady %0.3f, under commits %0.3f", p, steady0, swapped0);
+        while (storm_run) @(posedge clk);
+      end
+
       // table 1 jobs run in both windows, so the ratio counts the rows of table 0 alone
-      $display("METRIC swap_over_steady %0.3f 0.95", swapped0 / steady0);
+      $display("METRIC swap_over_steady %0.3f 0.95", swapped_sum / steady_sum);
       $display("METRIC swap_commit_worst_apply %0d 2000", storm_worst);
-      if (swapped0 / steady0 < 0.95)
-        fail($sformatf("table 0 throughput under commits %0.3f of steady", swapped0 / steady0));
-      while (storm_run) @(posedge clk);
+      if (swapped_sum / steady_sum < 0.95)
+        fail($sformatf("table 0 throughput under commits %0.3f of steady", swapped_sum / steady_sum));
       side_run = 1'b0;
     end
     tp_running = 1'b0;
