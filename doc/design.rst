@@ -4545,8 +4545,9 @@ come from ``make throughput``.
   3.33 depending on when each descriptor arrived. Its weighted round-robin
   part therefore uses jobs of one 64-row bag, which take longer to expand
   than a command fetch. It prints the turns that differ from the weights
-  (``wrr_turns_off_weight``). They were zero on every run of the test, seeds
-  1 to 8 on the small build and 1 to 4 on the large build.
+  (``wrr_turns_off_weight``). They were zero on seeds 1 to 8 of the small
+  build and 1 to 4 of the large build, run by ``dv/run_tests.py`` from a list
+  with those seeds (``make test`` runs seed 1).
 * The 1R1W arrays are all built from register-file macros, because the
   wrapper cannot know whether an access pattern would allow banked one-port
   SRAM. The largest (``emb_out``'s buffer, ``emb_bwd``'s store,
