@@ -287,9 +287,14 @@ full.
      - medium
      - Both checks measured races that any change of a cycle redraws: the
        dispatcher against a ring's command fetch, and two short throughput
-       windows. The release RTL fails ``commit_swap_short`` on seed 6 of
-       the small build.
-     - ``rings`` and ``commit_swap_short`` (see the README for their state)
+       windows inside the warm-up drift. The RTL before the change fails
+       ``commit_swap_short`` on seed 6 of the small build. ``rings`` now
+       counts the share over 64-row jobs, so that both rings keep a fetched
+       command, and prints the turns whose length is not the ring's weight.
+       ``commit_swap_short`` starts after the warm-up and sums four pairs of
+       windows.
+     - ``rings`` and ``commit_swap_short``, seeds 1 to 8 on the small build
+       and 1 to 4 on the large one, before and after the change
    * - S2
      - The release proof ``rob_kind`` of the reorder buffer is undecided
        after 2,400 s on the new RTL, which added state that the induction

@@ -336,18 +336,6 @@ constraints and what the runs showed.
 
 ## Known issues
 
-- With the slice's unit boundaries registered, `rings` and
-  `commit_swap_short` fail on the small build (seed 1 of `make test`):
-  weighted round-robin 1:3 gives 10:20 stream bags against a share of at
-  least 2.5, and table 0 keeps 0.947 of its steady throughput under commits
-  against 0.95. The earlier attempt that sent every miss through the
-  cache's issue queue failed the same two (9:20 and 0.947). `rings` passes
-  on seeds 2 to 7 of the same build and `commit_swap_short` on seeds 2 to
-  5. Both checks are decided by races outside the slice that any change of
-  a cycle redraws, the dispatcher against a ring's descriptor fetch and the
-  ratio of two short windows, and the release RTL fails
-  `commit_swap_short` on seed 6 (`doc/design/slice.rst`, Timing and rates).
-  They have not been settled.
 - On the RTL of 6933cb8 the release proof `rob_kind` (`make
   formal-release`) did not finish within its 2,400 s at a machine load of
   about 28, so it is undecided. The proofs `rd` and `rob` of `make formal`
