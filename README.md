@@ -371,6 +371,12 @@ constraints and what the runs showed.
   cycle to the cache-hit latency of 48 cycles if registered, and the
   control-plane rows (`emb_cq`, `emb_tdt`, `emb_csr`, `emb_bxp`) were not
   changed (`doc/design.rst`, Registered RAM inputs).
+- Table 0 of the swap runs gives about 0.90 for its first 15,000 to 20,000
+  cycles and about 0.875 after that, with or without commits.
+  `commit_swap_short` now starts after that drift, but `commit_swap` and
+  `tp_swap` of `make throughput` start their steady window at cycle 4,000
+  and `bwd_beside_fwd_short` at cycle 2,000, inside it, so their shares may
+  be biased low. They were not run again.
 - Forward throughput of another ring beside back-to-back backward jobs
   misses 0.95 of its steady state on the small build after two attempts:
   0.905, 0.909, 0.977 and 0.939 in `tp_bwd_beside` (`make throughput-bwd`,
