@@ -409,7 +409,11 @@ constraints and what the runs showed.
   `make test` meets the small build's miss of `bwd_beside_fwd_short` and
   `make throughput-bwd` that of `tp_bwd_beside`, while the other misses
   show only with more seeds. Every miss is listed in
-  `dv/tests/known_issues.list`.
+  `dv/tests/known_issues.list`. With the registered slice and RAM inputs
+  (RTL of b4c279c) seed 1 gives 0.985 on the small build and 0.999 on the
+  large one, so `make test` reports the small build's entry as
+  `KNOWN-PASS`. Seed 2, which missed on both builds, was not run again, so
+  the entries stay.
 - `bwd_b2_slow_fill` and `bwd_fwd_barrier` do not reach their B2 case on
   either build, and both are listed as known issues. Reading `emb_rd`,
   `emb_opt_addr` (its row fence) and the fence rule in `doc/design/opt.rst`,
