@@ -387,24 +387,26 @@ from 0.891 to 0.853 on the large build, and these are the causes:
   either state (the intake queue is empty in over half of the cycles, and
   no read waits for the issue queue, a free ID or the AR register).
 
-On the small build ``rings`` and ``commit_swap_short`` fail on seed 1
+On the small build ``rings`` and ``commit_swap_short`` failed on seed 1
 with the added cycle, as they did with the earlier attempt (10:20 against
-a share of at least 2.5, and 0.947 against 0.95). Both checks are decided
+a share of at least 2.5, and 0.947 against 0.95). Both checks were decided
 outside the slice:
 
-* In ``rings`` every job is one bag, so the stream order is the dispatch
-  order. The weighted round-robin leaves a ring early when that ring's next
-  descriptor, a control read on port 0, has not arrived, and it counts only
-  from the fifth bag until one ring has 20. One or two dispatches moved by
-  that race decide the check, whose only values are 3.33, 2.86 and 2.22.
-  Our build passes on seeds 2 to 7 (3.33 and 2.86), and with the release
-  RTL the late descriptor is seen too.
-* ``commit_swap_short`` divides two 6,000-cycle windows. The release RTL
-  fails it on seed 6 (0.926), and every failing run has an unusually high
-  steady window. Our build gives 1.038, 1.006, 0.997 and 0.982 on seeds 2
-  to 5, the same figures as the earlier attempt.
-
-The README names both among the known issues.
+* In ``rings`` every job of the weighted part was one bag of 16 rows, so
+  the expander finished a ring's jobs faster than its next commands, which
+  are control reads on port 0, came back. The weighted round-robin then
+  skips that ring, as the specification allows. The check counts from the
+  fifth bag until one ring has 20, so one or two dispatches moved by that
+  race decided it, and the release RTL shows the late command too. The
+  weighted part now uses jobs of 64 rows, which take longer to expand than
+  a command fetch, and prints the turns whose length is not the ring's
+  weight (none in any run since).
+* ``commit_swap_short`` divided two 6,000-cycle windows, the first inside
+  a warm-up drift of table 0 (about 0.90 for the first 15,000 to 20,000
+  cycles, about 0.875 after), and one window scatters by about 0.026. The
+  release RTL failed it on seed 6 (0.926). It now starts after 20,000
+  cycles and sums four pairs of windows, which passes every seed run,
+  before and after this change.
 
 At one R beat per cycle the 512 beats of the buffer are the limit, because a
 beat is held from allocation until every older row has been delivered, which
