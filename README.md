@@ -305,9 +305,29 @@ port budget of `syn/emb.sdc`. `emb_deq`, synthesized the same way before the
 RAM mapping was merged (it has no arrays), gave 150,744 cells and 705.1 ps,
 and inside the port slice 189.6 ps. `emb_opt` ran before the optimizer was
 split into modules, which moved logic without changing it. The miss of
-the port slice is in the Known issues. The small build has no synthesis result, whole or
-unit by unit. `doc/design.rst` (Synthesis and timing) gives the
-constraints and the details.
+the port slice is in the Known issues. `doc/design.rst` (Synthesis and
+timing) gives the constraints and the details.
+
+Six runs of the small build have results, on two RTL commits, so they are
+not yet the one-commit table that `syn/report.py` asks for. The five units
+ran on the RTL of fcaa27e, which the later commits leave unchanged in those
+units, and the port slice on the registered slice RTL of 6933cb8, before
+the registered RAM inputs of `emb_red`:
+
+| unit | RTL | synthesis | cells | macros | worst slack (ps) | worst path | result |
+|---|---|---|---|---|---|---|---|
+| `emb_crd_arb` | fcaa27e | flat | 528 | none | 943.1 | `bwd_read_limit[7]` to `req_addr[0]` | met |
+| `emb_csr` | fcaa27e | flat | 3,389 | 2 x fakeregfile_64x64 | 1125.0 | `ext_ev_valid[0]` to `ext_ev_ready[5]` | met |
+| `emb_tdt` | fcaa27e | flat | 42,174 | none | 998.1 | `rb_addr[1]` to `rb_err` | met |
+| `emb_cq` | fcaa27e | flat | 100,040 | 10 x fakeregfile_32x46 | 607.4 | `rb_addr[14]` to `desc_rd_table[2]` | met |
+| `emb_bxp` | fcaa27e | flat | 48,903 | 12 x fakeregfile_32x46, 4 x fakeregfile_64x64 | 359.9 | `u_offs.or_addr[8]` to `u_fetch.fch_next[31]` | met |
+| port slice `emb_slice` | 6933cb8 | hierarchical | 611,600 | 4 x fakeram7_256x256, 8 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 212.6 | `u_rob/u_head_fifo.fifo_rd_ptr[0]` to `u_rd/g_tag_busy[6].busy_rows_q[9]` | met |
+
+In the small slice the row cache has 293.3 ps, the row fence 579.4 ps and
+the row tracker 601.0 ps, each on a path from the `bwd_read_limit` input
+through the allocation decision of `emb_rd`. The slice took 53 minutes and
+4.3 GB. Small `emb_cq` has more cells than the large one because arrays
+that are macros in the large build stay in flops below 4,096 bits.
 
 Layout comes from `make pnr` (OpenROAD flow on ASAP7 through detailed
 routing at 2,500 ps, then setup and hold at each corner from the routed
@@ -534,11 +554,9 @@ constraints and what the runs showed.
   inside the port slice), which takes both paths out of the RTL, but the
   slice has not been synthesized on that RTL, so these are still the last
   measured figures.
-- The small build has not been synthesized whole: a run was started and
-  stopped unfinished, and no later run fitted beside the port slice and the
-  layouts on this machine. Its units are those of the large build at
-  smaller sizes, and none was synthesized at the small build's sizes, so
-  its paths at 2,500 ps are unknown. `emb_idx` meets with 52.5 ps before
+- The small build is synthesized unit by unit, and only six of its fifteen
+  runs have results (above), so the paths of its other units at 2,500 ps
+  are unknown. `emb_idx` meets with 52.5 ps before
   wires on the large build, and its issue stage is likely to need another
   cut at layout.
 - `emb_bxp` reads only the next backward job ahead, and a third backward
