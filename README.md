@@ -551,9 +551,10 @@ constraints and what the runs showed.
   (`c_qidx_q`). So the release RTL keeps the miss of 234.5 ps, and the
   best slice figure of the two attempts is -44.1 ps. The slice's unit
   boundaries have since been registered (`doc/design.rst`, Interfaces
-  inside the port slice), which takes both paths out of the RTL, but the
-  slice has not been synthesized on that RTL, so these are still the last
-  measured figures.
+  inside the port slice), which takes both paths out of the RTL. On that
+  RTL (6933cb8) the small build's slice meets with 212.6 ps, but the large
+  build's slice has not been synthesized, so -234.5 ps and -44.1 ps are
+  still its last measured figures.
 - The small build is synthesized unit by unit, and only six of its fifteen
   runs have results (above), so the paths of its other units at 2,500 ps
   are unknown. `emb_idx` meets with 52.5 ps before
