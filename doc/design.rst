@@ -4119,10 +4119,31 @@ Rows without a commit ran on a2df840.
   first stage of a weight multiplier. The finish word queue (7 x 528 bits)
   stays in flops, and no array was shrunk.
 
+The small build's first runs, through ``make synth-small/<unit>``, gave
+these results, the units on the RTL of fcaa27e and the port slice on the
+registered slice RTL of 6933cb8 (before the registered RAM inputs of
+``emb_red``). The README gives the table. All six meet:
+
+* ``emb_crd_arb`` 943.1 ps, ``emb_csr`` 1,125.0 ps, ``emb_tdt`` 998.1 ps,
+  ``emb_cq`` 607.4 ps and ``emb_bxp`` 359.9 ps, flat, each in under four
+  minutes and 0.9 GB.
+* The port slice, hierarchical, 611,600 cells, 212.6 ps, in 53 minutes and
+  4.3 GB. Its worst path runs from the read pointer of the reorder buffer's
+  delivery queue to a busy counter of ``emb_rd`` (``rel_*``). Its groups:
+  ``u_rd`` 212.6 ps, ``u_rc`` 293.3 ps, ``u_red`` 471.1 ps, ``u_fence``
+  579.4 ps, ``u_rob`` 601.0 ps and ``u_deq`` 1,325.9 ps. The paths into
+  ``u_rc`` (``c_qidx_q``), ``u_fence`` (``fnc_stall``) and ``u_rob``
+  (``done_q``) start at the ``bwd_read_limit`` input and pass the
+  allocation decision of ``emb_rd``, which is the two-boundary path that the
+  interface notes list.
+
 What did not finish or was not run:
 
-* The small build as a whole (``emb_top``) was started after the port slice
-  and has no result yet.
+* The small build as a whole (``emb_top``) was never finished, and the
+  unit and slice runs replace it. The small ``emb_rd``, ``emb_rob``,
+  ``emb_idx``, ``emb_deq``, ``emb_rc``, ``emb_out``, ``emb_red``,
+  ``emb_opt`` and ``emb_bwd`` have not been run.
+* The large port slice on the registered slice RTL has not finished.
 * ``emb_opt`` ran on the RTL before it was split into ``emb_opt_haz``,
   ``emb_opt_addr`` and ``emb_opt_wb``, a split that moves logic between
   modules without changing it.
