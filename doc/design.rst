@@ -1562,6 +1562,9 @@ result of a row counts:
   ``dv/mutants/run.sh`` on the RTL of 568e678, which built the combining
   store in banks, with the proofs of M039, M055, M058, M061 and M065 run
   again,
+- for M020 and M182, the mutant lane of a clean-clone ``.ci/run`` of
+  3a35b4a, where ``fwd_page_cross`` kills M020 (``a_aw_align``) and the
+  watchdog of ``regs`` kills M182,
 - for the ``emb_rc``, ``emb_rd``, ``emb_rob`` and ``emb_fence`` rows, a
   schema run of the 38 rows of their files with ``dv/mutants/run.sh`` on
   the RTL of 6933cb8, which registered the port slice's unit boundaries,
@@ -1750,10 +1753,10 @@ large build. 19 were killed and M210 was proved again by its row of
    * - ``emb_out``
      - ``make test-unit-opt``, top-level
      - 8
-     - 6
+     - 7
      - 1
      - 0
-     - 1
+     - 0
      - 0
    * - ``emb_ram_1p``
      - ``make test-unit-rob``
@@ -1830,11 +1833,11 @@ large build. 19 were killed and M210 was proved again by its row of
    * - ``emb_rst_sync``
      - top-level
      - 2
-     - 1
+     - 2
      - 0
      - 0
      - 0
-     - 1
+     - 0
    * - ``emb_tdt``
      - top-level
      - 9
@@ -1846,28 +1849,26 @@ large build. 19 were killed and M210 was proved again by its row of
    * - all
      - 
      - 260
-     - 218
+     - 220
      - 38
      - 2
-     - 1
-     - 1
+     - 0
+     - 0
 
 The proved rows are M005, M015, M023, M033, M035, M038, M039, M047, M055,
 M058, M061, M065, M072, M078, M082, M121, M127, M129, M134, M135,
 M148, M157, M167, M169, M179, M188, M196, M208, M210, M219, M222, M224,
 M228, M239, M253, M262, M407 and M412. M120, also proved, left the table
-with the registered slice boundaries. M060 and M425 are waived. M020
-survived the ``emb_out`` list before ``fwd_page_cross`` was added to it,
-and no run with that test had finished, so it is listed in
-``dv/mutants/known_survivors.tsv``. M425 (reset value of a store bank's
+with the registered slice boundaries. M060 and M425 are waived. M020,
+which survived the ``emb_out`` list before ``fwd_page_cross`` was added to
+it, is killed by that test and has left ``dv/mutants/known_survivors.tsv``.
+M425 (reset value of a store bank's
 read enable set instead of clear) survives ``make test-unit-bwd``. Its
 only effect is one read of word 0 of every bank in the first cycle after
 reset, whose word no reader takes, and every ``bwd_tb`` test ends in the
 same cycle as without it. The proof flow compares the RAM requests of both
 copies, so it cannot show this, and M425 is waived (Waivers, below).
-M182 had not run when the table was
-made. It is in ``make mutants`` with every other row, and it fails the run
-if it survives.
+M182, which had not run before, is killed by the watchdog of ``regs``.
 
 Every row that the schema ran and that had a result from an earlier run
 built on its own gave the same verdict, apart from M208, whose proof then
@@ -1878,7 +1879,8 @@ M082, M134 and M135. M003 and M012 are killed by ``rings_reset_state``,
 which reads the ring registers after reset and runs ring 0 from its reset
 bases, and M070 by ``errlog_fetch_error``, which reads a fetch error record
 from the log field by field. M015, M023, M072, M078, M082, M134 and M135
-are proved (see Equivalence proofs), and M020 is the known survivor above.
+are proved (see Equivalence proofs), and M020 is now killed by
+``fwd_page_cross``.
 
 M110, M145 and M155 needed tests of their own. M110 (a control read
 requested whenever the initialization is done) is seen only on port 0,

@@ -238,9 +238,10 @@ copy of the RTL under `build/` holds every fault behind a run-time select
 (`+EMB_MUTANT=N`), each testbench is built from it once, and each row is a
 run of that build. `rtl/` itself never holds a fault. It prints a line per
 row and the counts of killed, proved, surviving, waived and known rows, and
-fails on any other survivor. The latest result of every row gives 218
-killed, 38 proved equivalent, M060 and M425 waived, M020 surviving as a
-listed known issue, and M182 not yet run. Most rows ran on the RTL of
+fails on any other survivor. The latest result of every row gives 220
+killed, 38 proved equivalent and M060 and M425 waived, with no survivor.
+M020 is killed by `fwd_page_cross` and M182 by `regs` in the mutant lane
+of a clean-clone `.ci/run` of 3a35b4a. Most rows ran on the RTL of
 eb9c840, the 29 rows of the `emb_bwd` files again on 568e678, which built
 the combining store in banks, and the 38 rows of the slice's files on
 6933cb8, which registered the slice's unit boundaries. No clean-clone CI run of the
@@ -466,12 +467,6 @@ constraints and what the runs showed.
   gives both copies the same read data in the same cycle, so it cannot
   compare them. With the fault every `bwd_tb` test ends in the same cycle as
   without it. M039, the other waiver before, is now proved.
-- M020 (`emb_out`, the address of the second burst of a write that crosses
-  a 4 KB page inverted) survived the `emb_out` list. `fwd_page_cross` now
-  writes bags across a page and runs second in that list, but the run of
-  M020 against it had not finished when this list was written, so M020 is
-  listed in `dv/mutants/known_survivors.tsv` and does not fail
-  `make mutants` if it survives.
 - M425 (`emb_bwd_store`, the reset value of a bank's read enable set
   instead of clear) survives `make test-unit-bwd` and is the second and
   last waiver, argued and not proved. It reads word 0 of every bank once
