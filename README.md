@@ -229,6 +229,7 @@ beside backward jobs) gives the breakdown.
 | `.ci/run` from a clean clone of 969adbe on two cores (`taskset -c 0,1`), the other cores busy | passed in 4,456 s (74 minutes), the `make test` and `make mutants` lane 4,244 s of it; not measured again since 26 mutant rows joined `make mutants` | under 90 minutes on two cores (the requirements aim at half an hour) |
 | `make coverage` without toggle points (`dv/coverage.py`, report in `doc/coverage_report.txt`), seed 1 | every unit at 96.6% of its line points and 93.5% of its branch points or more, and 263 of 263 functional bins, on both builds; the large build on the RTL of 570bdc6, the small one on the release RTL | 90% of lines and of branches per unit, every bin |
 | `.ci/run` from a clean clone of 6285baa (release RTL) with an empty HOME on the shared eight-core machine | passed, 431 passed and 0 failed, in 2,963 s (49 minutes), with `make mutants` running its 56 rows | none on eight cores |
+| `.ci/run` from a clean clone of 3a35b4a (registered slice and banked backward store, before the registered RAM inputs and the reworked `rings` and `commit_swap_short`) with an empty HOME on the shared eight-core machine | `make lint` 42 s, `make elab` 61 s, `make test` 893 s (2,203 processor seconds), `make mutants` 1,597 s (7,254; 220 killed, 38 proved, M060 and M425 waived, no survivor), `make test-macros-short` 863 s, `make model` 641 s and `make formal` 108 s; 436 passed and 2 failed, the small build's `rings` and `commit_swap_short`, since reworked and passing on the final RTL | none on eight cores |
 | `.ci/run` from a clean clone of 795e30b (release RTL, the whole mutant table) with an empty HOME on the shared eight-core machine at a load of 20 to 35 | `make lint` 77 s, `make elab` 132 s, `make test` 1,923 s (3,992 processor seconds), `make test-macros-short` 1,836 s, `make model` 1,723 s and `make formal` 243 s, all passed; `make mutants` (one row per core) started after `make test` and had run 162 of the 258 rows (135 killed, 26 proved, M060 waived), with no other survivor, when these notes were written | none on eight cores |
 | `make formal` | all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35 | all |
 
@@ -473,14 +474,14 @@ constraints and what the runs showed.
   after reset, and no reader takes that word. Every `bwd_tb` test ends in
   the same cycle as without it, but the proof flow compares the RAM
   requests of both copies and cannot show it equivalent.
-- `make mutants` runs the whole table in CI. It has not been run whole on
-  two cores. From the processor time of the schema runs, about 14,000
-  processor seconds for the rows with their proofs and about 2,400 for the
-  schema builds when nothing is reused, CI on two cores would take well
-  over the 120 minutes at which CI stops, against our target of 90. On the
-  shared eight-core machine the mutant lane of `.ci/run` had not finished
-  when these notes were written (see Measured results). The macro tiles
-  have no rows.
+- `.ci/run` has not been run on two cores with the whole mutant table. A
+  clean-clone run of 3a35b4a on the shared eight-core machine took 2,593 s
+  to its end and 10,735 processor seconds in all, of which `make mutants`
+  took 7,254 and `make test` 2,203 (Measured results). Spread perfectly
+  over two cores that is about 90 minutes, our target, with no room for
+  the time the lanes wait on each other, so CI on two cores is likely over
+  90 minutes and close to the 120 at which CI stops. The macro tiles have
+  no rows.
 - The M208 proof on the full `emb_opt` took 602 processor seconds and 912 s
   of wall time on the loaded machine, against the 1,200 s wall-clock limit
   of `dv/mutants/proof/prove.sh`, so a slower or busier machine may stop it
