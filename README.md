@@ -245,8 +245,9 @@ M020 is killed by `fwd_page_cross` and M182 by `regs` in the mutant lane
 of a clean-clone `.ci/run` of 3a35b4a. Most rows ran on the RTL of
 eb9c840, the 29 rows of the `emb_bwd` files again on 568e678, which built
 the combining store in banks, and the 38 rows of the slice's files on
-6933cb8, which registered the slice's unit boundaries. No clean-clone CI run of the
-whole table had finished when these notes were written. `doc/design.rst` (Mutants) gives
+6933cb8, which registered the slice's unit boundaries. The mutant lane of
+the clean-clone CI run of 3a35b4a ran the whole table and gave the same
+verdicts. `doc/design.rst` (Mutants) gives
 which run each result comes from, the counts per unit, the tests added
 for some rows, the proofs and the sizes they hold at, the waivers and the
 run times.
