@@ -4139,13 +4139,23 @@ registered slice RTL of 6933cb8 (before the registered RAM inputs of
   allocation decision of ``emb_rd``, which is the two-boundary path that the
   interface notes list.
 
+The large port slice on the same registered slice RTL (6933cb8) meets
+too: 1,030,879 cells, 104.5 ps, in 70 minutes and 7.1 GB. Its worst path
+is in the finish scaling of ``emb_red`` (``u_fin/f1_scaled`` to a
+multiplier's first stage). Its groups: ``u_red`` 104.5 ps, ``u_rd`` 263.7
+ps, ``u_rc`` 359.3 ps, ``u_rob`` 555.7 ps, ``u_fence`` 633.7 ps and
+``u_deq`` 800.8 ps. The row cache's worst path now runs from an MSHR state
+flop into a tag RAM's read register, inside ``emb_rc``, and ``u_rd``'s from
+the reorder buffer's delivery queue pointer into ``fnc_delivered``. Against
+the release slice (-234.5 ps) and the second attempt (-44.1 ps) the
+registered boundaries remove both misses.
+
 What did not finish or was not run:
 
 * The small build as a whole (``emb_top``) was never finished, and the
   unit and slice runs replace it. The small ``emb_rd``, ``emb_rob``,
   ``emb_idx``, ``emb_deq``, ``emb_rc``, ``emb_out``, ``emb_red``,
   ``emb_opt`` and ``emb_bwd`` have not been run.
-* The large port slice on the registered slice RTL has not finished.
 * ``emb_opt`` ran on the RTL before it was split into ``emb_opt_haz``,
   ``emb_opt_addr`` and ``emb_opt_wb``, a split that moves logic between
   modules without changing it.

@@ -292,7 +292,7 @@ The large build's units ran on the RTL named beside each:
 | `emb_red` | 6a8b01b | hierarchical | 516,160 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
 | `emb_opt` | f0ec129 | hierarchical | 474,667 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 289.1 | `hdr_row_q[14]` to `open_ptr_q[7]` | met |
 | `emb_bwd` | 34e1581 | hierarchical | 668,205 | 160 x fakeregfile_128x64 | 37.8 | `u_comb/scale_s1[30]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | met |
-| port slice `emb_slice` | 6d6c6d9 | hierarchical | 1,041,014 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | -234.5 | `u_rc/c_line_q[2]` through `u_rd` to `u_rob/u_track/g_row[99].done_q` | missed |
+| port slice `emb_slice` | 6933cb8 | hierarchical | 1,030,879 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 104.5 | `u_red/u_fin/f1_scaled` to `u_red/u_fin/g_scale[16].u_scale/mul_hi_s1[35]` | met |
 
 The release RTL differs from the RTL of these runs in `emb_tdt`, `emb_csr`,
 `emb_rd`, `emb_rob`, `emb_idx`, `emb_rc`, `emb_red` and `emb_opt`, and in
@@ -300,7 +300,9 @@ the shared include files and common modules that most units use, and those
 runs were not repeated on it. The other units differ only in the `VERSION`
 constants of the include file. `emb_bwd` ran on 34e1581, whose `emb_bwd`
 files build the combining store in banks with registered inputs, which the
-release RTL does not. `emb_csr` was synthesized again as the first
+release RTL does not. The port slice ran on 6933cb8, whose slice units
+have their boundaries registered, before the registered RAM inputs of
+`emb_red`. `emb_csr` was synthesized again as the first
 step of its layout, on c6a3930 (below).
 
 Most worst paths of the flat runs start at input ports and use the 500 ps
@@ -529,29 +531,16 @@ constraints and what the runs showed.
   CI. Arrays of 4,096 bits or less stay in flops with the macros too, so a
   unit that relies on their read hold would not be shown by it or by
   `make test-macros`.
-- The port slice whole misses by 234.5 ps after two attempts (`make synth`,
-  RTL of 6d6c6d9, whose slice RTL is the release's), on a path that no
-  unit run sees: the row cache's lookup (`c_line_q` through the MSHR match,
-  1,846 ps) drives `emb_rd`'s issue and the reorder buffer's row tracker
-  (`done_q`, `missing_q`) in the same cycle. Each unit met alone with its
-  500 ps port budget. Inside the slice `emb_rc` has 46.8 ps, `emb_rd` 68.7
-  ps, `emb_red` 59.8 ps and `emb_deq` 189.6 ps. The second attempt sent
-  every read decided in the cache's C stage through its issue queue, so
-  that a miss waits one cycle before `emb_rd`. Hits kept their latency (48
-  cycles, `make latency`), but forward throughput fell on the large build
-  (`tp_d16` 0.541 to 0.481, `tp_d64` 0.838 to 0.789, `tp_wsum_int64` 0.891
-  to 0.853, `make throughput`) and `rings` and `commit_swap_short` failed on
-  the small build, so the change was taken back and its cause not found.
-  Synthesized with that change (`make synth`, RTL of 570bdc6), the slice
-  still missed, by 44.1 ps, on a new path from `emb_rd`'s token FIFO
-  through the row fence and `emb_rd` into the MSHR match of `emb_rc`
-  (`c_qidx_q`). So the release RTL keeps the miss of 234.5 ps, and the
-  best slice figure of the two attempts is -44.1 ps. The slice's unit
-  boundaries have since been registered (`doc/design.rst`, Interfaces
-  inside the port slice), which takes both paths out of the RTL. On that
-  RTL (6933cb8) the small build's slice meets with 212.6 ps, but the large
-  build's slice has not been synthesized, so -234.5 ps and -44.1 ps are
-  still its last measured figures.
+- The port slice was a miss of 234.5 ps (RTL of 6d6c6d9, the release's
+  slice) and of 44.1 ps in a second attempt (570bdc6), on paths that ran
+  from the row cache's lookup through `emb_rd` into the row tracker and
+  from `emb_rd`'s intake through the row fence into the MSHR match. With
+  the unit boundaries registered (RTL of 6933cb8) the large slice meets
+  with 104.5 ps and the small one with 212.6 ps (`make synth-large/emb_slice`,
+  `make synth-small/emb_slice`). Those runs came before the registered RAM
+  inputs of `emb_red`, `emb_out`, `emb_idx` and `emb_opt` and before the
+  banked store of `emb_bwd`, and the table of both builds on one commit
+  has not been made.
 - The small build is synthesized unit by unit, and only six of its fifteen
   runs have results (above), so the paths of its other units at 2,500 ps
   are unknown. `emb_idx` meets with 52.5 ps before
