@@ -4024,6 +4024,13 @@ timing finished. Slack is the worst setup slack at the slow corner against
      - -234.5
      - ``u_rc/c_line_q[2]`` to ``u_rob/u_track/g_row[99].done_q``
      - missed
+   * - ``emb_slice`` (RTL of 6933cb8, registered boundaries)
+     - hierarchical
+     - 1,030,879
+     - 8 x ``fakeram7_256x256``, 16 x ``fakeram7_64x256``, 20 x ``fakeregfile_128x64``, 4 x ``fakeregfile_32x46``
+     - 104.5
+     - ``u_red/u_fin/f1_scaled`` to ``u_red/u_fin/g_scale[16].u_scale/mul_hi_s1[35]``
+     - met
 
 Rows without a commit ran on a2df840.
 
