@@ -272,7 +272,7 @@ columns x rows. A dash means that the array stays in flops.
    * - ``emb_rob``
      - ``u_row_ram``, 1 per slice
      - 1R1W
-     - 111 x 256
+     - 119 x 256
      - ``fakeregfile_128x64``
      - 2 x 2
      - 16
@@ -325,6 +325,14 @@ columns x rows. A dash means that the array stays in flops.
      - 4 x 1 (5 x 2)
      - 4
      - 10
+   * - ``emb_cq``
+     - ``u_done_ram``
+     - 1R1W
+     - 64 x 128 (63 x 64)
+     - ``fakeregfile_128x64`` (\-)
+     - 1 x 1 (\-)
+     - 1
+     - 0
    * - ``emb_tdt``
      - ``u_desc_ram``
      - 1R1W
@@ -360,19 +368,19 @@ columns x rows. A dash means that the array stays in flops.
    * - ``emb_bxp``
      - ``u_walk.u_ix_ram``
      - 1R1W
-     - 512 x 32 (256 x 32)
-     - ``fakeregfile_32x46``
-     - 12 x 1 (6 x 1)
-     - 12
-     - 6
+     - 512 x 64 (256 x 64)
+     - ``fakeregfile_64x64``
+     - 8 x 1 (4 x 1)
+     - 8
+     - 4
    * - ``emb_bxp``
      - ``u_offs.u_of_ram``, ``u_walk.u_wt_ram``
      - 1R1W
-     - 512 x 16 (256 x 16)
-     - ``fakeregfile_32x46`` (\-)
-     - 12 x 1 (\-)
+     - 512 x 32 (256 x 32)
+     - ``fakeregfile_32x46``
+     - 12 x 1 (6 x 1)
      - 24
-     - 0
+     - 12
    * - ``emb_bwd_store``
      - ``u_bank``, 4 (8) per half, 2 halves
      - 1R1W
@@ -397,10 +405,10 @@ columns x rows. A dash means that the array stays in flops.
      - 8 x 1 (4 x 1)
      - 16
      - 8
-   * - ``emb_opt``
+   * - ``emb_opt_wb``
      - ``u_records``
      - 1R1W
-     - 128 x 64
+     - 96 x 64
      - ``fakeregfile_64x64``
      - 2 x 1
      - 2
@@ -409,6 +417,14 @@ columns x rows. A dash means that the array stays in flops.
      - ``u_log_fields``
      - 1R1W
      - 64 x 64
+     - \-
+     - \-
+     - 0
+     - 0
+   * - ``emb_opt_wb``
+     - ``u_steps``, ``u_sumsq``
+     - 1R1W
+     - 64 x 64, 32 x 64
      - \-
      - \-
      - 0
@@ -424,19 +440,24 @@ columns x rows. A dash means that the array stays in flops.
    * - ``emb_opt_upd``
      - ``u_slots``
      - 1R1W
-     - 138 x 32
+     - 202 x 8
+     - \-
+     - \-
+     - 0
+     - 0
+   * - ``emb_opt_upd``
+     - ``u_out_queue``
+     - 1R1W
+     - 579 x 16 (290 x 16)
      - ``fakeregfile_32x46``
-     - 3 x 1
-     - 3
-     - 3
+     - 13 x 1 (7 x 1)
+     - 13
+     - 7
 
-The counts were read from Yosys after elaboration with the define, of
-``emb_top`` and of ``emb_bxp``, ``emb_bwd`` and ``emb_opt`` alone, because
-``emb_top`` does not yet instantiate the backward units. The stream buffer
-banks were added to the large build's counts by hand, from ``make flops``
-(16 ``fakeregfile_64x64`` in ``emb_idx``). The small build's counts are
-unchanged, because its 8 index banks were already ``fakeregfile_128x64``
-macros and now hold the weights as well.
+The shapes, tiles and counts were read from Yosys (``read_slang`` with the
+define and the macros as black boxes) after elaboration of ``emb_top`` of
+each build on the RTL of b4c279c. The backward units are ``emb_bxp``,
+``emb_bwd`` and ``emb_opt``.
 
 .. list-table::
    :header-rows: 1
@@ -457,25 +478,25 @@ macros and now hold the weights as well.
      - 8
      - 0
    * - ``fakeregfile_128x64``
-     - 130
+     - 131
      - 288
      - 72
      - 184
    * - ``fakeregfile_64x64``
      - 18
+     - 10
      - 2
-     - 2
-     - 2
+     - 6
    * - ``fakeregfile_32x46``
      - 40
-     - 39
+     - 37
      - 20
-     - 9
+     - 19
    * - Total
-     - 284
-     - 329
+     - 285
+     - 335
      - 106
-     - 195
+     - 209
 
 Every other unit takes its read word in the cycle after the read, so three
 instances set ``HOLD``:
@@ -485,8 +506,7 @@ instances set ``HOLD``:
   because the small build's queue stays in flops);
 * ``emb_bxp`` ``u_walk.u_ix_ram`` and ``u_walk.u_wt_ram``, because the walker keeps its
   index and weight words while an out-of-range index waits for room in the
-  error queue (1,024 flops in the large build, 256 in the small one, whose
-  weight buffer stays in flops).
+  error queue (1,024 flops in the large build and 512 in the small one).
 
 Checks
 ~~~~~~
