@@ -123,7 +123,11 @@ exist yet is marked as not yet written.
        0.905) and are listed, as is the large build's seed 2. On the small
        build a forward row spends 2 cycles in the engine before its AR, and
        the loss is in the memory's R channel and in the in-order wait for
-       older rows, which the engine cannot reorder.
+       older rows, which the engine cannot reorder. On the registered
+       slice (RTL of 6933cb8) ``tp_bwd_beside`` gives 0.993 on the large
+       build and 0.932 on the small one, still a miss. On b4c279c seed 1 of
+       ``bwd_beside_fwd_short`` gives 0.999 on the large build and 0.985 on
+       the small one, and seed 2 was not run again.
        ``bwd_least_share`` in ``make test`` runs a backward job beside
        endless forward traffic with the limit at 0 and checks that it
        finishes.
@@ -135,7 +139,10 @@ exist yet is marked as not yet written.
        round-robin whenever a row occupies the reducer for fewer than three
        cycles.
      - ``tp_d64`` and ``tp_d16`` in ``make throughput``, reported beside the
-       dimension-128 figures
+       dimension-128 figures. Over 100,000 cycles ``tp_d16`` can settle in a
+       slower operating point (seeds 9, 10 and 22 of 36 on the large build,
+       RTL of 02051f8, found with monitors that are not in the repository), which is a known
+       issue
    * - R10
      - Jobs stamped when they took a tag lived far longer than the four
        version slots and the epoch window allowed, so commits every 2,000
@@ -154,7 +161,8 @@ exist yet is marked as not yet written.
      - ``tp_bwd_adagrad`` in ``make throughput-bwd`` (the whole path, with
        ``tp_bwd_sgd`` beside it for comparison), which reaches 0.858 of one
        port's write beats on the large build and 0.610 on the small one (RTL
-       of 39d6c5b).
+       of 39d6c5b). The small build gives 0.628 with the banked store of
+       568e678 and 0.613 on the registered slice (6933cb8).
        ``bwd_throughput`` in ``make test-unit-bwd`` (the scatter alone)
    * - R12
      - The latency budget for eight cache-hit rows adds up to 50 or more
@@ -172,7 +180,9 @@ exist yet is marked as not yet written.
      - medium
      - Stream buffers cover at least 800 cycles at one index per cycle, and
        the target counts row-data beats only.
-     - ``tp_wsum_int64`` in ``make throughput``
+     - ``tp_wsum_int64`` in ``make throughput``. Seed 3 of the large build
+       gives 0.846 over 20,000 cycles (RTL of 02051f8), a known issue, and
+       seeds 1 to 4 give 0.857 to 0.872 over 100,000 cycles
    * - B1
      - A row read of a backward update returns ``SLVERR``. The ROB zeroes
        the row and the optimizer writes back a value computed from zero,
@@ -206,7 +216,11 @@ exist yet is marked as not yet written.
        only after the slow fills and the case is not reached. A forward
        read after the fence is set is held until the write's response, so
        by our reading of the RTL the case cannot arise at all (not proved).
-       Both tests are listed as known issues
+       Both tests are listed as known issues. The merge rule itself is
+       checked by ``rc_generations`` in ``make test-unit-rc`` (a miss after
+       the backward job has retired must not merge into the fill issued
+       before it) and by a planted bug of the life-cycle model in
+       ``make model``
    * - B3
      - Finished forward jobs queued behind a long backward job of the same
        ring keep their tags until its completion record is written, so all
@@ -321,7 +335,10 @@ full.
        two unit boundaries.
      - low
      - Not changed. The notes (Interfaces inside the port slice) say so.
-     - ``make synth`` of the port slice
+     - ``make synth-large/emb_slice`` and ``make synth-small/emb_slice``,
+       which meet with 104.5 ps and 212.6 ps on the RTL of 6933cb8 before
+       wires. The slice has no layout, so the paths after placement are not
+       known
    * - S5
      - The bound of the issue queue rests on a credit sum across ``emb_rc``
        and ``emb_rd``, which no assertion checks, so a lost credit would
