@@ -693,12 +693,14 @@ cycle. The inputs still driven by logic in the other units are not changed
 yet, and each of them is a timing risk at 400 MHz until it is.
 
 With the registers of ``emb_out``, ``emb_red``, ``emb_idx`` and ``emb_opt``
-in place, ``dv/tests/tests.list`` passes on both builds apart from its
-listed known issues, ``make latency`` gives the counts of the README on
-both builds, and the unit testbenches of ``emb_red`` and ``emb_opt`` pass,
-also with ``EMB_MACROS``. Every run of ``dv/tests/throughput.list``
-(``make throughput`` and ``make throughput-bwd``) gave the figures of the
-README table, the listed miss of ``tp_bwd_beside`` on the small build
+in place (RTL of daddb90, before they were merged with the registered slice
+and the banked store of ``emb_bwd`` in b4c279c), ``dv/tests/tests.list``
+passes on both builds apart from its listed known issues, ``make latency``
+gives 48 cycles on the large build and 58 on the small one, and the unit
+testbenches of ``emb_red`` and ``emb_opt`` pass, also with ``EMB_MACROS``.
+Every run of ``dv/tests/throughput.list`` (``make throughput`` and ``make
+throughput-bwd``) gave the figures of the RTL of 39d6c5b (results notes,
+RTL of fcaa27e), the listed miss of ``tp_bwd_beside`` on the small build
 included. The top-level tests with ``EMB_MACROS`` were not run.
 
 Dispatch: emb_cq to emb_idx
@@ -4151,7 +4153,7 @@ Rows without a commit ran on a2df840.
 The small build's first runs, through ``make synth-small/<unit>``, gave
 these results, the units on the RTL of fcaa27e and the port slice on the
 registered slice RTL of 6933cb8 (before the registered RAM inputs of
-``emb_red``). The README gives the table. All six meet:
+``emb_red``). The README gives the table of the small build. All six meet:
 
 * ``emb_crd_arb`` 943.1 ps, ``emb_csr`` 1,125.0 ps, ``emb_tdt`` 998.1 ps,
   ``emb_cq`` 607.4 ps and ``emb_bxp`` 359.9 ps, flat, each in under four

@@ -25,7 +25,9 @@ the top-level tests of ``make test`` that the rows name, on seed 1 unless a
 row names more. The list entries of ``tp_bwd_beside`` and
 ``bwd_beside_fwd_short`` hold seed 1, and their seeds 2 to 4 were run with
 the same plusargs. The backward SGD and Adagrad rows were measured again on
-the RTL of 568e678, where the combining store is built in banks.
+the RTL of 568e678, where the combining store is built in banks. On 39d6c5b
+itself they gave 0.859 and 0.683 (SGD) and 0.858 and 0.610 (Adagrad) on the
+large and small builds.
 
 .. list-table::
    :header-rows: 1
