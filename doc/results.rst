@@ -329,7 +329,7 @@ of bcf3799, and the run's exact RTL is not recorded.
      - 27 over three job boundaries on both builds (1,732 large and 1,993 small on earlier RTL that read the next job only after the current one ended)
      - reported
    * - ``make coverage`` without toggle points (``dv/coverage.py``, report in ``doc/coverage_report.txt``), seed 1
-     - every unit at 96.6% of its line points and 93.5% of its branch points or more, and 263 of 263 functional bins, on both builds; the large build on the RTL of 570bdc6, the small one on the RTL of fcaa27e
+     - every unit at 96.6% of its line points and 93.5% of its branch points or more, and 263 of 263 functional bins, on both builds, the large build on the RTL of 570bdc6 and the small one on the RTL of fcaa27e
      - 90% of lines and of branches per unit, every bin
    * - ``make formal``
      - all ten proofs pass, nine of them full proofs at reduced sizes (the hazard table with at most 4 of its 64 entries live) and one bounded (the reorder buffer to 6 cycles), in 598 s on the shared machine at a load of about 35
@@ -345,16 +345,16 @@ Continuous integration runs
      - Result
      - Target
    * - ``.ci/run`` from a clean clone of 969adbe on two cores (``taskset -c 0,1``), the other cores busy
-     - passed in 4,456 s (74 minutes), the ``make test`` and ``make mutants`` lane 4,244 s of it; not measured again since 26 mutant rows joined ``make mutants``
+     - passed in 4,456 s (74 minutes), the ``make test`` and ``make mutants`` lane 4,244 s of it, not measured again since 26 mutant rows joined ``make mutants``
      - under 90 minutes on two cores (the requirements aim at half an hour)
    * - ``.ci/run`` from a clean clone of 6285baa (RTL of fcaa27e) with an empty HOME on the shared eight-core machine
      - passed, 431 passed and 0 failed, in 2,963 s (49 minutes), with ``make mutants`` running its 56 rows
      - none on eight cores
    * - ``.ci/run`` from a clean clone of 3a35b4a (registered slice and banked backward store, before the registered RAM inputs and the reworked ``rings`` and ``commit_swap_short``) with an empty HOME on the shared eight-core machine
-     - ``make lint`` 42 s, ``make elab`` 61 s, ``make test`` 893 s (2,203 processor seconds), ``make mutants`` 1,597 s (7,254; 220 killed, 38 proved, M060 and M425 waived, no survivor), ``make test-macros-short`` 863 s, ``make model`` 641 s and ``make formal`` 108 s; 436 passed and 2 failed, the small build's ``rings`` and ``commit_swap_short``, since reworked and passing on the final RTL
+     - ``make lint`` 42 s, ``make elab`` 61 s, ``make test`` 893 s (2,203 processor seconds), ``make mutants`` 1,597 s (7,254 s of processor time, 220 killed, 38 proved, M060 and M425 waived, no survivor), ``make test-macros-short`` 863 s, ``make model`` 641 s and ``make formal`` 108 s; 436 passed and 2 failed, the small build's ``rings`` and ``commit_swap_short``, since reworked and passing on b4c279c (design review, S1)
      - none on eight cores
    * - ``.ci/run`` from a clean clone of 795e30b (RTL of fcaa27e, the whole mutant table) with an empty HOME on the shared eight-core machine at a load of 20 to 35
-     - ``make lint`` 77 s, ``make elab`` 132 s, ``make test`` 1,923 s (3,992 processor seconds), ``make test-macros-short`` 1,836 s, ``make model`` 1,723 s and ``make formal`` 243 s, all passed; ``make mutants`` (one row per core) started after ``make test`` and had run 162 of the 258 rows (135 killed, 26 proved, M060 waived), with no other survivor, when these notes were written
+     - ``make lint`` 77 s, ``make elab`` 132 s, ``make test`` 1,923 s (3,992 processor seconds), ``make test-macros-short`` 1,836 s, ``make model`` 1,723 s and ``make formal`` 243 s, all passed. ``make mutants`` (one row per core) started after ``make test`` and had run 162 of the 258 rows (135 killed, 26 proved, M060 waived), with no other survivor, when these notes were written
      - none on eight cores
 
 ``.ci/run`` has not been run on two cores with the whole mutant table. The

@@ -5,7 +5,7 @@ recommendation inference and training. It sits beside HBM, fetches table rows
 over AXI4, pools each bag of rows into one FP32 vector in its reduction lanes,
 and sends the vectors to an AXI4-Stream port or to memory. Backward jobs
 scatter pooled gradients to their rows and apply SGD or row-wise Adagrad.
-Tables can be swapped under traffic: descriptors are written to shadow
+Tables can be swapped under traffic. Descriptors are written to shadow
 registers and committed atomically, and jobs in flight finish on the version
 they were dispatched with.
 
@@ -180,8 +180,9 @@ are in the results notes.
 | CI from a clean clone, eight shared cores | 436 passed and 2 failed (`rings` and `commit_swap_short`, small build, since reworked), 2,593 s | `.ci/run` of 3a35b4a | 19f6fb0 |
 | CI from a clean clone, two cores | passed in 4,456 s, before 26 mutant rows joined `make mutants` | `.ci/run` of 969adbe | bcf3799 |
 
-Synthesis comes from `make synth`: OpenSTA at 2,500 ps at the slow corner
-after ASAP7 synthesis, with no wires and no buffering of nets. The rows are
+Synthesis comes from `make synth`, which times the ASAP7 netlist with
+OpenSTA at 2,500 ps at the slow corner, with no wires and no buffering of
+nets. The rows are
 on the commits named in them, and the one-commit table of both builds has
 not been made. The results notes (Synthesis) give the RTL changes since
 each run. The large build's units and port slice:
@@ -255,9 +256,9 @@ notes that gives the detail.
 - `tp_wsum_int64` gives 0.846 against 0.85 on seed 3 of the large build
   (02051f8), while `make throughput` runs seed 1 only (results notes, Window
   length and scatter).
-- Some targets pass with little margin: dimension 128 with 20% R stalls and
-  the small build's Adagrad (0.613 against 0.6, `make throughput-bwd`,
-  6933cb8) (results notes, Throughput).
+- Dimension 128 with 20% R stalls and the small build's Adagrad pass with
+  little margin (0.613 against 0.6, `make throughput-bwd`, 6933cb8). See
+  the results notes (Throughput).
 - `commit_swap` and `tp_swap` (`make throughput`) and `bwd_beside_fwd_short`
   start their steady window inside a warm-up drift, so their shares may be
   biased low (results notes, Table swaps).
