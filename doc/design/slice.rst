@@ -373,11 +373,11 @@ from 0.891 to 0.853 on the large build, and these are the causes:
 * Any change of a cycle reshuffles the memory model's random stream, and
   the 20,000-cycle window of a run scatters by about 0.02 over seeds. Over
   100,000 cycles ``tp_wsum_int64`` gives 0.872, 0.865, 0.857 and 0.868 on
-  seeds 1 to 4 with the release RTL and 0.863, 0.876, 0.859 and 0.871 with
+  seeds 1 to 4 with the RTL of fcaa27e and 0.863, 0.876, 0.859 and 0.871 with
   the added cycle, both in the earlier attempt and in this design, so the
   means (0.866 and 0.867) are equal.
 * ``tp_d16`` has two operating points, near 0.54 and near 0.43, on the
-  release RTL as well, and the seed decides which one a run settles in.
+  RTL of fcaa27e as well, and the seed decides which one a run settles in.
   Rows of dimension 16 are one chunk, so consecutive rows of one bag use the
   same accumulator, which the reducer's add loop takes only every third
   cycle. When all eight bag slots of a slice are busy, ``emb_idx`` admits
@@ -397,14 +397,14 @@ outside the slice:
   are control reads on port 0, came back. The weighted round-robin then
   skips that ring, as the specification allows. The check counts from the
   fifth bag until one ring has 20, so one or two dispatches moved by that
-  race decided it, and the release RTL shows the late command too. The
+  race decided it, and the RTL of fcaa27e shows the late command too. The
   weighted part now uses jobs of 64 rows, which take longer to expand than
   a command fetch, and prints the turns whose length is not the ring's
   weight (none in any run since).
 * ``commit_swap_short`` divided two 6,000-cycle windows, the first inside
   a warm-up drift of table 0 (about 0.90 for the first 15,000 to 20,000
   cycles, about 0.875 after), and one window scatters by about 0.026. The
-  release RTL failed it on seed 6 (0.926). It now starts after 20,000
+  RTL of fcaa27e failed it on seed 6 (0.926). It now starts after 20,000
   cycles and sums four pairs of windows, which passes every seed run,
   before and after this change.
 
