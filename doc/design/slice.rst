@@ -17,10 +17,11 @@ data and read enable come from flops: a token is written a cycle after its
 handshake, and a read is decided a cycle ahead from the counts of the next
 cycle. ``sreq_ready`` is a flop too, set from the next cycle's count, and is
 low until ``init_done``. The queue holds a whole bag
-of one-piece rows while the reorder buffer is full, because ``emb_idx`` has
-one request register for all slices and would otherwise wait on this slice
-instead of sending the next bag to another. The token at the head of the
-queue is given reorder buffer space in token order:
+of one-piece rows while the reorder buffer is full. Its depth was chosen
+when ``emb_idx`` had one request register for all slices. ``emb_idx`` now
+has a row queue and a request register per slice, so a slice that holds
+``sreq_ready`` low holds up only its own bags at any depth. The token at the
+head of the queue is given reorder buffer space in token order:
 
 * A row piece takes ``sreq_beats`` consecutive beats of the 512-beat buffer.
   Pieces of one row follow each other, so a row always occupies one
@@ -92,12 +93,15 @@ Row entries are prefetched from the row queue RAM into a four-entry head
 queue, so a new row can start in every cycle. The row RAM is written from
 flops a cycle after the last piece of a row is allocated, and each fetch is
 decided a cycle ahead, so its read enable is a flop as well. A row is in the
-head queue four cycles after its allocation. A hit of two or more beats
-completes later than that, but a one-beat hit row and a ZERO or END token
-are ready one cycle earlier, so on an idle reorder buffer they reach
-``dlv_valid`` six cycles after their allocation instead of the five before
-the row RAM's write and fetch were registered. The latency bag has two-beat
-rows and does not see this. The head row is handled as follows.
+head queue four cycles after its allocation. A hit of ``b`` beats is seen
+complete ``2 + b`` cycles after its allocation, so a two-beat hit is ready
+in that same cycle and a longer hit later. A one-beat hit row and a ZERO or
+END token are ready a cycle before they reach the head queue. On an idle
+reorder buffer all of these reach ``dlv_valid`` six cycles after their
+allocation. One-beat rows and tokens took five before the row RAM's write
+and fetch were registered. A two-beat hit waits for its own completion, so
+the latency bag, whose rows have two beats, does not see the change. The
+head row is handled as follows.
 
 .. list-table::
    :header-rows: 1
@@ -479,6 +483,11 @@ after the clear, and that the counters follow allocation and release exactly.
        behind them is delivered
    * - ``fence_counters``
      - fences without optimizer traffic, with errors and cancels
+   * - ``idle_timing``
+     - single tokens on an idle buffer, with the cache's class 0 allowed
+       every way: a one-beat hit row, a ZERO token and an END token must
+       reach ``dlv_valid`` six cycles after their allocation, and a two-beat
+       hit is reported
    * - ``opt_stream_rate``
      - optimizer rows alone at 150 to 400 cycles of latency, delivery of at
        least 0.85 beats per cycle

@@ -534,8 +534,10 @@ module rob_tb;
       .fnc_stall(fnc_stall)
   );
 
-  // The row cache never allocates here (empty way masks), so every piece is read
-  // from memory as before.
+  // The row cache never allocates here (empty way masks) but in the idle timing
+  // test, so every other piece is read from memory as before.
+  logic [NUM_CLASSES*CACHE_WAYS-1:0] class_mask;
+
   emb_rc #(
       .ROW_W(ROW_ENTRIES_W)
   ) u_rc (
@@ -578,7 +580,7 @@ module rob_tb;
       .cwr_row(cwr_row),
       .cwr_data(cwr_data),
       .cwr_resp(cwr_resp),
-      .class_mask('0),
+      .class_mask(class_mask),
       .bwd_busy('0),
       .bwd_start_valid(1'b0),
       .bwd_start_table('0),
@@ -1610,6 +1612,7 @@ module rob_tb;
 
     // reset and initialization sweep
     rst_n <= 1'b0;
+    class_mask <= '0;
     init_done <= 1'b0;
     sreq_valid <= 1'b0;
     orq_valid <= 1'b0;
@@ -1913,6 +1916,143 @@ module rob_tb;
             cycle - start));
   endtask
 
+  // IDLE TIMING
+  // Single tokens on an idle buffer, each in a bag of its own and sent once the one before has
+  // been delivered. A whole-line row fills the line first, so the one-beat and two-beat rows at
+  // its start hit. Delays run from the allocation of the token to its first dlv_valid.
+  localparam longint IDLE_LINE = 64'h2_0000_4000;
+
+  task automatic idle_token(int kind, int beats, int bag, int flags, int dim, output int delay);
+    longint allocated = -1;
+    longint burst_at = -1;
+    int burst_id = 0;
+    int burst_beats = 0;
+    int sent = 0;
+    int hits_before = int'(rc_hits);
+    bit taken = 0;
+    bit delivered = 0;
+
+    sreq_valid <= 1'b1;
+    sreq_kind <= KIND_W'(kind);
+    sreq_addr <= kind == ROW ? ADDR_W'(IDLE_LINE) : '0;
+    sreq_beats <= PIECE_BEATS_W'(beats);
+    sreq_row_last <= 1'b1;
+    sreq_tag <= TAG_W'(1);
+    sreq_slot <= BAG_SLOT_W'(bag % BAG_SLOTS);
+    sreq_bag_first <= 1'b1;
+    sreq_bag_last <= 1'b1;
+    sreq_weight <= 32'h3F80_0000;
+    sreq_pos <= POS_W'(bag);
+    sreq_flags <= BFLAG_W'(flags);
+    sreq_bag <= BAG_W'(bag);
+    sreq_bag_len <= BAG_W'(kind == END ? 0 : 1);
+    sreq_out_addr <= '0;
+    sreq_fmt <= '0;
+    sreq_scale <= 1'b0;
+    sreq_dim <= DIM_W'(dim);
+    sreq_policy <= 1'b0;
+    sreq_pool <= '0;
+    sreq_ofmt <= '0;
+    delay = -1;
+
+    for (int wait_cycles = 0; wait_cycles < 400 && !delivered; wait_cycles++) begin
+      @(posedge clk);
+      cycle++;
+      if (sreq_valid && sreq_ready) begin
+        sreq_valid <= 1'b0;
+        taken = 1;
+      end
+      if (taken && allocated < 0 && alc_valid) allocated = cycle;
+
+      // the whole-line row is read from memory
+      if (m_axi_arvalid && m_axi_arready) begin
+        burst_id = int'(m_axi_arid);
+        burst_beats = int'(m_axi_arlen) + 1;
+        burst_at = cycle + 8;
+        if (longint'(m_axi_araddr) != IDLE_LINE || burst_beats != beats)
+          error($sformatf("AR addr=%h len=%0d, the whole line was expected", m_axi_araddr, m_axi_arlen));
+      end
+      if (m_axi_rvalid && m_axi_rready) sent++;
+      if (burst_at >= 0 && cycle >= burst_at && sent < burst_beats) begin
+        m_axi_rvalid <= 1'b1;
+        m_axi_rid <= AXI_ID_W'(burst_id);
+        m_axi_rdata <= memory_beat(IDLE_LINE + longint'(sent * BEAT_BYTES));
+        m_axi_rresp <= RESP_OKAY;
+        m_axi_rlast <= sent == burst_beats - 1;
+      end else m_axi_rvalid <= 1'b0;
+
+      if (dlv_valid) begin
+        delivered = 1;
+        delay = allocated < 0 ? -1 : int'(cycle - allocated);
+        if (int'(dlv_kind) != kind || !dlv_row_first)
+          error($sformatf("bag %0d delivered kind %0d first %0b, kind %0d sent", bag, dlv_kind, dlv_row_first, kind));
+        if (kind == ROW && dlv_data != memory_beat(IDLE_LINE))
+          error($sformatf("bag %0d delivered other data than the first beat of the line", bag));
+      end
+    end
+
+    // the rest of the row leaves, and the buffer goes idle
+    m_axi_rvalid <= 1'b0;
+    repeat (64) begin
+      @(posedge clk);
+      cycle++;
+    end
+    if (!delivered) error($sformatf("bag %0d (kind %0d) was not delivered within 400 cycles", bag, kind));
+    if (kind == ROW && beats < PIECE_BEATS && int'(rc_hits) != hits_before + 1)
+      error($sformatf("bag %0d: the row did not hit (%0d hits counted)", bag, int'(rc_hits) - hits_before));
+    if (dlv_valid || ev_valid || m_axi_arvalid) error($sformatf("bag %0d: delivery, event or AR left over", bag));
+  endtask
+
+  task automatic run_idle_timing();
+    string name = "idle_timing";
+    int fill, one_beat, zero, two_beat, empty;
+    errors  = 0;
+    details = 0;
+    bwd_read_limit = BWD_LIMIT_RESET[BWD_LIMIT_W-1:0];
+    rst_n <= 1'b0;
+    init_done <= 1'b0;
+    sreq_valid <= 1'b0;
+    orq_valid <= 1'b0;
+    wfn_set_valid <= 1'b0;
+    wfn_clr_valid <= 1'b0;
+    cq_cancel <= '0;
+    cq_cancel_abort <= '0;
+    m_axi_arready <= 1'b0;
+    m_axi_rvalid <= 1'b0;
+    dlv_ready <= 1'b0;
+    ev_ready <= 1'b0;
+    class_mask <= '0;
+    class_mask[CACHE_WAYS-1:0] <= '1;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    m_axi_arready <= 1'b1;
+    repeat (INIT_CYCLES) begin
+      @(posedge clk);
+      cycle++;
+    end
+    init_done <= 1'b1;
+    dlv_ready <= 1'b1;
+    ev_ready <= 1'b1;
+    repeat (8) begin
+      @(posedge clk);
+      cycle++;
+    end
+
+    idle_token(ROW, PIECE_BEATS, 0, 0, LINE_BYTES / 4, fill);
+    idle_token(ROW, 1, 1, 0, BEAT_BYTES / 4, one_beat);
+    idle_token(ZERO, 0, 2, 1 << BFLAG_ERROR, 16, zero);
+    idle_token(ROW, 2, 3, 0, BEAT_BYTES / 2, two_beat);
+    idle_token(END, 0, 4, 1 << BFLAG_EMPTY, 16, empty);
+
+    if (one_beat != 6) error($sformatf("one-beat hit row on dlv_valid %0d cycles after allocation, 6 expected", one_beat));
+    if (zero != 6) error($sformatf("ZERO token on dlv_valid %0d cycles after allocation, 6 expected", zero));
+    if (empty != 6) error($sformatf("END token on dlv_valid %0d cycles after allocation, 6 expected", empty));
+    $display("METRIC %s build=%s fill_row=%0d one_beat_hit=%0d zero=%0d two_beat_hit=%0d end=%0d cycles from allocation to dlv_valid",
+             name, build_name, fill, one_beat, zero, two_beat, empty);
+    test_verdict(name, build_name, seed, errors,
+                 $sformatf("one_beat_hit=%0d zero=%0d end=%0d two_beat_hit=%0d", one_beat, zero, empty, two_beat));
+  endtask
+
   // TEST LIST
   task automatic run_selected(rob_cfg cfg);
     if (test_selected(cfg.name)) run_test(cfg);
@@ -1936,6 +2076,7 @@ module rob_tb;
     wfn_clr_valid = 1'b0;
     cq_cancel = '0;
     cq_cancel_abort = '0;
+    class_mask = '0;
     m_axi_arready = 1'b0;
     m_axi_rvalid = 1'b0;
     dlv_ready = 1'b0;
@@ -2070,6 +2211,8 @@ module rob_tb;
     cfg.random_dim_pct = 0;
     cfg.fence_preload = 1;
     run_selected(cfg);
+
+    if (test_selected("idle_timing")) run_idle_timing();
 
     if (tests_known > 0) $display("known issues failing:%s", known_text);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
