@@ -162,6 +162,22 @@ design admitted up to eight pieces between T and the AR register. The issue
 register and the credit return each hold a piece one cycle longer, so ten
 credits match it, and we keep two more for AR stalls.
 
+The checker bound to ``emb_slice`` (``emb_slice_sva.sv``) asserts in every
+cycle that the credits add up to ``RC_ISSQ``. They are counted in these
+places:
+
+* ``cred_q``, the credits that ``emb_rc`` holds;
+* a lookup in C;
+* a lookup that issued no read, whose credit returns in the next cycle
+  (``c_spare_q``);
+* the read in the issue register;
+* every entry of the issue queue in ``emb_rd``;
+* a credit on ``iss_credit``.
+
+It also asserts that no lookup is made while ``cred_q`` is zero. Both
+assertions run in the top-level tests, where the two units meet in
+``emb_slice``.
+
 ZERO and END tokens take no lookup and allocate as before.
 
 Pieces of optimizer reads come through the same pipeline with
