@@ -552,6 +552,7 @@ module emb_tb;
       "rc_swap": test_rc_swap();
       "rc_read_error": test_rc_read_error();
       "rc_abort_reuse": test_rc_abort_reuse();
+      "rc_cancel_merge": test_rc_cancel_merge();
       "cov_fault_errors": test_cov_fault_errors();
       "cov_classes": test_cov_classes();
       "cov_ring_stops": test_cov_ring_stops();

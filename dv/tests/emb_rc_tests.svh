@@ -422,3 +422,195 @@
     set_fast();
     commit_abort_part(1, 24);
   endtask
+
+  // CANCEL BESIDE A MERGE
+  // Per slice, the cycles in which the cancel of a tag rises while a merge into an MSHR of that
+  // tag lands (decided in the cycle before, so its flag is set) or would land (turned away by the
+  // cancel). Either counts as waiting when the MSHR's read is still in emb_rd, where the drop
+  // check reads the merge flag in that cycle.
+  wire [NUM_PORTS*NUM_TAGS-1:0] cm_looked;
+  wire [31:0] cm_landed[NUM_PORTS];
+  wire [31:0] cm_blocked[NUM_PORTS];
+  wire [31:0] cm_landed_waiting[NUM_PORTS];
+  wire [31:0] cm_blocked_waiting[NUM_PORTS];
+  wire [31:0] cm_merges[NUM_PORTS];
+  bit cm_clear;
+
+  genvar cm_port;
+  generate
+    for (cm_port = 0; cm_port < NUM_PORTS; cm_port++) begin : g_cancel_merge
+      wire [NUM_TAGS-1:0] cancel = dut.g_slice[cm_port].u_slice.u_rc.cq_cancel;
+      wire would_merge = dut.g_slice[cm_port].u_slice.u_rc.c_look_q &&
+          !dut.g_slice[cm_port].u_slice.u_rc.c_nocache_q && !dut.g_slice[cm_port].u_slice.u_rc.c_hit &&
+          dut.g_slice[cm_port].u_slice.u_rc.live_match && dut.g_slice[cm_port].u_slice.u_rc.cand_covers &&
+          dut.g_slice[cm_port].u_slice.u_rc.merge_free && !dut.g_slice[cm_port].u_slice.u_rc.bwd_blocked &&
+          !dut.g_slice[cm_port].u_slice.u_rc.cand_dropped;
+      wire merge = dut.g_slice[cm_port].u_slice.u_rc.o_merge;
+      wire [RC_MSHR_W-1:0] cand = dut.g_slice[cm_port].u_slice.u_rc.cand_idx;
+      wire [MSHRS*TAG_W-1:0] mshr_tags = dut.g_slice[cm_port].u_slice.u_rc.u_mshr.ms_tag;
+      wire push = dut.g_slice[cm_port].u_slice.u_rc.iss_valid && dut.g_slice[cm_port].u_slice.u_rc.iss_mshr_valid;
+      wire [RC_MSHR_W-1:0] push_mshr = dut.g_slice[cm_port].u_slice.u_rc.iss_mshr;
+      wire pop = dut.g_slice[cm_port].u_slice.u_rd.head_pop && dut.g_slice[cm_port].u_slice.u_rd.head_mshr_valid;
+      wire [RC_MSHR_W-1:0] pop_mshr = dut.g_slice[cm_port].u_slice.u_rd.head_mshr;
+      wire lookup = dut.g_slice[cm_port].u_slice.u_rc.lkp_valid;
+      wire [TAG_W-1:0] lookup_tag = dut.g_slice[cm_port].u_slice.u_rc.lkp_tag;
+
+      logic [NUM_TAGS-1:0] cancel_q;
+      logic [MSHRS-1:0] waiting_q;  // MSHR reads pushed to emb_rd and not yet popped
+      logic merge_q;
+      logic [RC_MSHR_W-1:0] merge_mshr_q;
+      logic [NUM_TAGS-1:0] looked;
+      int landed, blocked, landed_waiting, blocked_waiting, merges;
+
+      always @(posedge clk) begin
+        logic [NUM_TAGS-1:0] rising;
+        logic [MSHRS-1:0] waiting;
+        logic [TAG_W-1:0] cand_tag, merged_tag;
+        rising = cancel & ~cancel_q;
+        waiting = waiting_q;
+        if (push) waiting[push_mshr] = 1'b1;
+        cand_tag = mshr_tags[cand*TAG_W+:TAG_W];
+        merged_tag = mshr_tags[merge_mshr_q*TAG_W+:TAG_W];
+        if (!rst_n) begin
+          cancel_q <= '0;
+          waiting_q <= '0;
+          merge_q <= 1'b0;
+        end else begin
+          if (would_merge && rising[cand_tag]) begin
+            blocked <= blocked + 1;
+            if (waiting[cand]) blocked_waiting <= blocked_waiting + 1;
+          end
+          if (merge_q && rising[merged_tag]) begin
+            landed <= landed + 1;
+            if (waiting[merge_mshr_q]) landed_waiting <= landed_waiting + 1;
+          end
+          if (pop) waiting[pop_mshr] = 1'b0;
+          waiting_q <= waiting;
+          cancel_q <= cancel;
+          merge_q <= merge;
+          merge_mshr_q <= cand;
+        end
+        if (merge) merges <= merges + 1;
+        if (cm_clear) looked <= '0;
+        else if (lookup) looked[lookup_tag] <= 1'b1;
+      end
+
+      assign cm_looked[cm_port*NUM_TAGS+:NUM_TAGS] = looked;
+      assign cm_landed[cm_port] = landed;
+      assign cm_blocked[cm_port] = blocked;
+      assign cm_landed_waiting[cm_port] = landed_waiting;
+      assign cm_blocked_waiting[cm_port] = blocked_waiting;
+      assign cm_merges[cm_port] = merges;
+    end
+  endgenerate
+
+  function automatic int cm_sum(input int which);
+    int sum = 0;
+    for (int p = 0; p < NUM_PORTS; p++)
+      case (which)
+        0: sum += int'(cm_landed[p]);
+        1: sum += int'(cm_blocked[p]);
+        2: sum += int'(cm_landed_waiting[p]);
+        3: sum += int'(cm_blocked_waiting[p]);
+        default: sum += int'(cm_merges[p]);
+      endcase
+    return sum;
+  endfunction
+
+  function automatic int cm_tags_looked();
+    logic [NUM_TAGS-1:0] tags = '0;
+    for (int p = 0; p < NUM_PORTS; p++) tags |= cm_looked[p*NUM_TAGS+:NUM_TAGS];
+    return $countones(tags);
+  endfunction
+
+  // Eight bags of twelve rows, each one of eight even rows, one per line, that every job of
+  // the round shares
+  task automatic cm_job(input int r, input int hot);
+    int k;
+    js_basic(0, 8, 12, 12);
+    emb_js_set("pool", emb_rand(4));
+    emb_js_set("wflag", 1);
+    for (int pos = 0; pos < 96; pos++) emb_js_force(pos, hot + 2 * emb_rand(8));
+    submit_only(r, k);
+  endtask
+
+  // ABORT AS A MERGE LANDS
+  // Rings 0 and 1 each run two jobs on table 0. From the first lookup every AR channel is held,
+  // so the shared rows' first misses wait in emb_rd while later pieces merge into them. Ring 0
+  // is aborted while the merges go on, and the round counts the slices in which the cancel rose
+  // in the cycle a merge into one of its MSHRs landed or was turned away. Rounds repeat on new
+  // rows until that case is reached with the MSHR's read still waiting.
+  task automatic test_rc_cancel_merge();
+    longint base;
+    int cpl0, ci0, value, merges0, reached = 0, aborted = 0;
+    longint start;
+    set_fast();
+    cfg_ar_bp = 0;
+    rc_table(0, 4096, 0, base);
+    ring_cfg(0, 5, 1);
+    ring_cfg(1, 5, 1);
+    commit();
+
+    for (int round = 0; round < 6 && reached == 0; round++) begin
+      int hot = 256 * round;
+      cm_clear = 1'b1;
+      repeat (2) @(posedge clk);
+      cm_clear = 1'b0;
+      for (int i = 0; i < 2; i++) begin
+        cm_job(0, hot);
+        cm_job(1, hot);
+      end
+      doorbell(0);
+      doorbell(1);
+
+      // The hold starts at the first lookup, so that the first misses of the shared lines wait
+      // in emb_rd.
+      start = cycle;
+      while (cm_tags_looked() == 0 && cycle - start < 20000) @(posedge clk);
+      if (cm_tags_looked() == 0) fail($sformatf("round %0d: no row was looked up", round));
+      ar_hold_once(2400);
+      merges0 = cm_sum(4);
+      start = cycle;
+      while (cm_sum(4) < merges0 + 4 && cycle - start < 2000) @(posedge clk);
+
+      // no job of ring 0 can complete while its reads are held
+      emb_ring_abort_ok(0, 1);
+      wr(ring_reg(0, 'h28), 2);
+      rd(ring_reg(0, 'h1C), cpl0);
+      rd(ring_reg(0, 'h18), ci0);
+      cpl0 &= 'hFFFF;
+      ci0 &= 'hFFFF;
+      if (ci0 == cpl0) fail($sformatf("round %0d: ring 0 had no job in flight at the abort", round));
+
+      // ring 0 stops, ring 1 finishes
+      wait_int(16, 100000);
+      wait_records(0);
+      start = cycle;
+      do begin
+        rd(ring_reg(1, 'h1C), value);
+        repeat (16) @(posedge clk);
+      end while ((value & 'hFFFF) != emb_ring_pi(1) && cycle - start < 100000);
+      ar_hold_off();
+      for (int j = cpl0; j < ci0; j++) begin
+        longint status = emb_rec_field(0, j, "status");
+        if (status == ST_ABORTED) aborted++;
+        else fail($sformatf("ring 0 cmd %0d was in flight at the abort and completed with status %0d", j, status));
+      end
+      reached = cm_sum(2) + cm_sum(3);
+      $display("round %0d: %0d merges after the hold began, cancel beside a landed merge %0d (%0d waiting), beside a turned-away merge %0d (%0d waiting)",
+               round, cm_sum(4) - merges0, cm_sum(0), cm_sum(2), cm_sum(1), cm_sum(3));
+
+      // resume, the dropped commands run
+      emb_ring_abort_ok(0, 0);
+      wr('h018, 1 << 16);
+      wr(ring_reg(0, 'h28), 4);
+      wait_done(200000);
+    end
+    $display("METRIC rc_cancel_merge_landed %0d none", cm_sum(0));
+    $display("METRIC rc_cancel_merge_landed_waiting %0d none", cm_sum(2));
+    $display("METRIC rc_cancel_merge_turned_away %0d none", cm_sum(1));
+    $display("METRIC rc_cancel_merge_turned_away_waiting %0d none", cm_sum(3));
+    $display("METRIC rc_cancel_merge_aborted_jobs %0d none", aborted);
+    if (reached == 0)
+      fail("no cancel rose in the cycle a merge into its MSHR landed while the MSHR's read waited in emb_rd");
+  endtask
