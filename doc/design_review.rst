@@ -309,10 +309,11 @@ full.
        while the notes said a row reaches the head queue before any hit
        completes it.
      - low
-     - The notes give the cycle counts. The latency bag has two-beat rows
-       and keeps 48 cycles.
-     - ``make latency``. A directed rob unit test of the one-beat case is
-       not yet written
+     - The notes give the cycle counts, and the RTL meets them: six cycles
+       on both builds for a one-beat hit, a ZERO and an END token, and six
+       for a two-beat hit as well. The latency bag has two-beat rows and
+       keeps 48 cycles.
+     - ``make latency`` and ``idle_timing`` of ``make test-unit-rob``
    * - S4
      - The fence compare's input, the intake queue's next head, is chosen by
        the allocation decision, which itself takes flops of ``emb_rob``,
@@ -327,17 +328,27 @@ full.
        and ``emb_rd``, which no assertion checks, so a lost credit would
        show only as a cycle watchdog far from its cause.
      - low
-     - none yet
-     - not yet written (an assertion of the sum where both units are real)
+     - ``a_credit_sum`` in the checker bound to ``emb_slice`` asserts in every
+       cycle that the credits held by ``emb_rc``, the lookup in C, the spare
+       credit after C, the read in the issue register, the issue queue
+       entries and ``iss_credit`` add up to ``RC_ISSQ``. On a copy of the
+       RTL whose ``emb_rd`` returns no credit for a dropped read, it fires
+       in ``fwd_abort_pair`` and ``rc_abort_ar_hold`` of the large build in
+       the cycle after the first drop.
+     - every top-level test
    * - S6
      - The real drop check of ``emb_rd`` against the real merge flags of
        ``emb_rc`` meets only in top-level tests, and none sends a cancel in
        the cycle that a merge lands.
      - low
-     - none needed today, because the merge and the drop read the same
-       ``cq_cancel`` flop in the same cycle
-     - ``fwd_abort_pair``, ``rc_abort_reuse`` and ``commit_abort_reuse``.
-       A directed test of that cycle is not yet written
+     - none needed, because the merge and the drop read the same
+       ``cq_cancel`` flop in the same cycle. ``rc_cancel_merge`` reaches a
+       landed and a turned-away merge with the read waiting on both builds,
+       and its data checks pass.
+     - ``rc_cancel_merge``, which fails unless a cancel rises in the cycle
+       that a merge into one of the tag's MSHRs lands or is turned away
+       while the MSHR's read waits in ``emb_rd``. Also ``fwd_abort_pair``,
+       ``rc_abort_reuse`` and ``commit_abort_reuse``
    * - S7
      - The notes disagreed on which units receive ``cq_cancel``.
      - low
@@ -348,5 +359,9 @@ full.
        request register for all slices) that the notes of ``emb_idx``
        contradict (one per slice). This predates the change.
      - low
-     - not settled
-     - none
+     - The port slice notes were wrong. ``emb_idx`` has a row queue and a
+       request register per slice, and its issue stage skips a slice whose
+       row queue is full, so a full slice holds up only its own bags. The
+       notes now say so. The comment at the intake queue in ``emb_rd`` still
+       gives the old reason.
+     - none needed (read from the RTL)
