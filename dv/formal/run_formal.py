@@ -13,7 +13,7 @@ import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 HERE = os.path.join(ROOT, "dv", "formal")
-TOOLS = ["yosys", "sby", "yosys-smtbmc", "yices-smt2", "boolector", "yosys-abc"]
+TOOLS = ["yosys", "sby", "yosys-smtbmc", "yices-smt2", "bitwuzla", "boolector", "yosys-abc"]
 MODES = {"kind": "k-induction", "pdr": "pdr", "bmc": "bmc"}  # a kind row may name its solver (kind:boolector)
 
 
