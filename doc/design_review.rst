@@ -300,9 +300,15 @@ full.
        after 2,400 s on the new RTL, which added state that the induction
        has to carry.
      - medium
-     - none yet. Invariants over the delivery head register and the event
-       queue were proposed and not added
-     - ``make formal-release`` (undecided, a known issue)
+     - The wrapper's invariants already close the induction step, and the
+       delivery head register and the event queue need none, since they only
+       decide whether the head row moves and every assertion holds either
+       way. Posed one assertion at a time, the step is decided by yices in
+       seconds except for the per-row missing beat counts. The whole step is
+       left open by yices after 639 s and is unsat with bitwuzla, so
+       ``rob_kind`` runs its induction with bitwuzla and passes in 139 s on
+       the RTL of b4c279c.
+     - ``make formal-release`` (``rob_kind``)
    * - S3
      - A one-beat hit row and a ZERO or END token reach ``dlv_valid`` of an
        idle reorder buffer six cycles after allocation instead of five,

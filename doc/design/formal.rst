@@ -98,11 +98,18 @@ Results
      - the oldest-epoch tree, register reads and descriptor contents
    * - ``rob``
      - ``emb_rob``
-     - 38
+     - 41
      - bmc
      - 6
      - 32 beats, 4 rows, pieces of up to 4 beats, rows of up to 15 beats
      - every cycle past the sixth, beat data and the delivery queue contents
+   * - ``rob_kind`` (release)
+     - ``emb_rob``
+     - 41
+     - kind (bitwuzla)
+     - 1
+     - 16 beats, 2 rows, pieces of up to 2 beats, rows of up to 7 beats
+     - beat data and the delivery queue contents
    * - ``haz``
      - ``emb_opt_haz``
      - 24
@@ -184,25 +191,31 @@ the ``release`` row ``haz6`` holds it and ``make formal-release`` allows
 each proof 2,400 s. With at most 8 entries live, and with no limit, depth 1
 did not finish within 2,400 s.
 
-The reorder buffer does not close yet. At the ``ci`` sizes, k-induction at
-depth 2 did not finish within 1,100 s with yices, before the head queue
-level and the labelled beat counts were added. At reduced sizes (16 beats,
-2 rows, pieces of up to 2 beats, rows of up to 7 beats, 2 tags, 2 bag slots
-and 2-bit bag and position fields), depth 1 found a head queue level of 7,
-which the wrapped row counts did not exclude, and gave the level invariant
-above. After that, depth 1 did not finish within 900 s with yices nor
-within 1,200 s with bitwuzla, and abc ``pdr`` did not finish within
-3,000 s. So the ``ci`` row stays bounded at depth 6, and the ``release``
-row ``rob_kind`` holds the k-induction at the reduced sizes, so
-``make formal-release`` fails until the ROB invariants are made cheaper to
-check.
+The reorder buffer closes at reduced sizes (16 beats, 2 rows, pieces of up
+to 2 beats, rows of up to 7 beats, 2 tags, 2 bag slots and 2-bit bag and
+position fields) in the ``release`` row ``rob_kind``. At depth 1 an earlier
+wrapper found a head queue level of 7, which the wrapped row counts did not
+exclude, and gave the level invariant above. With the invariants above the
+step is closed, but yices does not finish it. We posed the step of the sby
+model for one assertion at a time and gave it to yices directly. The step
+was proved within 7 s for every assertion except the missing beat counts of
+the two rows, which were still open after 60 s. The whole step was still open after
+639 s with yices and unsat after 363 s with bitwuzla, so ``rob_kind`` names
+bitwuzla. ``make formal-release`` passes it in 139 s on the RTL of b4c279c. The delivery head register, the delivery queue and the event
+queue need no invariant, because they only decide whether the head row
+moves in a cycle, and every assertion holds either way.
+
+At the ``ci`` sizes, k-induction at depth 2 did not finish within 1,100 s
+with yices, before the head queue level and the labelled beat counts were
+added, so the ``ci`` row ``rob`` stays bounded at depth 6.
 The ``release`` row ``rob_small`` is a bounded proof at the reduced sizes
 to depth 10 (325 s). In 10 cycles the allocation can fill all 16 beats,
 while in 6 cycles at the ``ci`` sizes it reaches at most 20 of the 32. At
 the ``ci`` sizes the seventh cycle did not finish within 900 s.
 
 These times were measured while the machine ran two syntheses and several
-simulation builds (load average 33 to 43 on 8 cores).
+simulation builds (load average 33 to 43 on 8 cores), and those of
+``rob_kind`` at a load average of 22 to 30.
 
 Each proof was also run once against a deliberate fault in a copy of its
 unit, and none of them passed. The faults and results are:
@@ -231,6 +244,13 @@ unit, and none of them passed. The faults and results are:
    * - ``rob``
      - the free beat count is not raised when a row leaves
      - FAIL
+   * - ``rob_kind``
+     - the free beat count is not raised when a row leaves
+     - induction step sat in 1 s (the step alone, bitwuzla)
+   * - ``rob_kind``
+     - a cancel lowers its row's missing beat count by one, whatever the
+       piece length
+     - induction step sat in 1 s (the step alone, bitwuzla)
    * - ``haz``
      - an update of a row in flight is started at admission
      - UNKNOWN (induction fails)
@@ -264,3 +284,6 @@ other proof runs (load average about 35 on 8 cores). The ``rob``,
 ``tdt``, ``rd`` and ``haz`` rows took 271, 119, 403 and 317 s, and the rows
 of the common modules under 10 s each. That is above the few minutes
 we aim at for CI, and the target has not been timed on an idle machine.
+On the RTL of b4c279c, ``make formal FORMAL_JOBS=1`` (one proof at a time,
+so at most two solver processes) took 272 s at a load average of about 27,
+with 64, 28, 86 and 85 s for the same four rows.
