@@ -306,7 +306,7 @@ full.
        way. Posed one assertion at a time, the step is decided by yices in
        seconds except for the per-row missing beat counts. The whole step is
        left open by yices after 639 s and is unsat with bitwuzla, so
-       ``rob_kind`` runs its induction with bitwuzla and passes in 139 s on
+       ``rob_kind`` runs its induction with bitwuzla and passes in 140 s on
        the RTL of b4c279c.
      - ``make formal-release`` (``rob_kind``)
    * - S3

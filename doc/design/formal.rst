@@ -199,11 +199,15 @@ exclude, and gave the level invariant above. With the invariants above the
 step is closed, but yices does not finish it. We posed the step of the sby
 model for one assertion at a time and gave it to yices directly. The step
 was proved within 7 s for every assertion except the missing beat counts of
-the two rows, which were still open after 60 s. The whole step was still open after
-639 s with yices and unsat after 363 s with bitwuzla, so ``rob_kind`` names
-bitwuzla. ``make formal-release`` passes it in 139 s on the RTL of b4c279c. The delivery head register, the delivery queue and the event
-queue need no invariant, because they only decide whether the head row
-moves in a cycle, and every assertion holds either way.
+the two rows, which were still open after 60 s. The whole step was still
+open after 639 s with yices and unsat after 363 s with bitwuzla, so
+``rob_kind`` names bitwuzla. The delivery head register, the delivery queue
+and the event queue need no invariant, because they only decide whether the
+head row moves in a cycle, and every assertion holds either way.
+
+On the RTL of b4c279c, ``make formal-release FORMAL_JOBS=1`` passed all
+three release rows in 802 s: ``rob_kind`` in 140 s, ``rob_small`` in 70 s
+and ``haz6`` in 591 s.
 
 At the ``ci`` sizes, k-induction at depth 2 did not finish within 1,100 s
 with yices, before the head queue level and the labelled beat counts were
@@ -214,8 +218,8 @@ while in 6 cycles at the ``ci`` sizes it reaches at most 20 of the 32. At
 the ``ci`` sizes the seventh cycle did not finish within 900 s.
 
 These times were measured while the machine ran two syntheses and several
-simulation builds (load average 33 to 43 on 8 cores), and those of
-``rob_kind`` at a load average of 22 to 30.
+simulation builds (load average 33 to 43 on 8 cores), and those on the RTL
+of b4c279c at a load average of 21 to 30.
 
 Each proof was also run once against a deliberate fault in a copy of its
 unit, and none of them passed. The faults and results are:
