@@ -250,11 +250,11 @@ unit, and none of them passed. The faults and results are:
      - FAIL
    * - ``rob_kind``
      - the free beat count is not raised when a row leaves
-     - induction step sat in 1 s (the step alone, bitwuzla)
+     - UNKNOWN (induction fails)
    * - ``rob_kind``
      - a cancel lowers its row's missing beat count by one, whatever the
        piece length
-     - induction step sat in 1 s (the step alone, bitwuzla)
+     - UNKNOWN (induction fails)
    * - ``haz``
      - an update of a row in flight is started at admission
      - UNKNOWN (induction fails)
