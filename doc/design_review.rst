@@ -307,7 +307,8 @@ full.
        seconds except for the per-row missing beat counts. The whole step is
        left open by yices after 639 s and is unsat with bitwuzla, so
        ``rob_kind`` runs its induction with bitwuzla and passes in 140 s on
-       the RTL of b4c279c.
+       the RTL of b4c279c. Yices had left the step open before the change
+       too (Formal proofs in the design notes).
      - ``make formal-release`` (``rob_kind``)
    * - S3
      - A one-beat hit row and a ZERO or END token reach ``dlv_valid`` of an
