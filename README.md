@@ -123,7 +123,7 @@ the tables were not measured again on it.
 | `make test-macros` | lint, unit testbenches and `dv/tests/macros.list` on both builds with the macro models | no |
 | `make model` | the two Murphi models in `model/`, checked with rumur, and their planted bugs | yes |
 | `make formal` | SymbiYosys proofs of the FIFO, round-robin arbiter, control read issue and return modules, `emb_rd`, `emb_tdt`, the reorder buffer and the optimizer's hazard table at reduced sizes (`dv/formal/proofs.tsv`) | yes |
-| `make formal-release` | the reorder buffer by k-induction and bounded to 10 cycles, and the hazard table with at most 6 live entries | no |
+| `make formal-release` | the reorder buffer by k-induction (bitwuzla) and bounded to 10 cycles, both at reduced sizes, and the hazard table with at most 6 live entries | no |
 | `make throughput` | every run of `dv/tests/throughput.list`, forward and backward, against its target | no |
 | `make throughput-bwd` | backward SGD and Adagrad throughput against 0.6 of one port's write beats and forward throughput beside backward jobs against 0.95 of steady state, both builds, with known-issue entries not excusing a miss | no |
 | `make latency` | the cache-hit bag latency on both builds, against 48 cycles on the large build (also a test of `make test`) | no |
@@ -175,6 +175,8 @@ are in the results notes.
 | C model numerics against NumPy with ml-dtypes | equal, rsqrt within 1.73 ulp against 2 | `make crosscheck` | none (C model) |
 | Murphi models | both pass, all seven planted bugs found | `make model` | none (models) |
 | proofs | all pass | `make formal` (in `.ci/run` of 3a35b4a) | 19f6fb0 |
+| proofs, one at a time | all 10 pass in 272 s | `make formal FORMAL_JOBS=1` | b4c279c |
+| release proofs, one at a time | `rob_kind` (k-induction, 16 beats, 2 rows) 140 s, `rob_small` (10 cycles) 70 s, `haz6` 591 s, all pass, 802 s in all | `make formal-release FORMAL_JOBS=1` | b4c279c |
 | mutants | 220 killed, 38 proved equivalent, M060 and M425 waived, no survivor, the whole table in one CI run | `make mutants` (in `.ci/run` of 3a35b4a) | 19f6fb0 |
 | coverage without toggle points, seed 1 | every unit at 96.6% of its line points and 93.5% of its branch points or more, 263 of 263 functional bins | `make coverage` | 570bdc6 (large), fcaa27e (small) |
 | CI from a clean clone, eight shared cores | 436 passed and 2 failed (`rings` and `commit_swap_short`, small build, since reworked), 2,593 s | `.ci/run` of 3a35b4a | 19f6fb0 |
@@ -246,9 +248,11 @@ notes that gives the detail.
   either build and are listed. By our reading of the row fence the case
   cannot arise, which is an argument and not a proof (results notes, Row
   fence and the B2 case).
-- `make formal-release` fails. The reorder buffer's k-induction did not
-  finish, and on 6933cb8 `rob_kind` is undecided after 2,400 s (results
-  notes, Formal proofs).
+- The reorder buffer is proved for all time only at reduced sizes (16
+  beats, 2 rows, `rob_kind` of `make formal-release`, 140 s with bitwuzla
+  on b4c279c). At the sizes of `make formal` (32 beats, 4 rows) the same
+  induction step was not decided in 2,100 s (results notes, Formal
+  proofs).
 - At dimension 16 a run can settle in a slow operating point of 0.425 to
   0.439 (`tp_d16` over 100,000 cycles, large build, seeds 9, 10 and 22 of
   36 on 02051f8). It was found with monitors that are not in the repository
@@ -267,9 +271,9 @@ notes that gives the detail.
   remain in the slice and the control units. The slice meets in
   `make synth` on 6933cb8, and no layout exists (results notes, Synthesis,
   and design notes, Registered RAM inputs).
-- The credit sum between `emb_rc` and `emb_rd` has no assertion, and no
-  test sends a cancel in the cycle that a merge lands (design review, S5
-  and S6).
+- `rc_cancel_merge` reaches its case (a cancel in the cycle a merge lands
+  in `emb_rc`) within its six rounds with little margin: seed 3 of the
+  large build needed all six (design review, S6).
 - Synthesis has no one-commit table, and the small build has results for
   six of its fifteen runs. `emb_idx` meets with 52.5 ps before wires
   (`make synth`, results notes, Synthesis).
