@@ -658,6 +658,7 @@ typedef struct {
   int fwd_any;
   struct bwd_job *bwd;
   int late_check;
+  int cpl_write_error;
 } job_t;
 
 typedef struct {
@@ -1307,6 +1308,7 @@ static void check_job(job_t *j)
   j->nev = 0;
   j->need_fault_code = 0;
   j->fault_seen = 0;
+  if (j->cpl_write_error) add_event(j, 6, j->k, 0, 1, 0);
   x.isize = (flags & 2) ? 8 : 4;
   x.wflag = (flags >> 2) & 1;
   x.mem = (flags >> 3) & 1;
@@ -1505,6 +1507,8 @@ int emb_cov_table_policy(int table)
 /* Deferred stream checks keep only what check_job needs */
 static void recheck_job(job_t *j) { check_job(j); }
 
+static int record_write_failed;
+
 static void process_record(int ring, const uint8_t *rec)
 {
   ring_t *r = rings[ring];
@@ -1518,6 +1522,7 @@ static void process_record(int ring, const uint8_t *rec)
     return;
   }
   j->state = 2;
+  j->cpl_write_error = record_write_failed;
   j->status = rec[0];
   j->tag = rec[2];
   j->epoch = (int)cmd_get(rec, 0x08, 4);
@@ -1581,11 +1586,13 @@ int emb_mem_wr_beat(int port, long long addr, const svBitVecVal *data, const svB
   int resp = rule_resp(a, a + beat_bytes, 1), i, r;
   (void)port;
   if (a >= wcount_lo && a < wcount_hi) wcount_beats++;
-  if (resp >= 2) return resp;
-  for (i = 0; i < beat_bytes; i++)
-    if ((s >> i) & 1) mem_wr8(a + i, (uint8_t)(data[i / 4] >> ((i % 4) * 8)));
+  if (resp < 2)
+    for (i = 0; i < beat_bytes; i++)
+      if ((s >> i) & 1) mem_wr8(a + i, (uint8_t)(data[i / 4] >> ((i % 4) * 8)));
 
-  /* completion records */
+  /* Completion records are taken from the beat, because a failed write leaves memory as it was.
+     Where the completion rings of two rings overlap, a record goes to the ring that it names. */
+  record_write_failed = resp >= 2;
   for (r = 0; r < num_rings; r++) {
     ring_t *rg = rings[r];
     uint64_t lo = rg->cpl_base, hi = lo + (32ull << ring_size(r));
@@ -1599,14 +1606,18 @@ int emb_mem_wr_beat(int port, long long addr, const svBitVecVal *data, const svB
         if ((s >> c) & 0xFFFFFFFFull) failf("partial completion record write at 0x%llx", (long long)ra);
         continue;
       }
-      mem_read(ra, 32, rec);
+      for (i = 0; i < 32; i++) rec[i] = (uint8_t)(data[(c + i) / 4] >> (((c + i) % 4) * 8));
+      if (rec[1] != r && rec[1] < num_rings && ra >= rings[rec[1]]->cpl_base &&
+          ra < rings[rec[1]]->cpl_base + (32ull << ring_size(rec[1])))
+        continue;
       if ((int)cmd_get(rec, 0x18, 2) % (1 << ring_size(r)) != (int)((ra - lo) / 32))
         failf("ring %d: record of command %d written to slot %d", r, (int)cmd_get(rec, 0x18, 2),
               (int)((ra - lo) / 32));
       process_record(r, rec);
     }
   }
-  return 0;
+  record_write_failed = 0;
+  return resp >= 2 ? resp : 0;
 }
 
 /* APB MIRROR */
