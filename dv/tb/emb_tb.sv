@@ -472,6 +472,7 @@ module emb_tb;
 `include "emb_cov_tests.svh"
 `include "emb_csr_tests.svh"
 `include "emb_ar_tests.svh"
+`include "emb_order_tests.svh"
 `ifdef EMB_COVERAGE
 `include "emb_cov.svh"
 `endif
@@ -567,6 +568,14 @@ module emb_tb;
       "rc_abort_ar_hold": test_rc_abort_ar_hold();
       "bwd_fwd_ar_hold": test_bwd_fwd_ar_hold();
       "commit_ar_hold": test_commit_ar_hold();
+      "rings_stop_order": test_rings_stop_order();
+      "rings_stop_idle": test_rings_stop_idle();
+      "rings_stop_writes": test_rings_stop_writes();
+      "rings_disable_inflight": test_rings_disable_inflight();
+      "rings_fetch_order": test_rings_fetch_order();
+      "int_causes": test_int_causes();
+      "errlog_cpl_write": test_errlog_cpl_write();
+      "rings_shared_cpl": test_rings_shared_cpl();
       default: fail({"unknown test ", test_name});
     endcase
     errlog_poll = 1'b0;
