@@ -576,6 +576,7 @@ module emb_tb;
       "int_causes": test_int_causes();
       "errlog_cpl_write": test_errlog_cpl_write();
       "rings_shared_cpl": test_rings_shared_cpl();
+      "fwd_mem_bag_order": test_fwd_mem_bag_order();
       default: fail({"unknown test ", test_name});
     endcase
     errlog_poll = 1'b0;

@@ -179,6 +179,22 @@
     repeat (300) @(posedge clk);
     rd('h018, status);
     if (status[16]) fail("INT_STATUS bit 16 set by abort with resume while jobs were in flight");
+
+    // drain and abort in one write
+    slow_jobs(0, 2, first);
+    ring_word(0, 'h1C, cpl);
+    emb_ring_abort_ok(0, 1);
+    ring_cmd(0, 3);
+    expect_busy(0, "drain with abort");
+    ring_word(0, 'h18, ci);
+    wait_int(16, 50000);
+    wr('h018, 1 << 16);
+    int_stays_clear(16, 1000, "drain with abort");
+    ring_still(0, ci, 0, "drain with abort");
+    expect_range(0, cpl, ci, ST_ABORTED, "job in flight at drain with abort");
+    ring_cmd(0, 4);
+    wait_done(100000);
+    emb_ring_abort_ok(0, 0);
     emb_mem_lat_clear();
   endtask
 
@@ -321,6 +337,8 @@
     end
     doorbell(0);
     wait_ci(0, first + 3);
+    wr_refused(ring_reg(0, 'h08), emb_ring_word(0, 2));
+    wr_refused(ring_reg(0, 'h0C), emb_ring_word(0, 3));
     wr(ring_reg(0, 'h20), 0);
     commit();
     repeat (200) @(posedge clk);
@@ -556,4 +574,56 @@
       end
       if (value != jobs) fail($sformatf("ring %0d CPL_PI reads %0d with a shared completion ring, %0d expected", r, value, jobs));
     end
+  endtask
+
+  // BAG WRITES OF ONE JOB
+  // A memory-output job of 48 bags on every slice, with AW backpressure and slow write responses.
+  // The first AW of each bag may not come before that of an earlier bag.
+  longint order_first_aw[64];
+  bit     order_aw_run;
+
+  task automatic order_aw_watch();
+    while (order_aw_run) begin
+      @(posedge clk);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (m_axi_awvalid[p] && m_axi_awready[p] && m_axi_awid[p*AXI_ID_W+:AXI_ID_W] == 0 &&
+            m_axi_awaddr[p*ADDR_W+:ADDR_W] >= order_out_lo && m_axi_awaddr[p*ADDR_W+:ADDR_W] < order_out_hi) begin
+          int b = int'((longint'(m_axi_awaddr[p*ADDR_W+:ADDR_W]) - order_out_lo) / 4096);
+          if (order_first_aw[b] < 0) order_first_aw[b] = cycle;
+        end
+      end
+    end
+  endtask
+
+  task automatic test_fwd_mem_bag_order();
+    int k, nbags = 48, late = 0;
+    set_fast();
+    cfg_aw_bp = 40;
+    table_cfg(0, FMT_FP32, 128, 4096, 0, 0, 0, 0);
+    ring_cfg(0, 4, 1);
+    commit();
+    for (int b = 0; b < 64; b++) order_first_aw[b] = -1;
+    js_basic(0, nbags, 1, 12);
+    emb_js_set("mem", 1);
+    submit_only(0, k);
+    order_out_lo = emb_job_field(0, k, "out");
+    order_out_hi = order_out_lo + longint'(nbags) * 4096;
+    emb_mem_wlat_rule(order_out_lo, order_out_hi, 200, 600);
+    order_aw_run = 1'b1;
+    fork
+      order_aw_watch();
+    join_none
+    doorbell(0);
+    wait_done(100000);
+    order_aw_run = 1'b0;
+    for (int b = 0; b < nbags; b++) begin
+      if (order_first_aw[b] < 0) begin
+        fail($sformatf("bag %0d of the memory-output job was never written", b));
+        break;
+      end
+      if (b > 0 && order_first_aw[b] < order_first_aw[b-1]) late++;
+    end
+    $display("METRIC mem_bags_written_out_of_order %0d 0", late);
+    if (late != 0) fail($sformatf("%0d bags of one job written before an earlier bag", late));
+    emb_mem_lat_clear();
   endtask
