@@ -581,6 +581,7 @@
   // The first AW of each bag may not come before that of an earlier bag.
   longint order_first_aw[64];
   bit     order_aw_run;
+  int     order_aw_ports;
 
   task automatic order_aw_watch();
     while (order_aw_run) begin
@@ -590,6 +591,7 @@
             m_axi_awaddr[p*ADDR_W+:ADDR_W] >= order_out_lo && m_axi_awaddr[p*ADDR_W+:ADDR_W] < order_out_hi) begin
           int b = int'((longint'(m_axi_awaddr[p*ADDR_W+:ADDR_W]) - order_out_lo) / 4096);
           if (order_first_aw[b] < 0) order_first_aw[b] = cycle;
+          order_aw_ports |= 1 << p;
         end
       end
     end
@@ -603,6 +605,7 @@
     ring_cfg(0, 4, 1);
     commit();
     for (int b = 0; b < 64; b++) order_first_aw[b] = -1;
+    order_aw_ports = 0;
     js_basic(0, nbags, 1, 12);
     emb_js_set("mem", 1);
     submit_only(0, k);
@@ -624,6 +627,8 @@
       if (b > 0 && order_first_aw[b] < order_first_aw[b-1]) late++;
     end
     $display("METRIC mem_bags_written_out_of_order %0d 0", late);
+    if (NUM_PORTS > 1 && $countones(order_aw_ports) < 2)
+      fail($sformatf("the job's bags were written through ports 0x%0h only, the case was not reached", order_aw_ports));
     if (late != 0) fail($sformatf("%0d bags of one job written before an earlier bag", late));
     emb_mem_lat_clear();
   endtask
