@@ -1167,4 +1167,8 @@ dropped and fetched again later. ``RING_CMD.resume`` clears the stopped state
 and the fetch error, and dispatch continues from ``CI``. Other rings are not
 affected. When one write sets several bits they act in the order drain,
 abort, resume, so abort with resume cancels the jobs and lets dispatch
-continue at once.
+continue at once. Such a write acts as an abort followed at once by a
+``RESUME``, so ``INT_STATUS`` bit 16 + r is not set when the cancelled jobs
+retire. A job whose bags are all output and that waits only for its write
+responses is still in flight, so an abort completes it with ``ABORTED``,
+and the bags it wrote stay written.
