@@ -439,7 +439,8 @@ Ring ``r`` has its registers at 0x100 + 0x40 x r.
        [2] fetch error
 
 A write to a base, size or ``CI`` register drops the commands that the ring
-has fetched ahead. Indices are free-running 16-bit counters. Command ``k``
+has fetched ahead and the data of its command fetches still in flight, and
+those commands are read again from the new registers. Indices are free-running 16-bit counters. Command ``k``
 lives at ``CMD_BASE + 64 x (k mod 2^SIZE)`` and its completion record at
 ``CPL_BASE + 32 x (k mod 2^SIZE)``. The ring holds ``PI - CI`` (modulo
 2\ :sup:`16`) commands, at most ``2^SIZE``. Software may reuse the slot of
@@ -1135,7 +1136,9 @@ Errors
        failed. The job completes with ``WRITE_ERROR`` but is not cut, so
        its other bags are still written
    * - Write error on a completion record
-     - record (code 6, no fault bit), the record is counted as written
+     - record (code 6, no fault bit). The record is counted as written:
+       ``CPL_PI`` advances and, for a command with the IRQ flag,
+       ``INT_STATUS`` bit r is set
 
 Every fault except a write error cuts the job, and so does an abort. A cut
 job issues no further row reads, with one exception. A miss of the job that
