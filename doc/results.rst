@@ -687,15 +687,39 @@ table either way, so the result is the same.
 Rules where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Where requests meet, the specification gives the outcome of ``INT_STATUS``
-and error log writes against events, a ring disabled with jobs in flight,
-``RESUME`` before the jobs retire, a ``CLASS_MASK`` commit against fills in
-flight, ``PI`` beyond the ring size and memory regions that backward
-updates must not share. These rules were read from the RTL and no test
-checks them. Two of them are rules for software that the engine does not
-enforce. ``CPL_BASE`` and ``SIZE`` are accepted on a disabled ring whose
-jobs are still in flight, so their records may go to the old or the new
-address, and ``PI`` is not checked against ``CI``, so a doorbell more than
-the ring's size ahead runs stale slots again. A new ``CLASS_MASK`` also
-applies to lookups of jobs stamped before its commit, which changes only
-which ways they allocate.
+We listed 52 rules of the specification where requests meet on one address
+or resource and read the top-level tests against each. 37 were covered by
+existing tests that reach the case and check the outcome. Nine tests were
+added for the rest that the ports and the C model can show
+(``rings_stop_order``, ``rings_stop_idle``, ``rings_stop_writes``,
+``rings_disable_inflight``, ``rings_fetch_order``, ``rings_shared_cpl``,
+``int_causes``, ``errlog_cpl_write`` and ``fwd_mem_bag_order``), and all pass
+on both builds at seeds 1 to 3 on b4c279c. For them the C model now reads
+each completion record from the written beat, so a record whose write
+failed is still checked.
+
+These rules have no targeted test:
+
+* Backward jobs on one row from two rings, because the model applies them
+  only in dispatch order and cannot accept either order.
+* ``PI`` written more than the ring's size ahead, or moved back. The model
+  does not track when each slot is fetched.
+* Two jobs writing one output address, because the model checks each job's
+  output alone.
+* The queue of four completion-record errors filling up, which no sequence
+  at the ports was found to back up.
+* An ``INT_STATUS`` clear, an ``ERR_POP`` or an ``ERR_OVERFLOW`` write in
+  the cycle of the event it meets. The ports do not show that cycle, so
+  these need an assertion.
+
+Two sentences of the specification were written from the RTL and are not
+tested: a completion record that failed to write still sets its
+``INT_STATUS`` bit, and a base or ``CI`` write also drops the command fetches
+in flight. Two rules are for software and are not enforced by the engine.
+``CPL_BASE`` and ``SIZE`` are accepted on a disabled ring whose jobs are
+still in flight, so their records may go to the old or the new address,
+and ``PI`` is not checked against ``CI``, so a doorbell more than the
+ring's size ahead runs stale slots again. A new ``CLASS_MASK`` also applies
+to lookups of jobs stamped before its commit, which changes only which ways
+they allocate. ``cov_ring_stops`` stops rings after timed waits and does not
+check the phase it stopped them in.

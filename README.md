@@ -308,7 +308,10 @@ notes that gives the detail.
   An INT64 index of exactly 2^32 - 1 reads back flagged,
   with the same result because it is out of range in every table (results
   notes, Bag numbers and flagged indices).
-- The outcomes where requests meet were read from the RTL and no test
-  checks them. Two are rules for software that the engine does not enforce
-  (results notes, Rules where requests meet).
+- Seven rules where requests meet have no targeted test: backward jobs on
+  one row from two rings, a `PI` more than the ring's size ahead or moved
+  back, two jobs writing one output address, a full queue of completion
+  record errors, and three same-cycle register rules that need an
+  assertion. Two rules are for software and are not enforced (results
+  notes, Rules where requests meet).
 - The Murphi models run at small sizes (`make model`, design notes, Models).
