@@ -139,7 +139,8 @@ def run_units(units, jobs, toggle):
 
 
 def parse(path):
-    points = []
+    # Points are read one at a time, because a toggle build writes millions of them.
+    empty = True
     with open(path, encoding="utf-8", errors="replace") as f:
         for line in f:
             if not line.startswith("C '"):
@@ -150,10 +151,10 @@ def parse(path):
                 if "\x02" in item:
                     k, v = item.split("\x02", 1)
                     fields[k] = v
-            points.append((fields, int(count)))
-    if not points:
+            empty = False
+            yield fields, int(count)
+    if empty:
         sys.exit(f"{path}: no coverage points")
-    return points
 
 
 def unit_of(path):
@@ -198,6 +199,13 @@ def summarize(points):
 
 def percent(c, kind):
     return 100.0 * c[kind + "_hit"] / max(1, c[kind + "_total"])
+
+
+def cell(c, kind):
+    # Units made only of wiring, such as emb_top, have toggle points and no line points.
+    if not c[kind + "_total"]:
+        return f"{'none':>22}"
+    return f"{c[kind + '_hit']:>7}/{c[kind + '_total']:<7} {percent(c, kind):5.1f}%"
 
 
 def read_reasons(build_name):
@@ -249,14 +257,13 @@ def report(build_name, points, out):
     for unit in sorted(units):
         c = units[unit]
         total.update(c)
-        out.append(f"{UNIT_NAMES.get(unit, unit):12} " + " ".join(
-            f"{c[k + '_hit']:>7}/{c[k + '_total']:<7} {percent(c, k):5.1f}%" for k in kinds))
+        out.append(f"{UNIT_NAMES.get(unit, unit):12} " + " ".join(cell(c, k) for k in kinds))
         if c["line_hit"] < LINE_TARGET * c["line_total"] or \
                 c["branch_hit"] < LINE_TARGET * c["branch_total"]:
             low.append(UNIT_NAMES.get(unit, unit))
-    out.append(f"{'all':12} " + " ".join(
-        f"{total[k + '_hit']:>7}/{total[k + '_total']:<7} {percent(total, k):5.1f}%"
-        for k in kinds))
+    out.append(f"{'all':12} " + " ".join(cell(total, k) for k in kinds))
+    if "toggle" in kinds:
+        out.append("Toggle points are reported and have no target.")
     out.append("")
     # Missed line groups, with the reasons given for them
     groups = [g for unit in sorted(units) for g in line_groups(missed_lines[unit])]
