@@ -339,6 +339,25 @@ def run_summary(build_name):
     return out
 
 
+def merge(build_name, data, jobs):
+    # verilator_coverage reads one file at a time, about 20 s for a toggle run of the large
+    # build, so the files are merged in parts side by side and the parts then merged.
+    merged = os.path.join(cov_dir(build_name), "merged.dat")
+    parts = [data[i::jobs] for i in range(max(1, jobs)) if data[i::jobs]]
+    names = [os.path.join(cov_dir(build_name), f"merged_part{i}.dat") for i in range(len(parts))]
+
+    def write(target, sources):
+        subprocess.run(["verilator_coverage", "--write", target] + sources, cwd=ROOT, check=True,
+                       stdout=subprocess.DEVNULL)
+
+    with concurrent.futures.ThreadPoolExecutor(len(parts)) as pool:
+        list(pool.map(write, names, parts))
+    write(merged, names)
+    for name in names:
+        os.remove(name)
+    return merged
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="both", choices=["large", "small", "both"])
@@ -404,9 +423,7 @@ def main():
         if not data:
             print(f"{b}: no coverage data")
             return 1
-        merged = os.path.join(cov_dir(b), "merged.dat")
-        subprocess.run(["verilator_coverage", "--write", merged] + data, cwd=ROOT, check=True,
-                       stdout=subprocess.DEVNULL)
+        merged = merge(b, data, args.j)
         tops = sum(1 for d in data if "/data/" in d)
         text.append(f"{b} build: {tops} top-level runs and {len(data) - tops} unit testbench runs merged")
         text.append("")
