@@ -3437,22 +3437,22 @@ block compiled at ``-O0``) with Verilator line and user coverage added and
 ``dv/tb/emb_cov.svh``. It runs every test of ``dv/tests/tests.list`` on
 that build. It then runs the unit testbenches of ``make test``
 (``unit-red``, ``unit-rob``, ``unit-rc``, ``unit-bwd``, ``unit-opt`` and
-``unit-cqjob``) through their own make targets with line coverage added
-(``COV_UNIT`` in ``dv/coverage.mk``). The data of each build is merged with
-``verilator_coverage``, and the report goes to
+``unit-cqjob``) through their own make targets with line and toggle
+coverage added (``COV_UNIT`` and ``COV_TOGGLE`` in ``dv/coverage.mk``). The
+data of each build is merged with ``verilator_coverage``, in up to three
+parts side by side and then the parts, and the report goes to
 ``doc/coverage_report.txt``, which the script writes and which is not
 edited by hand. The target fails when a test that is not a listed known
 issue fails, when a run leaves no data, when a unit is under 90% of its
 line points or of its branch points, or when a functional bin is missed
 without a written reason.
 
-``make coverage`` collects toggle points too (``--toggle``). Toggle
-counting adds code to every signal of the design and lengthens the builds,
-and the report in the repository comes from runs of ``dv/coverage.py``
-without ``--toggle``, so it gives line and branch points but no toggle
-figures. The testbench's own files are left out of the
-coverage builds (``dv/coverage.vlt``), except ``emb_cov.svh``, whose
-covergroups must stay on.
+``make coverage`` collects toggle points too (``--toggle``). The report
+gives them per unit beside the line and branch points, and they have no
+target. Toggle counting adds code to every signal of the design, and each
+run of the large build writes about 350,000 points. The testbench's own
+files are left out of the coverage builds (``dv/coverage.vlt``), except
+``emb_cov.svh``, whose covergroups must stay on.
 
 We count Verilator's own points:
 
@@ -3464,7 +3464,9 @@ We count Verilator's own points:
 * A point of a module counts once, hit when any instance hit it, so the
   four slices of the large build count as one.
 * A unit is the set of files named ``emb_<unit>*.v``. The shared leaves
-  form the ``common`` and ``fp`` groups.
+  form the ``common`` and ``fp`` groups. ``emb_top``, ``emb_slice`` and
+  ``emb_ctl`` contain only continuous assignments and instances, so they
+  have toggle points and no line points.
 
 A bin or a group of line points that no test reaches gets a written reason
 in ``dv/coverage_reasons.txt``, one line each (``bin`` or ``line``, the

@@ -342,6 +342,7 @@ def run_summary(build_name):
 def merge(build_name, data, jobs):
     # verilator_coverage reads one file at a time, about 20 s for a toggle run of the large
     # build, so the files are merged in parts side by side and the parts then merged.
+    os.makedirs(cov_dir(build_name), exist_ok=True)
     merged = os.path.join(cov_dir(build_name), "merged.dat")
     parts = [data[i::jobs] for i in range(max(1, jobs)) if data[i::jobs]]
     names = [os.path.join(cov_dir(build_name), f"merged_part{i}.dat") for i in range(len(parts))]
@@ -426,6 +427,11 @@ def main():
         merged = merge(b, data, args.j)
         tops = sum(1 for d in data if "/data/" in d)
         text.append(f"{b} build: {tops} top-level runs and {len(data) - tops} unit testbench runs merged")
+        if not tops:
+            # Units that no unit testbench reaches are then missing from the table, not passed.
+            text.append(f"{b} build: no top-level run, so the figures below cover only the units "
+                        f"of the unit testbenches, and the build fails its targets")
+            ok = ok and args.units_only
         text.append("")
         summary = run_summary(b)
         text += summary
