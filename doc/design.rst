@@ -3593,68 +3593,50 @@ Results
 ~~~~~~~
 
 ``doc/coverage_report.txt`` holds the whole result, written by
-``dv/coverage.py``. The small build was measured on the RTL of commit
-fcaa27e. The large build was measured on the RTL of commit 570bdc6, before
-fcaa27e put back the direct path from the row cache's C stage to
-``emb_rd``, and it was not rerun on fcaa27e, so its figures are those of
-the earlier RTL. We ran the steps of ``make coverage`` one at a time on the
-shared eight-core machine, which other builds loaded by varying amounts, so
-the wall times below are longer than on an idle machine. Every build and
-run used ``-j 3``.
+``dv/coverage.py`` with toggle points on, for both builds on the RTL of
+commit b4c279c. We ran the steps of ``make coverage`` one at a time on the
+shared eight-core machine at a load of about 10 to 26, so the wall times
+below are longer than on an idle machine. The coverage builds used ``-j 4``
+and the runs ``-j 3``. Every test ran once, at the seed of
+``dv/tests/tests.list``, on one binary per build.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Large build (RTL 570bdc6)
-     - Small build (RTL fcaa27e)
+     - Large build
+     - Small build
    * - Coverage build (verilate and compile)
-     - 363 s and 764 s, then 141 s and 575 s, then 302 s and 835 s
-     - 93 s and 255 s
+     - 112 s and 585 s, peak 2.0 GB
+     - 131 s and 194 s, peak 1.8 GB
    * - Top-level runs
-     - 62 tests, 980 s of wall time over three binaries
-     - 62 tests, 254 s
+     - 71 runs, 4,339 s
+     - 71 runs, 719 s
    * - Lowest line coverage of a unit
-     - 96.6% (``emb_red``)
-     - 96.9% (``emb_red``)
-   * - Line and branch points, all units
-     - 713 of 715, 2,100 of 2,142
-     - 716 of 719, 2,099 of 2,144
+     - 96.8% (``emb_red``)
+     - 97.1% (``emb_red``)
+   * - Lowest branch coverage of a unit
+     - 93.5% (``fp``)
+     - 93.5% (``fp``)
+   * - Lowest toggle coverage of a unit
+     - 75.6% (``emb_csr``)
+     - 87.6% (``emb_tdt``)
+   * - Line, branch and toggle points, all units
+     - 737 of 740, 2,184 of 2,220, 278,592 of 295,978
+     - 740 of 743, 2,177 of 2,218, 291,281 of 301,876
    * - Functional bins hit
      - 263 of 263
      - 263 of 263
    * - Top-level tests that failed
      - none besides the known issues ``bwd_b2_slow_fill`` and
        ``bwd_fwd_barrier``
-     - none besides those two and the known issue
-       ``bwd_beside_fwd_short``
+     - none besides those two
 
-The unit testbenches ran once for both builds on the RTL of 570bdc6, beside
-the top-level builds, and passed: ``unit-red`` 152 s, ``unit-rob`` 401 s,
-``unit-rc`` 250 s, ``unit-bwd`` 747 s, ``unit-opt`` 847 s and ``unit-cqjob``
-130 s. Their data is merged into both builds' figures, including those of
-the small build on fcaa27e. Because fcaa27e changed ``emb_rc.v``, the small
-build's ``emb_rc`` figures hold one line point and two branch points of the
-earlier file from ``unit-rc`` and ``unit-rob``. The top-level runs alone hit
-46 of 46 line points and 134 of 134 branch points of ``emb_rc`` on fcaa27e.
-The first small coverage build took 331 s (78 s and 253 s), against 3,362 s
-before the build was made like that of ``make test``.
-
-The large build was built three times because tests were added while it
-ran. The first binary ran 59 tests, the second ran ``cov_bwd_modes``,
-``cov_read_ids`` and, again, ``cov_classes`` and ``bwd_fences`` (whose
-case and sampling had changed), and the third ran ``cov_no_bags``. The
-testbench differed between them and the RTL did not, and the data of all
-three is merged. ``cov_read_ids`` ran on the large build in its first form,
-with bags of 16 rows, which stays under the read ID limit on both builds
-because a slice holds eight open bags. The large build hits that bin in
-``fwd_abort_pair``. The small build ran every test on one binary, with
-bags of 64 rows in ``cov_read_ids``.
-
-On the small build of 570bdc6, ``rings`` and ``commit_swap_short`` failed
-(weighted round-robin 1:3 gave 9:20, throughput under commits 0.947 of
-steady), which fcaa27e names as an effect of that RTL. Both pass on the
-small build of fcaa27e.
+The unit testbenches ran once for both builds with toggle points on and
+passed: ``unit-red`` 247 s, ``unit-rob`` 911 s, ``unit-rc`` 517 s,
+``unit-bwd`` 1,034 s, ``unit-opt`` 909 s and ``unit-cqjob`` 126 s. Their
+data is merged into both builds' figures. The merge and the report of both
+builds took 108 s.
 
 The ``cov_*`` tests (``dv/tests/emb_cov_tests.svh``) aim at bins that the
 other tests leave open: errors on a fault-policy table, every cache outcome
@@ -3666,13 +3648,21 @@ port 0 has read IDs, and a forward job without bags with a read of ``CMD``.
 
 What is left open:
 
-* The large build has not been measured on the RTL of fcaa27e.
-* Four line points have a written reason in ``dv/coverage_reasons.txt``: a
-  defensive default arm of ``emb_cq_job`` and three arms that one build's
+* Five line points have a written reason in ``dv/coverage_reasons.txt``: a
+  defensive default arm of ``emb_cq_job``, three arms that one build's
   parameters leave unreachable (``emb_red_fin`` on each build,
-  ``emb_opt_haz`` on the small build).
-* Toggle coverage was not collected. The ``cov_*`` tests ran with seed 1
-  only.
+  ``emb_opt_haz`` on the small build), and one reachable arm of
+  ``emb_idx_offs`` that the large build does not reach at seed 1. That arm
+  takes a job with bags that was cut before the offset reader reached it.
+  ``corners`` reaches it once on the small build, and no test aims at it.
+* Toggle points have no target and no reasons. On the large build most
+  missed points of ``emb_tdt`` are in the per-version job counters
+  (``g_version``) and their increment and decrement strobes, and most of
+  ``emb_csr`` are the upper bits of the 32-bit row cache event counters
+  (``rc_hits``, ``rc_misses``, ``rc_merges``, ``rc_bypass``), which no test
+  runs long enough to reach. We have not gone through the other missed
+  toggle points.
+* The tests ran with their listed seeds only.
 
 Latency of a cache-hit bag
 --------------------------
