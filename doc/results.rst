@@ -486,17 +486,29 @@ notes (Models) list what each leaves out.
 Coverage
 --------
 
-``doc/coverage_report.txt`` comes from ``dv/coverage.py`` runs without
-toggle coverage, so it has no toggle figures, although ``make coverage``
-collects them. Its large build was measured on the RTL of 570bdc6, the
-issue-queue change to ``emb_rc`` that was later taken back, and its small
-build on the RTL of fcaa27e. Both builds hit 263 of 263 functional bins
-over 62 top-level tests and the unit testbenches at seed 1, with every unit
-at 96.6% of its line points or more (``emb_red`` lowest on both). Four line
-points have a written reason in ``dv/coverage_reasons.txt`` instead of a
-test. ``make coverage`` is not in CI. The large build's coverage build took
-about 19 minutes and its top-level runs 16 minutes on the loaded machine.
-No coverage run on a later RTL is recorded.
+``doc/coverage_report.txt`` gives both builds on the RTL of b4c279c, with
+line, branch and toggle points, over the unit testbenches and 71 top-level
+runs per build (the seeds of ``dv/tests/tests.list``). Every unit has 96.8%
+of its line points and 93.5% of its branch points or more on the large
+build and 97.1% and 93.5% on the small one (``emb_red`` lowest in lines),
+and both builds hit 263 of 263 functional bins. Toggle points, which have no
+target, are 94.1% of 295,978 on the large build (``emb_csr`` lowest at
+75.6%) and 96.5% of 301,876 on the small one (``emb_tdt`` lowest at 87.6%).
+The only top-level failures were the listed ``bwd_b2_slow_fill`` and
+``bwd_fwd_barrier``.
+
+Five line points have a written reason in ``dv/coverage_reasons.txt``
+instead of a test. Four are defensive or cannot be reached with one build's
+parameters. The fifth, the cut arm of the offset reader's idle state in
+``emb_idx_offs`` (a job whose bags are cut before the reader reaches it),
+can be reached: ``corners`` reaches it on the small build, and no test
+reaches it on the large build.
+
+The steps of ``make coverage`` were run one at a time on the loaded
+machine: the large coverage build took 12 minutes (2.0 GB), the small one 5
+minutes, the unit testbenches of both builds 66 minutes, the large build's
+top-level runs 72 minutes and the small build's 12 minutes. ``make
+coverage`` is not in CI.
 
 Synthesis
 ---------

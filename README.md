@@ -178,7 +178,7 @@ are in the results notes.
 | proofs, one at a time | all 10 pass in 272 s | `make formal FORMAL_JOBS=1` | b4c279c |
 | release proofs, one at a time | `rob_kind` (k-induction, 16 beats, 2 rows) 140 s, `rob_small` (10 cycles) 70 s, `haz6` 591 s, all pass, 802 s in all | `make formal-release FORMAL_JOBS=1` | b4c279c |
 | mutants | 220 killed, 38 proved equivalent, M060 and M425 waived, no survivor, the whole table in one CI run | `make mutants` (in `.ci/run` of 3a35b4a) | 19f6fb0 |
-| coverage without toggle points, seed 1 | every unit at 96.6% of its line points and 93.5% of its branch points or more, 263 of 263 functional bins | `make coverage` | 570bdc6 (large), fcaa27e (small) |
+| coverage with toggle points, the seeds of `dv/tests/tests.list` | every unit at 96.8% of its line points and 93.5% of its branch points or more on the large build, 97.1% and 93.5% on the small one, 263 of 263 functional bins on both; toggle points 94.1% of 295,978 (large, lowest unit `emb_csr` 75.6%) and 96.5% of 301,876 (small, lowest `emb_tdt` 87.6%) | `make coverage` | b4c279c |
 | CI from a clean clone, eight shared cores | 436 passed and 2 failed (`rings` and `commit_swap_short`, small build, since reworked), 2,593 s | `.ci/run` of 3a35b4a | 19f6fb0 |
 | CI from a clean clone, two cores | passed in 4,456 s, before 26 mutant rows joined `make mutants` | `.ci/run` of 969adbe | bcf3799 |
 
@@ -298,8 +298,11 @@ notes that gives the detail.
 - `make test-macros-short` runs the large build only in CI, and a unit
   that relied on the read hold of an array in flops would not be shown
   (results notes, Continuous integration runs).
-- `doc/coverage_report.txt` has no toggle figures and comes from 570bdc6
-  and fcaa27e, and `make coverage` is not in CI (results notes, Coverage).
+- Five line points of `doc/coverage_report.txt` have a written reason in
+  `dv/coverage_reasons.txt` instead of a test. One of them, the cut arm of
+  the offset reader's idle state in `emb_idx_offs`, can be reached (`corners`
+  reaches it on the small build) and no test reaches it on the large build.
+  `make coverage` is not in CI (results notes, Coverage).
 - `emb_bxp` reads only the next backward job ahead, and a third backward
   job waits in dispatch (results notes, Backward expander).
 - The per-tag bag numbering of `emb_out` has never met interleaved
