@@ -609,19 +609,21 @@ cells of ``emb_tdt`` and ``emb_cq`` in the README table are those of the
 flow's own synthesis, and those of ``emb_rd`` and ``emb_bxp`` come from the
 synthesis table.
 
-``emb_csr`` has 1,168.6 ps of setup at BC and 5.5 ps of hold at WC. These
-figures predate the port constraint of the current flow, which times a
-port against the unit's own clock tree at each corner apart. The earlier
-constraint gave a virtual port clock the early arrival at BC and the late
-one at WC together. Timed again with the current constraint on its routed
-design, ``emb_csr`` has 918.5 ps of setup at WC and 12.2 ps of hold at BC
-(setup at BC 1,226.4 ps, hold at WC 63.3 ps), but its layout was not
-redone. Detailed routing of ``emb_csr`` (6,885 cells) took 54 minutes on
-the shared machine, where the router averaged 1.3 of its three threads.
+``emb_csr`` was laid out again on the release RTL (b4c279c, in a clone at
+6f46d6a) with the current port constraint, which times a port against the
+unit's own clock tree at each corner apart. It has 921.4 ps of setup at WC
+and 1,228.5 ps at BC, 11.7 ps of hold at BC and 54.8 ps at WC, 0 unrouted
+nets and no DRC violation, and ``syn/pnr_report.py`` passes it. Its worst
+hold path runs from ``u_log.acc_tag[1]`` to a write data pin of the error
+log macro. The run took 19 minutes and 3.3 GB beside two syntheses. The
+earlier layout on c6a3930, under the first form of the port clock, gave
+860.7 ps of setup at WC and 12.2 ps of hold at BC. Its detailed routing
+(6,885 cells) took 54 minutes on the shared machine, where the router averaged 1.3 of its three threads.
 The report script does not check slew, capacitance, fanout or antenna
-results. For ``emb_csr`` the flow's final report lists no slew, capacitance
-or fanout violator and the router's antenna check found none, which we read
-in the flow's reports.
+results. For that earlier ``emb_csr`` layout the flow's final report lists
+no slew, capacitance or fanout violator and the router's antenna check
+found none, which we read in the flow's reports. Those reports of the new
+layout were not read.
 
 The first attempt at ``emb_tdt`` was stopped in the timing repair after
 global routing. The second attempt ran with the current constraint and was
