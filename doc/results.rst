@@ -618,12 +618,14 @@ hold path runs from ``u_log.acc_tag[1]`` to a write data pin of the error
 log macro. The run took 19 minutes and 3.3 GB beside two syntheses. The
 earlier layout on c6a3930, under the first form of the port clock, gave
 860.7 ps of setup at WC and 12.2 ps of hold at BC. Its detailed routing
-(6,885 cells) took 54 minutes on the shared machine, where the router averaged 1.3 of its three threads.
+(6,885 cells) took 54 minutes on the shared machine, where the router
+averaged 1.3 of its three threads.
 The report script does not check slew, capacitance, fanout or antenna
 results. For that earlier ``emb_csr`` layout the flow's final report lists
 no slew, capacitance or fanout violator and the router's antenna check
-found none, which we read in the flow's reports. Those reports of the new
-layout were not read.
+found none, which we read in the flow's reports. The same holds for the
+new layout (``6_finish.rpt`` gives no slew, fanout, capacitance, setup or
+hold violator, and the route log finds no antenna violation).
 
 The first attempt at ``emb_tdt`` was stopped in the timing repair after
 global routing. The second attempt ran with the current constraint and was
