@@ -19,6 +19,7 @@ help:
 	@echo "latency     cache-hit bag latency, large build limit 48 cycles, small build reported"
 	@echo "mutants     planted one-line faults against their tests"
 	@echo "mutants-top planted faults of the units tested only at the top level, against their test lists"
+	@echo "mutants-slow planted faults with the slowest proofs, left out of make mutants (not in CI)"
 	@echo "model       Murphi models of the row cache, checked with rumur"
 	@echo "synth       ASAP7 synthesis and slow-corner timing of every unit and port slice of both builds"
 	@echo "test-macros unit and top-level tests with the RAM macro mapping (EMB_MACROS)"

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# Usage: dv/mutants/run.sh [--top] [--per-row] [--keep-schema] [--jobs N] [ID...]
-# Without arguments runs every row of dv/mutants/mutants.tsv. --top runs the rows whose test is
-# top-level, and --per-row builds every row on its own copy instead of from the schema.
+# Usage: dv/mutants/run.sh [--top] [--slow] [--per-row] [--keep-schema] [--jobs N] [ID...]
+# Without arguments runs every row of dv/mutants/mutants.tsv but those of dv/mutants/slow.tsv,
+# which --slow runs alone. --top runs the rows whose test is top-level, and --per-row builds
+# every row on its own copy instead of from the schema.
 # --keep-schema runs the rows again on the schema builds of the last run of the same selection.
 set -uo pipefail
 
@@ -12,6 +13,7 @@ waivers=dv/mutants/waivers.tsv
 known_survivors=dv/mutants/known_survivors.tsv
 proofs=dv/mutants/proofs.tsv
 top_tests=dv/mutants/top_tests.tsv
+slow=dv/mutants/slow.tsv
 out=build/mutants
 timeout_seconds=${MUTANT_TIMEOUT:-1800}
 build_timeout=${MUTANT_BUILD_TIMEOUT:-7200}
@@ -20,6 +22,7 @@ top_jobs=${MUTANT_TOP_JOBS:-$jobs}
 unit_opt=${MUTANT_UNIT_OPT:-"-O0"}
 top_lock=${MUTANT_TOP_LOCK:-}
 top=0
+slow_only=0
 per_row=0
 keep_schema=0
 ids=()
@@ -27,6 +30,7 @@ ids=()
 while [ $# -gt 0 ]; do
   case $1 in
     --top) top=1 ;;
+    --slow) slow_only=1 ;;
     --per-row) per_row=1 ;;
     --keep-schema) keep_schema=1 ;;
     --jobs)
@@ -53,6 +57,22 @@ rows() {
   awk -F'\t' '!/^#/ && $1 ~ /^M[0-9]+$/' "$table"
 }
 
+# Rows of slow.tsv run only in make mutants-slow, and a run without ids keeps them apart.
+slow_ids=$(awk -F'\t' '!/^#/ && $1 ~ /^M[0-9]+$/ { print $1 }' "$slow" 2>/dev/null | paste -sd' ' -)
+part() {
+  awk -F'\t' -v want="$slow_ids" -v keep="$1" 'BEGIN { n = split(want, w, " "); for (k = 1; k <= n; k++) held[w[k]] = 1 }
+    (keep == "slow") == ($1 in held)'
+}
+
+# A held row that left the table must leave slow.tsv too, or it would silently run nowhere.
+for id in $slow_ids; do
+  if ! rows | awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }'; then
+    echo "run: $id of $slow is not a row of $table"
+    echo "mutants: 0 killed, 0 proved equivalent, 0 survived"
+    exit 1
+  fi
+done
+
 # The second field of a row's line in a table of ids, empty when the row or the table is absent
 field_of() {
   [ -f "$1" ] && awk -F'\t' -v id="$2" '!/^#/ && $1 == id { print $2; exit }' "$1"
@@ -64,16 +84,19 @@ selected=$(mktemp "$out/selected.XXXXXX")
 trap 'rm -f "$selected"' EXIT
 if [ ${#ids[@]} -gt 0 ]; then
   rows | awk -F'\t' -v want="${ids[*]}" 'BEGIN { n = split(want, w, " "); for (k = 1; k <= n; k++) keep[w[k]] = 1 } keep[$1]' >"$selected"
+elif [ $slow_only -eq 1 ]; then
+  rows | part slow | awk -F'\t' -v top=$top 'top == 0 || $8 ~ /^top:/' >"$selected"
 elif [ $top -eq 1 ]; then
-  rows | awk -F'\t' '$8 ~ /^top:/' >"$selected"
+  rows | part rest | awk -F'\t' '$8 ~ /^top:/' >"$selected"
 else
-  rows >"$selected"
+  rows | part rest >"$selected"
 fi
 
 # The schema tree of this selection, with the logs of its builds, so that a top-level run
 # and a run of chosen rows can go on beside a whole run. MUTANT_SCHEMA may name another.
 schema=$out/schema
 [ $top -eq 1 ] && schema=$out/schema-top
+[ $slow_only -eq 1 ] && schema=$out/schema-slow
 [ ${#ids[@]} -gt 0 ] && schema=$out/schema-rows
 schema=${MUTANT_SCHEMA:-$schema}
 logs=$schema/runlog
@@ -619,6 +642,9 @@ if [ -s "$failed_builds" ]; then
   sed 's/^/run: schema build failed with no row selected: /' "$failed_builds"
 fi
 
+if [ ${#ids[@]} -eq 0 ] && [ $slow_only -eq 0 ] && [ -n "$slow_ids" ]; then
+  echo "mutants: $(echo "$slow_ids" | wc -w) rows left to make mutants-slow ($slow_ids)"
+fi
 if [ "$broken" -gt 0 ]; then
   echo "run: $broken rows did not build, no longer match their line, or could not run"
 fi
