@@ -1426,10 +1426,14 @@ unless it is proved equivalent or waived, or listed in
 the run counts among the survivors without failing.
 
 ``make mutants`` runs every row of the table, unit and top-level rows on
-both builds, and is part of CI. It prints one line per row, the time of
-each unit's rows and of each build, and the counts of killed, proved,
-surviving and waived rows. ``make mutants-top`` runs the top-level rows
-alone, and ``dv/mutants/run.sh ID...`` runs the rows given.
+both builds, except the rows of ``dv/mutants/slow.tsv``, and is part of
+CI. It prints one line per row, the time of each unit's rows and of each
+build, the counts of killed, proved, surviving and waived rows, and the
+rows it left out. ``make mutants-slow`` runs the rows of
+``dv/mutants/slow.tsv`` alone, under the same rules, and is not part of CI
+(see Continuous integration). ``make mutants-top`` runs the top-level rows
+of ``make mutants`` alone, and ``dv/mutants/run.sh ID...`` runs the rows
+given.
 
 The faults are applied to copies of ``rtl/`` under ``build/mutants/``, and
 ``rtl/`` itself is never changed. ``dv/mutants/schema.py`` writes one copy
@@ -3281,6 +3285,15 @@ so the builds compile as little as they can:
   from the build of ``make test`` and copies the other objects from there
   (``dv/mutants/reuse.sh`` and ``dv/run_tests.py --reuse``). The two rows
   without a schema form build their own copy the same way.
+
+The rows that survive their tests and then need an equivalence proof cost
+the most, because they run every test of their list to the end before the
+proof starts. The six whose proof took over 100 processor seconds (Proof
+times) are held in ``dv/mutants/slow.tsv`` and run in ``make
+mutants-slow``, which is not part of CI: M208 (602 s, close to the
+1,200 s limit of ``prove.sh`` on a loaded machine), M412, M055, M134, M121
+and M039. A held row must still be killed, proved or waived there, and a
+row of the list that is not in the table fails both targets.
 
 We measured the processor time (user and system) of the parts on the shared
 eight-core machine, loaded far beyond its cores, so wall times are not
