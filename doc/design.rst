@@ -3286,14 +3286,22 @@ so the builds compile as little as they can:
   (``dv/mutants/reuse.sh`` and ``dv/run_tests.py --reuse``). The two rows
   without a schema form build their own copy the same way.
 
-The rows that survive their tests and then need an equivalence proof cost
-the most, because they run every test of their list to the end before the
-proof starts. The six whose proof took over 100 processor seconds (Proof
-times) are held in ``dv/mutants/slow.tsv`` and run in ``make
-mutants-slow``, which is not part of CI: M208 (602 s, close to the
-1,200 s limit of ``prove.sh`` on a loaded machine), M412, M055, M134, M121
-and M039. A held row must still be killed, proved or waived there, and a
-row of the list that is not in the table fails both targets.
+Eight rows are held in ``dv/mutants/slow.tsv`` and run in ``make
+mutants-slow``, which is not part of CI:
+
+* M067 and M110 are the only rows on the small build (``top:small`` and
+  ``unit-rob:small``). Each would need a schema build of its own, the small
+  top-level testbench with its run of nine tests with no row selected, or
+  the small ``rob_tb``. M067 took 774 processor seconds in ``make
+  mutants-top`` and M110 192 s.
+* M208, M412, M055, M134, M121 and M039 survive their tests and are then
+  proved equivalent, so they run every test of their list to the end before
+  the proof starts. Their proofs took over 100 processor seconds each
+  (Proof times), and M208 took 602 s, close to the 1,200 s limit of
+  ``prove.sh`` on a loaded machine.
+
+A held row must still be killed, proved or waived in ``make mutants-slow``,
+and a row of the list that is not in the table fails both targets.
 
 We measured the processor time (user and system) of the parts on the shared
 eight-core machine, loaded far beyond its cores, so wall times are not
