@@ -3245,8 +3245,24 @@ schema builds reuse the testbench objects and take less. At two rows at a
 time that is about 113 minutes after ``make test``, which puts the lane of
 ``make test`` and ``make mutants`` at about 166 minutes, over the target of
 90 minutes and the limit of 120 minutes, where ``make test`` took 3,161 s in
-the two-core run below. The rows with a proof take about a third of it. ``make
-mutants`` has not been timed whole on two cores.
+the two-core run below. The rows with a proof take about a third of it.
+
+That estimate came from a loaded machine and was far too high. In the
+two-core CI run of 819438b (Continuous integration) ``make mutants`` ran
+252 rows in 3,116 s and 6,083 processor seconds, and each of its 32 proved
+rows took 13 to 77 processor seconds with its tests and its proof.
+
+We ran the eight rows of ``make mutants-slow`` in two parts beside that
+run, on the other six cores at a load average of about 25, with
+``MUTANT_JOBS=3`` and the top-level builds behind the machine's build slots.
+``make mutants-slow``, while the list held only its six proved rows, took
+3,079 s and 1,737 processor seconds. M412, M055, M134, M121 and M039 were
+proved again, and M208 failed, because its proof reached the 1,200 s
+wall-clock limit of ``prove.sh`` with no result (324 processor seconds for
+the row). ``dv/mutants/run.sh M067 M110`` took 1,485 s and 372 processor
+seconds and killed both, M067 in 2 processor seconds after a small
+top-level schema build of 211 s, and M110 in 37 s after a small ``rob_tb``
+build of 120 s.
 
 Continuous integration
 ----------------------
@@ -3413,8 +3429,49 @@ and ``make mutants`` is the longest, and the other two lanes run beside it.
      - 630 s
 
 In that run ``make mutants`` ran 56 rows, each built on its own. It now runs
-the whole table from the schema, and CI has not been run on two cores with
-it. Run time (under Mutants) gives its processor time and an estimate of its wall time.
+the table from the schema, apart from the eight rows of
+``dv/mutants/slow.tsv``. We ran ``.ci/run`` on two cores again, in the same
+way, from a clean clone of 819438b, with the other six cores at a load
+average of about 25 from synthesis and other simulations. It passed, 446
+passed and 0 failed, in 4,805 s (80 minutes). ``make mutants`` started
+after ``make test``, 1,686 s into the run, and gave 218 killed, 32 proved
+equivalent and M060 and M425 waived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - Processor time
+   * - ``make lint``
+     - 41 s
+     - 55 s
+   * - ``make elab``
+     - 61 s
+     - 84 s
+   * - ``make test``
+     - 1,584 s
+     - 2,085 s
+   * - ``make mutants``
+     - 3,116 s
+     - 6,083 s
+   * - ``make test-macros-short``
+     - 918 s
+     - 635 s
+   * - ``make model``
+     - 360 s
+     - 146 s
+   * - ``make formal``
+     - 160 s
+     - 261 s
+
+The lane of ``make test`` and ``make mutants`` sets the wall time, and the
+other two lanes end while ``make test`` runs. In ``make mutants`` the
+schema builds took 967 processor seconds, the top-level one 496 s of them
+with its run of 30 tests. The top-level rows run last and take the most
+wall time per row, because they run at ``-O1`` against lists of up to ten
+tests. The eight held rows and their results are given under Mutants (Run
+time).
 
 We ran ``.ci/run`` from a clean clone of 795e30b, the first commit whose
 ``make mutants`` runs the whole table, with an empty home folder on the
