@@ -119,6 +119,7 @@ the tables were not measured again on it.
 | `make test` | `make crosscheck` (NumPy/ml-dtypes cross-check of the C model's numerics), the unit testbenches (`make test-unit-<unit>`) and the top-level tests of `dv/tests/tests.list` on both builds | yes |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, each a run of a mutant schema build with `+EMB_MUTANT=N` | yes |
 | `make mutants-top` | the top-level rows alone, each against its unit's tests in `dv/mutants/top_tests.tsv` | no |
+| `make mutants-slow` | the eight rows of `dv/mutants/slow.tsv` (the two small-build rows and the six slowest proofs), held out of `make mutants` to keep CI on two cores under 90 minutes | no |
 | `make test-macros-short` | one test of each of the rob, red, bwd, opt and cqjob unit testbenches and `dv/tests/macros_short.list`, with the RAM wrappers mapped to the ASAP7 macro models | yes, large build (`MACRO_SHORT_BUILD=large`) |
 | `make test-macros` | lint, unit testbenches and `dv/tests/macros.list` on both builds with the macro models | no |
 | `make model` | the two Murphi models in `model/`, checked with rumur, and their planted bugs | yes |
@@ -180,7 +181,7 @@ are in the results notes.
 | mutants | 220 killed, 38 proved equivalent, M060 and M425 waived, no survivor, the whole table in one CI run | `make mutants` (in `.ci/run` of 3a35b4a) | 19f6fb0 |
 | coverage with toggle points, the seeds of `dv/tests/tests.list` | every unit at 96.8% of its line points and 93.5% of its branch points or more on the large build, 97.1% and 93.5% on the small one, 263 of 263 functional bins on both; toggle points 94.1% of 295,978 (large, lowest unit `emb_csr` 75.6%) and 96.5% of 301,876 (small, lowest `emb_tdt` 87.6%) | `make coverage` | b4c279c |
 | CI from a clean clone, eight shared cores | 436 passed and 2 failed (`rings` and `commit_swap_short`, small build, since reworked), 2,593 s | `.ci/run` of 3a35b4a | 19f6fb0 |
-| CI from a clean clone, two cores | passed in 4,456 s, before 26 mutant rows joined `make mutants` | `.ci/run` of 969adbe | bcf3799 |
+| CI from a clean clone, two cores (`taskset -c 0,1`), empty HOME, the other six cores busy | passed in 4,805 s (80 minutes), 446 passed and 0 failed, `make mutants` 252 rows (218 killed, 32 proved, 2 waived) | `.ci/run` of 819438b | b4c279c |
 
 Synthesis comes from `make synth`, which times the ASAP7 netlist with
 OpenSTA at 2,500 ps at the slow corner, with no wires and no buffering of
@@ -283,10 +284,11 @@ notes that gives the detail.
   port slice have no layout (results notes, Layout).
 - The synthesized netlist has not been simulated, and no Icarus run from X
   has been made (results notes, Layout).
-- `.ci/run` has not been run on two cores with the whole mutant table, and
-  from the processor time of the eight-core run it is likely to take over
-  90 minutes. The M208 proof of `make mutants` runs close to its 1,200 s
-  limit (results notes, Continuous integration runs).
+- CI on two cores has about 10 minutes of margin under the 90-minute
+  target (80 minutes on 819438b, before nine tests joined `make test`), and
+  the top-level mutant rows decide when it ends. `make mutants-slow`, not in
+  CI, fails on a loaded machine because the M208 proof reaches the 1,200 s
+  limit of its proof script (results notes, Continuous integration runs).
 - The mutant waivers M060 and M425 are argued and not proved, and several
   equivalence proofs hold at reduced sizes or with read assumptions.
   `a_slot_read_ahead`, which kills M264, has run only in
