@@ -344,6 +344,9 @@ Continuous integration runs
    * - Check
      - Result
      - Target
+   * - ``.ci/run`` from a clean clone of 819438b (RTL of b4c279c) on two cores (``taskset -c 0,1``) with an empty HOME, the other six cores at a load of about 25
+     - passed, 446 passed and 0 failed, in 4,805 s (80 minutes): ``make lint`` 41 s, ``make elab`` 61 s, ``make test`` 1,584 s (2,085 processor seconds), ``make mutants`` 3,116 s (6,083 processor seconds, 252 rows, 218 killed, 32 proved, M060 and M425 waived), ``make test-macros-short`` 918 s, ``make model`` 360 s and ``make formal`` 160 s
+     - under 90 minutes on two cores (the requirements aim at half an hour)
    * - ``.ci/run`` from a clean clone of 969adbe on two cores (``taskset -c 0,1``), the other cores busy
      - passed in 4,456 s (74 minutes), the ``make test`` and ``make mutants`` lane 4,244 s of it, not measured again since 26 mutant rows joined ``make mutants``
      - under 90 minutes on two cores (the requirements aim at half an hour)
@@ -357,14 +360,18 @@ Continuous integration runs
      - ``make lint`` 77 s, ``make elab`` 132 s, ``make test`` 1,923 s (3,992 processor seconds), ``make test-macros-short`` 1,836 s, ``make model`` 1,723 s and ``make formal`` 243 s, all passed. ``make mutants`` (one row per core) started after ``make test`` and had run 162 of the 258 rows (135 killed, 26 proved, M060 waived), with no other survivor, when these notes were written
      - none on eight cores
 
-``.ci/run`` has not been run on two cores with the whole mutant table. The
-clean-clone run of 3a35b4a (RTL of 19f6fb0) on the shared eight-core
-machine took 2,593 s to its end and 10,735 processor seconds in all, of
-which ``make mutants`` took 7,254 and ``make test`` 2,203. Spread perfectly
-over two cores that is about 90 minutes, our target, with no room for the
-time the lanes wait on each other, so CI on two cores is likely over 90
-minutes and close to the 120 at which CI stops. The macro tiles have no
-mutant rows.
+On two cores the ``make test`` and ``make mutants`` lane sets the wall time,
+with ``make mutants`` starting 1,686 s in, and the margin under 90 minutes
+is about 10 minutes. Nine tests where requests meet joined ``make test``
+after that run, at about 4 processor minutes. The eight rows of
+``dv/mutants/slow.tsv`` run in ``make mutants-slow``, not in CI: M067 and
+M110, the only small-build rows, each need a schema build of their own, and
+M208, M412, M055, M134, M121 and M039 survive their tests and need proofs of
+over 100 processor seconds. On the loaded machine M067 and M110 were killed
+(372 processor seconds), five of the proofs passed, and the M208 proof
+reached the 1,200 s wall-clock limit of its script, so ``make
+mutants-slow`` fails there. The design notes (Continuous integration) give
+the details. The macro tiles have no mutant rows.
 
 The M208 proof on the full ``emb_opt`` took 602 processor seconds and 912 s
 of wall time on the loaded machine, against the 1,200 s wall-clock limit
