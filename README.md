@@ -185,38 +185,51 @@ are in the results notes.
 
 Synthesis comes from `make synth`, which times the ASAP7 netlist with
 OpenSTA at 2,500 ps at the slow corner, with no wires and no buffering of
-nets. The rows are
-on the commits named in them, and the one-commit table of both builds has
-not been made. The results notes (Synthesis) give the RTL changes since
-each run. The large build's units and port slice:
+nets. The one-commit table is being made on the release RTL (b4c279c), with
+`make synth-<build>/<unit>` runs in a clone of 6f46d6a. 24 of its 30 runs
+are done, all of them meet, and `syn/report.py` passes on those 24. The six
+left are runs over 400,000 cells, which go one at a time (the large
+`emb_bwd` was running when this was written). Their rows give the last
+result on earlier RTL (results notes, Synthesis).
+The large build:
 
-| unit | RTL | synthesis | cells | macros | worst slack (ps) | worst path | result |
-|---|---|---|---|---|---|---|---|
-| `emb_cq` | d6e08ae | flat | 46,496 | 12 x fakeregfile_32x46, 5 x fakeregfile_128x64 | 245.9 | `rb_addr[8]` to `desc_rd_table[2]` | met |
-| `emb_tdt` | a2df840 | flat | 40,353 | 2 x fakeregfile_128x64 | 983.2 | `rb_addr[1]` to `rb_err` | met |
-| `emb_csr` | a2df840 | flat | 4,591 | 2 x fakeregfile_64x64 | 1093.8 | `ext_ev_valid[2]` to `ext_ev_ready[8]` | met |
-| `emb_crd_arb` | 07dde8d | flat | 528 | none | 943.1 | `bwd_read_limit[7]` to `req_addr[0]` | met |
-| `emb_rd` | a2df840 | flat | 59,284 | 4 x fakeregfile_32x46 | 932.3 | `init_done` to `rd_tag_busy[11]` | met |
-| `emb_rob` | a2df840 | flat | 99,093 | 4 x fakeregfile_128x64, 16 x fakeram7_64x256 | 978.3 | `alc_slot[0]` to a row RAM macro's `wdata_in[4]` | met |
-| `emb_bxp` | 1680acf | flat | 54,924 | 24 x fakeregfile_32x46, 8 x fakeregfile_64x64 | 239.9 | `u_fetch.err_job` to `u_walk.wk_bag[31]` | met |
-| `emb_idx` | 956f203 | hierarchical | 126,800 | 12 x fakeregfile_32x46, 16 x fakeregfile_64x64 | 52.5 | `job_cut[1]` to `u_bag.ent_left[86]` | met |
-| `emb_rc` | 81f0586 | hierarchical | 179,139 | 8 x fakeram7_256x256 | 216.9 | `c_line_q[4]` to `iss_mshr_valid` | met |
-| `emb_out` | 277fe06 | hierarchical | 192,525 | 44 x fakeregfile_128x64 | 51.0 | `rd_ptr_q[5]` to `u_stream/fifo_mem[0][531]` | met |
-| `emb_red` | 6a8b01b | hierarchical | 516,160 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
-| `emb_opt` | f0ec129 | hierarchical | 474,667 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 289.1 | `hdr_row_q[14]` to `open_ptr_q[7]` | met |
-| `emb_bwd` | 34e1581 | hierarchical | 668,205 | 160 x fakeregfile_128x64 | 37.8 | `u_comb/scale_s1[30]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | met |
-| port slice `emb_slice` | 6933cb8 | hierarchical | 1,030,879 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 104.5 | `u_red/u_fin/f1_scaled` to `u_red/u_fin/g_scale[16].u_scale/mul_hi_s1[35]` | met |
+| unit | synthesis | cells | macros | worst slack (ps) | worst path | result |
+|---|---|---|---|---|---|---|
+| `emb_crd_arb` | flat | 528 | none | 943.1 | `bwd_read_limit[7]` to `req_addr[0]` | met |
+| `emb_csr` | flat | 4,759 | 2 x fakeregfile_64x64 | 1098.7 | `ext_ev_valid[0]` to `ext_ev_ready[7]` | met |
+| `emb_tdt` | flat | 40,469 | 2 x fakeregfile_128x64 | 1043.0 | `rb_addr[8]` to `rb_err` | met |
+| `emb_cq` | flat | 46,496 | 5 x fakeregfile_128x64, 12 x fakeregfile_32x46 | 245.9 | `rb_addr[8]` to `desc_rd_table[2]` | met |
+| `emb_rd` | flat | 64,856 | 4 x fakeregfile_32x46 | 542.6 | `rob_free_beats[2]` to `fnc_next_addr[38]` | met |
+| `emb_bxp` | flat | 54,924 | 24 x fakeregfile_32x46, 8 x fakeregfile_64x64 | 239.9 | `u_fetch.err_job` to `u_walk.wk_bag[31]` | met |
+| `emb_rob` | flat | 88,248 | 16 x fakeram7_64x256, 4 x fakeregfile_128x64 | 1054.4 | `rwr_valid` to `u_track.g_row[47].done_q` | met |
+| `emb_idx` | hierarchical | 126,403 | 12 x fakeregfile_32x46, 16 x fakeregfile_64x64 | 187.2 | `job_cut[1]` to `u_bag/ent_left[195]` | met |
+| `emb_deq` | flat | 145,817 | none | 595.8 | `dlv_row_first` to `dlv_ready` | met |
+| `emb_rc` | hierarchical | 167,958 | 8 x fakeram7_256x256 | 257.6 | `u_mshr/g_mshr[61].state_q[0]` to `g_tag[4].u_ram/g_array.mem[28][27]` | met |
+| `emb_out` | hierarchical | 192,829 | 44 x fakeregfile_128x64 | 802.8 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
+| `emb_red` | hierarchical | not yet run on b4c279c (516,160 on 6a8b01b) | 16 x fakeregfile_128x64 | 130.5 on 6a8b01b | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | not yet run |
+| `emb_opt` | hierarchical | not yet run on b4c279c (474,667 on f0ec129) | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 289.1 on f0ec129 | `hdr_row_q[14]` to `open_ptr_q[7]` | not yet run |
+| `emb_bwd` | hierarchical | running on b4c279c (668,205 on 34e1581) | 160 x fakeregfile_128x64 | 37.8 on 34e1581 | `u_comb/scale_s1[30]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | not yet run |
+| port slice `emb_slice` | hierarchical | 1,028,109 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 104.5 | `u_red/u_fin/f1_scaled` to `u_red/u_fin/g_scale[17].u_scale/mul_hi_s1[35]` | met |
 
-The small build, whose other nine runs have no results:
+The small build:
 
-| unit | RTL | synthesis | cells | macros | worst slack (ps) | worst path | result |
-|---|---|---|---|---|---|---|---|
-| `emb_crd_arb` | fcaa27e | flat | 528 | none | 943.1 | `bwd_read_limit[7]` to `req_addr[0]` | met |
-| `emb_csr` | fcaa27e | flat | 3,389 | 2 x fakeregfile_64x64 | 1125.0 | `ext_ev_valid[0]` to `ext_ev_ready[5]` | met |
-| `emb_tdt` | fcaa27e | flat | 42,174 | none | 998.1 | `rb_addr[1]` to `rb_err` | met |
-| `emb_cq` | fcaa27e | flat | 100,040 | 10 x fakeregfile_32x46 | 607.4 | `rb_addr[14]` to `desc_rd_table[2]` | met |
-| `emb_bxp` | fcaa27e | flat | 48,903 | 12 x fakeregfile_32x46, 4 x fakeregfile_64x64 | 359.9 | `u_offs.or_addr[8]` to `u_fetch.fch_next[31]` | met |
-| port slice `emb_slice` | 6933cb8 | hierarchical | 611,600 | 4 x fakeram7_256x256, 8 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 212.6 | `u_rob/u_head_fifo.fifo_rd_ptr[0]` to `u_rd/g_tag_busy[6].busy_rows_q[9]` | met |
+| unit | synthesis | cells | macros | worst slack (ps) | worst path | result |
+|---|---|---|---|---|---|---|
+| `emb_crd_arb` | flat | 528 | none | 943.1 | `bwd_read_limit[7]` to `req_addr[0]` | met |
+| `emb_csr` | flat | 3,389 | 2 x fakeregfile_64x64 | 1125.0 | `ext_ev_valid[0]` to `ext_ev_ready[5]` | met |
+| `emb_tdt` | flat | 42,174 | none | 998.1 | `rb_addr[1]` to `rb_err` | met |
+| `emb_cq` | flat | 100,040 | 10 x fakeregfile_32x46 | 607.4 | `rb_addr[14]` to `desc_rd_table[2]` | met |
+| `emb_rd` | flat | 63,603 | 4 x fakeregfile_32x46 | 553.4 | `rob_free_beats[4]` to `fnc_next_addr[38]` | met |
+| `emb_bxp` | flat | 48,903 | 12 x fakeregfile_32x46, 4 x fakeregfile_64x64 | 359.9 | `u_offs.or_addr[8]` to `u_fetch.fch_next[31]` | met |
+| `emb_rob` | flat | 62,212 | 8 x fakeram7_64x256, 4 x fakeregfile_128x64 | 1020.5 | `rwr_valid` to `rel_valid` | met |
+| `emb_idx` | flat | 74,279 | 8 x fakeregfile_128x64, 6 x fakeregfile_32x46 | 589.6 | `job_cut[3]` to `u_bag.ent_k[152]` | met |
+| `emb_deq` | flat | 75,283 | none | 580.5 | `dlv_dim[0]` to `dlv_ready` | met |
+| `emb_rc` | hierarchical | 96,486 | 4 x fakeram7_256x256 | 358.2 | `u_mshr/g_mshr[63].state_q[1]` to `ls_table_q[81]` | met |
+| `emb_out` | flat | 67,400 | 44 x fakeregfile_128x64 | 233.5 | `rd_ptr_q[6]` to `u_stream.fifo_mem[0][278]` | met |
+| `emb_red` | hierarchical | 277,475 | 16 x fakeregfile_128x64 | 447.0 | `u_in_fifo/fifo_rd_ptr` to `g_mul[10].u_mul/mul_exp_s1[8]` | met |
+| `emb_opt` | hierarchical | never run | | | | not yet run |
+| `emb_bwd` | hierarchical | never run | | | | not yet run |
+| port slice `emb_slice` | hierarchical | not yet run on b4c279c (611,600 on 6933cb8) | 4 x fakeram7_256x256, 8 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 212.6 on 6933cb8 | `u_rob/u_head_fifo.fifo_rd_ptr[0]` to `u_rd/g_tag_busy[6].busy_rows_q[9]` | not yet run |
 
 Layout comes from `make pnr` (OpenROAD flow on ASAP7 through detailed
 routing at 2,500 ps, setup and hold at each corner from the routed
@@ -275,9 +288,12 @@ notes that gives the detail.
 - `rc_cancel_merge` reaches its case (a cancel in the cycle a merge lands
   in `emb_rc`) within its six rounds with little margin: seed 3 of the
   large build needed all six (design review, S6).
-- Synthesis has no one-commit table, and the small build has results for
-  six of its fifteen runs. `emb_idx` meets with 52.5 ps before wires
-  (`make synth`, results notes, Synthesis).
+- The one-commit synthesis table of the release RTL lacks six runs over
+  400,000 cells: `emb_red`, `emb_opt` and `emb_bwd` of the large build and
+  `emb_opt`, `emb_bwd` and the port slice of the small one. The small
+  `emb_opt` and `emb_bwd` have never been synthesized. A large hierarchical
+  run took close to two hours on the shared machine (`make synth`, results
+  notes, Synthesis).
 - `make pnr` has not passed. Only `emb_csr` has a finished layout,
   `emb_tdt` was killed for lack of memory in detailed routing, `emb_cq`
   failed global routing, and `emb_rd` and `emb_bxp` have no finished run. The other units and the
