@@ -532,6 +532,31 @@ over an hour. ``syn/report.py`` fails unless every run it is given is on
 one RTL commit, so the README tables, whose runs are on several commits,
 are not yet its report.
 
+Release RTL
+~~~~~~~~~~~
+
+The one-commit table is made on b4c279c by ``make synth-<build>/<unit>``
+runs in a clone of 6f46d6a, two at a time at most and the runs over 400,000
+cells one at a time, on a machine shared with simulations at a load of 12
+to 27. The 24 runs done so far all meet, and ``syn/report.py`` passes on
+them. Flat runs of the control units took seconds to seven minutes and at
+most 0.8 GB. The small ``emb_red`` took 11 minutes, and the large port
+slice 1 h 53 min and 3.9 GB in synthesis, 80% of it in ABC, which maps each
+of the slice's 32 multipliers and 32 converters of the reducer as a module
+of its own. The slice took 67 minutes for the same work on a quieter
+machine.
+
+Against the runs on earlier RTL (the tables below), the large ``emb_out``
+went from 51.0 to 802.8 ps with its registered RAM inputs, and the large
+``emb_idx`` from 52.5 to 187.2 ps. The large ``emb_rd`` has 542.6 ps against
+932.3 ps before, on a path from the ``rob_free_beats`` input through the
+allocation decision to the ``fnc_next_addr`` output. It crosses the unit in
+one cycle, as the design notes (Interfaces inside the port slice) say, and
+in this run it takes the 500 ps budgets of both ports. The large slice keeps
+104.5 ps in the reducer's finish stage, as on 6933cb8. The large
+``emb_bwd``, ``emb_red`` and ``emb_opt`` and the small ``emb_opt``,
+``emb_bwd`` and port slice remain.
+
 Large build
 ~~~~~~~~~~~
 
