@@ -543,7 +543,7 @@ them. Flat runs of the control units took seconds to seven minutes and at
 most 0.8 GB. The small ``emb_red`` took 11 minutes, and the large port
 slice 1 h 53 min and 3.9 GB in synthesis, 80% of it in ABC, which maps each
 of the slice's 32 multipliers and 32 converters of the reducer as a module
-of its own. The slice took 67 minutes for the same work on a quieter
+of its own. Earlier runs of the slice took 67 to 70 minutes on a quieter
 machine.
 
 Against the runs on earlier RTL (the tables below), the large ``emb_out``
