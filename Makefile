@@ -22,6 +22,7 @@ help:
 	@echo "model       Murphi models of the row cache, checked with rumur"
 	@echo "synth       ASAP7 synthesis and slow-corner timing of every unit and port slice of both builds"
 	@echo "test-macros unit and top-level tests with the RAM macro mapping (EMB_MACROS)"
+	@echo "gls         synthesized netlists: reset from X in Icarus and one top-level test"
 
 # LINT
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
@@ -52,5 +53,6 @@ include dv/macros/macros.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/coverage.mk
+include dv/gls/gls.mk
 
 test: crosscheck test-unit-ram test-unit-red test-unit-rob test-unit-rc test-unit-bwd test-unit-opt test-unit-cqjob test-top-large test-top-small

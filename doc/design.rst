@@ -4539,6 +4539,106 @@ the reference pin when the slot of ``emb_cq`` freed up, and it was
 stopped with ``emb_tdt``, 19 minutes after its start, in the flow's
 synthesis. ``emb_bxp`` (54,924) has not been laid out.
 
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the netlists that ``make synth`` leaves in its run
+folders (``results/asap7/<unit>/base/1_2_yosys.v``) in two ways. Each
+netlist is released from reset in Icarus with every flop starting at X, and
+the small build's top, with its units replaced by their netlists, runs one
+test of the Verilator testbench. The target is not part of CI, because the
+port slice alone takes minutes to compile in either simulator.
+
+The cells are simulated with the ASAP7 platform's own Verilog models, read
+in place from ``$(FLOW_HOME)/platforms/asap7/verilog/stdcell`` (the RVT
+files of the AO, OA, SIMPLE, INVBUF and SEQ libraries). The RAM macros use
+the project's behavioural models in ``dv/macros``. Icarus and Verilator both
+ignore the specify blocks, so every cell has zero delay and the runs check
+function and reset, not timing.
+
+The variables are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Use
+   * - ``GLS_SYNTH_DIR``
+     - ``build/synth``
+     - root of the run folders, ``<build>/<unit>`` below it
+   * - ``GLS_BUILD``
+     - ``small``
+     - build whose runs ``gls-reset`` checks
+   * - ``GLS_RUNS``
+     - every unit and the slice of ``GLS_BUILD``
+     - run folders that ``gls-reset`` checks
+   * - ``GLS_TOP_UNITS``
+     - every unit that ``emb_top`` or ``emb_ctl`` instantiates
+     - units taken from their netlists in ``gls-top``
+   * - ``GLS_TOP_TEST``
+     - ``latency``
+     - the test of ``dv/tests/tests.list`` that ``gls-top`` runs
+   * - ``GLS_MEMORY``
+     - 10,000,000
+     - ``ulimit -v`` in kB for every simulator and compiler process
+
+Reset from X
+~~~~~~~~~~~~
+
+``make gls-reset`` writes a testbench for each netlist from its port list
+(``dv/gls/gls.py``), compiles it with ``iverilog`` and runs it with ``vvp``,
+in ``build/gls/reset/<build>/<unit>``. The testbench holds ``rst_n`` low for
+16 clock cycles at 400 MHz with every other input at 0, releases it between
+clock edges and runs 1,324 more cycles with the inputs unchanged. A unit
+with an ``init_done`` input sees it rise 1,024 cycles after the release, as
+``emb_csr`` raises it. The outputs are checked on every falling edge from
+the last cycle of reset on.
+
+The outputs fall into two groups, which the run lists in its
+``outputs.txt``:
+
+* A payload output is one that shares its name up to ``valid`` with a
+  ``valid`` output (``ev_code`` and ``ev_fault`` belong to ``ev_valid``,
+  ``m_axi_awaddr`` to ``m_axi_awvalid``). It may be X while its valid is low.
+  Where the valid has one bit per port, each port's share is checked
+  against its own bit.
+* Every other output is a control output and must be 0 or 1 at every check.
+  This includes every ``valid`` and ``ready``, the interrupt, the busy and
+  credit vectors, and outputs without a valid such as ``s_apb_prdata``.
+
+A run fails on any X or Z on a control output, on X or Z on a payload
+output while its valid is high, on a missing netlist or model file, on an
+``iverilog`` error, or on a ``vvp`` run that does not print exactly one
+verdict. Icarus prints ``sorry: ifnone with an edge-sensitive path is not
+supported`` for the asynchronous flop, which concerns only its specify
+block.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+``make gls-top`` builds the small build's ``emb_top`` with every unit of
+``GLS_TOP_UNITS`` taken from its netlist and runs ``GLS_TOP_TEST`` on it
+with ``dv/run_tests.py``, in ``build/small-gls``. ``emb_top``, ``emb_ctl``
+and ``emb_rst_sync`` are never synthesized alone and stay RTL, as does every
+unit left out of ``GLS_TOP_UNITS``. The port slice is taken whole, so its
+read engine, row cache, reorder buffer, dequantizer, reducer and fence are
+gate level with it.
+
+Netlists of different runs can hold modules of the same name, because a
+kept module is named after its RTL module. ``gls.py`` therefore prefixes
+every module of a netlist except its top with the unit's name before the
+netlists are read together. A netlist holds only the parameter values it
+was synthesized with, so the RTL module's parameters are declared on the
+netlist's top with their defaults, and a run stops at time 0 if an instance
+sets another value. The small build has one port, and its slice takes the
+default ``PORT_INDEX``.
+
+The build leaves out the bound checkers of ``dv/sva`` and the monitor of
+``emb_tb`` that counts read sources inside the slices (``--no-sva`` and
+``--no-monitor``), because both read signals that do not exist in a
+netlist. The test's own checks against the C model are unchanged.
+
 Known limits
 ------------
 

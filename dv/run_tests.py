@@ -20,6 +20,7 @@ TB_FILES = [
     "dv/tb/emb_tb.sv",
     "dv/tb/emb_beside_mon.sv",
 ]
+MONITOR_FILES = ["dv/tb/emb_beside_mon.sv"]  # reads signals inside the slices
 C_FILES = ["dv/model/emb_model.c", "dv/model/emb_num.c"]
 RUN_TIMEOUT = 1800
 OUTPUT_GROUPS = 8
@@ -83,7 +84,8 @@ def file_list(build, flist_override=None, sva=True):
     return args
 
 
-def build(build_name, jobs, flist_override=None, sva=True, folder=None, opt="-O1", reuse=None):
+def build(build_name, jobs, flist_override=None, sva=True, folder=None, opt="-O1", reuse=None,
+          monitor=True):
     obj = os.path.join(ROOT, "build", folder or build_name, "obj")
     os.makedirs(obj, exist_ok=True)
     cmd = [
@@ -97,7 +99,8 @@ def build(build_name, jobs, flist_override=None, sva=True, folder=None, opt="-O1
         "-CFLAGS", f"-I{ROOT}/dv/model",
         "+incdir+dv/tb", "+incdir+dv/tests", "+incdir+dv/model",
     ]
-    cmd += file_list(build_name, flist_override, sva) + TB_FILES + C_FILES
+    tb_files = [f for f in TB_FILES if monitor or f not in MONITOR_FILES]
+    cmd += file_list(build_name, flist_override, sva) + tb_files + C_FILES
     log = os.path.join(ROOT, "build", folder or build_name, "build.log")
     start = time.time()
     with open(log, "w") as f:
@@ -242,6 +245,8 @@ def main():
     parser.add_argument("--seed", type=int, default=None)
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--no-sva", action="store_true", help="leave out the bound unit checkers")
+    parser.add_argument("--no-monitor", action="store_true",
+                        help="leave out the testbench monitors that read signals inside the design")
     parser.add_argument("--flist", default=None, help="file list instead of rtl/emb_<build>.f, {build} expands")
     parser.add_argument("--dir", default="{build}", help="build folder under build/, {build} expands")
     parser.add_argument("--opt", default="-O1", help="C++ optimization of the design's evaluation code")
@@ -274,7 +279,8 @@ def main():
         with concurrent.futures.ThreadPoolExecutor(len(builds)) as pool:
             per_build = max(1, args.j // len(builds))
             results = dict(zip(builds, pool.map(
-                lambda b: build(b, per_build, args.flist, not args.no_sva, folder(b), args.opt, args.reuse),
+                lambda b: build(b, per_build, args.flist, not args.no_sva, folder(b), args.opt, args.reuse,
+                                not args.no_monitor),
                 builds)))
         failed_builds = {b for b, ok in results.items() if not ok}
 
