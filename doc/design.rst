@@ -4639,6 +4639,79 @@ The build leaves out the bound checkers of ``dv/sva`` and the monitor of
 ``--no-monitor``), because both read signals that do not exist in a
 netlist. The test's own checks against the C model are unchanged.
 
+Results
+~~~~~~~
+
+The reset runs below were made with ``make gls-reset`` and ``GLS_RUNS``
+naming the finished runs of the small build, on a machine shared with
+synthesis and simulation. A run's RTL commit is the one that ``make synth``
+recorded for it. Every listed run passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs of the small build
+     - RTL
+     - Outcome
+   * - ``emb_crd_arb``, ``emb_csr``, ``emb_tdt``, ``emb_cq``, ``emb_rd``,
+       ``emb_bxp``, ``emb_rob``, ``emb_idx``, ``emb_deq``, ``emb_rc``,
+       ``emb_out``
+     - b4c279c
+     - pass
+   * - ``emb_slice``
+     - 6933cb8
+     - pass, with 6.4 GB resident in ``ivl``, 67 s to compile and 322 s
+       to run
+   * - ``emb_crd_arb``, ``emb_csr``, ``emb_tdt``, ``emb_cq``, ``emb_bxp``
+     - fcaa27e
+     - pass
+   * - ``emb_opt``, ``emb_bwd``
+     - b4c279c
+     - fail, because their runs had not finished and the netlists were
+       missing
+   * - ``emb_red``, ``emb_slice``
+     - b4c279c
+     - not run, because their runs had not finished
+
+We checked that the test can fail. With ``rst_n`` held high from time 0,
+the ``emb_crd_arb`` netlist of b4c279c shows ``req_valid`` as X in the first
+cycle, and the run fails.
+
+The whole small top has not been simulated at gate level. Netlists of
+``emb_opt`` and ``emb_bwd`` did not exist on any commit, and the slice
+netlist was too large for the build (below). The largest part that was
+built and run is the small top with ``emb_crd_arb``, ``emb_csr``,
+``emb_tdt`` and ``emb_cq`` from their netlists of b4c279c and ``emb_bxp``
+from its netlist of fcaa27e, whose RTL did not change up to b4c279c. The
+slice, ``emb_idx``, ``emb_out``, ``emb_bwd`` and ``emb_opt`` were RTL. It was
+built with the commands of ``make gls-top`` and ``GLS_TOP_UNITS`` set to
+those five units, and the table gives its tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Outcome
+     - Run time (s)
+   * - ``latency``
+     - pass, 58 cycles, as on the RTL
+     - 50
+   * - ``regs``
+     - pass
+     - 39
+   * - ``smoke``
+     - pass
+     - 55
+   * - ``commit``
+     - pass
+     - 1,015
+
+Verilator took 1,178 s and 5.3 GB to translate this build (195,006
+cells in netlists) and the C++ compiler 777 s with four jobs, with every
+process capped at 10,000,000 kB of virtual memory.
+
+SLICE_RESULT
+
 Known limits
 ------------
 
