@@ -4710,7 +4710,9 @@ Verilator took 1,178 s and 5.3 GB to translate this build (195,006
 cells in netlists) and the C++ compiler 777 s with four jobs, with every
 process capped at 10,000,000 kB of virtual memory.
 
-SLICE_RESULT
+The same build with the port slice netlist of 6933cb8 (611,564 cells) in
+place of the slice RTL was started under the same cap. Verilator reached
+8.2 GB within 4 minutes and had not finished translating after 29 minutes.
 
 Known limits
 ------------
