@@ -4675,7 +4675,9 @@ recorded for it. Every listed run passed.
 
 We checked that the test can fail. With ``rst_n`` held high from time 0,
 the ``emb_crd_arb`` netlist of b4c279c shows ``req_valid`` as X in the first
-cycle, and the run fails.
+cycle, and the ``emb_rd`` netlist of b4c279c shows ``m_axi_arvalid``,
+``alc_valid``, ``lkp_valid`` and other control outputs as X, and both runs
+fail.
 
 The whole small top has not been simulated at gate level. Netlists of
 ``emb_opt`` and ``emb_bwd`` did not exist on any commit, and the slice
@@ -4705,14 +4707,26 @@ those five units, and the table gives its tests.
    * - ``commit``
      - pass
      - 1,015
+   * - ``bwd_sgd_formats``
+     - fail, no verdict before the 1,800 s wall-clock limit of
+       ``dv/run_tests.py``
+     - 1,800
 
 Verilator took 1,178 s and 5.3 GB to translate this build (195,006
 cells in netlists) and the C++ compiler 777 s with four jobs, with every
 process capped at 10,000,000 kB of virtual memory.
 
+The ``bwd_sgd_formats`` run was stopped by the wall-clock limit, not by a
+check, so it has no outcome on the netlists. We did not measure its run time
+on the RTL of this build.
+
 The same build with the port slice netlist of 6933cb8 (611,564 cells) in
-place of the slice RTL was started under the same cap. Verilator reached
-8.2 GB within 4 minutes and had not finished translating after 29 minutes.
+place of the slice RTL was started under the same cap and stopped by hand
+after 1,905 s, with Verilator still translating. It had reached 8.2 GB
+resident within 4 minutes and stayed there, and it had used 16 minutes of
+processor time against 17 for the whole translation of the build without
+the slice. No gate-level build with the slice netlist has been completed,
+so the port slice has not run a top-level test at gate level.
 
 Known limits
 ------------
