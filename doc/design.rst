@@ -4547,7 +4547,8 @@ folders (``results/asap7/<unit>/base/1_2_yosys.v``) in two ways. Each
 netlist is released from reset in Icarus with every flop starting at X, and
 the small build's top, with its units replaced by their netlists, runs one
 test of the Verilator testbench. The target is not part of CI, because the
-port slice alone takes minutes to compile in either simulator.
+port slice alone takes several minutes in Icarus and more than half an hour
+to build in Verilator (Results, below).
 
 The cells are simulated with the ASAP7 platform's own Verilog models, read
 in place from ``$(FLOW_HOME)/platforms/asap7/verilog/stdcell`` (the RVT
@@ -4625,10 +4626,11 @@ unit left out of ``GLS_TOP_UNITS``. The port slice is taken whole, so its
 read engine, row cache, reorder buffer, dequantizer, reducer and fence are
 gate level with it.
 
-Netlists of different runs can hold modules of the same name, because a
-kept module is named after its RTL module. ``gls.py`` therefore prefixes
-every module of a netlist except its top with the unit's name before the
-netlists are read together. A netlist holds only the parameter values it
+Module names are unique only within one netlist, so ``gls.py`` prefixes
+every module of a netlist except its top with the unit's name and turns
+escaped names into plain identifiers
+(``emb_slice__emb_fifo_emb_slice_u_rd_u_fid_fifo``) before the netlists are
+read together. A netlist holds only the parameter values it
 was synthesized with, so the RTL module's parameters are declared on the
 netlist's top with their defaults, and a run stops at time 0 if an instance
 sets another value. The small build has one port, and its slice takes the

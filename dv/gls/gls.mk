@@ -9,7 +9,7 @@ GLS_MEMORY    ?= 10000000
 GLS_CELL_DIR  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS     := $(addprefix $(GLS_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
                  OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v SEQ_RVT_TT_220101.v)
-GLS_MODELS    := $(shell cat dv/macros/models.f)
+GLS_MODELS    := $(MACRO_MODELS)
 
 # The small build's top with every unit below taken from its netlist. emb_top, emb_ctl and
 # emb_rst_sync stay RTL, because they are not synthesized alone.
