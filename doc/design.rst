@@ -4611,9 +4611,11 @@ The outputs fall into two groups, which the run lists in its
 A run fails on any X or Z on a control output, on X or Z on a payload
 output while its valid is high, on a missing netlist or model file, on an
 ``iverilog`` error, or on a ``vvp`` run that does not print exactly one
-verdict. Icarus prints ``sorry: ifnone with an edge-sensitive path is not
-supported`` for the asynchronous flop, which concerns only its specify
-block.
+verdict. Icarus 13 is needed. Version 12 leaves the delayed signals of the
+flop models' timing checks undriven and warns that they ``will not be
+driven``, and a run that logs that warning fails. Icarus prints ``sorry:
+ifnone with an edge-sensitive path is not supported`` for the asynchronous
+flop, which concerns only its specify block.
 
 Top-level test
 ~~~~~~~~~~~~~~

@@ -274,8 +274,15 @@ def reset_one(folder, args):
                                   timeout=ICARUS_TIMEOUT).returncode
         except subprocess.TimeoutExpired:
             return unit, commit, False, "iverilog wall-clock time-out"
+        except OSError as error:
+            return unit, commit, False, f"iverilog did not start: {error}"
         if code != 0:
             return unit, commit, False, f"iverilog exit code {code}, log {log}"
+    # Icarus before version 13 leaves the delayed signals of the flops' timing checks undriven.
+    with open(log) as f:
+        if "will not be driven" in f.read():
+            return unit, commit, False, f"iverilog leaves cell signals undriven (version 13 needed), log {log}"
+    with open(log, "a") as f:
         compiled = time.time()
         f.write(f"vvp -n {os.path.join(work, 'sim.vvp')}\n")
         f.flush()
@@ -284,6 +291,8 @@ def reset_one(folder, args):
                                     stderr=subprocess.STDOUT, timeout=ICARUS_TIMEOUT)
         except subprocess.TimeoutExpired:
             return unit, commit, False, "vvp wall-clock time-out"
+        except OSError as error:
+            return unit, commit, False, f"vvp did not start: {error}"
         out = result.stdout.decode(errors="replace")
         f.write(out)
     os.remove(os.path.join(work, "sim.vvp"))
