@@ -4732,6 +4732,12 @@ processor time against 17 for the whole translation of the build without
 the slice. No gate-level build with the slice netlist has been completed,
 so the port slice has not run a top-level test at gate level.
 
+A larger build, with ``emb_idx``, ``emb_out`` and ``emb_bxp`` of b4c279c
+added to the four control units (336,627 cells in netlists, every one on
+b4c279c), was started on a machine with no other Verilator build running.
+It was stopped by hand after 2,167 s, still translating at 8.8 GB resident
+and 31 minutes of processor time, so it has no test result.
+
 Known limits
 ------------
 
