@@ -4631,6 +4631,205 @@ the reference pin when the slot of ``emb_cq`` freed up, and it was
 stopped with ``emb_tdt``, 19 minutes after its start, in the flow's
 synthesis. ``emb_bxp`` (54,924) has not been laid out.
 
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the netlists that ``make synth`` leaves in its run
+folders (``results/asap7/<unit>/base/1_2_yosys.v``) in two ways. Each
+netlist is released from reset in Icarus with every flop starting at X, and
+the small build's top, with its units replaced by their netlists, runs one
+test of the Verilator testbench. The target is not part of CI, because the
+port slice alone takes several minutes in Icarus and more than half an hour
+to build in Verilator (Results, below).
+
+The cells are simulated with the ASAP7 platform's own Verilog models, read
+in place from ``$(FLOW_HOME)/platforms/asap7/verilog/stdcell`` (the RVT
+files of the AO, OA, SIMPLE, INVBUF and SEQ libraries). The RAM macros use
+the project's behavioural models in ``dv/macros``. Icarus and Verilator both
+ignore the specify blocks, so every cell has zero delay and the runs check
+function and reset, not timing.
+
+The variables are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Use
+   * - ``GLS_SYNTH_DIR``
+     - ``build/synth``
+     - root of the run folders, ``<build>/<unit>`` below it
+   * - ``GLS_BUILD``
+     - ``small``
+     - build whose runs ``gls-reset`` checks
+   * - ``GLS_RUNS``
+     - every unit and the slice of ``GLS_BUILD``
+     - run folders that ``gls-reset`` checks
+   * - ``GLS_TOP_UNITS``
+     - every unit that ``emb_top`` or ``emb_ctl`` instantiates
+     - units taken from their netlists in ``gls-top``
+   * - ``GLS_TOP_TEST``
+     - ``latency``
+     - the test of ``dv/tests/tests.list`` that ``gls-top`` runs
+   * - ``GLS_MEMORY``
+     - 10,000,000
+     - ``ulimit -v`` in kB for every simulator and compiler process
+
+Reset from X
+~~~~~~~~~~~~
+
+``make gls-reset`` writes a testbench for each netlist from its port list
+(``dv/gls/gls.py``), compiles it with ``iverilog`` and runs it with ``vvp``,
+in ``build/gls/reset/<build>/<unit>``. The testbench holds ``rst_n`` low for
+16 clock cycles at 400 MHz with every other input at 0, releases it between
+clock edges and runs 1,324 more cycles with the inputs unchanged. A unit
+with an ``init_done`` input sees it rise 1,024 cycles after the release, as
+``emb_csr`` raises it. The outputs are checked on every falling edge from
+the last cycle of reset on.
+
+The outputs fall into two groups, which the run lists in its
+``outputs.txt``:
+
+* A payload output is one that shares its name up to ``valid`` with a
+  ``valid`` output (``ev_code`` and ``ev_fault`` belong to ``ev_valid``,
+  ``m_axi_awaddr`` to ``m_axi_awvalid``). It may be X while its valid is low.
+  Where the valid has one bit per port, each port's share is checked
+  against its own bit.
+* Every other output is a control output and must be 0 or 1 at every check.
+  This includes every ``valid`` and ``ready``, the interrupt, the busy and
+  credit vectors, and outputs without a valid such as ``s_apb_prdata``.
+
+A run fails on any X or Z on a control output, on X or Z on a payload
+output while its valid is high, on a missing netlist or model file, on an
+``iverilog`` error, or on a ``vvp`` run that does not print exactly one
+verdict. Icarus 13 is needed. Version 12 leaves the delayed signals of the
+flop models' timing checks undriven and warns that they ``will not be
+driven``, and a run that logs that warning fails. Icarus prints ``sorry:
+ifnone with an edge-sensitive path is not supported`` for the asynchronous
+flop, which concerns only its specify block.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+``make gls-top`` builds the small build's ``emb_top`` with every unit of
+``GLS_TOP_UNITS`` taken from its netlist and runs ``GLS_TOP_TEST`` on it
+with ``dv/run_tests.py``, in ``build/small-gls``. ``emb_top``, ``emb_ctl``
+and ``emb_rst_sync`` are never synthesized alone and stay RTL, as does every
+unit left out of ``GLS_TOP_UNITS``. The port slice is taken whole, so its
+read engine, row cache, reorder buffer, dequantizer, reducer and fence are
+gate level with it.
+
+Module names are unique only within one netlist, so ``gls.py`` prefixes
+every module of a netlist except its top with the unit's name and turns
+escaped names into plain identifiers
+(``emb_slice__emb_fifo_emb_slice_u_rd_u_fid_fifo``) before the netlists are
+read together. A netlist holds only the parameter values it
+was synthesized with, so the RTL module's parameters are declared on the
+netlist's top with their defaults, and a run stops at time 0 if an instance
+sets another value. The small build has one port, and its slice takes the
+default ``PORT_INDEX``.
+
+The build leaves out the bound checkers of ``dv/sva`` and the monitor of
+``emb_tb`` that counts read sources inside the slices (``--no-sva`` and
+``--no-monitor``), because both read signals that do not exist in a
+netlist. The test's own checks against the C model are unchanged.
+
+Results
+~~~~~~~
+
+The reset runs below were made with ``make gls-reset`` and ``GLS_RUNS``
+naming the finished runs of the small build, on a machine shared with
+synthesis and simulation. A run's RTL commit is the one that ``make synth``
+recorded for it. Every listed run passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs of the small build
+     - RTL
+     - Outcome
+   * - ``emb_crd_arb``, ``emb_csr``, ``emb_tdt``, ``emb_cq``, ``emb_rd``,
+       ``emb_bxp``, ``emb_rob``, ``emb_idx``, ``emb_deq``, ``emb_rc``,
+       ``emb_out``
+     - b4c279c
+     - pass
+   * - ``emb_slice``
+     - 6933cb8
+     - pass, with 6.4 GB resident in ``ivl``, 67 s to compile and 322 s
+       to run
+   * - ``emb_crd_arb``, ``emb_csr``, ``emb_tdt``, ``emb_cq``, ``emb_bxp``
+     - fcaa27e
+     - pass
+   * - ``emb_opt``, ``emb_bwd``
+     - b4c279c
+     - fail, because their runs had not finished and the netlists were
+       missing
+   * - ``emb_red``, ``emb_slice``
+     - b4c279c
+     - not run, because their runs had not finished
+
+We checked that the test can fail. With ``rst_n`` held high from time 0,
+the ``emb_crd_arb`` netlist of b4c279c shows ``req_valid`` as X in the first
+cycle, and the ``emb_rd`` netlist of b4c279c shows ``m_axi_arvalid``,
+``alc_valid``, ``lkp_valid`` and other control outputs as X, and both runs
+fail.
+
+The whole small top has not been simulated at gate level. Netlists of
+``emb_opt`` and ``emb_bwd`` did not exist on any commit, and the slice
+netlist was too large for the build (below). The largest part that was
+built and run is the small top with ``emb_crd_arb``, ``emb_csr``,
+``emb_tdt`` and ``emb_cq`` from their netlists of b4c279c and ``emb_bxp``
+from its netlist of fcaa27e, whose RTL did not change up to b4c279c. The
+slice, ``emb_idx``, ``emb_out``, ``emb_bwd`` and ``emb_opt`` were RTL. It was
+built with the commands of ``make gls-top`` and ``GLS_TOP_UNITS`` set to
+those five units, and the table gives its tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Outcome
+     - Run time (s)
+   * - ``latency``
+     - pass, 58 cycles, as on the RTL
+     - 50
+   * - ``regs``
+     - pass
+     - 39
+   * - ``smoke``
+     - pass
+     - 55
+   * - ``commit``
+     - pass
+     - 1,015
+   * - ``bwd_sgd_formats``
+     - fail, no verdict before the 1,800 s wall-clock limit of
+       ``dv/run_tests.py``
+     - 1,800
+
+Verilator took 1,178 s and 5.3 GB to translate this build (195,006
+cells in netlists) and the C++ compiler 777 s with four jobs, with every
+process capped at 10,000,000 kB of virtual memory.
+
+The ``bwd_sgd_formats`` run was stopped by the wall-clock limit, not by a
+check, so it has no outcome on the netlists. We did not measure its run time
+on the RTL of this build.
+
+The same build with the port slice netlist of 6933cb8 (611,564 cells) in
+place of the slice RTL was started under the same cap and stopped by hand
+after 1,905 s, with Verilator still translating. It had reached 8.2 GB
+resident within 4 minutes and stayed there, and it had used 16 minutes of
+processor time against 17 for the whole translation of the build without
+the slice. No gate-level build with the slice netlist has been completed,
+so the port slice has not run a top-level test at gate level.
+
+A larger build, with ``emb_idx``, ``emb_out`` and ``emb_bxp`` of b4c279c
+added to the four control units (336,627 cells in netlists, every one on
+b4c279c), was started on a machine with no other Verilator build running.
+It was stopped by hand after 2,167 s, still translating at 8.8 GB resident
+and 31 minutes of processor time, so it has no test result.
+
 Known limits
 ------------
 
