@@ -557,6 +557,37 @@ in this run it takes the 500 ps budgets of both ports. The large slice keeps
 ``emb_bwd``, ``emb_red`` and ``emb_opt`` and the small ``emb_opt``,
 ``emb_bwd`` and port slice remain.
 
+The allocation decision of ``emb_rd`` still reaches the row tracker, the
+row cache and the fence compare in the cycle it is made. On the large
+slice's netlist of b4c279c we timed every path through those interfaces
+with OpenSTA (``report_checks -through`` the pins named, same libraries
+and SDC as ``make synth``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Through
+     - Worst slack (ps)
+     - Start, end
+   * - ``u_rd/alc_*`` (99 pins)
+     - 718.2
+     - ``bwd_read_limit[9]`` input, ``u_rob/u_track/g_row[21].done_q``
+   * - ``u_rd/lkp_*`` (70 pins)
+     - 423.4
+     - ``bwd_read_limit[9]`` input, ``u_rc/c_qidx_q[0]``
+   * - ``u_fence/fnc_next_addr`` (48 pins)
+     - 745.7
+     - ``bwd_read_limit[9]`` input, ``u_fence/fnc_stall``
+   * - ``u_fence/fnc_stall``
+     - 804.6
+     - ``u_fence/fnc_stall``, ``u_rc/c_qidx_q[0]``
+   * - ``u_rc/lkp_ready``
+     - 1,364.3
+     - ``u_rc/lkp_ready``, ``u_fence/fnc_stall``
+
+The worst of them start at the ``bwd_read_limit`` input with its 500 ps
+budget, so the paths from flops inside the slice have more slack still.
+
 Large build
 ~~~~~~~~~~~
 

@@ -131,6 +131,7 @@ the tables were not measured again on it.
 | `make coverage` | Verilator line, branch and toggle coverage and the covergroups over the top-level tests and unit testbenches of both builds, against 90% of the line and of the branch points of each unit and every bin, report in `doc/coverage_report.txt` | no |
 | `make flops` | Yosys elaboration of each large-build unit with the macros as black boxes, and its flop bits per register or array | no |
 | `make synth` | ASAP7 synthesis and OpenSTA at 2,500 ps at the slow corner of every unit and port slice of both builds, then `syn/report.py`, a pass taking hours (`make synth-large-runs`, `make synth-small-runs`, or one run with `make synth-<build>/<unit>`) | no |
+| `make gls` | the netlists of `make synth` (`GLS_SYNTH_DIR`): every run of the small build released from reset in Icarus with all flops at X, failing on any unknown control output, and one top-level test on the small top with its units taken from their netlists | no |
 | `make pnr` | ASAP7 layout through detailed routing at 2,500 ps of `emb_csr`, `emb_tdt`, `emb_cq`, `emb_bxp` and `emb_rd` of the large build, then `syn/pnr_report.py` (setup and hold at WC and BC, DRC, unrouted nets, macros placed) | no |
 
 CI runs `.ci/run`, which is:
@@ -281,10 +282,13 @@ notes that gives the detail.
   start their steady window inside a warm-up drift, so their shares may be
   biased low (results notes, Table swaps).
 - The allocation decision of `emb_rd` and two handshakes still cross two
-  unit boundaries in the port slice, and RAM wrapper inputs driven by logic
-  remain in the slice and the control units. The slice meets in
-  `make synth` on 6933cb8, and no layout exists (results notes, Synthesis,
-  and design notes, Registered RAM inputs).
+  unit boundaries in the port slice, against the rule that no path crosses
+  more than one. In the large slice on b4c279c every path through the
+  allocation outputs meets with 423.4 ps or more (OpenSTA `-through` the
+  `alc_*`, `lkp_*` and `fnc_next_addr` pins of the `make synth` netlist).
+  RAM wrapper inputs driven by logic remain in the slice and the control
+  units, and the slice has no layout (results notes, Synthesis, and design
+  notes, Registered RAM inputs).
 - `rc_cancel_merge` reaches its case (a cancel in the cycle a merge lands
   in `emb_rc`) within its six rounds with little margin: seed 3 of the
   large build needed all six (design review, S6).
