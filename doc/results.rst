@@ -586,7 +586,8 @@ and SDC as ``make synth``):
      - ``u_rc/lkp_ready``, ``u_fence/fnc_stall``
 
 The worst of them start at the ``bwd_read_limit`` input with its 500 ps
-budget, so the paths from flops inside the slice have more slack still.
+budget. Each row is the worst over all start points, so the paths that
+start at flops inside the slice have at least that much slack.
 
 Large build
 ~~~~~~~~~~~
