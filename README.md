@@ -302,8 +302,17 @@ notes that gives the detail.
   `emb_tdt` was killed for lack of memory in detailed routing, `emb_cq`
   failed global routing, and `emb_rd` and `emb_bxp` have no finished run. The other units and the
   port slice have no layout (results notes, Layout).
-- The synthesized netlist has not been simulated, and no Icarus run from X
-  has been made (results notes, Layout).
+- The synthesized netlist has been simulated only in part (`make gls`,
+  design notes, Gate-level simulation). Twelve units of the small build on
+  b4c279c, and its port slice on 6933cb8, leave reset from X in Icarus with
+  every control output known. The small `emb_opt` and `emb_bwd` have no
+  netlist yet, so that check fails for them. The `latency` test (58
+  cycles), `regs`, `smoke` and `commit` pass on the small top with
+  `emb_crd_arb`, `emb_csr`, `emb_tdt` and `emb_cq` (b4c279c) and `emb_bxp`
+  (fcaa27e, same RTL) from their netlists and the other units in RTL, and
+  `bwd_sgd_formats` reached the 1,800 s run limit there. No build with the
+  port slice netlist finished (Verilator was still translating after 32
+  minutes at 8.2 GB), so the whole top has not run at gate level.
 - CI on two cores has about 10 minutes of margin under the 90-minute
   target (80 minutes on 819438b, before nine tests joined `make test`), and
   the top-level mutant rows decide when it ends. `make mutants-slow`, not in
