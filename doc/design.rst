@@ -4765,9 +4765,12 @@ recorded for it. Every listed run passed.
      - b4c279c
      - fail, because their runs had not finished and the netlists were
        missing
-   * - ``emb_red``, ``emb_slice``
+   * - ``emb_red``
      - b4c279c
-     - not run, because their runs had not finished
+     - pass, 29 s to compile and 113 s to run
+   * - ``emb_slice``
+     - b4c279c
+     - not run, because its run had not finished
 
 We checked that the test can fail. With ``rst_n`` held high from time 0,
 the ``emb_crd_arb`` netlist of b4c279c shows ``req_valid`` as X in the first
