@@ -563,6 +563,7 @@ module emb_tb;
       "cov_bwd_modes": test_cov_bwd_modes();
       "cov_read_ids": test_cov_read_ids();
       "cov_no_bags": test_cov_no_bags();
+      "cov_offs_cut": test_cov_offs_cut();
       "reset_sweep": test_reset_sweep();
       "reset_apb_write": test_reset_apb_write();
       "rc_ar_hold": test_rc_ar_hold();

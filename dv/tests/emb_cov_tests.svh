@@ -315,3 +315,79 @@
     submit(0);
     wait_done(20000);
   endtask
+
+  // CUT JOB AHEAD OF THE OFFSET READER
+  // The first job of each round gets offsets that return only after 3,000 cycles, so the offset
+  // reader stays on it while three later jobs of the ring are dispatched behind it. The ring is
+  // then aborted, and the reader must come to at least one of them already cut.
+  localparam logic [2:0] OFFS_READER_IDLE = 3'd0;
+  longint offs_cut_idle;
+  bit     offs_cut_run;
+
+  task automatic offs_cut_monitor();
+    while (offs_cut_run) begin
+      @(posedge clk);
+      if (dut.u_idx.u_offs.er_state == OFFS_READER_IDLE && dut.u_idx.u_offs.er_cut &&
+          dut.u_idx.u_offs.job_live[dut.u_idx.u_offs.er_ctx] &&
+          !dut.u_idx.u_offs.job_er_done[dut.u_idx.u_offs.er_ctx] &&
+          !dut.u_idx.u_offs.er_done_pulse && dut.u_idx.u_offs.er_nbags != 0)
+        offs_cut_idle++;
+    end
+  endtask
+
+  task automatic test_cov_offs_cut();
+    int k, first, last, beat_bytes = DATA_W / 8;
+    longint offs;
+    set_fast();
+    table_cfg(0, FMT_FP32, 64, 1000, 0, 0, 0, 0);
+    ring_cfg(0, 5, 1);
+    commit();
+    offs_cut_idle = 0;
+    offs_cut_run = 1'b1;
+    fork
+      offs_cut_monitor();
+    join_none
+
+    for (int round = 0; round < 2; round++) begin
+      longint seen = offs_cut_idle;
+
+      // slow offsets, then three jobs behind them
+      js_basic(0, 8, 2, 6);
+      emb_js_set("idx64", round);
+      submit_only(0, first);
+      offs = emb_job_field(0, first, "offs");
+      emb_mem_lat_rule(offs / beat_bytes * beat_bytes, offs + 8 * 9, 3000, 3500);
+      for (int i = 0; i < 3; i++) begin
+        js_basic(0, 4 + 4 * i, 2, 6);
+        emb_js_set("pool", emb_rand(4));
+        emb_js_set("wflag", 1);
+        submit_only(0, last);
+      end
+      doorbell(0);
+      wait_ci(0, last + 1);
+
+      // abort with every job dispatched
+      emb_ring_abort_ok(0, 1);
+      wr(ring_reg(0, 'h28), 2);
+      wait_int(16, 50000);
+      wr('h018, 1 << 16);
+      wait_records(0);
+      for (k = first + 1; k <= last; k++) expect_status(0, k, ST_ABORTED, "job behind the slow offsets");
+      emb_mem_lat_clear();
+      wr(ring_reg(0, 'h28), 4);
+      wait_done(100000);
+      emb_ring_abort_ok(0, 0);
+      $display("round %0d: %0d cycles with the offset reader idle on a cut job with bags", round,
+               offs_cut_idle - seen);
+      if (offs_cut_idle == seen) fail($sformatf("round %0d: the offset reader never met a cut job", round));
+
+      // a job after RESUME
+      js_basic(0, 3, 2, 4);
+      submit_only(0, k);
+      doorbell(0);
+      wait_done(50000);
+      expect_status(0, k, ST_OK, "job after RESUME");
+    end
+    offs_cut_run = 1'b0;
+    $display("METRIC cov_offs_cut_idle_cycles %0d none", offs_cut_idle);
+  endtask
