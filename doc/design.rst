@@ -3752,9 +3752,11 @@ What is left open:
   defensive default arm of ``emb_cq_job``, three arms that one build's
   parameters leave unreachable (``emb_red_fin`` on each build,
   ``emb_opt_haz`` on the small build), and one reachable arm of
-  ``emb_idx_offs`` that the large build does not reach at seed 1. That arm
-  takes a job with bags that was cut before the offset reader reached it.
-  ``corners`` reaches it once on the small build, and no test aims at it.
+  ``emb_idx_offs`` that the large build did not reach at seed 1 in those
+  runs. That arm takes a job with bags that was cut before the offset
+  reader reached it. ``corners`` reaches it once on the small build.
+  ``cov_offs_cut`` was added later to aim at it on both builds, and the
+  full ``make coverage`` has not been rerun since.
 * Toggle points have no target and no reasons. On the large build most
   missed points of ``emb_tdt`` are in the per-version job counters
   (``g_version``) and their increment and decrement strobes, and most of

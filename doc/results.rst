@@ -508,8 +508,16 @@ Five line points have a written reason in ``dv/coverage_reasons.txt``
 instead of a test. Four are defensive or cannot be reached with one build's
 parameters. The fifth, the cut arm of the offset reader's idle state in
 ``emb_idx_offs`` (a job whose bags are cut before the reader reaches it),
-can be reached: ``corners`` reaches it on the small build, and no test
-reaches it on the large build.
+can be reached. In that run ``corners`` reached it on the small build, and
+no test reached it on the large build. ``cov_offs_cut`` was added after the
+run to aim at it. Each of its two rounds holds the offsets of one job for
+3,000 to 3,500 cycles, aborts the ring once three later jobs are
+dispatched, and counts the cycles in which the reader's idle state meets a
+cut job with bags. Every round counted one or two such cycles on both
+builds at seeds 1 to 3 (``dv/run_tests.py``). A coverage build of the
+large build that ran this test alone (``dv/coverage.py --build large
+--only cov_offs_cut``) counts the arm 3 times at seed 1, as the test's own
+count does. The full ``make coverage`` has not been rerun with the test.
 
 The steps of ``make coverage`` were run one at a time on the loaded
 machine: the large coverage build took 12 minutes (2.0 GB), the small one 5

@@ -322,8 +322,11 @@ notes that gives the detail.
   (results notes, Continuous integration runs).
 - Five line points of `doc/coverage_report.txt` have a written reason in
   `dv/coverage_reasons.txt` instead of a test. One of them, the cut arm of
-  the offset reader's idle state in `emb_idx_offs`, can be reached (`corners`
-  reaches it on the small build) and no test reaches it on the large build.
+  the offset reader's idle state in `emb_idx_offs`, can be reached.
+  `cov_offs_cut` reaches it on both builds by its own count of the reader's
+  state, and a coverage run of that test alone shows it hit on the large
+  build. The full `make coverage` has not been rerun since that test was
+  added.
   `make coverage` is not in CI (results notes, Coverage).
 - `emb_bxp` reads only the next backward job ahead, and a third backward
   job waits in dispatch (results notes, Backward expander).
