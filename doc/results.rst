@@ -344,6 +344,9 @@ Continuous integration runs
    * - Check
      - Result
      - Target
+   * - ``.ci/run`` from a clean clone of f89a22d (RTL of b4c279c) with an empty HOME on the eight-core machine, beside one synthesis run
+     - passed, 504 passed and 0 failed, in 2,364 s: ``make lint`` 40 s, ``make elab`` 56 s, ``make test`` 1,069 s (3,511 processor seconds), ``make mutants`` 1,195 s (6,242 processor seconds, 252 rows, 218 killed, 32 proved, M060 and M425 waived), ``make test-macros-short`` 1,048 s (1,305 processor seconds), ``make model`` 876 s and ``make formal`` 113 s. Processor seconds on the shared machine run up to twice those of the two-core run for the same work
+     - none on eight cores
    * - ``.ci/run`` from a clean clone of 819438b (RTL of b4c279c) on two cores (``taskset -c 0,1``) with an empty HOME, the other six cores at a load of about 25
      - passed, 446 passed and 0 failed, in 4,805 s (80 minutes): ``make lint`` 41 s, ``make elab`` 61 s, ``make test`` 1,584 s (2,085 processor seconds), ``make mutants`` 3,116 s (6,083 processor seconds, 252 rows, 218 killed, 32 proved, M060 and M425 waived), ``make test-macros-short`` 918 s, ``make model`` 360 s and ``make formal`` 160 s
      - under 90 minutes on two cores (the requirements aim at half an hour)
@@ -362,8 +365,9 @@ Continuous integration runs
 
 On two cores the ``make test`` and ``make mutants`` lane sets the wall time,
 with ``make mutants`` starting 1,686 s in, and the margin under 90 minutes
-is about 10 minutes. Nine tests where requests meet joined ``make test``
-after that run, at about 4 processor minutes. The eight rows of
+is about 10 minutes. Eleven short tests joined ``make test`` after that
+run (nine where requests meet, ``rc_cancel_merge`` and ``cov_offs_cut``), and
+the two-core run was not repeated with them. The eight rows of
 ``dv/mutants/slow.tsv`` run in ``make mutants-slow``, not in CI: M067 and
 M110, the only small-build rows, each need a schema build of their own, and
 M208, M412, M055, M134, M121 and M039 survive their tests and need proofs of

@@ -181,7 +181,7 @@ are in the results notes.
 | release proofs, one at a time | `rob_kind` (k-induction, 16 beats, 2 rows) 140 s, `rob_small` (10 cycles) 70 s, `haz6` 591 s, all pass, 802 s in all | `make formal-release FORMAL_JOBS=1` | b4c279c |
 | mutants | 220 killed, 38 proved equivalent, M060 and M425 waived, no survivor, the whole table in one CI run | `make mutants` (in `.ci/run` of 3a35b4a) | 19f6fb0 |
 | coverage with toggle points, the seeds of `dv/tests/tests.list` | every unit at 96.8% of its line points and 93.5% of its branch points or more on the large build, 97.1% and 93.5% on the small one, 263 of 263 functional bins on both; toggle points 94.1% of 295,978 (large, lowest unit `emb_csr` 75.6%) and 96.5% of 301,876 (small, lowest `emb_tdt` 87.6%) | `make coverage` | b4c279c |
-| CI from a clean clone, eight shared cores | 436 passed and 2 failed (`rings` and `commit_swap_short`, small build, since reworked), 2,593 s | `.ci/run` of 3a35b4a | 19f6fb0 |
+| CI from a clean clone, empty HOME, eight cores shared with a synthesis run | passed, 504 passed and 0 failed, in 2,364 s (`make mutants` 252 rows: 218 killed, 32 proved, 2 waived) | `.ci/run` of f89a22d | b4c279c |
 | CI from a clean clone, two cores (`taskset -c 0,1`), empty HOME, the other six cores busy | passed in 4,805 s (80 minutes), 446 passed and 0 failed, `make mutants` 252 rows (218 killed, 32 proved, 2 waived) | `.ci/run` of 819438b | b4c279c |
 
 Synthesis comes from `make synth`, which times the ASAP7 netlist with
@@ -314,7 +314,7 @@ notes that gives the detail.
   port slice netlist finished (Verilator was still translating after 32
   minutes at 8.2 GB), so the whole top has not run at gate level.
 - CI on two cores has about 10 minutes of margin under the 90-minute
-  target (80 minutes on 819438b, before nine tests joined `make test`), and
+  target (80 minutes on 819438b, before eleven short tests joined `make test`), and
   the top-level mutant rows decide when it ends. `make mutants-slow`, not in
   CI, fails on a loaded machine because the M208 proof reaches the 1,200 s
   limit of its proof script (results notes, Continuous integration runs).
