@@ -16,6 +16,22 @@ uniform over four million rows, bursts returned out of order after 150 to
 400 cycles. Backward throughput is row write beats per cycle of one port,
 FP32 rows of dimension 128, 30% duplicate rows, with the same memory model.
 
+Release RTL
+~~~~~~~~~~~
+
+``dv/run_tests.py --list dv/tests/throughput.list`` on both builds (the runs
+of ``make throughput`` and ``make throughput-bwd``) on the RTL of b4c279c
+passed every row, 28 runs in 330 s on a nearly idle machine, and the README
+gives the figures. The forward figures equal those of 6933cb8 to the third
+decimal, and the swap shares are 0.970 and 0.974 again. The small build's
+backward SGD fell from 0.685 on 6933cb8 to 0.639, and its Adagrad from
+0.613 to 0.609, while the large build's stayed at 0.857 and 0.858. b4c279c
+builds the combining store of ``emb_bwd`` in banks with registered inputs,
+and the fall was not analysed further. ``tp_bwd_beside`` gave 0.972 on the
+small build and 0.968 on the large one, so the small build's known-issue
+entry reports ``KNOWN-PASS`` at seed 1. Its entry stays, because the other
+seeds that missed were not run again.
+
 RTL of fcaa27e
 ~~~~~~~~~~~~~~
 

@@ -50,11 +50,8 @@ Both builds have the same registers and formats.
 
 This is release 1.0. The `VERSION` register (0x050) reads 0x00000100, major
 1 and minor 0, and the `regs` test of `make test` checks it on both builds.
-The release RTL is commit b4c279c. The figures below were measured on
-earlier commits, and every row names its own. Since the throughput runs of
-6933cb8, b4c279c has added the registered RAM inputs of `emb_out`,
-`emb_red`, `emb_idx` and `emb_opt` and the banked store of `emb_bwd`, and
-the tables were not measured again on it.
+The release RTL is commit b4c279c. Every figure below names the make
+target and the RTL commit it was measured on.
 
 ## Features
 
@@ -160,17 +157,17 @@ are in the results notes.
 
 | run | target | large | small | make target | RTL |
 |---|---|---|---|---|---|
-| dimension 128, 20% R stalls (`tp_d128_stall20`) | 0.85 | 0.859 | 0.869 | `make throughput` | 6933cb8 |
-| the same over 100,000 cycles, seeds 1 to 4 (`tp_d128_long`) | 0.85 | 0.865, 0.870, 0.868, 0.871 | 0.885, 0.883, 0.881, 0.875 | `make throughput` | 6933cb8 |
-| dimension 128, no R stalls (`tp_d128_nostall`) | 0.85 | 0.937 | 0.938 | `make throughput` | 6933cb8 |
-| dimension 128, weighted INT64 jobs, no R stalls (`tp_wsum_int64`) | 0.85 | 0.853 | 0.891 | `make throughput` | 6933cb8 |
-| dimension 64, 20% R stalls (`tp_d64`) | reported | 0.808 | 0.846 | `make throughput` | 6933cb8 |
-| dimension 16, 20% R stalls (`tp_d16`) | reported | 0.549 | 0.581 | `make throughput` | 6933cb8 |
-| other tables while one is committed every 2,000 cycles, share of steady state | 0.95 | 0.970, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles | `make throughput` | 6933cb8 |
-| backward SGD (`tp_bwd_sgd`) | 0.6 | 0.858 | 0.685 | `make throughput-bwd` | 6933cb8 |
-| backward row-wise Adagrad (`tp_bwd_adagrad`) | 0.6 | 0.858 | 0.613 | `make throughput-bwd` | 6933cb8 |
-| forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.993 | 0.932, a miss (listed) | `make throughput-bwd` | 6933cb8 |
-| cache-hit bag latency, cycles | 48 (large) | 48 | 58 | `make latency` | 6933cb8 |
+| dimension 128, 20% R stalls (`tp_d128_stall20`) | 0.85 | 0.859 | 0.869 | `make throughput` | b4c279c |
+| the same over 100,000 cycles, seeds 1 to 4 (`tp_d128_long`) | 0.85 | 0.865, 0.870, 0.868, 0.871 | 0.885, 0.883, 0.881, 0.875 | `make throughput` | b4c279c |
+| dimension 128, no R stalls (`tp_d128_nostall`) | 0.85 | 0.937 | 0.938 | `make throughput` | b4c279c |
+| dimension 128, weighted INT64 jobs, no R stalls (`tp_wsum_int64`) | 0.85 | 0.853 | 0.891 | `make throughput` | b4c279c |
+| dimension 64, 20% R stalls (`tp_d64`) | reported | 0.808 | 0.846 | `make throughput` | b4c279c |
+| dimension 16, 20% R stalls (`tp_d16`) | reported | 0.549 | 0.581 | `make throughput` | b4c279c |
+| other tables while one is committed every 2,000 cycles, share of steady state (`tp_swap`, `commit_swap`) | 0.95 | 0.970, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles | `make throughput` | b4c279c |
+| backward SGD (`tp_bwd_sgd`) | 0.6 | 0.857 | 0.639 | `make throughput-bwd` | b4c279c |
+| backward row-wise Adagrad (`tp_bwd_adagrad`) | 0.6 | 0.858 | 0.609 | `make throughput-bwd` | b4c279c |
+| forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.968 | 0.972 (seed 1; listed for its misses on other seeds and earlier RTL) | `make throughput-bwd` | b4c279c |
+| cache-hit bag latency, cycles | 48 (large) | 48 | 58 | `make latency` (the `latency` test) | b4c279c |
 
 | check | result | make target | RTL |
 |---|---|---|---|
@@ -255,7 +252,9 @@ notes that gives the detail.
   steady state on the small build (`tp_bwd_beside` in `make throughput-bwd`,
   `bwd_beside_fwd_short` in `make test`) and on seed 2 of the large build's
   `bwd_beside_fwd_short`, on 39d6c5b, and `tp_bwd_beside` misses on the
-  small build again on 6933cb8. The loss is in the memory's R channel and
+  small build again on 6933cb8. On b4c279c seed 1 of `tp_bwd_beside` gives
+  0.972 (small) and 0.968 (large), and the other seeds were not run again.
+  The loss is in the memory's R channel and
   the in-order wait for older rows, which the engine cannot reorder. All
   three are listed in `dv/tests/known_issues.list` (results notes, Forward
   reads beside backward jobs).
@@ -276,8 +275,10 @@ notes that gives the detail.
   (02051f8), while `make throughput` runs seed 1 only (results notes, Window
   length and scatter).
 - Dimension 128 with 20% R stalls and the small build's Adagrad pass with
-  little margin (0.613 against 0.6, `make throughput-bwd`, 6933cb8). See
-  the results notes (Throughput).
+  little margin (0.609 against 0.6, `make throughput-bwd`, b4c279c). The
+  small build's SGD fell from 0.685 on 6933cb8 to 0.639 on b4c279c, whose
+  backward store is built in banks, and the cause was not measured. See the
+  results notes (Throughput).
 - `commit_swap` and `tp_swap` (`make throughput`) and `bwd_beside_fwd_short`
   start their steady window inside a warm-up drift, so their shares may be
   biased low (results notes, Table swaps).
