@@ -566,7 +566,7 @@ Release RTL
 The one-commit table is made on b4c279c by ``make synth-<build>/<unit>``
 runs in a clone of 6f46d6a, two at a time at most and the runs over 400,000
 cells one at a time, on a machine shared with simulations at a load of 12
-to 27. The 24 runs done so far all meet, and ``syn/report.py`` passes on
+to 27. The 25 runs done so far all meet, and ``syn/report.py`` passes on
 them. Flat runs of the control units took seconds to seven minutes and at
 most 0.8 GB. The small ``emb_red`` took 11 minutes, and the large port
 slice 1 h 53 min and 3.9 GB in synthesis, 80% of it in ABC, which maps each
@@ -582,8 +582,10 @@ allocation decision to the ``fnc_next_addr`` output. It crosses the unit in
 one cycle, as the design notes (Interfaces inside the port slice) say, and
 in this run it takes the 500 ps budgets of both ports. The large slice keeps
 104.5 ps in the reducer's finish stage, as on 6933cb8. The large
-``emb_bwd``, ``emb_red`` and ``emb_opt`` and the small ``emb_opt``,
-``emb_bwd`` and port slice remain.
+``emb_bwd`` gives 668,205 cells and 37.8 ps, the figures of 34e1581, whose
+``emb_bwd`` files the release RTL took over, in 34 minutes. The large
+``emb_red`` and ``emb_opt`` and the small ``emb_opt``, ``emb_bwd`` and port
+slice remain.
 
 The allocation decision of ``emb_rd`` still reaches the row tracker, the
 row cache and the fence compare in the cycle it is made. On the large

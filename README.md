@@ -184,10 +184,10 @@ are in the results notes.
 Synthesis comes from `make synth`, which times the ASAP7 netlist with
 OpenSTA at 2,500 ps at the slow corner, with no wires and no buffering of
 nets. The one-commit table is being made on the release RTL (b4c279c), with
-`make synth-<build>/<unit>` runs in a clone of 6f46d6a. 24 of its 30 runs
-are done, all of them meet, and `syn/report.py` passes on those 24. The six
-left are runs over 400,000 cells, which go one at a time (the large
-`emb_bwd` was running when this was written). Their rows give the last
+`make synth-<build>/<unit>` runs in a clone of 6f46d6a. 25 of its 30 runs
+are done, all of them meet, and `syn/report.py` passes on those 25. The
+five left are runs over 400,000 cells, which go one at a time (the small
+port slice was running when this was written). Their rows give the last
 result on earlier RTL (results notes, Synthesis).
 The large build:
 
@@ -206,7 +206,7 @@ The large build:
 | `emb_out` | hierarchical | 192,829 | 44 x fakeregfile_128x64 | 802.8 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
 | `emb_red` | hierarchical | not yet run on b4c279c (516,160 on 6a8b01b) | 16 x fakeregfile_128x64 | 130.5 on 6a8b01b | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | not yet run |
 | `emb_opt` | hierarchical | not yet run on b4c279c (474,667 on f0ec129) | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 289.1 on f0ec129 | `hdr_row_q[14]` to `open_ptr_q[7]` | not yet run |
-| `emb_bwd` | hierarchical | running on b4c279c (668,205 on 34e1581) | 160 x fakeregfile_128x64 | 37.8 on 34e1581 | `u_comb/scale_s1[30]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | not yet run |
+| `emb_bwd` | hierarchical | 668,205 | 160 x fakeregfile_128x64 | 37.8 | `u_comb/scale_s1[30]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | met |
 | port slice `emb_slice` | hierarchical | 1,028,109 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 104.5 | `u_red/u_fin/f1_scaled` to `u_red/u_fin/g_scale[17].u_scale/mul_hi_s1[35]` | met |
 
 The small build:
@@ -293,8 +293,8 @@ notes that gives the detail.
 - `rc_cancel_merge` reaches its case (a cancel in the cycle a merge lands
   in `emb_rc`) within its six rounds with little margin: seed 3 of the
   large build needed all six (design review, S6).
-- The one-commit synthesis table of the release RTL lacks six runs over
-  400,000 cells: `emb_red`, `emb_opt` and `emb_bwd` of the large build and
+- The one-commit synthesis table of the release RTL lacks five runs over
+  400,000 cells: `emb_red` and `emb_opt` of the large build and
   `emb_opt`, `emb_bwd` and the port slice of the small one. The small
   `emb_opt` and `emb_bwd` have never been synthesized. A large hierarchical
   run took close to two hours on the shared machine (`make synth`, results
