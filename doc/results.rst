@@ -390,7 +390,8 @@ M208, M412, M055, M134, M121 and M039 survive their tests and need proofs of
 over 100 processor seconds. On the loaded machine M067 and M110 were killed
 (372 processor seconds), five of the proofs passed, and the M208 proof
 reached the 1,200 s wall-clock limit of its script, so ``make
-mutants-slow`` fails there. The design notes (Continuous integration) give
+mutants-slow`` fails there. Run alone (``dv/mutants/run.sh M208``) on b4c279c
+with the machine nearly idle, M208 was proved equivalent in 320 s. The design notes (Continuous integration) give
 the details. The macro tiles have no mutant rows.
 
 The M208 proof on the full ``emb_opt`` took 602 processor seconds and 912 s

@@ -317,8 +317,9 @@ notes that gives the detail.
 - CI on two cores has about 10 minutes of margin under the 90-minute
   target (80 minutes on 819438b, before eleven short tests joined `make test`), and
   the top-level mutant rows decide when it ends. `make mutants-slow`, not in
-  CI, fails on a loaded machine because the M208 proof reaches the 1,200 s
-  limit of its proof script (results notes, Continuous integration runs).
+  CI, failed on a machine at a load of 25 because the M208 proof reached
+  the 1,200 s limit of its proof script. Alone on a quiet machine M208 was
+  proved in 320 s (results notes, Continuous integration runs).
 - The mutant waivers M060 and M425 are argued and not proved, and several
   equivalence proofs hold at reduced sizes or with read assumptions.
   `a_slot_read_ahead`, which kills M264, has run only in
