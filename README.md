@@ -290,6 +290,10 @@ notes that gives the detail.
   RAM wrapper inputs driven by logic remain in the slice and the control
   units, and the slice has no layout (results notes, Synthesis, and design
   notes, Registered RAM inputs).
+- The comment above the intake queue in `rtl/units/emb_rd.v` still gives
+  the old reason for its depth (one request register in `emb_idx` for all
+  slices). Each slice has its own register, as the slice notes now say. The
+  comment was left because the RTL was held for the synthesis table.
 - `rc_cancel_merge` reaches its case (a cancel in the cycle a merge lands
   in `emb_rc`) within its six rounds with little margin: seed 3 of the
   large build needed all six (design review, S6).
@@ -301,8 +305,9 @@ notes that gives the detail.
   notes, Synthesis).
 - `make pnr` has not passed. Only `emb_csr` has a finished layout,
   `emb_tdt` was killed for lack of memory in detailed routing, `emb_cq`
-  failed global routing, and `emb_rd` and `emb_bxp` have no finished run. The other units and the
-  port slice have no layout (results notes, Layout).
+  failed global routing, and `emb_rd` and `emb_bxp` have no finished run.
+  The other units and the port slice have no layout (results notes,
+  Layout).
 - The synthesized netlist has been simulated only in part (`make gls`,
   design notes, Gate-level simulation). Twelve units of the small build on
   b4c279c, and its port slice on 6933cb8, leave reset from X in Icarus with
@@ -315,8 +320,8 @@ notes that gives the detail.
   port slice netlist finished (Verilator was still translating after 32
   minutes at 8.2 GB), so the whole top has not run at gate level.
 - CI on two cores has about 10 minutes of margin under the 90-minute
-  target (80 minutes on 819438b, before eleven short tests joined `make test`), and
-  the top-level mutant rows decide when it ends. `make mutants-slow`, not in
+  target (80 minutes on 819438b, before eleven short tests joined
+  `make test`), and the top-level mutant rows decide when it ends. `make mutants-slow`, not in
   CI, failed on a machine at a load of 25 because the M208 proof reached
   the 1,200 s limit of its proof script. Alone on a quiet machine M208 was
   proved in 320 s (results notes, Continuous integration runs).
@@ -337,8 +342,7 @@ notes that gives the detail.
   `cov_offs_cut` reaches it on both builds by its own count of the reader's
   state, and a coverage run of that test alone shows it hit on the large
   build. The full `make coverage` has not been rerun since that test was
-  added.
-  `make coverage` is not in CI (results notes, Coverage).
+  added, and `make coverage` is not in CI (results notes, Coverage).
 - `emb_bxp` reads only the next backward job ahead, and a third backward
   job waits in dispatch (results notes, Backward expander).
 - The per-tag bag numbering of `emb_out` has never met interleaved
