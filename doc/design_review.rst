@@ -345,8 +345,10 @@ full.
      - Not changed. The notes (Interfaces inside the port slice) say so.
      - ``make synth-large/emb_slice`` and ``make synth-small/emb_slice``,
        which meet with 104.5 ps and 212.6 ps on the RTL of 6933cb8 before
-       wires. The slice has no layout, so the paths after placement are not
-       known
+       wires. On the large slice of b4c279c (104.5 ps) every path through
+       ``alc_*``, ``lkp_*`` and ``fnc_next_addr`` has 423.4 ps or more
+       (OpenSTA ``-through`` those pins, results notes, Synthesis). The
+       slice has no layout, so the paths after placement are not known
    * - S5
      - The bound of the issue queue rests on a credit sum across ``emb_rc``
        and ``emb_rd``, which no assertion checks, so a lost credit would
