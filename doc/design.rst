@@ -4770,6 +4770,12 @@ recorded for it. Every listed run passed.
    * - ``emb_red``
      - b4c279c
      - pass, 29 s to compile and 113 s to run
+   * - large build (``GLS_RUNS`` naming large runs): ``emb_crd_arb``,
+       ``emb_csr``, ``emb_tdt``, ``emb_cq``, ``emb_rd``, ``emb_bxp``,
+       ``emb_rob``, ``emb_idx``, ``emb_deq``, ``emb_rc``, ``emb_out``
+     - b4c279c
+     - pass, at most 13 s to compile and 113 s to run each. The large
+       ``emb_red``, ``emb_opt``, ``emb_bwd`` and port slice were not run
    * - ``emb_slice``
      - b4c279c
      - not run, because its run had not finished

@@ -309,9 +309,9 @@ notes that gives the detail.
   The other units and the port slice have no layout (results notes,
   Layout).
 - The synthesized netlist has been simulated only in part (`make gls`,
-  design notes, Gate-level simulation). Twelve units of the small build on
-  b4c279c, and its port slice on 6933cb8, leave reset from X in Icarus with
-  every control output known. The small `emb_opt` and `emb_bwd` have no
+  design notes, Gate-level simulation). Twelve units of the small build and
+  eleven of the large build on b4c279c, and the small port slice on
+  6933cb8, leave reset from X in Icarus with every control output known. The small `emb_opt` and `emb_bwd` have no
   netlist yet, so that check fails for them. The `latency` test (58
   cycles), `regs`, `smoke` and `commit` pass on the small top with
   `emb_crd_arb`, `emb_csr`, `emb_tdt` and `emb_cq` (b4c279c) and `emb_bxp`
