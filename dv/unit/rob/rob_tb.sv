@@ -1611,20 +1611,8 @@ module rob_tb;
     fence_stall_cycles = 0;
 
     // reset and initialization sweep
-    rst_n <= 1'b0;
     class_mask <= '0;
-    init_done <= 1'b0;
-    sreq_valid <= 1'b0;
-    orq_valid <= 1'b0;
-    wfn_set_valid <= 1'b0;
-    wfn_clr_valid <= 1'b0;
-    cq_cancel <= '0;
-    cq_cancel_abort <= '0;
-    m_axi_arready <= 1'b0;
-    m_axi_rvalid <= 1'b0;
-    dlv_ready <= 1'b0;
-    ev_ready <= 1'b0;
-    repeat (4) @(posedge clk);
+    hold_reset();
 
     // Fence entries set while the reset is held must be clear after it. Their
     // address flops have no reset, so they keep the addresses set here.
@@ -2003,12 +1991,8 @@ module rob_tb;
     if (dlv_valid || ev_valid || m_axi_arvalid) error($sformatf("bag %0d: delivery, event or AR left over", bag));
   endtask
 
-  task automatic run_idle_timing();
-    string name = "idle_timing";
-    int fill, one_beat, zero, two_beat, empty;
-    errors  = 0;
-    details = 0;
-    bwd_read_limit = BWD_LIMIT_RESET[BWD_LIMIT_W-1:0];
+  // Inputs idle and reset held for four cycles
+  task automatic hold_reset();
     rst_n <= 1'b0;
     init_done <= 1'b0;
     sreq_valid <= 1'b0;
@@ -2021,9 +2005,18 @@ module rob_tb;
     m_axi_rvalid <= 1'b0;
     dlv_ready <= 1'b0;
     ev_ready <= 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic run_idle_timing();
+    string name = "idle_timing";
+    int fill, one_beat, zero, two_beat, empty;
+    errors  = 0;
+    details = 0;
+    bwd_read_limit = BWD_LIMIT_RESET[BWD_LIMIT_W-1:0];
     class_mask <= '0;
     class_mask[CACHE_WAYS-1:0] <= '1;
-    repeat (4) @(posedge clk);
+    hold_reset();
     rst_n <= 1'b1;
     m_axi_arready <= 1'b1;
     repeat (INIT_CYCLES) begin
