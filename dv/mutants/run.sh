@@ -54,19 +54,21 @@ fi
 
 # ROW SELECTION
 rows() {
-  awk -F'\t' '!/^#/ && $1 ~ /^M[0-9]+$/' "$table"
+  awk -F'\t' '!/^#/ && $1 ~ /^M[0-9]+$/' "${1:-$table}"
+}
+
+# The rows whose id is one of the given ids, or with 0 after them, the rows whose id is not
+with_ids() {
+  awk -F'\t' -v want="$1" -v inside="${2:-1}" 'BEGIN { n = split(want, w, " "); for (k = 1; k <= n; k++) listed[w[k]] = 1 }
+    ($1 in listed) == inside'
 }
 
 # Rows of slow.tsv run only in make mutants-slow, and a run without ids keeps them apart.
-slow_ids=$(awk -F'\t' '!/^#/ && $1 ~ /^M[0-9]+$/ { print $1 }' "$slow" 2>/dev/null | paste -sd' ' -)
-part() {
-  awk -F'\t' -v want="$slow_ids" -v keep="$1" 'BEGIN { n = split(want, w, " "); for (k = 1; k <= n; k++) held[w[k]] = 1 }
-    (keep == "slow") == ($1 in held)'
-}
+slow_ids=$(rows "$slow" 2>/dev/null | cut -f1 | paste -sd' ' -)
 
 # A held row that left the table must leave slow.tsv too, or it would silently run nowhere.
 for id in $slow_ids; do
-  if ! rows | awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }'; then
+  if [ -z "$(rows | with_ids "$id")" ]; then
     echo "run: $id of $slow is not a row of $table"
     echo "mutants: 0 killed, 0 proved equivalent, 0 survived"
     exit 1
@@ -83,13 +85,13 @@ mkdir -p "$out"
 selected=$(mktemp "$out/selected.XXXXXX")
 trap 'rm -f "$selected"' EXIT
 if [ ${#ids[@]} -gt 0 ]; then
-  rows | awk -F'\t' -v want="${ids[*]}" 'BEGIN { n = split(want, w, " "); for (k = 1; k <= n; k++) keep[w[k]] = 1 } keep[$1]' >"$selected"
+  rows | with_ids "${ids[*]}" >"$selected"
 elif [ $slow_only -eq 1 ]; then
-  rows | part slow | awk -F'\t' -v top=$top 'top == 0 || $8 ~ /^top:/' >"$selected"
+  rows | with_ids "$slow_ids" | awk -F'\t' -v top=$top 'top == 0 || $8 ~ /^top:/' >"$selected"
 elif [ $top -eq 1 ]; then
-  rows | part rest | awk -F'\t' '$8 ~ /^top:/' >"$selected"
+  rows | with_ids "$slow_ids" 0 | awk -F'\t' '$8 ~ /^top:/' >"$selected"
 else
-  rows | part rest >"$selected"
+  rows | with_ids "$slow_ids" 0 >"$selected"
 fi
 
 # The schema tree of this selection, with the logs of its builds, so that a top-level run
