@@ -2,8 +2,13 @@
 export SDC_FILE = $(EMB_ROOT)/syn/pnr.sdc
 
 # FLOORPLAN
-# The core is sized from the synthesized area, macros included, so one setting serves every unit.
+# The core is sized from the synthesized area, macros included. emb_cq holds 17 register-file
+# macros in under 50,000 cells, and at 40% its global routing overflowed around them, so it gets
+# a larger core.
 export CORE_UTILIZATION  = 40
+ifeq ($(EMB_UNIT),emb_cq)
+export CORE_UTILIZATION  = 30
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 
