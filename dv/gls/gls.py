@@ -241,6 +241,24 @@ def reset_bench(top, port_list, reset_cycles, init_cycles, idle_cycles):
     return "\n".join(lines), control, payload
 
 
+# Output is streamed to the log rather than captured, to keep what a timed-out run printed.
+def run_logged(command, log, mode):
+    with open(log, mode) as f:
+        f.write(" ".join(command) + "\n")
+        f.flush()
+        start = f.tell()
+        try:
+            code = subprocess.run(command, stdout=f, stderr=subprocess.STDOUT,
+                                  timeout=ICARUS_TIMEOUT).returncode
+        except subprocess.TimeoutExpired:
+            return None, "", f"{command[0]} wall-clock time-out"
+        except OSError as error:
+            return None, "", f"{command[0]} did not start: {error}"
+    with open(log, "rb") as f:
+        f.seek(start)
+        return code, f.read().decode(errors="replace"), None
+
+
 def reset_one(folder, args):
     unit, netlist, commit = run_folder(folder)
     if not os.path.isfile(netlist):
@@ -263,44 +281,29 @@ def reset_one(folder, args):
         f.write("".join(f"payload {name} {width} {valid}\n" for name, width, valid, _ in payload))
 
     log = os.path.join(work, "icarus.log")
-    compile_cmd = ["iverilog", "-g2005", "-o", os.path.join(work, "sim.vvp"), "-s", "gls_reset_tb",
-                   os.path.join(work, "gls_reset_tb.v"), netlist] + args.cells + args.models
+    sim = os.path.join(work, "sim.vvp")
     start = time.time()
-    with open(log, "w") as f:
-        f.write(" ".join(compile_cmd) + "\n")
-        f.flush()
-        try:
-            code = subprocess.run(compile_cmd, stdout=f, stderr=subprocess.STDOUT,
-                                  timeout=ICARUS_TIMEOUT).returncode
-        except subprocess.TimeoutExpired:
-            return unit, commit, False, "iverilog wall-clock time-out"
-        except OSError as error:
-            return unit, commit, False, f"iverilog did not start: {error}"
-        if code != 0:
-            return unit, commit, False, f"iverilog exit code {code}, log {log}"
+    code, _, error = run_logged(["iverilog", "-g2005", "-o", sim, "-s", "gls_reset_tb",
+                                 os.path.join(work, "gls_reset_tb.v"), netlist] + args.cells + args.models,
+                                log, "w")
+    if error:
+        return unit, commit, False, error
+    if code != 0:
+        return unit, commit, False, f"iverilog exit code {code}, log {log}"
     # Icarus before version 13 leaves the delayed signals of the flops' timing checks undriven.
     with open(log) as f:
         if "will not be driven" in f.read():
             return unit, commit, False, f"iverilog leaves cell signals undriven (version 13 needed), log {log}"
-    with open(log, "a") as f:
-        compiled = time.time()
-        f.write(f"vvp -n {os.path.join(work, 'sim.vvp')}\n")
-        f.flush()
-        try:
-            result = subprocess.run(["vvp", "-n", os.path.join(work, "sim.vvp")], stdout=subprocess.PIPE,
-                                    stderr=subprocess.STDOUT, timeout=ICARUS_TIMEOUT)
-        except subprocess.TimeoutExpired:
-            return unit, commit, False, "vvp wall-clock time-out"
-        except OSError as error:
-            return unit, commit, False, f"vvp did not start: {error}"
-        out = result.stdout.decode(errors="replace")
-        f.write(out)
-    os.remove(os.path.join(work, "sim.vvp"))
+    compiled = time.time()
+    code, out, error = run_logged(["vvp", "-n", sim], log, "a")
+    if error:
+        return unit, commit, False, error
+    os.remove(sim)
     verdict = [line for line in out.splitlines() if line.startswith(("PASS ", "FAIL "))]
     unknown = [line for line in out.splitlines() if line.startswith("X ")]
     timing = f"compile {compiled - start:.0f} s, run {time.time() - compiled:.0f} s"
-    if result.returncode != 0 or len(verdict) != 1:
-        return unit, commit, False, f"vvp exit code {result.returncode}, no single verdict, log {log}"
+    if code != 0 or len(verdict) != 1:
+        return unit, commit, False, f"vvp exit code {code}, no single verdict, log {log}"
     if verdict[0].startswith("PASS "):
         return unit, commit, True, f"{len(control)} control and {len(payload)} payload outputs, {timing}"
     return unit, commit, False, f"{verdict[0]} ({'; '.join(unknown[:6])}), {timing}, log {log}"
