@@ -495,7 +495,11 @@ after the clear, and that the counters follow allocation and release exactly.
      - the forward rate stream with Adagrad-like groups beside it, at least
        0.85 beats per cycle in all
 
-The two rate tests gave these figures with seed 1.
+We ran the two rate tests one at a time with ``make test-unit-rob`` and
+``UNIT_PLUSARGS=+test=<name>`` on the RTL of b4c279c, seed 1. Each figure is
+taken from the test's ``METRIC`` line (``odl_beats_per_cycle``,
+``r_beats_per_cycle`` and ``dlv_beats_per_cycle``), which the target prints
+and ``build/unit/rob-<build>/run.log`` keeps.
 
 .. list-table::
    :header-rows: 1
@@ -506,9 +510,15 @@ The two rate tests gave these figures with seed 1.
      - Small
    * - ``opt_stream_rate``
      - ``odl`` beats per cycle
-     - 0.989
-     - 0.959
+     - 0.974
+     - 0.948
    * - ``mixed_rate``
      - R beats per cycle (forward delivery, optimizer delivery)
-     - 0.986 (0.467, 0.523)
-     - 0.972 (0.471, 0.501)
+     - 0.853 (0.819, 0.032)
+     - 0.881 (0.849, 0.030)
+
+The groups of ``mixed_rate`` get little of the port while forward rows wait,
+because the test runs with ``bwd_read_limit`` at its reset value of 16 beats.
+With the share open (``+bwd_read_limit=1023`` added to ``UNIT_PLUSARGS``) the
+same test gave 0.990 (0.468, 0.525) on the large build and 0.967 (0.467,
+0.495) on the small build.
