@@ -320,14 +320,13 @@
   // The first job of each round gets offsets that return only after 3,000 cycles, so the offset
   // reader stays on it while three later jobs of the ring are dispatched behind it. The ring is
   // then aborted, and the reader must come to at least one of them already cut.
-  localparam logic [2:0] OFFS_READER_IDLE = 3'd0;
   longint offs_cut_idle;
   bit     offs_cut_run;
 
   task automatic offs_cut_monitor();
     while (offs_cut_run) begin
       @(posedge clk);
-      if (dut.u_idx.u_offs.er_state == OFFS_READER_IDLE && dut.u_idx.u_offs.er_cut &&
+      if (dut.u_idx.u_offs.er_state == dut.u_idx.u_offs.ER_IDLE && dut.u_idx.u_offs.er_cut &&
           dut.u_idx.u_offs.job_live[dut.u_idx.u_offs.er_ctx] &&
           !dut.u_idx.u_offs.job_er_done[dut.u_idx.u_offs.er_ctx] &&
           !dut.u_idx.u_offs.er_done_pulse && dut.u_idx.u_offs.er_nbags != 0)
