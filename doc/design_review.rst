@@ -35,7 +35,7 @@ exist yet is marked as not yet written.
        ``bwd_r1_slow_write`` (forward misses looked up while the update
        is in flight must not allocate, with the counters read throughout
        the update, then a barrier job and two later jobs read the updated
-       rows), ``make test-unit-rc`` (generation
+       rows), ``rc_generations`` in ``make test-unit-rc`` (generation
        changes while fills are outstanding) and the life-cycle model of
        ``make model``. A failure of the R1 part of ``bwd_fwd_barrier`` would
        also be reported as known, so ``bwd_r1_slow_write`` is the top-level
@@ -68,7 +68,8 @@ exist yet is marked as not yet written.
        merged into it takes the error.
      - ``corner_read_error`` (ROB side), ``rc_read_error`` (a failed fill
        with merged requests, the row read again later in the bag and in a
-       later job), ``make test-unit-rc`` and a planted bug of ``make model``
+       later job), ``rc_error_fill`` in ``make test-unit-rc`` and a planted
+       bug of ``make model``
    * - R5
      - A backward job is aborted with 40 rows admitted to the optimizer.
        Their hazard entries are never released, the job never retires, and
@@ -162,8 +163,9 @@ exist yet is marked as not yet written.
        ``tp_bwd_sgd`` beside it for comparison), which reaches 0.858 of one
        port's write beats on the large build and 0.610 on the small one (RTL
        of 39d6c5b). The small build gives 0.628 with the banked store of
-       568e678 and 0.613 on the registered slice (6933cb8).
-       ``bwd_throughput`` in ``make test-unit-bwd`` (the scatter alone)
+       568e678 and 0.613 on the registered slice (6933cb8). On the release
+       RTL b4c279c it gives 0.858 on the large build and 0.609 on the small
+       one. ``bwd_throughput`` in ``make test-unit-bwd`` (the scatter alone)
    * - R12
      - The latency budget for eight cache-hit rows adds up to 50 or more
        cycles against 48.
@@ -193,7 +195,7 @@ exist yet is marked as not yet written.
        state read fails, neither is written, the hazard entry is released
        after both reads return, and the error is logged or faults the job as
        the table's policy says.
-     - unit: ``test-unit-opt`` (``read_error_row``, ``read_error_state``,
+     - ``make test-unit-opt`` (``read_error_row``, ``read_error_state``,
        ``read_error_fault``) for the optimizer side. At the top level
        ``bwd_read_error`` (row and state read errors under both policies,
        row and state unchanged in memory) and ``bwd_read_error_release``
