@@ -110,6 +110,13 @@ Results
      - 1
      - 16 beats, 2 rows, pieces of up to 2 beats, rows of up to 7 beats
      - beat data and the delivery queue contents
+   * - ``rob_small`` (release)
+     - ``emb_rob``
+     - 41
+     - bmc
+     - 10
+     - as ``rob_kind``
+     - every cycle past the tenth, beat data and the delivery queue contents
    * - ``haz``
      - ``emb_opt_haz``
      - 24
@@ -119,6 +126,13 @@ Results
        and two tags
      - more than 4 live updates, and the read, step and invalidation
        events, which are tied low
+   * - ``haz6`` (release)
+     - ``emb_opt_haz``
+     - 24
+     - kind
+     - 1
+     - as ``haz`` with at most 6 live
+     - more than 6 live updates, and the events that ``haz`` ties low
 
 The properties of each proof are:
 
@@ -225,10 +239,17 @@ the ``ci`` sizes the seventh cycle did not finish within 900 s.
 
 These times were measured while the machine ran two syntheses and several
 simulation builds (load average 33 to 43 on 8 cores), and those on the RTL
-of b4c279c at a load average of 21 to 30.
+of b4c279c at a load average of 21 to 30. The times that do not name
+b4c279c (1,582 s for ``haz6``, 325 s for ``rob_small`` and the attempts
+that did not finish) were first reported with the RTL of bcf3799 or
+earlier, and the exact commit of each run was not recorded.
 
 Each proof was also run once against a deliberate fault in a copy of its
-unit, and none of them passed. The faults and results are:
+unit, and none of them passed. These runs were made by hand with SymbiYosys
+on copies of the RTL, and no make target runs them. The rows from ``fifo``
+to ``rob`` were written down with the RTL of 7658106, ``haz`` with bcf3799
+and ``rob_kind`` with b4c279c, and the exact commit of each run was not
+recorded. The faults and results are:
 
 .. list-table::
    :header-rows: 1
@@ -288,7 +309,8 @@ the wrappers, which only tie the RTL state to the model, have no twin.
 Run time
 ~~~~~~~~
 
-``make formal`` took 598 s of wall time, two proofs at a time, on a
+``make formal`` took 598 s of wall time (first reported with the RTL of
+bcf3799, the run's exact commit not recorded), two proofs at a time, on a
 machine shared with two syntheses, several simulation builds and three
 other proof runs (load average about 35 on 8 cores). The ``rob``,
 ``tdt``, ``rd`` and ``haz`` rows took 271, 119, 403 and 317 s, and the rows
