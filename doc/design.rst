@@ -1605,6 +1605,13 @@ with the unit rows on the unit testbenches and the top-level rows on the
 large build. 19 were killed and M210 was proved again by its row of
 ``dv/mutants/proofs.tsv``, so the counts below hold for that RTL too.
 
+On the release RTL b4c279c the totals are the same, 220 killed, 38 proved
+and two waived. The 252 rows of ``make mutants`` ran in the clean-clone
+``.ci/run`` of 819438b and again in that of f89a22d, and the eight rows of
+``make mutants-slow`` ran beside the first (Continuous integration), with
+M208 proved alone afterwards. We did not compare the verdict of each row
+with the table below.
+
 .. list-table::
    :header-rows: 1
 
@@ -3201,8 +3208,10 @@ Run time
 
 A run of the table builds the schema once per testbench and top-level
 build, and each row then costs its build checks, the runs of its tests and,
-where it survives, its proof. We ran the unit rows with
-``dv/mutants/run.sh`` at three rows at a time (``MUTANT_JOBS=3``,
+where it survives, its proof. The figures below come from the schema run
+of the 253 rows of eb9c840 that stopped after 221 rows (Results). We ran
+its unit rows with ``dv/mutants/run.sh``, as ``make mutants`` does, at three
+rows at a time (``MUTANT_JOBS=3``,
 ``UNIT_JOBS=1``, ``nice``) and the top-level rows at two and then four at a
 time, with the top-level builds at ``MUTANT_TOP_JOBS=3``. No reference builds were there,
 so every schema build compiled whole. The machine was shared with other
@@ -3281,7 +3290,8 @@ run, on the other six cores at a load average of about 25, with
 3,079 s and 1,737 processor seconds. M412, M055, M134, M121 and M039 were
 proved again, and M208 failed, because its proof reached the 1,200 s
 wall-clock limit of ``prove.sh`` with no result (324 processor seconds for
-the row). ``dv/mutants/run.sh M067 M110`` took 1,485 s and 372 processor
+the row). Run alone later (``dv/mutants/run.sh M208``) on b4c279c with the
+machine nearly idle, M208 was proved equivalent in 320 s. ``dv/mutants/run.sh M067 M110`` took 1,485 s and 372 processor
 seconds and killed both, M067 in 2 processor seconds after a small
 top-level schema build of 211 s, and M110 in 37 s after a small ``rob_tb``
 build of 120 s.
@@ -3782,7 +3792,8 @@ built included. ``make latency`` measures the same bag: 48 cycles on the
 large build (RTL of 39d6c5b), which agrees with the count, and 48 again on
 the RTL of 6933cb8, whose registered slice boundaries leave every row of
 the table in its cycle. A finish that
-started one cycle earlier gave 46 cycles (large) and 57 (small) but lowered
+started one cycle earlier (RTL before f7c4d82, whose exact commit was not
+recorded) gave 46 cycles (large) and 57 (small) but lowered
 the small build's short throughput run from 0.91 to 0.83, so it was taken
 out. That run's
 3,000-cycle window is too noisy to settle the question, and the earlier
@@ -4916,7 +4927,9 @@ held by forward rows and by optimizer reads, and the reason why the forward
 expander did not issue in each cycle. The figures below are R beats per
 cycle of port 0 on the small build, seed 1, from ``bwd_beside_fwd_short`` in
 ``make test`` (4,000-cycle windows) and ``tp_bwd_beside`` in
-``make throughput-bwd`` (20,000-cycle windows).
+``make throughput-bwd`` (20,000-cycle windows). They were measured on RTL
+older than 39d6c5b, and the run's exact commit was not recorded (dafe676
+was the newest RTL when they were written down).
 
 .. list-table::
    :header-rows: 1
