@@ -3208,8 +3208,8 @@ Run time
 
 A run of the table builds the schema once per testbench and top-level
 build, and each row then costs its build checks, the runs of its tests and,
-where it survives, its proof. The figures below come from the schema run
-of the 253 rows of eb9c840 that stopped after 221 rows (Results). We ran
+where it survives, its proof. The two tables below come from the schema
+run of the 253 rows of eb9c840 that stopped after 221 rows (Results). We ran
 its unit rows with ``dv/mutants/run.sh``, as ``make mutants`` does, at three
 rows at a time (``MUTANT_JOBS=3``,
 ``UNIT_JOBS=1``, ``nice``) and the top-level rows at two and then four at a
@@ -3291,7 +3291,8 @@ run, on the other six cores at a load average of about 25, with
 proved again, and M208 failed, because its proof reached the 1,200 s
 wall-clock limit of ``prove.sh`` with no result (324 processor seconds for
 the row). Run alone later (``dv/mutants/run.sh M208``) on b4c279c with the
-machine nearly idle, M208 was proved equivalent in 320 s. ``dv/mutants/run.sh M067 M110`` took 1,485 s and 372 processor
+machine nearly idle, M208 was proved equivalent in 320 s.
+``dv/mutants/run.sh M067 M110`` took 1,485 s and 372 processor
 seconds and killed both, M067 in 2 processor seconds after a small
 top-level schema build of 211 s, and M110 in 37 s after a small ``rob_tb``
 build of 120 s.
