@@ -277,7 +277,8 @@ token without a control read round trip.
 
 ``make test-unit-bwd`` measures ``bop`` data beats per cycle with control
 reads returning after 150 to 400 cycles and ``bop_ready`` always high,
-FP32 dimension 128, bags of 32 indices and 30% duplicates (seed 1).
+FP32 dimension 128, bags of 32 indices and 30% duplicates (seed 1). The
+table and the idle cycles below are from the RTL of b4c279c.
 
 .. list-table::
    :header-rows: 1
@@ -303,8 +304,8 @@ chunk operation from each job's end token to the first operation of the
 next job (``bwd_scatter_idle_between_jobs``). Over the three job boundaries
 they come to 27 cycles on both builds, at most 9 per boundary, which is the
 close of the last segment and the half swap. When the next job was read only
-after ``bxp_done``, the same run gave 1,732 cycles (large) and 1,993 (small),
-up to 696 per boundary. From first to last data beat the back-to-back case
+after ``bxp_done`` (the RTL of c1f6033), the same run gave 1,732 cycles
+(large) and 1,993 (small), up to 696 per boundary. From first to last data beat the back-to-back case
 equals one long job on the large build and is 1.1% below it on the small
 build, which we have not broken down further.
 

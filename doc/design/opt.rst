@@ -288,8 +288,8 @@ The changes, each at its cause:
 
 The probe now shows headers waiting only for a free entry, so the table
 size and the two round trips set the rate. Figures are from ``make
-test-unit-opt`` (seed 1), FP32 rows of dimension 128, 30% repeated rows,
-150 to 400 cycles of read and write response latency.
+test-unit-opt`` (seed 1) on the RTL of b4c279c, FP32 rows of dimension 128,
+30% repeated rows, 150 to 400 cycles of read and write response latency.
 
 .. list-table:: Row write beats per cycle, one port's rate is 1
    :header-rows: 1
@@ -300,7 +300,7 @@ test-unit-opt`` (seed 1), FP32 rows of dimension 128, 30% repeated rows,
      - Small
    * - ``throughput_sgd``
      - 0.6
-     - 0.690
+     - 0.695
      - 0.790
    * - ``throughput_adagrad``
      - 0.6
@@ -308,7 +308,8 @@ test-unit-opt`` (seed 1), FP32 rows of dimension 128, 30% repeated rows,
      - 0.795
 
 Seeds 1 to 8 of the throughput runs alone (``+test=throughput``) gave 0.679
-to 0.701 (SGD) and 0.637 to 0.661 (Adagrad) on the large build. The top-level backward
+to 0.701 (SGD) and 0.637 to 0.661 (Adagrad) on the large build, on the RTL
+of a5c23be. The top-level backward
 throughput run depends on ``emb_bwd`` and the slices as well and is not
 covered by these figures.
 
