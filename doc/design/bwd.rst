@@ -304,10 +304,10 @@ chunk operation from each job's end token to the first operation of the
 next job (``bwd_scatter_idle_between_jobs``). Over the three job boundaries
 they come to 27 cycles on both builds, at most 9 per boundary, which is the
 close of the last segment and the half swap. When the next job was read only
-after ``bxp_done`` (the RTL of c1f6033), the same run gave 1,732 cycles
-(large) and 1,993 (small), up to 696 per boundary. From first to last data beat the back-to-back case
-equals one long job on the large build and is 1.1% below it on the small
-build, which we have not broken down further.
+after ``bxp_done`` (RTL before 0dd2707), the same run gave 1,732 cycles
+(large) and 1,993 (small), up to 696 per boundary. From first to last data
+beat the back-to-back case equals one long job on the large build and is
+1.1% below it on the small build, which we have not broken down further.
 
 Every figure is above the 0.6 that the backward target needs of the whole
 path, so neither the job handling, the gradient fetch nor the scatter limits
