@@ -25,12 +25,47 @@ passed every row, 28 runs in 330 s on a nearly idle machine, and the README
 gives the figures. The forward figures equal those of 6933cb8 to the third
 decimal, and the swap shares are 0.970 and 0.974 again. The small build's
 backward SGD fell from 0.685 on 6933cb8 to 0.639, and its Adagrad from
-0.613 to 0.609, while the large build's stayed at 0.857 and 0.858. b4c279c
-builds the combining store of ``emb_bwd`` in banks with registered inputs,
-and the fall was not analysed further. ``tp_bwd_beside`` gave 0.972 on the
-small build and 0.968 on the large one, so the small build's known-issue
-entry reports ``KNOWN-PASS`` at seed 1. Its entry stays, because the other
-seeds that missed were not run again.
+0.613 to 0.609, while the large build's gave 0.857 and 0.858 (0.858 and
+0.858 on 6933cb8). b4c279c builds the combining store of ``emb_bwd`` in
+banks with registered inputs, and the fall was not analysed further.
+``tp_bwd_beside`` gave 0.972 on the small build and 0.968 on the large one,
+so the small build's known-issue entry reports ``KNOWN-PASS`` at seed 1.
+
+We ran seeds 1 to 4 of the forward-beside-backward runs and of
+``tp_wsum_int64`` again on b4c279c with ``dv/run_tests.py --no-build`` and a
+list of those seeds with the plusargs of ``dv/tests/throughput.list`` and
+``dv/tests/tests.list``. The ``latency`` test, which ``make latency`` runs,
+ran in the same pass at seed 1 and gave 48 cycles on the large build and 58
+on the small one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run, seeds 1 to 4
+     - Target
+     - Large
+     - Small
+   * - ``tp_bwd_beside``
+     - 0.95
+     - 0.968, 0.938, 0.962, 0.962, a miss on seed 2
+     - 0.972, 0.955, 0.928, 0.972, a miss on seed 3 (listed)
+   * - ``bwd_beside_fwd_short``
+     - 0.95
+     - 0.999, 0.965, 0.977, 1.011
+     - 0.985, 0.980, 0.995, 0.887, a miss on seed 4 (listed)
+   * - ``tp_wsum_int64``
+     - 0.85
+     - 0.853, 0.882, 0.880, 0.881
+     - not run
+
+The large build's miss on seed 2 of ``tp_bwd_beside`` is new, and
+``dv/tests/known_issues.list`` does not list it, because its entry for
+``tp_bwd_beside`` names the small build only. ``make throughput-bwd`` runs
+seed 1 and does not meet it. The misses move between seeds from one RTL to
+the next (on 39d6c5b the large build's ``tp_bwd_beside`` passed seed 2 and
+its ``bwd_beside_fwd_short`` missed it), and the cause of this one was not
+analysed. Seed 3 of ``tp_wsum_int64``, which gave 0.846 on 02051f8, gives
+0.880.
 
 RTL of fcaa27e
 ~~~~~~~~~~~~~~
@@ -188,9 +223,9 @@ earlier figure to compare with.
 
 The release RTL b4c279c adds the registered RAM inputs of ``emb_out``,
 ``emb_red``, ``emb_idx`` and ``emb_opt`` to 6933cb8 and the banked store of
-``emb_bwd`` (568e678). The tables above were not measured again on it. What
-was run on those changes is listed in the design notes (Registered RAM
-inputs).
+``emb_bwd`` (568e678). The tables above were not measured again on it, and
+its own runs are under Release RTL above. What was run on those changes is
+listed in the design notes (Registered RAM inputs).
 
 Window length and scatter
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -283,8 +318,9 @@ show only with more seeds. Every miss is listed in
 ``dv/tests/known_issues.list``. With the registered slice and RAM inputs
 (RTL of b4c279c) seed 1 of ``bwd_beside_fwd_short`` gives 0.985 on the
 small build and 0.999 on the large one, so ``make test`` reports the small
-build's entry as ``KNOWN-PASS``. Seed 2, which missed on both builds, was
-not run again, so the entries stay.
+build's entry as ``KNOWN-PASS``. Seeds 1 to 4 of both runs on b4c279c are
+under Release RTL above. The small build still misses on one seed of each
+run, and the large build now misses on seed 2 of ``tp_bwd_beside``.
 
 Backward throughput
 ~~~~~~~~~~~~~~~~~~~
@@ -311,8 +347,11 @@ Other checks
 The rows below ran on the RTL of 39d6c5b (that of fcaa27e), except where
 a row names another commit. ``make crosscheck`` and ``make model`` do not
 simulate the RTL. The ``make test-unit-bwd`` rows were measured again on
-the RTL of 568e678. The ``make formal`` row was first reported with the RTL
-of bcf3799, and the run's exact RTL is not recorded.
+the RTL of 568e678. The latency row and the ``make test-unit-opt`` and
+``make test-unit-bwd`` rows were measured again on b4c279c and gave the
+same figures. The ``make formal`` row was first reported with the RTL of
+bcf3799, and the run's exact RTL is not recorded. On b4c279c all ten proofs
+of ``make formal`` pass (Formal proofs in the design notes).
 
 .. list-table::
    :header-rows: 1
@@ -425,10 +464,16 @@ fcaa27e), the 29 rows of the ``emb_bwd`` files again on 568e678, which
 built the combining store in banks, and the 38 rows of the slice's files on
 6933cb8, which registered the slice's unit boundaries. The mutant lane of
 the clean-clone CI run of 3a35b4a (RTL of 19f6fb0) ran the whole table and
-gave the same verdicts. No run of the table on b4c279c is recorded. The design
-notes (Mutants) give which run each result comes from, the counts per
-unit, the tests added for some rows, the proofs and the sizes they hold at,
-the waivers and the run times.
+gave the same verdicts. On the release RTL b4c279c the mutant lanes of the
+clean-clone ``.ci/run`` of 819438b and of f89a22d each ran the 252 rows of
+``make mutants`` (218 killed, 32 proved equivalent, M060 and M425 waived),
+and ``make mutants-slow`` beside the first killed M067 and M110 and proved
+five of its six proof rows. The sixth, M208, reached the proof's time limit
+there and was proved alone with ``dv/mutants/run.sh M208``. That gives the
+same 220 killed and 38 proved on b4c279c. The design notes (Mutants) give
+which run each result comes from, the counts per unit, the tests added for
+some rows, the proofs and the sizes they hold at, the waivers and the run
+times.
 
 Thirty-one rows have left the table, eighteen whose lines were rewritten
 and thirteen that do not build. The last six (M089, M107, M108, M112, M120
@@ -461,9 +506,10 @@ after reset, and no reader takes that word. Every ``bwd_tb`` test ends in
 the same cycle as without it, but the proof flow compares the RAM requests
 of both copies and cannot show it equivalent.
 
-``a_slot_read_ahead``, the assertion of the optimizer's bound checker that
-kills M264, was run in ``make test-unit-opt`` on both builds but not in the
-top-level tests, which bind the same checker.
+``a_slot_read_ahead``, an assertion of the optimizer's bound checker,
+kills M264 in ``make test-unit-opt`` (the row names the large build). The
+top-level tests bind the same checker and pass with it, but M264 was not
+run against them.
 
 The row cache mutants M033, M035 and M038 are proved equivalent on the
 small build with 4 MSHRs and 4 merge entries instead of 64, and M055 with a
@@ -516,10 +562,12 @@ Coverage
 
 ``doc/coverage_report.txt`` gives both builds on the RTL of b4c279c, with
 line, branch and toggle points, over the unit testbenches and 71 top-level
-runs per build (the seeds of ``dv/tests/tests.list``). Every unit has 96.8%
-of its line points and 93.5% of its branch points or more on the large
-build and 97.1% and 93.5% on the small one (``emb_red`` lowest in lines),
-and both builds hit 263 of 263 functional bins. Toggle points, which have no
+runs per build (the seeds of ``dv/tests/tests.list`` before
+``rc_cancel_merge``, the nine tests where requests meet and
+``cov_offs_cut`` joined it, which now holds 100 runs per build). Every
+unit has 96.8% of its line points and 93.5% of its branch points or more on
+the large build and 97.1% and 93.5% on the small one (``emb_red`` lowest in
+lines), and both builds hit 263 of 263 functional bins. Toggle points, which have no
 target, are 94.1% of 295,978 on the large build (``emb_csr`` lowest at
 75.6%) and 96.5% of 301,876 on the small one (``emb_tdt`` lowest at 87.6%).
 The only top-level failures were the listed ``bwd_b2_slow_fill`` and
@@ -746,9 +794,13 @@ started, so their routing, DRC and slack are unknown. The pin access of
 global routing alone took 26 minutes on ``emb_tdt`` and 30 on ``emb_cq``.
 
 ``make pnr`` covers only the units of 60,000 cells or fewer, and the other
-units and the port slice have no layout. The synthesized netlist has not
-been simulated. No top-level test runs on it, and no Icarus run from X
-shows every control output known after reset.
+units and the port slice have no layout. ``make gls`` simulates the
+synthesized netlists (design notes, Gate-level simulation). The netlists
+run so far (twelve units and the port slice of the small build, eleven
+units of the large one) leave reset from X in Icarus with every control
+output known, and ``latency``, ``regs``, ``smoke`` and ``commit`` pass on the small
+top with five control units from their netlists, but the whole top has not
+run at gate level.
 
 Design points without a test
 ----------------------------
@@ -769,13 +821,6 @@ latencies of 6,000 cycles. This is an argument from the RTL, not a proof.
 ``bwd_fwd_barrier``'s data checks and its R1 case pass on both builds, and
 the merge rule is checked by the row cache unit testbench
 (``make test-unit-rc``).
-
-Issue queue credits
-~~~~~~~~~~~~~~~~~~~
-
-The issue queue's bound rests on a credit sum across ``emb_rc`` and
-``emb_rd`` that no assertion checks, and no directed test sends a cancel in
-the cycle that a merge lands (design review, S5 and S6).
 
 Backward expander
 ~~~~~~~~~~~~~~~~~
