@@ -126,9 +126,11 @@ exist yet is marked as not yet written.
        the loss is in the memory's R channel and in the in-order wait for
        older rows, which the engine cannot reorder. On the registered
        slice (RTL of 6933cb8) ``tp_bwd_beside`` gives 0.993 on the large
-       build and 0.932 on the small one, still a miss. On b4c279c seed 1 of
-       ``bwd_beside_fwd_short`` gives 0.999 on the large build and 0.985 on
-       the small one, and seed 2 was not run again.
+       build and 0.932 on the small one, still a miss. On b4c279c, seeds 1
+       to 4 of ``tp_bwd_beside`` miss on seed 2 of the large build (0.938,
+       not yet listed) and seed 3 of the small one (0.928), and
+       ``bwd_beside_fwd_short`` misses on seed 4 of the small build (0.887)
+       only (results notes, Throughput).
        ``bwd_least_share`` in ``make test`` runs a backward job beside
        endless forward traffic with the limit at 0 and checks that it
        finishes.
@@ -175,7 +177,8 @@ exist yet is marked as not yet written.
        cut-through straight into the stream FIFO. The index bypass of an
        empty stream buffer is not built. The design document keeps the
        cycle table.
-     - ``latency`` in ``make test`` and ``make latency``
+     - ``latency`` in ``make test`` and ``make latency``, 48 cycles on the
+       large build on b4c279c
    * - R13
      - With no R stalls and weighted INT64 jobs, control bursts queue behind
        row bursts, and buffers sized for exactly 400 cycles leave no margin.
@@ -184,7 +187,8 @@ exist yet is marked as not yet written.
        the target counts row-data beats only.
      - ``tp_wsum_int64`` in ``make throughput``. Seed 3 of the large build
        gives 0.846 over 20,000 cycles (RTL of 02051f8), a known issue, and
-       seeds 1 to 4 give 0.857 to 0.872 over 100,000 cycles
+       seeds 1 to 4 give 0.857 to 0.872 over 100,000 cycles. On b4c279c
+       seeds 1 to 4 give 0.853 to 0.882 over 20,000 cycles
    * - B1
      - A row read of a backward update returns ``SLVERR``. The ROB zeroes
        the row and the optimizer writes back a value computed from zero,
@@ -375,7 +379,9 @@ full.
        and its data checks pass.
      - ``rc_cancel_merge``, which fails unless a cancel rises in the cycle
        that a merge into one of the tag's MSHRs lands or is turned away
-       while the MSHR's read waits in ``emb_rd``. Also ``fwd_abort_pair``,
+       while the MSHR's read waits in ``emb_rd``. On b4c279c seeds 1 to 4
+       reach it in rounds 1, 3, 6 and 1 of the six on the large build and
+       3, 3, 2 and 5 on the small one. Also ``fwd_abort_pair``,
        ``rc_abort_reuse`` and ``commit_abort_reuse``
    * - S7
      - The notes disagreed on which units receive ``cq_cancel``.
