@@ -3792,9 +3792,10 @@ The rows below are counted from the design, the row cache's hit path as
 built included. ``make latency`` measures the same bag: 48 cycles on the
 large build (RTL of 39d6c5b), which agrees with the count, and 48 again on
 the RTL of 6933cb8, whose registered slice boundaries leave every row of
-the table in its cycle. A finish that
-started one cycle earlier (RTL before f7c4d82, whose exact commit was not
-recorded) gave 46 cycles (large) and 57 (small) but lowered
+the table in its cycle, and 48 on the release RTL b4c279c, for which we
+did not count the table again. A finish that started one cycle earlier (RTL
+before f7c4d82, whose exact commit was not recorded) gave 46 cycles
+(large) and 57 (small) but lowered
 the small build's short throughput run from 0.91 to 0.83, so it was taken
 out. That run's
 3,000-cycle window is too noisy to settle the question, and the earlier
