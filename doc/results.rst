@@ -235,7 +235,8 @@ for seed 1 on the small build, against 0.868 to 0.881 over 100,000 cycles,
 RTL of 39d6c5b), so it cannot show a change of 0.01 in the design, and
 changes are compared on ``tp_d128_long``. The short run of ``make test``
 (``throughput_short``, 3,000-cycle window, dimension 128, 20% R stalls)
-gives 0.879 on the large build and 0.910 on the small one. With dimension
+gave 0.879 on the large build (RTL of f0ec129) and 0.910 on the small one
+(RTL of f7c4d82), and no later figure of it was written down. With dimension
 128 the large build is limited by the reorder buffers, which stay nearly
 full (design notes, Known limits). The forward-beside-backward runs print
 the R beats of each source per port, the reorder buffer beats of forward
@@ -336,8 +337,9 @@ Latency
 ~~~~~~~
 
 A reducer finish one cycle earlier gave 46 cycles of latency on the large
-build, and it was taken out because it lowered the small build's short
-throughput run from 0.91 to 0.83. The short run's 3,000-cycle window is
+build, and it was taken out in f7c4d82 because it lowered the small build's
+short throughput run from 0.91 to 0.83. The run before f7c4d82 that gave
+these figures has no recorded commit. The short run's 3,000-cycle window is
 noisier still than the 20,000-cycle one, and the earlier finish has not
 been measured with ``tp_d128_long``.
 
