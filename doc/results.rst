@@ -236,7 +236,7 @@ RTL of 39d6c5b), so it cannot show a change of 0.01 in the design, and
 changes are compared on ``tp_d128_long``. The short run of ``make test``
 (``throughput_short``, 3,000-cycle window, dimension 128, 20% R stalls)
 gave 0.879 on the large build (RTL of f0ec129) and 0.910 on the small one
-(RTL of f7c4d82), and no later figure of it was written down. With dimension
+(RTL of f7c4d82), and on b4c279c it gives 0.861 and 0.908. With dimension
 128 the large build is limited by the reorder buffers, which stay nearly
 full (design notes, Known limits). The forward-beside-backward runs print
 the R beats of each source per port, the reorder buffer beats of forward
