@@ -35,7 +35,7 @@ exist yet is marked as not yet written.
        ``bwd_r1_slow_write`` (forward misses looked up while the update
        is in flight must not allocate, with the counters read throughout
        the update, then a barrier job and two later jobs read the updated
-       rows), ``make test-unit-rc`` (generation
+       rows), ``rc_generations`` in ``make test-unit-rc`` (generation
        changes while fills are outstanding) and the life-cycle model of
        ``make model``. A failure of the R1 part of ``bwd_fwd_barrier`` would
        also be reported as known, so ``bwd_r1_slow_write`` is the top-level
@@ -68,7 +68,8 @@ exist yet is marked as not yet written.
        merged into it takes the error.
      - ``corner_read_error`` (ROB side), ``rc_read_error`` (a failed fill
        with merged requests, the row read again later in the bag and in a
-       later job), ``make test-unit-rc`` and a planted bug of ``make model``
+       later job), ``rc_error_fill`` in ``make test-unit-rc`` and a planted
+       bug of ``make model``
    * - R5
      - A backward job is aborted with 40 rows admitted to the optimizer.
        Their hazard entries are never released, the job never retires, and
@@ -125,9 +126,11 @@ exist yet is marked as not yet written.
        the loss is in the memory's R channel and in the in-order wait for
        older rows, which the engine cannot reorder. On the registered
        slice (RTL of 6933cb8) ``tp_bwd_beside`` gives 0.993 on the large
-       build and 0.932 on the small one, still a miss. On b4c279c seed 1 of
-       ``bwd_beside_fwd_short`` gives 0.999 on the large build and 0.985 on
-       the small one, and seed 2 was not run again.
+       build and 0.932 on the small one, still a miss. On b4c279c, seeds 1
+       to 4 of ``tp_bwd_beside`` miss on seed 2 of the large build (0.938,
+       not yet listed) and seed 3 of the small one (0.928), and
+       ``bwd_beside_fwd_short`` misses on seed 4 of the small build (0.887)
+       only (results notes, Throughput).
        ``bwd_least_share`` in ``make test`` runs a backward job beside
        endless forward traffic with the limit at 0 and checks that it
        finishes.
@@ -162,8 +165,9 @@ exist yet is marked as not yet written.
        ``tp_bwd_sgd`` beside it for comparison), which reaches 0.858 of one
        port's write beats on the large build and 0.610 on the small one (RTL
        of 39d6c5b). The small build gives 0.628 with the banked store of
-       568e678 and 0.613 on the registered slice (6933cb8).
-       ``bwd_throughput`` in ``make test-unit-bwd`` (the scatter alone)
+       568e678 and 0.613 on the registered slice (6933cb8). On the release
+       RTL b4c279c it gives 0.858 on the large build and 0.609 on the small
+       one. ``bwd_throughput`` in ``make test-unit-bwd`` (the scatter alone)
    * - R12
      - The latency budget for eight cache-hit rows adds up to 50 or more
        cycles against 48.
@@ -173,7 +177,8 @@ exist yet is marked as not yet written.
        cut-through straight into the stream FIFO. The index bypass of an
        empty stream buffer is not built. The design document keeps the
        cycle table.
-     - ``latency`` in ``make test`` and ``make latency``
+     - ``latency`` in ``make test`` and ``make latency``, 48 cycles on the
+       large build on b4c279c
    * - R13
      - With no R stalls and weighted INT64 jobs, control bursts queue behind
        row bursts, and buffers sized for exactly 400 cycles leave no margin.
@@ -182,7 +187,8 @@ exist yet is marked as not yet written.
        the target counts row-data beats only.
      - ``tp_wsum_int64`` in ``make throughput``. Seed 3 of the large build
        gives 0.846 over 20,000 cycles (RTL of 02051f8), a known issue, and
-       seeds 1 to 4 give 0.857 to 0.872 over 100,000 cycles
+       seeds 1 to 4 give 0.857 to 0.872 over 100,000 cycles. On b4c279c
+       seeds 1 to 4 give 0.853 to 0.882 over 20,000 cycles
    * - B1
      - A row read of a backward update returns ``SLVERR``. The ROB zeroes
        the row and the optimizer writes back a value computed from zero,
@@ -193,7 +199,7 @@ exist yet is marked as not yet written.
        state read fails, neither is written, the hazard entry is released
        after both reads return, and the error is logged or faults the job as
        the table's policy says.
-     - unit: ``test-unit-opt`` (``read_error_row``, ``read_error_state``,
+     - ``make test-unit-opt`` (``read_error_row``, ``read_error_state``,
        ``read_error_fault``) for the optimizer side. At the top level
        ``bwd_read_error`` (row and state read errors under both policies,
        row and state unchanged in memory) and ``bwd_read_error_release``
@@ -373,7 +379,9 @@ full.
        and its data checks pass.
      - ``rc_cancel_merge``, which fails unless a cancel rises in the cycle
        that a merge into one of the tag's MSHRs lands or is turned away
-       while the MSHR's read waits in ``emb_rd``. Also ``fwd_abort_pair``,
+       while the MSHR's read waits in ``emb_rd``. On b4c279c seeds 1 to 4
+       reach it in rounds 1, 3, 6 and 1 of the six on the large build and
+       3, 3, 2 and 5 on the small one. Also ``fwd_abort_pair``,
        ``rc_abort_reuse`` and ``commit_abort_reuse``
    * - S7
      - The notes disagreed on which units receive ``cq_cancel``.
