@@ -114,7 +114,7 @@ target and the RTL commit it was measured on.
 | `make lint` | Verilator `-Wall` and slang on both builds | yes |
 | `make elab` | Yosys (read_slang) elaboration of both builds, failing on latches, loops, undriven and multiply driven nets | yes |
 | `make test` | `make crosscheck` (NumPy/ml-dtypes cross-check of the C model's numerics), the unit testbenches (`make test-unit-<unit>`) and the top-level tests of `dv/tests/tests.list` on both builds | yes |
-| `make mutants` | every row of `dv/mutants/mutants.tsv`, each a run of a mutant schema build with `+EMB_MUTANT=N` | yes |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` except the eight of `dv/mutants/slow.tsv`, each a run of a mutant schema build with `+EMB_MUTANT=N` | yes |
 | `make mutants-top` | the top-level rows alone, each against its unit's tests in `dv/mutants/top_tests.tsv` | no |
 | `make mutants-slow` | the eight rows of `dv/mutants/slow.tsv` (the two small-build rows and the six slowest proofs), held out of `make mutants` to keep CI on two cores under 90 minutes | no |
 | `make test-macros-short` | one test of each of the rob, red, bwd, opt and cqjob unit testbenches and `dv/tests/macros_short.list`, with the RAM wrappers mapped to the ASAP7 macro models | yes, large build (`MACRO_SHORT_BUILD=large`) |
@@ -166,18 +166,18 @@ are in the results notes.
 | other tables while one is committed every 2,000 cycles, share of steady state (`tp_swap`, `commit_swap`) | 0.95 | 0.970, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles | `make throughput` | b4c279c |
 | backward SGD (`tp_bwd_sgd`) | 0.6 | 0.857 | 0.639 | `make throughput-bwd` | b4c279c |
 | backward row-wise Adagrad (`tp_bwd_adagrad`) | 0.6 | 0.858 | 0.609 | `make throughput-bwd` | b4c279c |
-| forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.968 | 0.972 (seed 1; listed for its misses on other seeds and earlier RTL) | `make throughput-bwd` | b4c279c |
+| forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.968 (seed 1; 0.938 on seed 2, listed) | 0.972 (seed 1; 0.928 on seed 3, listed) | `make throughput-bwd` (seed 1), seeds 2 to 4 by `dv/run_tests.py` | b4c279c |
 | cache-hit bag latency, cycles | 48 (large) | 48 | 58 | `make latency` (the `latency` test) | b4c279c |
 
 | check | result | make target | RTL |
 |---|---|---|---|
 | C model numerics against NumPy with ml-dtypes | equal, rsqrt within 1.73 ulp against 2 | `make crosscheck` | none (C model) |
 | Murphi models | both pass, all seven planted bugs found | `make model` | none (models) |
-| proofs | all pass | `make formal` (in `.ci/run` of 3a35b4a) | 19f6fb0 |
+| proofs | all 10 pass | `make formal` (in `.ci/run` of f89a22d) | b4c279c |
 | proofs, one at a time | all 10 pass in 272 s | `make formal FORMAL_JOBS=1` | b4c279c |
 | release proofs, one at a time | `rob_kind` (k-induction, 16 beats, 2 rows) 140 s, `rob_small` (10 cycles) 70 s, `haz6` 591 s, all pass, 802 s in all | `make formal-release FORMAL_JOBS=1` | b4c279c |
-| mutants | 220 killed, 38 proved equivalent, M060 and M425 waived, no survivor, the whole table in one CI run | `make mutants` (in `.ci/run` of 3a35b4a) | 19f6fb0 |
-| coverage with toggle points, the seeds of `dv/tests/tests.list` | every unit at 96.8% of its line points and 93.5% of its branch points or more on the large build, 97.1% and 93.5% on the small one, 263 of 263 functional bins on both; toggle points 94.1% of 295,978 (large, lowest unit `emb_csr` 75.6%) and 96.5% of 301,876 (small, lowest `emb_tdt` 87.6%) | `make coverage` | b4c279c |
+| mutants | 220 killed, 38 proved equivalent, M060 and M425 waived, no survivor: the 252 rows of `make mutants` (218, 32, 2) and the eight of `make mutants-slow` (M067 and M110 killed, five proved, M208 proved alone with `dv/mutants/run.sh M208`) | `make mutants` (`.ci/run` of f89a22d), `make mutants-slow` | b4c279c |
+| coverage with toggle points, the 71 runs per build of `dv/tests/tests.list` before eleven short tests joined it | every unit at 96.8% of its line points and 93.5% of its branch points or more on the large build, 97.1% and 93.5% on the small one, 263 of 263 functional bins on both; toggle points 94.1% of 295,978 (large, lowest unit `emb_csr` 75.6%) and 96.5% of 301,876 (small, lowest `emb_tdt` 87.6%) | `make coverage` | b4c279c |
 | CI from a clean clone, empty HOME, eight cores shared with a synthesis run | passed, 504 passed and 0 failed, in 2,364 s (`make mutants` 252 rows: 218 killed, 32 proved, 2 waived) | `.ci/run` of f89a22d | b4c279c |
 | CI from a clean clone, two cores (`taskset -c 0,1`), empty HOME, the other six cores busy | passed in 4,805 s (80 minutes), 446 passed and 0 failed, `make mutants` 252 rows (218 killed, 32 proved, 2 waived) | `.ci/run` of 819438b | b4c279c |
 
@@ -249,15 +249,15 @@ the section of the results notes (Euclase-EMB measured results) or design
 notes that gives the detail.
 
 - Forward throughput beside back-to-back backward jobs misses 0.95 of
-  steady state on the small build (`tp_bwd_beside` in `make throughput-bwd`,
-  `bwd_beside_fwd_short` in `make test`) and on seed 2 of the large build's
-  `bwd_beside_fwd_short`, on 39d6c5b, and `tp_bwd_beside` misses on the
-  small build again on 6933cb8. On b4c279c seed 1 of `tp_bwd_beside` gives
-  0.972 (small) and 0.968 (large), and the other seeds were not run again.
-  The loss is in the memory's R channel and
-  the in-order wait for older rows, which the engine cannot reorder. All
-  three are listed in `dv/tests/known_issues.list` (results notes, Forward
-  reads beside backward jobs).
+  steady state on some seeds. On b4c279c, `tp_bwd_beside` (`make
+  throughput-bwd`) misses on seed 3 of the small build (0.928) and on seed 2
+  of the large build (0.938), and `bwd_beside_fwd_short` (`make test`)
+  misses on seed 4 of the small build (0.887). Both targets run seed 1,
+  which passes on both builds, and the misses move between seeds from one
+  RTL to the next. The loss is in the memory's R channel and the in-order
+  wait for older rows, which the engine cannot reorder. The misses are
+  listed in `dv/tests/known_issues.list` (results notes, Throughput and
+  Forward reads beside backward jobs).
 - `bwd_b2_slow_fill` and `bwd_fwd_barrier` do not reach their B2 case on
   either build and are listed. By our reading of the row fence the case
   cannot arise, which is an argument and not a proof (results notes, Row
@@ -271,9 +271,9 @@ notes that gives the detail.
   0.439 (`tp_d16` over 100,000 cycles, large build, seeds 9, 10 and 22 of
   36 on 02051f8). It was found with monitors that are not in the repository
   (results notes, Dimension 16 operating points).
-- `tp_wsum_int64` gives 0.846 against 0.85 on seed 3 of the large build
-  (02051f8), while `make throughput` runs seed 1 only (results notes, Window
-  length and scatter).
+- `tp_wsum_int64` gave 0.846 against 0.85 on seed 3 of the large build on
+  02051f8. On b4c279c seeds 1 to 4 give 0.853 to 0.882, and seed 1, which
+  `make throughput` runs, passes by 0.003 (results notes, Throughput).
 - Dimension 128 with 20% R stalls and the small build's Adagrad pass with
   little margin (0.609 against 0.6, `make throughput-bwd`, b4c279c). The
   small build's SGD fell from 0.685 on 6933cb8 to 0.639 on b4c279c, whose
@@ -295,8 +295,9 @@ notes that gives the detail.
   slices). Each slice has its own register, as the slice notes now say. The
   comment was left because the RTL was held for the synthesis table.
 - `rc_cancel_merge` reaches its case (a cancel in the cycle a merge lands
-  in `emb_rc`) within its six rounds with little margin: seed 3 of the
-  large build needed all six (design review, S6).
+  in `emb_rc`) within its six rounds with little margin. On b4c279c seed 3
+  of the large build needed all six and seed 4 of the small build five
+  (design review, S6).
 - The one-commit synthesis table of the release RTL lacks five runs over
   400,000 cells: `emb_red` and `emb_opt` of the large build and
   `emb_opt`, `emb_bwd` and the port slice of the small one. The small
@@ -327,9 +328,13 @@ notes that gives the detail.
   proved in 320 s (results notes, Continuous integration runs).
 - The mutant waivers M060 and M425 are argued and not proved, and several
   equivalence proofs hold at reduced sizes or with read assumptions.
-  `a_slot_read_ahead`, which kills M264, has run only in
-  `make test-unit-opt` (`make mutants`, results notes, Waivers and proof
-  sizes).
+  M264 was run only against `make test-unit-opt`, where
+  `a_slot_read_ahead` kills it. The top-level tests bind the same checker
+  but were not run with M264 (`make mutants`, results notes, Waivers and
+  proof sizes).
+- `a_done_names_live` and `a_final_names_live`, which carry the hazard
+  table proof's completion assumption in simulation, have not been shown to
+  fire on a planted fault (results notes, Formal proofs).
 - `make formal` proves the reorder buffer to 6 cycles and the hazard table
   with at most 4 live entries, `emb_rd` without control reads and `emb_tdt`
   at 4 tags and 2 tables (results notes, Formal proofs).
@@ -341,8 +346,14 @@ notes that gives the detail.
   the offset reader's idle state in `emb_idx_offs`, can be reached.
   `cov_offs_cut` reaches it on both builds by its own count of the reader's
   state, and a coverage run of that test alone shows it hit on the large
-  build. The full `make coverage` has not been rerun since that test was
-  added, and `make coverage` is not in CI (results notes, Coverage).
+  build. The full `make coverage` ran before `rc_cancel_merge`, the nine
+  tests where requests meet and `cov_offs_cut` joined `make test`, and has
+  not been rerun since. `make coverage` is not in CI (results notes,
+  Coverage).
+- `mixed_rate` of `make test-unit-rob` delivers 0.851 beats per cycle
+  against its bound of 0.85 on seed 1 of the large build (b4c279c), with
+  `bwd_read_limit` at its reset value. With the share open it gives 0.990
+  (design notes, Port slice read path, Unit test).
 - `emb_bxp` reads only the next backward job ahead, and a third backward
   job waits in dispatch (results notes, Backward expander).
 - The per-tag bag numbering of `emb_out` has never met interleaved
