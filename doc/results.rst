@@ -25,9 +25,9 @@ passed every row, 28 runs in 330 s on a nearly idle machine, and the README
 gives the figures. The forward figures equal those of 6933cb8 to the third
 decimal, and the swap shares are 0.970 and 0.974 again. The small build's
 backward SGD fell from 0.685 on 6933cb8 to 0.639, and its Adagrad from
-0.613 to 0.609, while the large build's stayed at 0.857 and 0.858. b4c279c
-builds the combining store of ``emb_bwd`` in banks with registered inputs,
-and the fall was not analysed further. ``tp_bwd_beside`` gave 0.972 on the
+0.613 to 0.609, while the large build's stayed at 0.857 and 0.858. The
+fall is the scatter of one 20,000-cycle window and not a loss in the banked
+store of ``emb_bwd`` (Backward throughput, below). ``tp_bwd_beside`` gave 0.972 on the
 small build and 0.968 on the large one, so the small build's known-issue
 entry reports ``KNOWN-PASS`` at seed 1. Its entry stays, because the other
 seeds that missed were not run again.
@@ -289,12 +289,111 @@ not run again, so the entries stay.
 Backward throughput
 ~~~~~~~~~~~~~~~~~~~
 
-Backward row-wise Adagrad on the small build gave 0.610 row write beats per
-cycle against 0.6 (``tp_bwd_adagrad``, RTL of 39d6c5b), down from 0.636
-before the backward expander read the next job ahead and the control read
-arbiter changed. Which of the two cost it was not measured. With the
-combining store in banks (RTL of 568e678) it gives 0.628, and on the
-registered slice (6933cb8) 0.613.
+On the small build the backward rate is set by the gradient and row buffers
+of ``emb_opt``. A row reserves its beats in both at admission and frees them
+when the update path has read it, and the port has 512 beats, which is 32
+FP32 rows of dimension 128. Each row holds its space for one read round trip
+and its wait for older rows in the ROB, about 700 cycles, so the buffers
+allow about 0.7 row write beats per cycle. On the large build the rows are
+spread over four ports with a buffer each, and the drain of ``emb_bwd`` (8/9
+of a beat per cycle) is the limit instead.
+
+We counted where the cycles of the measured window go with a monitor that is
+not in the repository, on the small build at seed 1 of ``tp_bwd_sgd``
+(``make throughput-bwd``). Residency is the mean number of beats held over
+the beats admitted per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity, share of the 20,000 cycles unless a unit is given
+     - 6933cb8
+     - b4c279c
+   * - row write beats per cycle
+     - 0.685
+     - 0.639
+   * - ``bop`` item held because ``emb_opt`` has no buffer room
+     - 0.257
+     - 0.306
+   * - ``bop`` item held for any other reason
+     - 0
+     - 0
+   * - ``emb_bwd`` drain with no store word for its next beat
+     - 0
+     - 0
+   * - optimizer buffer beats in use, mean of 512
+     - 490
+     - 490
+   * - buffer residency, cycles
+     - 716
+     - 768
+   * - ROB beats held by optimizer rows, mean of 512
+     - 460
+     - 465
+   * - R beats accepted on the port
+     - 0.722
+     - 0.680
+   * - R channel idle with no beat due in the memory model
+     - 0.090
+     - 0.144
+
+Both RTLs are limited in the same place, and the buffers are always full.
+The difference at seed 1 is in the memory's draws: on b4c279c the R channel
+had nothing due more often, rows held their space longer, and the rate fell
+with it. The memory model draws latencies and R stalls from one generator as
+the run goes, so moving any transfer by a cycle gives the run a different
+sequence of latencies, much as another seed would. The banked store moves
+the drain's store reads by a cycle. The RTL of b4c279c with the ``emb_bwd``
+files of 6933cb8 gives the figures of 6933cb8 exactly (seeds 1 to 4, both
+optimizers), so the registered RAM inputs of ``emb_opt``, ``emb_out``,
+``emb_red`` and ``emb_idx`` do not change these runs at all.
+
+Over more seeds the two RTLs cannot be told apart. The rows below ran
+``tp_bwd_sgd`` and ``tp_bwd_adagrad`` with ``dv/run_tests.py --no-build`` and
+a list of the same plusargs, seeds 1 to 8, and with ``+tp_window=100000``
+for seeds 1 to 4.
+
+.. list-table:: Small build, row write beats per cycle
+   :header-rows: 1
+
+   * - Run
+     - 6933cb8
+     - b4c279c
+   * - SGD, seeds 1 to 8
+     - 0.685, 0.631, 0.650, 0.647, 0.661, 0.660, 0.646, 0.676, mean 0.657
+     - 0.639, 0.654, 0.654, 0.632, 0.672, 0.666, 0.613, 0.659, mean 0.649
+   * - SGD over 100,000 cycles, seeds 1 to 4
+     - 0.659, 0.636, 0.658, 0.663, mean 0.654
+     - 0.655, 0.634, 0.659, 0.640, mean 0.647
+   * - Adagrad, seeds 1 to 8
+     - 0.613, 0.580, 0.618, 0.625, 0.641, 0.606, 0.610, 0.594, mean 0.611
+     - 0.609, 0.576, 0.622, 0.628, 0.601, 0.602, 0.592, 0.618, mean 0.606
+   * - Adagrad over 100,000 cycles, seeds 1 to 4
+     - 0.613, 0.591, 0.608, 0.624, mean 0.609
+     - 0.608, 0.590, 0.612, 0.617, mean 0.607
+
+Seed 1 of 6933cb8 is the highest of the sixteen SGD windows of 20,000
+cycles. The seeds scatter by about 0.02 (one standard deviation) on either
+RTL, and the means differ by 0.008 and 0.007, less than the scatter of a
+mean of four or eight seeds. A cost of the banked store below about 0.01 is
+not ruled out by these runs. In every one of them ``emb_opt`` held ``bop``
+only for buffer room (26% to 37% of the window), and the drain of
+``emb_bwd`` never waited for a store word.
+
+Adagrad has the same limit and less room. Each row also reads and writes its
+state word, one more beat on the R channel and in the ROB, and the head of
+the update order waits for its step size in 46% of the window. A row thus
+holds its buffer space for 825 cycles against 768 with SGD (seed 1, RTL of
+b4c279c). Its mean is about 0.61, and a quarter of the windows miss
+0.6 on both RTLs. Seed 2 misses over 100,000 cycles as well (0.591 and
+0.590). ``make throughput-bwd`` runs seed 1 only and passes. The miss is
+listed in ``dv/tests/known_issues.list``.
+
+Earlier figures of the Adagrad run were 0.636 before the backward expander
+read the next job ahead and the control read arbiter changed, 0.610 on the
+RTL of 39d6c5b, 0.628 with the combining store in banks (RTL of 568e678) and
+0.613 on the registered slice (6933cb8), all at seed 1. They lie within the
+scatter above.
 
 Latency
 ~~~~~~~
