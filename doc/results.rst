@@ -293,10 +293,11 @@ On the small build the backward rate is set by the gradient and row buffers
 of ``emb_opt``. A row reserves its beats in both at admission and frees them
 when the update path has read it, and the port has 512 beats, which is 32
 FP32 rows of dimension 128. Each row holds its space for one read round trip
-and its wait for older rows in the ROB, about 700 cycles, so the buffers
-allow about 0.7 row write beats per cycle. On the large build the rows are
-spread over four ports with a buffer each, and the drain of ``emb_bwd`` (8/9
-of a beat per cycle) is the limit instead.
+and its wait for older rows in the ROB, 716 and 768 cycles at seed 1 (table
+below), so the buffers allow about 0.7 row write beats per cycle. On the
+large build the rows are spread over four ports with a buffer each, and its
+0.857 is close to the drain rate of ``emb_bwd`` (8/9 of a beat per cycle).
+We did not count cycles on the large build.
 
 We counted where the cycles of the measured window go with a monitor that is
 not in the repository, on the small build at seed 1 of ``tp_bwd_sgd``
@@ -337,8 +338,8 @@ the beats admitted per cycle.
      - 0.090
      - 0.144
 
-Both RTLs are limited in the same place, and the buffers are always full.
-The difference at seed 1 is in the memory's draws: on b4c279c the R channel
+Both RTLs are limited in the same place, and the buffers stay nearly full.
+The difference at seed 1 lies in the memory's draws. On b4c279c the R channel
 had nothing due more often, rows held their space longer, and the rate fell
 with it. The memory model draws latencies and R stalls from one generator as
 the run goes, so moving any transfer by a cycle gives the run a different
@@ -382,12 +383,58 @@ only for buffer room (26% to 37% of the window), and the drain of
 
 Adagrad has the same limit and less room. Each row also reads and writes its
 state word, one more beat on the R channel and in the ROB, and the head of
-the update order waits for its step size in 46% of the window. A row thus
+the update order waits for its step size in 46% of the window. A row
 holds its buffer space for 825 cycles against 768 with SGD (seed 1, RTL of
 b4c279c). Its mean is about 0.61, and a quarter of the windows miss
 0.6 on both RTLs. Seed 2 misses over 100,000 cycles as well (0.591 and
 0.590). ``make throughput-bwd`` runs seed 1 only and passes. The miss is
 listed in ``dv/tests/known_issues.list``.
+
+We tried the plain remedy on a copy of b4c279c, not in the RTL: optimizer
+buffers of 1,024 beats on the small build (``BUF_ADDR_W`` of 10 instead of 9
+in ``emb_opt``). Admission then waits mostly for the port's read queue,
+because the ROB fills with optimizer rows (503 of 512 beats at seed 1 of
+SGD). SGD rises by about 0.03, and Adagrad does not rise at all.
+
+.. list-table:: Small build with 1,024-beat optimizer buffers, copy of b4c279c
+   :header-rows: 1
+
+   * - Run
+     - Row write beats per cycle
+   * - SGD, seeds 1 to 8
+     - 0.686, 0.659, 0.676, 0.663, 0.680, 0.686, 0.691, 0.684, mean 0.678
+   * - SGD over 100,000 cycles, seeds 1 to 3
+     - 0.678, 0.674, 0.669
+   * - Adagrad, seeds 1 to 8
+     - 0.642, 0.585, 0.600, 0.602, 0.591, 0.603, 0.587, 0.602, mean 0.601
+   * - Adagrad over 100,000 cycles, seeds 1 and 2
+     - 0.614, 0.590
+
+The larger buffers would add 32 KB to the small build for 0.03 on SGD
+alone, so we do not propose them on their own. The ROB delivers optimizer
+rows in read order and ``emb_opt`` updates them in that order (on the copy,
+every row delivered was the head of the update order), so
+both the ROB and the buffers hold a row until every older row of the port
+has arrived. At seed 1 a row's beats stay in the ROB for about 730 cycles
+on b4c279c and on the copy,
+against a memory latency of 150 to 400 cycles. An Adagrad row is two reads,
+its state word and the row, and it waits for the later of the two.
+
+The change we propose takes that wait out:
+
+* write an optimizer row's beats into the row buffer of ``emb_opt`` as they
+  land, at the buffer address of its entry, so that they take no ROB space;
+* pick rows for update as their reads complete instead of in read order.
+  The hazard table already keeps the updates of one row in admission order,
+  and rows of different entries need no order between them.
+
+A row would then hold its buffer space for about its own round trip, and
+the R channel becomes the limit, at about 0.75 row write beats per cycle
+for SGD and 0.71 for Adagrad (0.8 beats per cycle with 20% stalls, of which
+control reads take about 6% and state words another 6%). Neither part has
+been built or measured. Both change the slice and ``emb_opt`` around the
+reorder buffer, the invalidation order and the row fence, so they need a
+design review before any RTL work.
 
 Earlier figures of the Adagrad run were 0.636 before the backward expander
 read the next job ahead and the control read arbiter changed, 0.610 on the
