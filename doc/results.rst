@@ -313,6 +313,12 @@ the beats admitted per cycle.
    * - row write beats per cycle
      - 0.685
      - 0.639
+   * - token from ``emb_bxp`` held by ``emb_bwd``
+     - 0.878
+     - 0.880
+   * - full segment waiting for the other store half to drain
+     - 0.519
+     - 0.525
    * - ``bop`` item held because ``emb_opt`` has no buffer room
      - 0.257
      - 0.306
@@ -322,6 +328,9 @@ the beats admitted per cycle.
    * - ``emb_bwd`` drain with no store word for its next beat
      - 0
      - 0
+   * - hazard table entries in use, mean of 64
+     - 31.1
+     - 31.2
    * - optimizer buffer beats in use, mean of 512
      - 490
      - 490
@@ -337,8 +346,13 @@ the beats admitted per cycle.
    * - R channel idle with no beat due in the memory model
      - 0.090
      - 0.144
+   * - AR, AW or W held by the memory model
+     - 0
+     - 0
 
 Both RTLs are limited in the same place, and the buffers stay nearly full.
+The combining store fills faster than it drains, so tokens wait at
+``emb_bwd`` most of the time without costing throughput.
 The difference at seed 1 lies in the memory's draws. On b4c279c the R channel
 had nothing due more often, rows held their space longer, and the rate fell
 with it. The memory model draws latencies and R stalls from one generator as
