@@ -26,9 +26,10 @@ gives the figures. The forward figures equal those of 6933cb8 to the third
 decimal, and the swap shares are 0.970 and 0.974 again. The small build's
 backward SGD fell from 0.685 on 6933cb8 to 0.639, and its Adagrad from
 0.613 to 0.609, while the large build's stayed at 0.857 and 0.858. The
-fall is the scatter of one 20,000-cycle window and not a loss in the banked
-store of ``emb_bwd`` (Backward throughput, below). ``tp_bwd_beside`` gave 0.972 on the
-small build and 0.968 on the large one, so the small build's known-issue
+fall is the scatter of one 20,000-cycle window, and over eight seeds the
+banked store of ``emb_bwd`` shows no loss of 0.01 or more (Backward
+throughput, below). ``tp_bwd_beside`` gave 0.972 on the small build and
+0.968 on the large one, so the small build's known-issue
 entry reports ``KNOWN-PASS`` at seed 1. Its entry stays, because the other
 seeds that missed were not run again.
 
