@@ -26,10 +26,11 @@ gives the figures. The forward figures equal those of 6933cb8 to the third
 decimal, and the swap shares are 0.970 and 0.974 again. The small build's
 backward SGD fell from 0.685 on 6933cb8 to 0.639, and its Adagrad from
 0.613 to 0.609, while the large build's gave 0.857 and 0.858 (0.858 and
-0.858 on 6933cb8). b4c279c builds the combining store of ``emb_bwd`` in
-banks with registered inputs, and the fall was not analysed further.
-``tp_bwd_beside`` gave 0.972 on the small build and 0.968 on the large one,
-so the small build's known-issue entry reports ``KNOWN-PASS`` at seed 1.
+0.858 on 6933cb8). The fall is the scatter of one 20,000-cycle window, and
+over eight seeds the banked store of ``emb_bwd`` shows no loss of 0.01 or
+more (Backward throughput, below). ``tp_bwd_beside`` gave 0.972 on the
+small build and 0.968 on the large one, so the small build's known-issue
+entry reports ``KNOWN-PASS`` at seed 1.
 
 We ran seeds 1 to 4 of the forward-beside-backward runs and of
 ``tp_wsum_int64`` again on b4c279c with ``dv/run_tests.py --no-build`` and a
@@ -47,7 +48,7 @@ on the small one.
      - Small
    * - ``tp_bwd_beside``
      - 0.95
-     - 0.968, 0.938, 0.962, 0.962, a miss on seed 2
+     - 0.968, 0.938, 0.962, 0.962, a miss on seed 2 (listed)
      - 0.972, 0.955, 0.928, 0.972, a miss on seed 3 (listed)
    * - ``bwd_beside_fwd_short``
      - 0.95
@@ -58,10 +59,9 @@ on the small one.
      - 0.853, 0.882, 0.880, 0.881
      - not run
 
-The large build's miss on seed 2 of ``tp_bwd_beside`` is new, and
-``dv/tests/known_issues.list`` does not list it, because its entry for
-``tp_bwd_beside`` names the small build only. ``make throughput-bwd`` runs
-seed 1 and does not meet it. The misses move between seeds from one RTL to
+The large build's miss on seed 2 of ``tp_bwd_beside`` is new and is listed
+in ``dv/tests/known_issues.list``. ``make throughput-bwd`` runs seed 1 and
+does not meet it. The misses move between seeds from one RTL to
 the next (on 39d6c5b the large build's ``tp_bwd_beside`` passed seed 2 and
 its ``bwd_beside_fwd_short`` missed it), and the cause of this one was not
 analysed. Seed 3 of ``tp_wsum_int64``, which gave 0.846 on 02051f8, gives
@@ -326,12 +326,172 @@ run, and the large build now misses on seed 2 of ``tp_bwd_beside``.
 Backward throughput
 ~~~~~~~~~~~~~~~~~~~
 
-Backward row-wise Adagrad on the small build gave 0.610 row write beats per
-cycle against 0.6 (``tp_bwd_adagrad``, RTL of 39d6c5b), down from 0.636
-before the backward expander read the next job ahead and the control read
-arbiter changed. Which of the two cost it was not measured. With the
-combining store in banks (RTL of 568e678) it gives 0.628, and on the
-registered slice (6933cb8) 0.613.
+On the small build the backward rate is set by the gradient and row buffers
+of ``emb_opt``. A row reserves its beats in both at admission and frees them
+when the update path has read it, and the port has 512 beats, which is 32
+FP32 rows of dimension 128. Each row holds its space for one read round trip
+and its wait for older rows in the ROB, 716 and 768 cycles at seed 1 (table
+below), so the buffers allow about 0.7 row write beats per cycle. On the
+large build the rows are spread over four ports with a buffer each, and its
+0.857 is close to the drain rate of ``emb_bwd`` (8/9 of a beat per cycle).
+We did not count cycles on the large build.
+
+We counted where the cycles of the measured window go with a monitor that is
+not in the repository, on the small build at seed 1 of ``tp_bwd_sgd``
+(``make throughput-bwd``). Residency is the mean number of beats held over
+the beats admitted per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity, share of the 20,000 cycles unless a unit is given
+     - 6933cb8
+     - b4c279c
+   * - row write beats per cycle
+     - 0.685
+     - 0.639
+   * - token from ``emb_bxp`` held by ``emb_bwd``
+     - 0.878
+     - 0.880
+   * - full segment waiting for the other store half to drain
+     - 0.519
+     - 0.525
+   * - ``bop`` item held because ``emb_opt`` has no buffer room
+     - 0.257
+     - 0.306
+   * - ``bop`` item held for any other reason
+     - 0
+     - 0
+   * - ``emb_bwd`` drain with no store word for its next beat
+     - 0
+     - 0
+   * - hazard table entries in use, mean of 64
+     - 31.1
+     - 31.2
+   * - optimizer buffer beats in use, mean of 512
+     - 490
+     - 490
+   * - buffer residency, cycles
+     - 716
+     - 768
+   * - ROB beats held by optimizer rows, mean of 512
+     - 460
+     - 465
+   * - R beats accepted on the port
+     - 0.722
+     - 0.680
+   * - R channel idle with no beat due in the memory model
+     - 0.090
+     - 0.144
+   * - AR, AW or W held by the memory model
+     - 0
+     - 0
+
+Both RTLs are limited in the same place, and the buffers stay nearly full.
+The combining store fills faster than it drains, so tokens wait at
+``emb_bwd`` most of the time without costing throughput.
+The difference at seed 1 lies in the memory's draws. On b4c279c the R channel
+had nothing due more often, rows held their space longer, and the rate fell
+with it. The memory model draws latencies and R stalls from one generator as
+the run goes, so moving any transfer by a cycle gives the run a different
+sequence of latencies, much as another seed would. The banked store moves
+the drain's store reads by a cycle. The RTL of b4c279c with the ``emb_bwd``
+files of 6933cb8 gives the figures of 6933cb8 exactly (seeds 1 to 4, both
+optimizers), so the registered RAM inputs of ``emb_opt``, ``emb_out``,
+``emb_red`` and ``emb_idx`` do not change these runs at all.
+
+Over more seeds the two RTLs cannot be told apart. The rows below ran
+``tp_bwd_sgd`` and ``tp_bwd_adagrad`` with ``dv/run_tests.py --no-build`` and
+a list of the same plusargs, seeds 1 to 8, and with ``+tp_window=100000``
+for seeds 1 to 4.
+
+.. list-table:: Small build, row write beats per cycle
+   :header-rows: 1
+
+   * - Run
+     - 6933cb8
+     - b4c279c
+   * - SGD, seeds 1 to 8
+     - 0.685, 0.631, 0.650, 0.647, 0.661, 0.660, 0.646, 0.676, mean 0.657
+     - 0.639, 0.654, 0.654, 0.632, 0.672, 0.666, 0.613, 0.659, mean 0.649
+   * - SGD over 100,000 cycles, seeds 1 to 4
+     - 0.659, 0.636, 0.658, 0.663, mean 0.654
+     - 0.655, 0.634, 0.659, 0.640, mean 0.647
+   * - Adagrad, seeds 1 to 8
+     - 0.613, 0.580, 0.618, 0.625, 0.641, 0.606, 0.610, 0.594, mean 0.611
+     - 0.609, 0.576, 0.622, 0.628, 0.601, 0.602, 0.592, 0.618, mean 0.606
+   * - Adagrad over 100,000 cycles, seeds 1 to 4
+     - 0.613, 0.591, 0.608, 0.624, mean 0.609
+     - 0.608, 0.590, 0.612, 0.617, mean 0.607
+
+Seed 1 of 6933cb8 is the highest of the sixteen SGD windows of 20,000
+cycles. The seeds scatter by about 0.02 (one standard deviation) on either
+RTL, and the means differ by 0.008 and 0.007, less than the scatter of a
+mean of four or eight seeds. A cost of the banked store below about 0.01 is
+not ruled out by these runs. In every one of them ``emb_opt`` held ``bop``
+only for buffer room (26% to 37% of the window), and the drain of
+``emb_bwd`` never waited for a store word.
+
+Adagrad has the same limit and less room. Each row also reads and writes its
+state word, one more beat on the R channel and in the ROB, and the head of
+the update order waits for its step size in 46% of the window. A row
+holds its buffer space for 825 cycles against 768 with SGD (seed 1, RTL of
+b4c279c). Its mean is about 0.61, and a quarter of the windows miss
+0.6 on both RTLs. Seed 2 misses over 100,000 cycles as well (0.591 and
+0.590). ``make throughput-bwd`` runs seed 1 only and passes. The miss is
+listed in ``dv/tests/known_issues.list``.
+
+We tried the plain remedy on a copy of b4c279c, not in the RTL: optimizer
+buffers of 1,024 beats on the small build (``BUF_ADDR_W`` of 10 instead of 9
+in ``emb_opt``). Admission then waits mostly for the port's read queue,
+because the ROB fills with optimizer rows (503 of 512 beats at seed 1 of
+SGD). SGD rises by about 0.03, and Adagrad does not rise at all.
+
+.. list-table:: Small build with 1,024-beat optimizer buffers, copy of b4c279c
+   :header-rows: 1
+
+   * - Run
+     - Row write beats per cycle
+   * - SGD, seeds 1 to 8
+     - 0.686, 0.659, 0.676, 0.663, 0.680, 0.686, 0.691, 0.684, mean 0.678
+   * - SGD over 100,000 cycles, seeds 1 to 3
+     - 0.678, 0.674, 0.669
+   * - Adagrad, seeds 1 to 8
+     - 0.642, 0.585, 0.600, 0.602, 0.591, 0.603, 0.587, 0.602, mean 0.601
+   * - Adagrad over 100,000 cycles, seeds 1 and 2
+     - 0.614, 0.590
+
+The larger buffers would add 32 KB to the small build for 0.03 on SGD
+alone, so we do not propose them on their own. The ROB delivers optimizer
+rows in read order and ``emb_opt`` updates them in that order (on the copy,
+every row delivered was the head of the update order), so
+both the ROB and the buffers hold a row until every older row of the port
+has arrived. At seed 1 a row's beats stay in the ROB for about 730 cycles
+on b4c279c and on the copy,
+against a memory latency of 150 to 400 cycles. An Adagrad row is two reads,
+its state word and the row, and it waits for the later of the two.
+
+The change we propose takes that wait out:
+
+* write an optimizer row's beats into the row buffer of ``emb_opt`` as they
+  land, at the buffer address of its entry, so that they take no ROB space;
+* pick rows for update as their reads complete instead of in read order.
+  The hazard table already keeps the updates of one row in admission order,
+  and rows of different entries need no order between them.
+
+A row would then hold its buffer space for about its own round trip, and
+the R channel becomes the limit, at about 0.75 row write beats per cycle
+for SGD and 0.71 for Adagrad (0.8 beats per cycle with 20% stalls, of which
+control reads take about 6% and state words another 6%). Neither part has
+been built or measured. Both change the slice and ``emb_opt`` around the
+reorder buffer, the invalidation order and the row fence, so they need a
+design review before any RTL work.
+
+Earlier figures of the Adagrad run were 0.636 before the backward expander
+read the next job ahead and the control read arbiter changed, 0.610 on the
+RTL of 39d6c5b, 0.628 with the combining store in banks (RTL of 568e678) and
+0.613 on the registered slice (6933cb8), all at seed 1. They lie within the
+scatter above.
 
 Latency
 ~~~~~~~
