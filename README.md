@@ -274,11 +274,15 @@ notes that gives the detail.
 - `tp_wsum_int64` gave 0.846 against 0.85 on seed 3 of the large build on
   02051f8. On b4c279c seeds 1 to 4 give 0.853 to 0.882, and seed 1, which
   `make throughput` runs, passes by 0.003 (results notes, Throughput).
-- Dimension 128 with 20% R stalls and the small build's Adagrad pass with
-  little margin (0.609 against 0.6, `make throughput-bwd`, b4c279c). The
-  small build's SGD fell from 0.685 on 6933cb8 to 0.639 on b4c279c, whose
-  backward store is built in banks, and the cause was not measured. See the
-  results notes (Throughput).
+- The small build's backward Adagrad misses 0.6 on seeds 2 and 7 (0.576
+  and 0.592, mean 0.606 over seeds 1 to 8, b4c279c), which are listed in
+  `dv/tests/known_issues.list`. `make throughput-bwd` runs seed 1 (0.609)
+  and passes. The rate is set by the optimizer's 512-beat buffers per port
+  and the reorder buffer, which hold each row until every older row of the
+  port has arrived. The fall of the small build's SGD figure from 0.685
+  (6933cb8) to 0.639 is the scatter of one window (means of 0.657 and 0.649
+  over seeds 1 to 8). Dimension 128 with 20% R stalls passes with little
+  margin (results notes, Backward throughput).
 - `commit_swap` and `tp_swap` (`make throughput`) and `bwd_beside_fwd_short`
   start their steady window inside a warm-up drift, so their shares may be
   biased low (results notes, Table swaps).
