@@ -165,7 +165,7 @@ are in the results notes.
 | dimension 16, 20% R stalls (`tp_d16`) | reported | 0.549 | 0.581 | `make throughput` | b4c279c |
 | other tables while one is committed every 2,000 cycles, share of steady state (`tp_swap`, `commit_swap`) | 0.95 | 0.970, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles | `make throughput` | b4c279c |
 | backward SGD (`tp_bwd_sgd`) | 0.6 | 0.857 | 0.639 | `make throughput-bwd` | b4c279c |
-| backward row-wise Adagrad (`tp_bwd_adagrad`) | 0.6 | 0.858 | 0.609 | `make throughput-bwd` | b4c279c |
+| backward row-wise Adagrad (`tp_bwd_adagrad`) | 0.6 | 0.858 | 0.609 (seed 1; 0.576 and 0.592 on seeds 2 and 7, listed) | `make throughput-bwd` (seed 1), seeds 2 to 8 by `dv/run_tests.py` | b4c279c |
 | forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.968 (seed 1; 0.938 on seed 2, listed) | 0.972 (seed 1; 0.928 on seed 3, listed) | `make throughput-bwd` (seed 1), seeds 2 to 4 by `dv/run_tests.py` | b4c279c |
 | cache-hit bag latency, cycles | 48 (large) | 48 | 58 | `make latency` (the `latency` test) | b4c279c |
 
