@@ -383,6 +383,106 @@
     emb_mem_lat_clear();
   endtask
 
+  // COMMAND BASE MOVED UNDER FETCHES
+  // Ring 0's enable clears with three jobs in flight, a barrier command fetched ahead and the fetch
+  // of the commands behind it held 3,000 cycles in memory. CMD_BASE then moves to a copy of the
+  // ring. The old slots differ from the copy (the barrier command in its cookie, the later ones in
+  // every byte), so a command taken from an old fetch completes with a record that the model
+  // refuses. The second round rewrites SIZE with its own value after the commands behind the
+  // barrier were fetched, and only then restores their cookies in memory.
+  task automatic flip_cookies(input int r, input int lo, input int hi);
+    longint addr;
+    for (int k = lo; k < hi; k++) begin
+      addr = emb_cmd_addr(r, k) + 'h2C;
+      emb_mem_w32(addr, ~emb_mem_r32(addr));
+    end
+  endtask
+
+  task automatic disable_ring0_with_jobs(input int ci_want, input string label);
+    int ci, cpl;
+    wr(ring_reg(0, 'h20), 0);
+    commit();
+    ring_word(0, 'h18, ci);
+    ring_word(0, 'h1C, cpl);
+    if (ci != ci_want) fail($sformatf("%s: CI %0d when the enable cleared, %0d expected", label, ci, ci_want));
+    if (cpl >= ci) fail($sformatf("%s: no job of ring 0 in flight at the write, the case was not reached", label));
+  endtask
+
+  task automatic test_rings_base_refetch();
+    int k, first, beats;
+    int beats_per_cmd = 64 / (DATA_W / 8);
+    longint old_base, new_base, slow_lo, slow_hi, counted, start;
+    order_setup();
+
+    // ten commands, the fourth held by its barrier until the first three retire
+    for (int i = 0; i < 10; i++) begin
+      if (i < 4) slow_job(0, i == 3, k);
+      else fast_job(0, k);
+      if (i == 0) first = k;
+    end
+    if (first % 16 != 0) fail($sformatf("ring 0 starts at command %0d, slot 0 expected", first));
+
+    // copy of the ring, then the old slots changed
+    old_base = longint'(emb_ring_word(0, 0)) & 64'hFFFF_FFFF | (longint'(emb_ring_word(0, 1)) << 32);
+    new_base = emb_alloc(64 << 4, 4096);
+    for (int i = 0; i < 16 * 16; i++) emb_mem_w32(new_base + 4 * i, emb_mem_r32(old_base + 4 * i));
+    flip_cookies(0, first + 3, first + 4);
+    slow_lo = emb_cmd_addr(0, first + 4);
+    slow_hi = old_base + (64 << 4);
+    for (longint a = slow_lo; a < emb_cmd_addr(0, first + 10); a += 4) emb_mem_w32(a, 32'h0707_0707);
+    emb_mem_lat_rule(slow_lo, slow_hi, 3000, 3500);
+    doorbell(0);
+    wait_ci(0, first + 3);
+    repeat (100) @(posedge clk);
+
+    disable_ring0_with_jobs(first + 3, "CMD_BASE write");
+    emb_count_range(new_base, new_base + (64 << 4));
+    counted = emb_count_beats();
+    wr(ring_reg(0, 'h00), int'(new_base));
+    wr(ring_reg(0, 'h04), int'(new_base >> 32));
+    if (emb_reads_before(slow_lo, slow_hi, cycle + 1) == 0)
+      fail("no command fetch of ring 0 in flight at the CMD_BASE write, the case was not reached");
+    wr(ring_reg(0, 'h20), 1 | (1 << 8));
+    commit();
+    wait_done(100000);
+    expect_range(0, first, first + 10, ST_OK, "ring 0 command around a CMD_BASE write");
+    beats = int'(emb_count_beats() - counted);
+    $display("METRIC base_refetched_beats %0d %0d", beats, 7 * beats_per_cmd);
+    if (beats < 7 * beats_per_cmd)
+      fail($sformatf("%0d command beats read from the new CMD_BASE, 7 commands were not dispatched", beats));
+    emb_mem_lat_clear();
+    emb_mem_lat_rule(order_base, order_base + 4096 * 128 + 4096, 1500, 1800);
+
+    // SIZE written with its own value after the fetch ahead
+    for (int i = 0; i < 6; i++) begin
+      if (i < 4) slow_job(0, i == 3, k);
+      else fast_job(0, k);
+      if (i == 0) first = k;
+    end
+    flip_cookies(0, first + 3, first + 6);
+    emb_count_range(emb_cmd_addr(0, first + 3), emb_cmd_addr(0, first + 5) + 64);
+    counted = emb_count_beats();
+    doorbell(0);
+    wait_ci(0, first + 3);
+    start = cycle;
+    while (emb_count_beats() - counted < 3 * beats_per_cmd && cycle - start < 2000) @(posedge clk);
+    if (emb_count_beats() - counted < 3 * beats_per_cmd)
+      fail("the commands behind the barrier were not fetched ahead, the case was not reached");
+    flip_cookies(0, first + 3, first + 6);
+    disable_ring0_with_jobs(first + 3, "SIZE write");
+    wr(ring_reg(0, 'h10), emb_ring_word(0, 4));
+    wr(ring_reg(0, 'h20), 1 | (1 << 8));
+    commit();
+    wait_done(100000);
+    expect_range(0, first, first + 6, ST_OK, "ring 0 command around a SIZE write");
+    beats = int'(emb_count_beats() - counted);
+    $display("METRIC size_refetched_beats %0d %0d", beats, 6 * beats_per_cmd);
+    if (beats < 6 * beats_per_cmd)
+      fail($sformatf("%0d beats of the commands behind the barrier read in all, 6 commands' worth expected", beats));
+    emb_count_range(0, 0);
+    emb_mem_lat_clear();
+  endtask
+
   // INTERRUPT CAUSES TOGETHER
   // A completion with the IRQ flag, an error record, a command fetch error, a drain of an idle ring
   // and a commit are all raised before any is cleared. Each bit is then cleared alone.
@@ -536,6 +636,66 @@
     wait_done(20000);
     wr('h018, -1);
     errlog_poll = 1'b1;
+  endtask
+
+  // FAILED RECORD WRITES AND THE IRQ FLAG
+  // Ring 0 and the build's last ring each write a record without the IRQ flag and then one with it,
+  // both failing (SLVERR on ring 0, DECERR on the other). Only the flagged record sets the ring's
+  // INT_STATUS bit, and the bit is already set when CPL_PI is seen past the record.
+  task automatic test_errlog_cpl_fail_irq();
+    int rings_used[2] = '{0, NUM_RINGS - 1};
+    int r, k, value, status;
+    longint slot, start;
+    set_fast();
+    table_cfg(0, FMT_FP16, 64, 1000, 0, 0, 0, 0);
+    foreach (rings_used[i]) ring_cfg(rings_used[i], 3, 1);
+    commit();
+    wr('h018, -1);
+    foreach (rings_used[i]) begin
+      r = rings_used[i];
+      wr('h01C, 1 << r);
+      for (int flagged = 0; flagged < 2; flagged++) begin
+        js_basic(0, 2, 2, 4);
+        emb_js_set("irq", flagged);
+        submit_only(r, k);
+        slot = (longint'(emb_ring_word(r, 2)) & 64'hFFFF_FFFF | (longint'(emb_ring_word(r, 3)) << 32)) + 32 * (k % 8);
+        emb_mem_err_rule(slot, slot + 32, 2 + i, 1);
+        doorbell(r);
+        start = cycle;
+        do begin
+          ring_word(r, 'h1C, value);
+          if (value != k + 1) repeat (8) @(posedge clk);
+        end while (value != k + 1 && cycle - start < 20000);
+        rd('h018, status);
+        emb_mem_err_clear();
+        if (value != k + 1) begin
+          fail($sformatf("ring %0d CPL_PI reads %0d after a failed record write, %0d expected", r, value, k + 1));
+          break;
+        end
+        if (status[r] != flagged[0])
+          fail($sformatf("ring %0d: INT_STATUS 0x%08h after the failed record of a command %s the IRQ flag", r,
+                         status, flagged ? "with" : "without"));
+        if (!status[24]) fail($sformatf("ring %0d: INT_STATUS 0x%08h without the error log bit", r, status));
+        repeat (2) @(posedge clk);
+        if (irq !== flagged[0]) fail($sformatf("ring %0d: irq %b with INT_STATUS 0x%08h and INT_ENABLE bit %0d", r, irq, status, r));
+        wait_done(20000);
+        wr('h018, -1);
+      end
+    end
+    wr('h01C, 0);
+
+    // both rings go on after their failed records
+    foreach (rings_used[i]) begin
+      js_basic(0, 2, 2, 4);
+      emb_js_set("irq", 1);
+      submit(rings_used[i]);
+    end
+    wait_done(20000);
+    repeat (20) @(posedge clk);
+    rd('h018, status);
+    foreach (rings_used[i])
+      if (!status[rings_used[i]]) fail($sformatf("INT_STATUS 0x%08h after a written record of ring %0d with the IRQ flag", status, rings_used[i]));
+    wr('h018, -1);
   endtask
 
   // SHARED COMPLETION RING

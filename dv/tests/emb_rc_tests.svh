@@ -299,6 +299,82 @@
     wait_done(100000);
   endtask
 
+  // MASK COMMIT UNDER FILLS
+  // Job A reads eight rows of table 0 (class 1, every way) in six bags while their fills are held
+  // 1,500 cycles, then eight other rows in two bags whose indices are held 2,500 cycles. The commit
+  // of an empty class 1 mask falls between the two, so the first rows are installed all the same
+  // and the later ones, though stamped before the commit, are read without allocating. Job B then
+  // hits on the first rows in every slice and bypasses on the others.
+  task automatic rc_force_rows(input int first_rows[8], input int later_rows[8]);
+    for (int i = 0; i < 64; i++) emb_js_force(i, i < 48 ? first_rows[i % 8] : later_rows[i % 8]);
+  endtask
+
+  task automatic test_rc_class_inflight();
+    longint base, idx, bursts, delta[4], start;
+    int k, used;
+    int first_rows[8], later_rows[8];
+    set_fast();
+    rc_table(0, 1024, 1, base);
+    ring_cfg(0, 4, 1);
+    commit();
+    ar_range_lo = base;
+    ar_range_hi = base + 1024 * 128;
+    for (int j = 0; j < 8; j++) begin
+      first_rows[j] = 16 * j;
+      later_rows[j] = 16 * j + 8;
+    end
+    emb_mem_lat_rule(base, emb_row_addr(0, 128), 1500, 1800);
+
+    // job A, its last two bags on the second index page
+    js_basic(0, 8, 8, 8);
+    emb_js_set("off0", 1024 - 48);
+    rc_force_rows(first_rows, later_rows);
+    submit_only(0, k);
+    idx = emb_job_field(0, k, "idx");
+    if (idx % 4096 != 0) fail($sformatf("index array at 0x%0h, a page start is needed", idx));
+    emb_mem_lat_rule(idx + 4096, idx + 8192, 2500, 2800);
+    rc_mark_now();
+    bursts = range_reads();
+    doorbell(0);
+    start = cycle;
+    do rc_delta(delta); while (delta[1] + delta[2] < 48 && cycle - start < 2000);
+    rc_slices_used(used);
+    if (delta[0] != 0 || delta[1] + delta[2] != 48 || delta[3] != 0)
+      fail($sformatf("first rows: %0d hits, %0d misses, %0d merges, %0d bypass, 48 misses or merges expected",
+                     delta[0], delta[1], delta[2], delta[3]));
+    if (used != NUM_PORTS) fail($sformatf("first rows looked up in %0d slices, the case needs all", used));
+
+    wr('h080 + 4 * 1, 0);
+    commit();
+    rc_masks_check('h00, 'hFF, 'hFF);
+    if (emb_reads_before(base, emb_row_addr(0, 128), cycle + 1) == 0)
+      fail("no fill of the first rows in flight at the commit, the case was not reached");
+    rc_delta(delta);
+    if (delta[0] + delta[1] + delta[2] + delta[3] != 48)
+      fail("the later rows were looked up before the commit, the case was not reached");
+    wait_done(100000);
+    rc_account("job A", 64, range_reads() - bursts, delta);
+    $display("METRIC rc_class_inflight_later_bypass %0d 16", delta[3]);
+    if (delta[3] != 16)
+      fail($sformatf("later rows of a job stamped before the commit: %0d hits, %0d misses, %0d merges, %0d bypass, 16 bypass expected",
+                     delta[0], delta[1], delta[2], delta[3]));
+
+    // job B after the commit
+    emb_mem_lat_clear();
+    js_basic(0, 8, 8, 8);
+    rc_force_rows(first_rows, later_rows);
+    submit_only(0, k);
+    rc_mark_now();
+    bursts = range_reads();
+    doorbell(0);
+    wait_done(100000);
+    rc_account("job B", 64, range_reads() - bursts, delta);
+    $display("METRIC rc_class_inflight_hits %0d 48", delta[0]);
+    if (delta[0] != 48 || delta[3] != 16)
+      fail($sformatf("job B: %0d hits, %0d misses, %0d merges, %0d bypass, 48 hits and 16 bypass expected",
+                     delta[0], delta[1], delta[2], delta[3]));
+  endtask
+
   // VERSIONS
   // Table 0 is refreshed while rings 0 and 1 keep reading its 64 hot rows. Each version is a new
   // region with other contents, so a bag that hit a line of another version, or mixed two, differs
