@@ -576,6 +576,7 @@ module emb_tb;
       "rings_stop_writes": test_rings_stop_writes();
       "rings_disable_inflight": test_rings_disable_inflight();
       "rings_base_refetch": test_rings_base_refetch();
+      "rings_cpl_move": test_rings_cpl_move();
       "rings_fetch_order": test_rings_fetch_order();
       "int_causes": test_int_causes();
       "errlog_cpl_write": test_errlog_cpl_write();

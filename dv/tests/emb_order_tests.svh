@@ -389,7 +389,9 @@
   // ring. The old slots differ from the copy (the barrier command in its cookie, the later ones in
   // every byte), so a command taken from an old fetch completes with a record that the model
   // refuses. The second round rewrites SIZE with its own value after the commands behind the
-  // barrier were fetched, and only then restores their cookies in memory.
+  // barrier were fetched, and only then restores their cookies in memory. The third writes CI with
+  // its own value once the job ahead of the barrier has retired, so the ring is idle with three
+  // commands fetched.
   task automatic flip_cookies(input int r, input int lo, input int hi);
     longint addr;
     for (int k = lo; k < hi; k++) begin
@@ -409,7 +411,7 @@
   endtask
 
   task automatic test_rings_base_refetch();
-    int k, first, beats;
+    int k, first, beats, value;
     int beats_per_cmd = 64 / (DATA_W / 8);
     longint old_base, new_base, slow_lo, slow_hi, counted, start;
     order_setup();
@@ -479,7 +481,82 @@
     $display("METRIC size_refetched_beats %0d %0d", beats, 6 * beats_per_cmd);
     if (beats < 6 * beats_per_cmd)
       fail($sformatf("%0d beats of the commands behind the barrier read in all, 6 commands' worth expected", beats));
+
+    // CI written with its own value once the job ahead of the fetched commands has retired
+    slow_job(0, 0, first);
+    for (int i = 0; i < 3; i++) begin
+      js_basic(1, 2, 2, 4);
+      emb_js_set("barrier", i == 0);
+      submit_only(0, k);
+    end
+    flip_cookies(0, first + 1, first + 4);
+    emb_count_range(emb_cmd_addr(0, first + 1), emb_cmd_addr(0, first + 3) + 64);
+    counted = emb_count_beats();
+    doorbell(0);
+    wait_ci(0, first + 1);
+    start = cycle;
+    while (emb_count_beats() - counted < 3 * beats_per_cmd && cycle - start < 2000) @(posedge clk);
+    if (emb_count_beats() - counted < 3 * beats_per_cmd)
+      fail("the commands behind the barrier were not fetched ahead, the case was not reached");
+    disable_ring0_with_jobs(first + 1, "CI write");
+    wait_records(0);
+    wr(ring_reg(0, 'h18), first + 1);
+    ring_word(0, 'h1C, value);
+    if (value != first + 1) fail($sformatf("CPL_PI reads %0d after CI was written with %0d", value, first + 1));
+
+    // the slots written again, as the model restarts the ring at CI
+    for (int i = 0; i < 3; i++) fast_job(0, k);
+    wr(ring_reg(0, 'h20), 1 | (1 << 8));
+    commit();
+    doorbell(0);
+    wait_done(100000);
+    expect_range(0, first, first + 4, ST_OK, "ring 0 command around a CI write");
+    beats = int'(emb_count_beats() - counted);
+    $display("METRIC ci_refetched_beats %0d %0d", beats, 6 * beats_per_cmd);
+    if (beats < 6 * beats_per_cmd)
+      fail($sformatf("%0d beats of the commands behind the barrier read in all, 6 commands' worth expected", beats));
     emb_count_range(0, 0);
+    emb_mem_lat_clear();
+  endtask
+
+  // COMPLETION RING MOVED UNDER JOBS
+  // Ring 0's enable clears with four jobs in flight (commands 8 to 11), whose rows are held 1,500
+  // cycles. Both halves of CPL_BASE and then SIZE (16 entries to 8) are written before any of the
+  // jobs retires, so every record must land at the new base in its slot for the new size, with bit
+  // 3 of the command index as its phase bit. Four more commands then run on the moved ring.
+  task automatic test_rings_cpl_move();
+    int k, first, value;
+    longint new_cpl;
+    order_setup();
+    for (int i = 0; i < 8; i++) fast_job(0, k);
+    doorbell(0);
+    wait_done(20000);
+
+    for (int i = 0; i < 4; i++) begin
+      slow_job(0, 0, k);
+      if (i == 0) first = k;
+    end
+    doorbell(0);
+    wait_ci(0, first + 4);
+    disable_ring0_with_jobs(first + 4, "CPL_BASE and SIZE writes");
+    new_cpl = emb_alloc(32 << 3, 4096) + (longint'(1) << 32);
+    wr(ring_reg(0, 'h08), int'(new_cpl));
+    wr(ring_reg(0, 'h0C), int'(new_cpl >> 32));
+    wr(ring_reg(0, 'h10), 3);
+    ring_word(0, 'h1C, value);
+    if (value != first) fail($sformatf("ring 0 CPL_PI reads %0d after the writes, the case needs %0d", value, first));
+    wait_records(0);
+    expect_range(0, first, first + 4, ST_OK, "job in flight when its completion ring moved");
+
+    wr(ring_reg(0, 'h20), 1 | (1 << 8));
+    commit();
+    for (int i = 0; i < 4; i++) fast_job(0, k);
+    doorbell(0);
+    wait_done(20000);
+    expect_range(0, first + 4, first + 8, ST_OK, "job on the moved completion ring");
+    wait_records(0);
+    ring_word(0, 'h1C, value);
+    if (value != first + 8) fail($sformatf("ring 0 CPL_PI reads %0d, %0d expected", value, first + 8));
     emb_mem_lat_clear();
   endtask
 
