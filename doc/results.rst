@@ -823,14 +823,37 @@ These rules have no targeted test:
   the cycle of the event it meets. The ports do not show that cycle, so
   these need an assertion.
 
-Two sentences of the specification were written from the RTL and are not
-tested: a completion record that failed to write still sets its
-``INT_STATUS`` bit, and a base or ``CI`` write also drops the command fetches
-in flight. Two rules are for software and are not enforced by the engine.
-``CPL_BASE`` and ``SIZE`` are accepted on a disabled ring whose jobs are
-still in flight, so their records may go to the old or the new address,
-and ``PI`` is not checked against ``CI``, so a doorbell more than the
-ring's size ahead runs stale slots again. A new ``CLASS_MASK`` also applies
-to lookups of jobs stamped before its commit, which changes only which ways
-they allocate. ``cov_ring_stops`` stops rings after timed waits and does not
-check the phase it stopped them in.
+Two sentences of the specification were first written from the RTL, and
+both now have tests. ``errlog_cpl_fail_irq`` fails the record writes of
+ring 0 (``SLVERR``) and of the build's last ring (``DECERR``), for a command
+with the IRQ flag and one without. Only the flagged record sets the ring's
+``INT_STATUS`` bit and ``irq``, and the bit is already set when ``CPL_PI``
+is read past the record. ``rings_base_refetch`` writes ``CMD_BASE`` on a
+disabled ring with three jobs in flight, a barrier command fetched ahead and
+the fetch behind it held 3,000 cycles in memory. It then writes ``SIZE``
+with its own value after the commands behind a barrier were fetched, and
+``CI`` with its own value once the ring is idle with three commands
+fetched. Each time the copies that the engine fetched before the
+write differ from the commands in memory, and a command taken from a
+dropped fetch would show in its record. A ``CI`` write is refused while a
+fetch is in flight, so only the base and size writes can meet one.
+
+Two more rules of the same kind have tests. ``rings_cpl_move`` writes both
+halves of ``CPL_BASE`` and a smaller ``SIZE`` on a disabled ring whose four
+jobs retire only after the writes, and every record must land at the new
+address, in its slot and with its phase bit for the new size.
+``rc_class_inflight`` commits an empty ``CLASS_MASK`` while the fills of a
+job are in flight and before the same job's later rows look up the cache.
+The fills are installed and hit for the next job in every slice, and the
+later rows are read without allocating.
+
+These four tests pass on both builds at seeds 1 to 3 on b4c279c, run with
+``dv/run_tests.py --only``, the runner of ``make test``.
+
+Two rules are for software and are not enforced by the engine. ``CPL_BASE``
+and ``SIZE`` are accepted on a disabled ring whose jobs are still in
+flight, so a record sent around the write may go to the old or the new
+address (``rings_cpl_move`` checks only records sent after the write), and
+``PI`` is not checked against ``CI``, so a doorbell more than the ring's
+size ahead runs stale slots again. ``cov_ring_stops`` stops rings after
+timed waits and does not check the phase it stopped them in.
