@@ -334,8 +334,7 @@ module emb_rd (
   assign sreq_ready = tok_in_ready;
   assign slt_write  = sreq_take && sreq_bag_first;
 
-  // The queue takes a whole bag while the ROB is full, so emb_idx, which has one request
-  // register for all slices, can go on to the next bag of another slice.
+  // The queue holds a whole bag of one-piece rows while the ROB is full.
   emb_rc_intake #(
       .WIDTH (TOK_W),
       .DEPTH (TOK_DEPTH),

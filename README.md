@@ -204,8 +204,8 @@ The large build:
 | `emb_deq` | flat | 145,817 | none | 595.8 | `dlv_row_first` to `dlv_ready` | met |
 | `emb_rc` | hierarchical | 167,958 | 8 x fakeram7_256x256 | 257.6 | `u_mshr/g_mshr[61].state_q[0]` to `g_tag[4].u_ram/g_array.mem[28][27]` | met |
 | `emb_out` | hierarchical | 192,829 | 44 x fakeregfile_128x64 | 802.8 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
-| `emb_red` | hierarchical | not yet run on b4c279c (516,160 on 6a8b01b) | 16 x fakeregfile_128x64 | 130.5 on 6a8b01b | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | not yet run |
-| `emb_opt` | hierarchical | not yet run on b4c279c (474,667 on f0ec129) | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 289.1 on f0ec129 | `hdr_row_q[14]` to `open_ptr_q[7]` | not yet run |
+| `emb_red` | hierarchical | 513,853 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
+| `emb_opt` | hierarchical | 482,729 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 331.3 | `u_haz/hdr_tag_q[1]` to `opt_tag_busy[0]` | met |
 | `emb_bwd` | hierarchical | 668,205 | 160 x fakeregfile_128x64 | 37.8 | `u_comb/scale_s1[30]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | met |
 | port slice `emb_slice` | hierarchical | 1,028,109 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 104.5 | `u_red/u_fin/f1_scaled` to `u_red/u_fin/g_scale[17].u_scale/mul_hi_s1[35]` | met |
 
@@ -226,8 +226,8 @@ The small build:
 | `emb_out` | flat | 67,400 | 44 x fakeregfile_128x64 | 233.5 | `rd_ptr_q[6]` to `u_stream.fifo_mem[0][278]` | met |
 | `emb_red` | hierarchical | 277,475 | 16 x fakeregfile_128x64 | 447.0 | `u_in_fifo/fifo_rd_ptr` to `g_mul[10].u_mul/mul_exp_s1[8]` | met |
 | `emb_opt` | hierarchical | never run | | | | not yet run |
-| `emb_bwd` | hierarchical | never run | | | | not yet run |
-| port slice `emb_slice` | hierarchical | not yet run on b4c279c (611,600 on 6933cb8) | 4 x fakeram7_256x256, 8 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 212.6 on 6933cb8 | `u_rob/u_head_fifo.fifo_rd_ptr[0]` to `u_rd/g_tag_busy[6].busy_rows_q[9]` | not yet run |
+| `emb_bwd` | hierarchical | 375,586 | 152 x fakeregfile_128x64 | 359.3 | `btk_row[14]` to `btk_ready` | met |
+| port slice `emb_slice` | hierarchical | 611,442 | 4 x fakeram7_256x256, 8 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 204.3 | `u_rob/u_head_fifo.fifo_rd_ptr[0]` to `u_rd/g_tag_busy[6].busy_rows_q[9]` | met |
 
 Layout comes from `make pnr` (OpenROAD flow on ASAP7 through detailed
 routing at 2,500 ps, setup and hold at each corner from the routed
