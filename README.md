@@ -50,8 +50,10 @@ Both builds have the same registers and formats.
 
 This is release 1.0. The `VERSION` register (0x050) reads 0x00000100, major
 1 and minor 0, and the `regs` test of `make test` checks it on both builds.
-The release RTL is commit b4c279c. Every figure below names the make
-target and the RTL commit it was measured on.
+The release RTL is that of commit 7bf0ddf, which differs from b4c279c only
+in one comment of `rtl/units/emb_rd.v`. Every figure below names the make
+target or CI run and the RTL commit it was measured on (`none` where no RTL
+was simulated).
 
 ## Features
 
@@ -294,10 +296,6 @@ notes that gives the detail.
   RAM wrapper inputs driven by logic remain in the slice and the control
   units, and the slice has no layout (results notes, Synthesis, and design
   notes, Registered RAM inputs).
-- The comment above the intake queue in `rtl/units/emb_rd.v` still gives
-  the old reason for its depth (one request register in `emb_idx` for all
-  slices). Each slice has its own register, as the slice notes now say. The
-  comment was left because the RTL was held for the synthesis table.
 - `rc_cancel_merge` reaches its case (a cancel in the cycle a merge lands
   in `emb_rc`) within its six rounds with little margin. On b4c279c seed 3
   of the large build needed all six and seed 4 of the small build five
