@@ -768,35 +768,40 @@ flat run maps the whole unit in one ABC call. A hierarchical run
 (``SYNTH_HIER`` in ``syn/synth.mk``) keeps the unit's modules and maps each
 one alone, which we use for the units whose flat mapping did not finish in
 over an hour. ``syn/report.py`` fails unless every run it is given is on
-one RTL commit, so the README tables, whose runs are on several commits,
-are not yet its report.
+one RTL commit.
 
 Release RTL
 ~~~~~~~~~~~
 
-The one-commit table is made on b4c279c by ``make synth-<build>/<unit>``
-runs in a clone of 6f46d6a, two at a time at most and the runs over 400,000
-cells one at a time, on a machine shared with simulations at a load of 12
-to 27. The 25 runs done so far all meet, and ``syn/report.py`` passes on
-them. Flat runs of the control units took seconds to seven minutes and at
-most 0.8 GB. The small ``emb_red`` took 11 minutes, and the large port
-slice 1 h 53 min and 3.9 GB in synthesis, 80% of it in ABC, which maps each
-of the slice's 32 multipliers and 32 converters of the reducer as a module
-of its own. Earlier runs of the slice took 67 to 70 minutes on a quieter
-machine.
+The README tables are the 30 runs of ``make synth-<build>/<unit>`` on
+b4c279c, made in a clone of 6f46d6a over two working days, two at a time at
+most and the runs over 400,000 cells one at a time (``syn/synth.mk`` holds a
+lock for them). Every run meets, and ``syn/report.py`` passes on the 30
+together. Flat runs of the control units took seconds to seven minutes and
+at most 1.9 GB. The large port slice took 1 h 53 min and 3.9 GB in
+synthesis on a machine at a load of 12 to 27, 80% of it in ABC, which maps
+each of the slice's 32 multipliers and 32 converters of the reducer as a
+module of its own. On a quieter machine the other large runs took 22 to 34
+minutes (``emb_red`` 31 min and 3.5 GB, ``emb_opt`` 22 min, ``emb_bwd`` 34
+min and 4.7 GB), and the small ones 17 to 24 minutes (``emb_opt`` 17 min,
+``emb_bwd`` 19 min, the port slice 24 min and 4.3 GB). The small
+``emb_opt`` was held stopped for five minutes of its run to leave memory to
+a layout.
 
-Against the runs on earlier RTL (the tables below), the large ``emb_out``
-went from 51.0 to 802.8 ps with its registered RAM inputs, and the large
-``emb_idx`` from 52.5 to 187.2 ps. The large ``emb_rd`` has 542.6 ps against
-932.3 ps before, on a path from the ``rob_free_beats`` input through the
-allocation decision to the ``fnc_next_addr`` output. It crosses the unit in
-one cycle, as the design notes (Interfaces inside the port slice) say, and
-in this run it takes the 500 ps budgets of both ports. The large slice keeps
-104.5 ps in the reducer's finish stage, as on 6933cb8. The large
-``emb_bwd`` gives 668,205 cells and 37.8 ps, the figures of 34e1581, whose
-``emb_bwd`` files the release RTL took over, in 34 minutes. The large
-``emb_red`` and ``emb_opt`` and the small ``emb_opt``, ``emb_bwd`` and port
-slice remain.
+Against the runs on earlier RTL, the large ``emb_out`` went from 51.0 to
+802.8 ps with its registered RAM inputs, the large ``emb_idx`` from 52.5 to
+187.2 ps and the large ``emb_opt`` from 289.1 to 331.3 ps. The large
+``emb_rd`` has 542.6 ps against 932.3 ps before, on a path from the
+``rob_free_beats`` input through the allocation decision to the
+``fnc_next_addr`` output. It crosses the unit in one cycle, as the design
+notes (Interfaces inside the port slice) say, and in this run it takes the
+500 ps budgets of both ports. The large slice keeps 104.5 ps in the
+reducer's finish stage, as on 6933cb8, and the small slice has 204.3 ps
+(212.6 ps on 6933cb8) on a path from the reorder buffer's head queue into
+``emb_rd``'s row counts. The large ``emb_bwd`` gives 668,205 cells and
+37.8 ps, the figures of 34e1581, whose ``emb_bwd`` files the release RTL
+took over. The small ``emb_opt`` and ``emb_bwd``, never synthesized before,
+meet with 394.9 and 359.3 ps.
 
 The allocation decision of ``emb_rd`` still reaches the row tracker, the
 row cache and the fence compare in the cycle it is made. On the large
@@ -830,43 +835,28 @@ The worst of them start at the ``bwd_read_limit`` input with its 500 ps
 budget. Each row is the worst over all start points, so the paths that
 start at flops inside the slice have at least that much slack.
 
-Large build
+Earlier RTL
 ~~~~~~~~~~~
 
-The RTL of fcaa27e differs from the RTL of the large build's runs in
-``emb_tdt``, ``emb_csr``, ``emb_rd``, ``emb_rob``, ``emb_idx``, ``emb_rc``,
-``emb_red`` and ``emb_opt``, and in the shared include files and common
-modules that most units use, and those runs were not repeated on it. The
-other units differ only in the ``VERSION`` constants of the include file.
-The release RTL b4c279c changes, beyond fcaa27e, the files of ``emb_bwd``,
-``emb_out``, ``emb_red``, ``emb_opt_upd``, ``emb_idx_offs``,
-``emb_idx_ret`` and the port slice (``emb_rc``, ``emb_rc_intake``,
-``emb_rc_mshr``, ``emb_rd``, ``emb_rob``, ``emb_fence``, ``emb_slice``), and
-``RC_ISSQ`` in the include file. ``emb_bwd`` ran on 34e1581, whose
-``emb_bwd`` files build the combining store in banks with registered inputs
-and are those of the release RTL. The port slice ran on 6933cb8, whose
-slice units have their boundaries registered, before the registered RAM
-inputs of ``emb_red``. ``emb_csr`` was synthesized again as the first step
-of its layout, on c6a3930 (Layout).
+Before the release RTL, the units were synthesized on eight commits, and
+the small build had only six runs. The port slice was a miss of 234.5 ps
+(RTL of 6d6c6d9, whose slice RTL is that of fcaa27e) and of 44.1 ps in a
+second attempt (570bdc6), on paths that ran from the row cache's lookup
+through ``emb_rd`` into the row tracker and from ``emb_rd``'s intake
+through the row fence into the MSHR match. With the unit boundaries
+registered (RTL of 6933cb8) the large slice met with 104.5 ps and the small
+one with 212.6 ps (``make synth-large/emb_slice``, ``make
+synth-small/emb_slice``). ``emb_bwd`` missed by 279.5 ps on its store read
+address before that address was registered. The design notes (Synthesis and
+timing) give the constraints and the earlier figures.
 
 Most worst paths of the flat runs start at input ports and use the 500 ps
-port budget of ``syn/emb.sdc``. ``emb_deq``, synthesized the same way
-before the RAM mapping was merged (it has no arrays), gave 150,744 cells
-and 705.1 ps, and inside the port slice 189.6 ps. ``emb_opt`` ran before
-the optimizer was split into modules, which moved logic without changing
-it. The design notes (Synthesis and timing) give the constraints and the
-details.
+port budget of ``syn/emb.sdc``. Small ``emb_cq`` has more cells than the
+large one because arrays that are macros in the large build stay in flops
+below 4,096 bits.
 
-The port slice was a miss of 234.5 ps (RTL of 6d6c6d9, whose slice RTL is
-that of fcaa27e) and of 44.1 ps in a second attempt (570bdc6), on paths
-that ran from the row cache's lookup through ``emb_rd`` into the row
-tracker and from ``emb_rd``'s intake through the row fence into the MSHR
-match. With the unit boundaries registered (RTL of 6933cb8) the large slice
-meets with 104.5 ps and the small one with 212.6 ps
-(``make synth-large/emb_slice``, ``make synth-small/emb_slice``). Those
-runs came before the registered RAM inputs of ``emb_red``, ``emb_out``,
-``emb_idx`` and ``emb_opt``, and the table of both builds on one commit has
-not been made.
+Paths that cross two units
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The allocation decision of ``emb_rd`` still takes flops of ``emb_rob``,
 ``emb_rc`` and ``emb_fence`` and drives ``emb_rob``, ``emb_rc`` and the
@@ -874,33 +864,16 @@ fence's compare in the same cycle, so those paths cross two unit
 boundaries, and so do the handshake term of ``rd_tag_busy`` (from
 ``emb_idx`` through ``emb_rd`` into ``emb_cq``) and the output word
 handshake (from ``emb_red`` through ``emb_out`` and back). The design notes
-(Interfaces inside the port slice) list them. The registered slice of
-6933cb8 meets in synthesis on both builds, so these paths meet there before
-wires, and whether they meet after placement is not known.
+(Interfaces inside the port slice) list them. They meet in synthesis on
+both builds' slices of b4c279c (the table above for the large one), and
+whether they meet after placement is not known, because the slice has no
+layout.
 
 The wrapper inputs that still come from logic in the port slice
 (``emb_rc_data``, ``emb_rob_store``, ``emb_red``'s read) would each add a
 cycle to the cache-hit latency of 48 cycles if registered, and those of the
 control-plane units (``emb_cq``, ``emb_tdt``, ``emb_csr``, ``emb_bxp``)
 were not changed (design notes, Registered RAM inputs).
-
-Small build
-~~~~~~~~~~~
-
-Six runs of the small build have results, on two RTL commits. The five
-units ran on the RTL of fcaa27e, which the later commits leave unchanged in
-those units, and the port slice on the registered slice RTL of 6933cb8,
-before the registered RAM inputs of ``emb_red``. In the small slice the row
-cache has 293.3 ps, the row fence 579.4 ps and the row tracker 601.0 ps,
-each on a path from the ``bwd_read_limit`` input through the allocation
-decision of ``emb_rd``. The slice took 53 minutes and 4.3 GB. Small
-``emb_cq`` has more cells than the large one because arrays that are
-macros in the large build stay in flops below 4,096 bits.
-
-The small build's other nine runs have no results, so the paths of its
-other units at 2,500 ps are unknown. ``emb_idx`` meets with 52.5 ps before
-wires on the large build, and its issue stage is likely to need another cut
-at layout.
 
 Layout
 ------

@@ -185,12 +185,13 @@ are in the results notes.
 
 Synthesis comes from `make synth`, which times the ASAP7 netlist with
 OpenSTA at 2,500 ps at the slow corner, with no wires and no buffering of
-nets. The one-commit table is being made on the release RTL (b4c279c), with
-`make synth-<build>/<unit>` runs in a clone of 6f46d6a. 25 of its 30 runs
-are done, all of them meet, and `syn/report.py` passes on those 25. The
-five left are runs over 400,000 cells, which go one at a time (the small
-port slice was running when this was written). Their rows give the last
-result on earlier RTL (results notes, Synthesis).
+nets. Every run of both tables is on the release RTL (b4c279c), made with
+`make synth-<build>/<unit>` in a clone of 6f46d6a, and all 30 meet.
+`syn/report.py` passes on the 30 runs read together as one table. Each
+build is synthesized unit by unit, with its port slice whole. A run of the
+small build as one design never finished, and these runs take its place
+(results notes, Synthesis).
+
 The large build:
 
 | unit | synthesis | cells | macros | worst slack (ps) | worst path | result |
@@ -227,7 +228,7 @@ The small build:
 | `emb_rc` | hierarchical | 96,486 | 4 x fakeram7_256x256 | 358.2 | `u_mshr/g_mshr[63].state_q[1]` to `ls_table_q[81]` | met |
 | `emb_out` | flat | 67,400 | 44 x fakeregfile_128x64 | 233.5 | `rd_ptr_q[6]` to `u_stream.fifo_mem[0][278]` | met |
 | `emb_red` | hierarchical | 277,475 | 16 x fakeregfile_128x64 | 447.0 | `u_in_fifo/fifo_rd_ptr` to `g_mul[10].u_mul/mul_exp_s1[8]` | met |
-| `emb_opt` | hierarchical | never run | | | | not yet run |
+| `emb_opt` | hierarchical | 308,766 | 2 x fakeregfile_64x64, 32 x fakeregfile_128x64, 7 x fakeregfile_32x46 | 394.9 | `u_haz/hdr_tag_q[0]` to `opt_tag_busy[0]` | met |
 | `emb_bwd` | hierarchical | 375,586 | 152 x fakeregfile_128x64 | 359.3 | `btk_row[14]` to `btk_ready` | met |
 | port slice `emb_slice` | hierarchical | 611,442 | 4 x fakeram7_256x256, 8 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 204.3 | `u_rob/u_head_fifo.fifo_rd_ptr[0]` to `u_rd/g_tag_busy[6].busy_rows_q[9]` | met |
 
@@ -300,12 +301,6 @@ notes that gives the detail.
   in `emb_rc`) within its six rounds with little margin. On b4c279c seed 3
   of the large build needed all six and seed 4 of the small build five
   (design review, S6).
-- The one-commit synthesis table of the release RTL lacks five runs over
-  400,000 cells: `emb_red` and `emb_opt` of the large build and
-  `emb_opt`, `emb_bwd` and the port slice of the small one. The small
-  `emb_opt` and `emb_bwd` have never been synthesized. A large hierarchical
-  run took close to two hours on the shared machine (`make synth`, results
-  notes, Synthesis).
 - `make pnr` has not passed. Only `emb_csr` has a finished layout,
   `emb_tdt` was killed for lack of memory in detailed routing, `emb_cq`
   failed global routing, and `emb_rd` and `emb_bxp` have no finished run.
