@@ -488,10 +488,13 @@ Formal proofs
 -------------
 
 ``make formal`` bounds the reorder buffer proof to 6 cycles after reset, so
-it cannot reach a pointer wrap. Its k-induction at reduced sizes (16 beats,
-2 rows) in ``make formal-release`` did not finish in 900 s with yices,
-1,200 s with bitwuzla or 3,000 s with abc pdr, so that target fails, and
-its bounded run at those sizes reaches 10 cycles. The hazard table is
+it cannot reach a pointer wrap. The reorder buffer is proved for all time
+only at reduced sizes (16 beats, 2 rows), by the depth 1 k-induction
+``rob_kind`` of ``make formal-release``, which passed with bitwuzla in 140 s
+on the RTL of b4c279c (``make formal-release FORMAL_JOBS=1``). With the RTL
+and wrapper before 6933cb8 that step did not finish in 900 s with yices,
+1,200 s with bitwuzla or 3,000 s with abc pdr. The bounded run
+``rob_small`` at the reduced sizes reaches 10 cycles. The hazard table is
 proved by induction with at most 4 live entries in ``make formal`` and 6 in
 ``make formal-release``. With 8 or with no limit it did not finish in
 2,400 s. ``emb_rd`` is proved on a port without control reads, and
@@ -503,9 +506,21 @@ entry that is neither done nor leaving. That assertion has not been shown
 to fire on a planted fault.
 
 On the RTL of 6933cb8 the release proof ``rob_kind`` (``make
-formal-release``) did not finish within its 2,400 s at a machine load of
-about 28, so it is undecided. The proofs ``rd`` and ``rob`` of ``make
+formal-release``), whose row then used yices, did not finish within its
+2,400 s at a machine load of about 28, so it is undecided. The proofs ``rd`` and ``rob`` of ``make
 formal`` and ``rob_small`` pass on that RTL.
+
+At the sizes of ``make formal`` (the ``rob`` row: 32 beats, 4 rows, pieces
+of up to 4 beats, rows of up to 15 beats) we ran the depth 1 k-induction of
+the same wrapper with bitwuzla once on the RTL of b4c279c. The row was a
+copy of ``rob`` with mode ``kind:bitwuzla``, depth 1 and no cover task, run
+alone through ``dv/formal/run_formal.py -j 1 --timeout 6000``. The base
+case passed within a second. The step was still open when the 6,000 s
+limit stopped it, so the proof is undecided at these sizes and no
+counterexample was found. The load average was 4 to 18 on 8 cores during
+the run. The earlier step at these sizes, open after 2,100 s, also used
+bitwuzla (design notes, Formal proofs). No invariant was added, and the
+release set has no row at these sizes.
 
 The Murphi models of ``make model`` run at small sizes (one slice in the
 life-cycle model, one set of two ways in the pipeline model). The design

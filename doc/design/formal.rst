@@ -212,12 +212,13 @@ and ``haz6`` in 591 s.
 At the ``ci`` sizes, k-induction at depth 2 did not finish within 1,100 s
 with yices, before the head queue level and the labelled beat counts were
 added. On the RTL of b4c279c the depth 1 step at the ``ci`` sizes was not
-decided within 2,100 s with bitwuzla. Posed one assertion at a time, 317 of
-its 322 assertions were proved within 4 s with yices and the read property
-within 17 s with bitwuzla, while the missing beat counts of the four rows
-were still open after 300 s with bitwuzla. So the ``ci`` row ``rob`` stays
-bounded at depth 6, and the missing beat count is the invariant to make
-cheaper.
+decided within 2,100 s with bitwuzla, and a later run of the same step
+with bitwuzla was still open at its 6,000 s limit. Posed one assertion at a
+time, 317 of its 322 assertions were proved within 4 s with yices and the
+read property within 17 s with bitwuzla, while the missing beat counts of
+the four rows were still open after 300 s with bitwuzla. So the ``ci`` row
+``rob`` stays bounded at depth 6, and the missing beat count is the
+invariant to make cheaper.
 The ``release`` row ``rob_small`` is a bounded proof at the reduced sizes
 to depth 10 (325 s). In 10 cycles the allocation can fill all 16 beats,
 while in 6 cycles at the ``ci`` sizes it reaches at most 20 of the 32. At
