@@ -268,8 +268,9 @@ notes that gives the detail.
 - The reorder buffer is proved for all time only at reduced sizes (16
   beats, 2 rows, `rob_kind` of `make formal-release`, 140 s with bitwuzla
   on b4c279c). At the sizes of `make formal` (32 beats, 4 rows) the same
-  induction step was not decided in 2,100 s (results notes, Formal
-  proofs).
+  depth-1 induction step was still open after 6,000 s with bitwuzla on
+  b4c279c (`dv/formal/run_formal.py` with the `rob` row set to
+  `kind:bitwuzla`), with no counterexample (results notes, Formal proofs).
 - At dimension 16 a run can settle in a slow operating point of 0.425 to
   0.439 (`tp_d16` over 100,000 cycles, large build, seeds 9, 10 and 22 of
   36 on 02051f8). It was found with monitors that are not in the repository
