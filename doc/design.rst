@@ -4674,6 +4674,10 @@ The variables are:
    * - ``GLS_TOP_TEST``
      - ``latency``
      - the test of ``dv/tests/tests.list`` that ``gls-top`` runs
+   * - ``GLS_TOP_NAME``
+     - ``small-gls``
+     - build folder of ``gls-top`` under ``build``, and its file list
+       under ``build/gls``, so that two unit sets can be built at once
    * - ``GLS_MEMORY``
      - 10,000,000
      - ``ulimit -v`` in kB for every simulator and compiler process
@@ -4716,7 +4720,9 @@ Top-level test
 
 ``make gls-top`` builds the small build's ``emb_top`` with every unit of
 ``GLS_TOP_UNITS`` taken from its netlist and runs ``GLS_TOP_TEST`` on it
-with ``dv/run_tests.py``, in ``build/small-gls``. ``emb_top``, ``emb_ctl``
+with ``dv/run_tests.py``, in ``build/small-gls``. A unit below the slice
+(``emb_rd``, ``emb_rc``, ``emb_rob``) can be named too, and the slice RTL
+then wires its netlist to the other units of the slice. ``emb_top``, ``emb_ctl``
 and ``emb_rst_sync`` are never synthesized alone and stay RTL, as does every
 unit left out of ``GLS_TOP_UNITS``. The port slice is taken whole, so its
 read engine, row cache, reorder buffer, dequantizer, reducer and fence are
@@ -4736,6 +4742,11 @@ The build leaves out the bound checkers of ``dv/sva`` and the monitor of
 ``emb_tb`` that counts read sources inside the slices (``--no-sva`` and
 ``--no-monitor``), because both read signals that do not exist in a
 netlist. The test's own checks against the C model are unchanged.
+
+The file list defines ``EMB_NETLIST_<UNIT>`` for every unit taken from its
+netlist (``EMB_NETLIST_IDX`` for ``emb_idx``). A test that reads signals
+inside a unit must fail under that define, because the netlist does not
+keep them. Only ``cov_offs_cut`` does so today, for ``emb_idx``.
 
 Results
 ~~~~~~~

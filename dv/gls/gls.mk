@@ -17,7 +17,8 @@ GLS_TOP_ALL   := emb_crd_arb emb_csr emb_tdt emb_cq emb_idx emb_bxp emb_bwd emb_
 GLS_TOP_UNITS ?= $(GLS_TOP_ALL)
 GLS_TOP_RUNS  ?= $(addprefix $(GLS_SYNTH_DIR)/small/,$(GLS_TOP_UNITS))
 GLS_TOP_TEST  ?= latency
-GLS_TOP_DIR   := $(GLS_DIR)/top
+GLS_TOP_NAME  ?= small-gls
+GLS_TOP_DIR   := $(GLS_DIR)/$(GLS_TOP_NAME)
 GLS_TOP_ARGS  ?= -j 4
 
 .PHONY: gls gls-reset gls-top gls-top-files gls-cells
@@ -45,4 +46,4 @@ gls-top-files: gls-cells
 
 gls-top: gls-top-files
 	ulimit -v $(GLS_MEMORY) && $(PYTHON) dv/run_tests.py --build small --only $(GLS_TOP_TEST) \
-	  --flist $(GLS_TOP_DIR)/top.f --dir small-gls --no-sva --no-monitor $(GLS_TOP_ARGS)
+	  --flist $(GLS_TOP_DIR)/top.f --dir $(GLS_TOP_NAME) --no-sva --no-monitor $(GLS_TOP_ARGS)

@@ -151,6 +151,8 @@ def top_command(args):
     kept = [unit for unit in args.units if unit not in {name for name, _ in replaced}]
     with open(os.path.join(args.out, "top.f"), "w") as f:
         f.write("+define+EMB_MACROS\n")
+        # A test that reads inside a unit checks for its define and fails when the unit is a netlist.
+        f.write("".join(f"+define+EMB_NETLIST_{unit[len('emb_'):].upper()}\n" for unit, _ in replaced))
         f.write("".join(line + "\n" for line in rtl))
         f.write("".join(os.path.abspath(path) + "\n" for _, path in replaced))
         f.write("".join(path + "\n" for path in args.cells + args.models))

@@ -325,6 +325,10 @@
   bit     offs_cut_run;
 
   task automatic offs_cut_monitor();
+`ifdef EMB_NETLIST_IDX
+    // A synthesized emb_idx keeps none of these signals, so the test fails instead of counting.
+    fail("cov_offs_cut reads signals inside emb_idx, which is taken from its netlist");
+`else
     while (offs_cut_run) begin
       @(posedge clk);
       if (dut.u_idx.u_offs.er_state == OFFS_READER_IDLE && dut.u_idx.u_offs.er_cut &&
@@ -333,6 +337,7 @@
           !dut.u_idx.u_offs.er_done_pulse && dut.u_idx.u_offs.er_nbags != 0)
         offs_cut_idle++;
     end
+`endif
   endtask
 
   task automatic test_cov_offs_cut();
