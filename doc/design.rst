@@ -4743,6 +4743,16 @@ The build leaves out the bound checkers of ``dv/sva`` and the monitor of
 ``--no-monitor``), because both read signals that do not exist in a
 netlist. The test's own checks against the C model are unchanged.
 
+Verilator's inlining takes time that grows with the square of the
+instances of one module. Translated alone with ``--stats`` on the shared
+machine, the small ``emb_cq`` netlist (100,040 cells) spent 394 s of 659 s
+in that stage and the ``emb_tdt`` netlist (42,174 cells) 49 s of 196 s.
+``gls.py`` therefore gives every block of 1,000 instances of a cell its own
+copy of the cell's model, renamed (``DFFHQNx1_ASAP7_75t_R__copy3``) and
+otherwise unchanged, in ``cell_copies.v`` beside the file list. With the
+copies, the ``emb_tdt`` netlist spent 2 s of 68 s in inlining (16 copies of
+every cell, in a trial before the blocks of 1,000).
+
 The file list defines ``EMB_NETLIST_<UNIT>`` for every unit taken from its
 netlist (``EMB_NETLIST_IDX`` for ``emb_idx``). A test that reads signals
 inside a unit must fail under that define, because the netlist does not

@@ -72,7 +72,7 @@ def plain(name):
     return re.sub(r"\W", "_", name.lstrip("\\"))
 
 
-def prefix_netlist(netlist, unit, out_path, rtl=None):
+def prefix_netlist(netlist, unit, out_path, rtl=None, copies=None):
     names, top = read_modules(netlist)
     if top != unit:
         raise RuntimeError(f"the top module of {netlist} is {top}, not {unit}")
@@ -101,9 +101,10 @@ def prefix_netlist(netlist, unit, out_path, rtl=None):
                 header = False
             else:
                 name = first_name(line)
-                if name in renamed:
+                target = renamed.get(name) or (copies.instance(name) if copies else None)
+                if target:
                     start = line.index(name)
-                    line = line[:start] + renamed[name] + " " + line[start + len(name):].lstrip()
+                    line = line[:start] + target + " " + line[start + len(name):].lstrip()
             out.write(line)
     os.replace(out_path + ".tmp", out_path)
     return len(renamed), [name for name, _ in parameters]
@@ -120,10 +121,47 @@ def parameter_lines(top, parameters):
     return "".join(lines)
 
 
+# CELL COPIES
+# Verilator's inlining time grows with the square of the instances of one module, so every block
+# of COPY_SIZE instances of a cell gets its own copy of the cell's model, renamed and unchanged.
+COPY_SIZE = 1000
+CELL_RE = re.compile(r"^module\s+(\w+)\b.*?^endmodule\b", re.M | re.S)
+
+
+class CellCopies:
+    def __init__(self, cell_files):
+        self.text = {}
+        for path in cell_files:
+            with open(path) as f:
+                for match in CELL_RE.finditer(f.read()):
+                    self.text[match.group(1)] = match.group(0)
+        self.count = {}
+
+    def instance(self, name):
+        if name not in self.text:
+            return None
+        index = self.count.get(name, 0)
+        self.count[name] = index + 1
+        block = index // COPY_SIZE
+        return f"{name}__copy{block}" if block else name
+
+    def write(self, path):
+        modules = 0
+        with open(path, "w") as out:
+            out.write("`timescale 1ns/10ps\n")
+            for name in sorted(self.count):
+                for block in range(1, (self.count[name] - 1) // COPY_SIZE + 1):
+                    body = self.text[name]
+                    out.write(f"module {name}__copy{block}" + body[len("module ") + len(name):] + "\n")
+                    modules += 1
+        return modules
+
+
 def top_command(args):
     failed = 0
     replaced = []
     os.makedirs(args.out, exist_ok=True)
+    copies = CellCopies(args.cells)
     for folder in args.runs:
         unit, netlist, commit = run_folder(folder)
         if not os.path.isfile(netlist):
@@ -133,7 +171,7 @@ def top_command(args):
         out_path = os.path.join(args.out, unit + ".v")
         try:
             count, parameters = prefix_netlist(netlist, unit, out_path,
-                                               os.path.join(ROOT, "rtl", "units", unit + ".v"))
+                                               os.path.join(ROOT, "rtl", "units", unit + ".v"), copies)
         except (RuntimeError, OSError) as error:
             print(f"FAIL prefix {unit}: {error}")
             failed += 1
@@ -143,6 +181,9 @@ def top_command(args):
               + (f", parameters {', '.join(parameters)} declared" if parameters else ""))
     if failed:
         return 1
+    copy_path = os.path.abspath(os.path.join(args.out, "cell_copies.v"))
+    print(f"cells: {sum(copies.count.values())} instances of {len(copies.count)} cells, "
+          f"{copies.write(copy_path)} copies of their models")
 
     # The RTL file list without the replaced units, then their netlists and the cell models.
     drop = {f"rtl/units/{unit}.v" for unit, _ in replaced}
@@ -155,7 +196,7 @@ def top_command(args):
         f.write("".join(f"+define+EMB_NETLIST_{unit[len('emb_'):].upper()}\n" for unit, _ in replaced))
         f.write("".join(line + "\n" for line in rtl))
         f.write("".join(os.path.abspath(path) + "\n" for _, path in replaced))
-        f.write("".join(path + "\n" for path in args.cells + args.models))
+        f.write("".join(path + "\n" for path in args.cells + [copy_path] + args.models))
     print(f"netlists: {' '.join(unit for unit, _ in replaced)}")
     print(f"RTL: {' '.join(kept) if kept else 'none of the units'}, with emb_top, emb_ctl and emb_rst_sync")
     return 0
