@@ -4750,8 +4750,8 @@ in that stage and the ``emb_tdt`` netlist (42,174 cells) 49 s of 196 s.
 ``gls.py`` therefore gives every block of 1,000 instances of a cell its own
 copy of the cell's model, renamed (``DFFHQNx1_ASAP7_75t_R__copy3``) and
 otherwise unchanged, in ``cell_copies.v`` beside the file list. With the
-copies, the ``emb_tdt`` netlist spent 2 s of 68 s in inlining (16 copies of
-every cell, in a trial before the blocks of 1,000).
+copies, the ``emb_tdt`` netlist spent 2 s of 68 s in inlining (in a trial
+with 16 copies of every cell).
 
 The file list defines ``EMB_NETLIST_<UNIT>`` for every unit taken from its
 netlist (``EMB_NETLIST_IDX`` for ``emb_idx``). A test that reads signals
@@ -4762,44 +4762,75 @@ Results
 ~~~~~~~
 
 The reset runs below were made with ``make gls-reset`` and ``GLS_RUNS``
-naming the finished runs of the small build, on a machine shared with
-synthesis and simulation. A run's RTL commit is the one that ``make synth``
-recorded for it. Every listed run passed.
+naming one or more finished runs, on a machine shared with synthesis, layout
+and simulation. Every run was on the netlists of the release RTL b4c279c, as
+``make synth`` recorded it. The times are the compile in ``iverilog`` and the
+run in ``vvp`` of one netlist.
 
 .. list-table::
    :header-rows: 1
 
-   * - Runs of the small build
-     - RTL
+   * - Build
+     - Runs
      - Outcome
-   * - ``emb_crd_arb``, ``emb_csr``, ``emb_tdt``, ``emb_cq``, ``emb_rd``,
+     - Time (s)
+   * - small
+     - ``emb_crd_arb``, ``emb_csr``, ``emb_tdt``, ``emb_cq``, ``emb_rd``,
        ``emb_bxp``, ``emb_rob``, ``emb_idx``, ``emb_deq``, ``emb_rc``,
        ``emb_out``
-     - b4c279c
      - pass
-   * - ``emb_slice``
-     - 6933cb8
-     - pass, with 6.4 GB resident in ``ivl``, 67 s to compile and 322 s
-       to run
-   * - ``emb_crd_arb``, ``emb_csr``, ``emb_tdt``, ``emb_cq``, ``emb_bxp``
-     - fcaa27e
+     - not recorded
+   * - small
+     - ``emb_red``
      - pass
-   * - ``emb_opt``, ``emb_bwd``
-     - b4c279c
-     - fail, because their runs had not finished and the netlists were
-       missing
-   * - ``emb_red``
-     - b4c279c
-     - pass, 29 s to compile and 113 s to run
-   * - large build (``GLS_RUNS`` naming large runs): ``emb_crd_arb``,
-       ``emb_csr``, ``emb_tdt``, ``emb_cq``, ``emb_rd``, ``emb_bxp``,
-       ``emb_rob``, ``emb_idx``, ``emb_deq``, ``emb_rc``, ``emb_out``
-     - b4c279c
-     - pass, at most 13 s to compile and 113 s to run each. The large
-       ``emb_red``, ``emb_opt``, ``emb_bwd`` and port slice were not run
-   * - ``emb_slice``
-     - b4c279c
-     - not run, because its run had not finished
+     - 29 and 113
+   * - small
+     - ``emb_slice``
+     - pass
+     - 57 and 439
+   * - small
+     - ``emb_bwd``, ``emb_opt``
+     - not run, see below
+     - none
+   * - large
+     - ``emb_crd_arb``, ``emb_csr``, ``emb_tdt``, ``emb_cq``, ``emb_rd``,
+       ``emb_bxp``, ``emb_rob``, ``emb_idx``, ``emb_deq``, ``emb_rc``,
+       ``emb_out``
+     - pass
+     - at most 13 and 113 each
+   * - large
+     - ``emb_bwd``
+     - pass
+     - 98 and 294
+   * - large
+     - ``emb_red``
+     - pass
+     - 39 and 113
+   * - large
+     - ``emb_opt``
+     - fail, 8 outputs X
+     - 61 and 204
+   * - large
+     - ``emb_slice``
+     - not run, see below
+     - none
+
+The large ``emb_opt`` fails on ``opt_aw_addr``, ``opt_aw_beats_a``,
+``opt_aw_beats_b``, ``opt_aw_entry``, ``opt_aw_final``, ``opt_w_data``,
+``opt_w_strb`` and ``opt_w_last``, which are X from the last cycle of reset
+on. These outputs are qualified by ``opt_aw_push`` and ``opt_w_push``, not
+by a ``valid``, so the testbench checks them as control outputs. Both push
+outputs stayed known. We have not rerun the netlist with the push outputs
+taken as valids, so the failure stands.
+
+The small ``emb_bwd`` (375,586 cells) finished synthesis during this work,
+and its reset run waited for memory that the machine did not have. The
+small ``emb_opt`` was still being synthesized. The large port slice
+(1,028,109 cells) was not run, because the small slice of 611,442 cells
+already takes several GB in ``ivl`` and the shared machine had too little
+memory. The small slice passed on 6933cb8 as well (67 s and 322 s, with
+6.4 GB resident in ``ivl``), as did ``emb_crd_arb``, ``emb_csr``,
+``emb_tdt``, ``emb_cq`` and ``emb_bxp`` on fcaa27e.
 
 We checked that the test can fail. With ``rst_n`` held high from time 0,
 the ``emb_crd_arb`` netlist of b4c279c shows ``req_valid`` as X in the first
@@ -4807,15 +4838,16 @@ cycle, and the ``emb_rd`` netlist of b4c279c shows ``m_axi_arvalid``,
 ``alc_valid``, ``lkp_valid`` and other control outputs as X, and both runs
 fail.
 
-The whole small top has not been simulated at gate level. Netlists of
-``emb_opt`` and ``emb_bwd`` did not exist on any commit, and the slice
-netlist was too large for the build (below). The largest part that was
-built and run is the small top with ``emb_crd_arb``, ``emb_csr``,
-``emb_tdt`` and ``emb_cq`` from their netlists of b4c279c and ``emb_bxp``
-from its netlist of fcaa27e, whose RTL did not change up to b4c279c. The
-slice, ``emb_idx``, ``emb_out``, ``emb_bwd`` and ``emb_opt`` were RTL. It was
-built with the commands of ``make gls-top`` and ``GLS_TOP_UNITS`` set to
-those five units, and the table gives its tests.
+The whole small top has not been simulated at gate level. The small
+``emb_opt`` and ``emb_bwd`` had no netlist when the builds below were made,
+and the slice netlist was too large for the build (below). Two unit sets
+were built and run, both with the commands of ``make gls-top``.
+
+The first is the small top with ``emb_crd_arb``, ``emb_csr``, ``emb_tdt``
+and ``emb_cq`` from their netlists of b4c279c and ``emb_bxp`` from its
+netlist of fcaa27e, whose RTL did not change up to b4c279c. The slice,
+``emb_idx``, ``emb_out``, ``emb_bwd`` and ``emb_opt`` were RTL. It was built
+before the cell copies, and the table gives its tests.
 
 .. list-table::
    :header-rows: 1
@@ -4856,11 +4888,63 @@ processor time against 17 for the whole translation of the build without
 the slice. No gate-level build with the slice netlist has been completed,
 so the port slice has not run a top-level test at gate level.
 
-A larger build, with ``emb_idx``, ``emb_out`` and ``emb_bxp`` of b4c279c
-added to the four control units (336,627 cells in netlists, every one on
-b4c279c), was started on a machine with no other Verilator build running.
-It was stopped by hand after 2,167 s, still translating at 8.8 GB resident
-and 31 minutes of processor time, so it has no test result.
+The second is the small top with ``emb_crd_arb``, ``emb_csr``,
+``emb_bxp``, ``emb_idx`` and ``emb_out`` from their netlists of b4c279c
+(194,499 cells), with the cell copies. ``emb_tdt``, ``emb_cq``, the slice,
+``emb_bwd`` and ``emb_opt`` were RTL. Verilator translated it in 584 s with
+at most 5.9 GB resident. The C++ compile with four jobs was stopped when
+the machine fell under 3 GB of free memory during a layout run, and it was
+finished by hand in the same folder with two jobs in 4 minutes. Only
+``regs`` passes on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Outcome
+     - Run time (s)
+   * - ``regs``
+     - pass
+     - 8
+   * - ``smoke``
+     - fail, the first job still pending after 50,000 cycles
+     - 623
+   * - ``latency``
+     - fail, the first job still pending after 20,000 cycles
+     - 1,042
+   * - ``bwd_dispatch_checks``
+     - fail, the thirteen rejected commands complete with their statuses,
+       the valid backward job after them does not complete, and the final
+       table differs from the model
+     - 358
+   * - ``commit``
+     - fail, the command index of ring 3 stayed at 0 and a pending commit
+       was never applied, then the 1,800 s wall-clock limit of
+       ``dv/run_tests.py``
+     - 1,800
+
+No job that moves rows completes in this build, while commands rejected at
+dispatch complete with the right status and the register tests pass. We
+have not found the cause. ``emb_out`` writes both the forward results and
+the backward updates and is the likely place, but neither ``emb_out`` nor
+``emb_idx`` has been run alone from its netlist, so a fault in either
+netlist, in the RAM macro models that ``emb_out`` uses (44
+``fakeregfile_128x64``), or in the cell copies has not been ruled out. These
+tests are part of ``make test`` on the RTL, which we did not rerun here.
+
+Two larger sets were stopped. With ``emb_tdt`` and ``emb_cq`` added to the
+second set in place of ``emb_out`` (269,271 cells), Verilator was stopped
+by hand after 25 minutes without the copies, still translating at 7.2 GB,
+and with the copies it passed 8 GB after 120 s and was stopped. A set with
+``emb_out`` added as well (336,627 cells) had been stopped at 8.8 GB before
+the copies, and with the copies it was stopped by hand at 3.7 GB, because
+the smaller set had already passed 8 GB. We stopped every build at 8 GB
+resident or 30 minutes of translation, to share the machine with synthesis
+and layout.
+
+We have not tried the slice split into ``emb_rd``, ``emb_rc`` and
+``emb_rob`` netlists with the slice RTL between them, because the machine
+had under 5 GB of free memory while these runs were made.
 
 Known limits
 ------------
