@@ -308,16 +308,20 @@ notes that gives the detail.
   The other units and the port slice have no layout (results notes,
   Layout).
 - The synthesized netlist has been simulated only in part (`make gls`,
-  design notes, Gate-level simulation). Twelve units of the small build and
-  eleven of the large build on b4c279c, and the small port slice on
-  6933cb8, leave reset from X in Icarus with every control output known. The small `emb_opt` and `emb_bwd` have no
-  netlist yet, so that check fails for them. The `latency` test (58
-  cycles), `regs`, `smoke` and `commit` pass on the small top with
-  `emb_crd_arb`, `emb_csr`, `emb_tdt` and `emb_cq` (b4c279c) and `emb_bxp`
-  (fcaa27e, same RTL) from their netlists and the other units in RTL, and
-  `bwd_sgd_formats` reached the 1,800 s run limit there. No build with the
-  port slice netlist finished (Verilator was still translating after 32
-  minutes at 8.2 GB), so the whole top has not run at gate level.
+  design notes, Gate-level simulation). On b4c279c, 13 runs of the small
+  build (every unit but `emb_bwd` and `emb_opt`, and the port slice) and 13
+  of the large build leave reset from X in Icarus with every control output
+  known. The large `emb_opt` fails that check, with eight outputs qualified
+  by `opt_aw_push` and `opt_w_push` X after reset, which the check does not
+  take as qualifiers. The small `emb_bwd` and `emb_opt` and the large port
+  slice have not been run. On the small top with `emb_crd_arb`, `emb_csr`,
+  `emb_bxp`, `emb_idx` and `emb_out` from their netlists, `regs` passes and
+  `smoke`, `latency`, `bwd_dispatch_checks` and `commit` fail because no
+  job that moves rows completes. The cause has not been found. With
+  `emb_crd_arb`, `emb_csr`, `emb_tdt`, `emb_cq` and `emb_bxp` from their
+  netlists, `latency`, `regs`, `smoke` and `commit` pass. No build with the
+  port slice, `emb_bwd` or `emb_opt` netlist has been made, so the whole top
+  has not run at gate level.
 - CI on two cores has about 10 minutes of margin under the 90-minute
   target (80 minutes on 819438b, before eleven short tests joined
   `make test`), and the top-level mutant rows decide when it ends. `make mutants-slow`, not in
