@@ -334,7 +334,8 @@ module emb_rd (
   assign sreq_ready = tok_in_ready;
   assign slt_write  = sreq_take && sreq_bag_first;
 
-  // The queue holds a whole bag of one-piece rows while the ROB is full.
+  // The queue holds a whole bag of one-piece rows while the ROB is full. Each slice has its
+  // own request register in emb_idx, so a full queue holds up only this slice's bags.
   emb_rc_intake #(
       .WIDTH (TOK_W),
       .DEPTH (TOK_DEPTH),
