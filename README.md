@@ -50,7 +50,7 @@ Both builds have the same registers and formats.
 
 This is release 1.0. The `VERSION` register (0x050) reads 0x00000100, major
 1 and minor 0, and the `regs` test of `make test` checks it on both builds.
-The release RTL is that of commit 7bf0ddf, which differs from b4c279c only
+The release RTL is that of commit 2bb9f56, which differs from b4c279c only
 in one comment of `rtl/units/emb_rd.v`. Every figure below names the make
 target or CI run and the RTL commit it was measured on (`none` where no RTL
 was simulated).
