@@ -4938,12 +4938,15 @@ finished by hand in the same folder with two jobs in 4 minutes. Only
 
 No job that moves rows completes in this build, while commands rejected at
 dispatch complete with the right status and the register tests pass. We
-have not found the cause. ``emb_out`` writes both the forward results and
-the backward updates and is the likely place, but neither ``emb_out`` nor
-``emb_idx`` has been run alone from its netlist, so a fault in either
-netlist, in the RAM macro models that ``emb_out`` uses (44
-``fakeregfile_128x64``), or in the cell copies has not been ruled out. These
-tests are part of ``make test`` on the RTL, which we did not rerun here.
+have not found the cause. We then took each of the two larger units alone
+from its netlist, with the cell copies and the other units in RTL (``make
+gls-top GLS_TOP_UNITS=<unit> GLS_TOP_TEST=smoke``). With ``emb_out`` alone
+``smoke`` passes, and with ``emb_idx`` alone it fails as before, the job
+still pending after 50,000 cycles. The fault is therefore in the ``emb_idx``
+netlist, in the RAM macro models it uses (8 ``fakeregfile_128x64`` and 6
+``fakeregfile_32x46``) or in how Verilator runs it, and we have not narrowed
+it further. ``emb_idx`` leaves reset from X in Icarus with every control
+output known. These tests pass in ``make test`` on the RTL.
 
 Two larger sets were stopped. With ``emb_tdt`` and ``emb_cq`` added to the
 second set in place of ``emb_out`` (269,271 cells), Verilator was stopped

@@ -317,7 +317,10 @@ notes that gives the detail.
   slice have not been run. On the small top with `emb_crd_arb`, `emb_csr`,
   `emb_bxp`, `emb_idx` and `emb_out` from their netlists, `regs` passes and
   `smoke`, `latency`, `bwd_dispatch_checks` and `commit` fail because no
-  job that moves rows completes. The cause has not been found. With
+  job that moves rows completes. `smoke` passes with `emb_out` alone from
+  its netlist and fails the same way with `emb_idx` alone, so the fault is
+  in the `emb_idx` netlist or in how it is simulated, and it has not been
+  found further. With
   `emb_crd_arb`, `emb_csr`, `emb_tdt`, `emb_cq` and `emb_bxp` from their
   netlists, `latency`, `regs`, `smoke` and `commit` pass. No build with the
   port slice, `emb_bwd` or `emb_opt` netlist has been made, so the whole top
