@@ -933,15 +933,36 @@ than 15 GB to route and must run with the machine otherwise nearly idle.
 Its repairs after clock tree synthesis and after global routing found no
 hold or setup violation, where the first attempt inserted 897 hold buffers.
 
-``emb_cq`` was started with the earlier constraint, and its repair after
-clock tree synthesis inserted 9,241 hold buffers (7.2% more area), which
-took it to 64,334 cells. Global routing then failed with a total overflow
-of 56 after its 30 extra iterations, 1 h 37 min after the start. It has no
-second attempt, and it needs one with the current constraint. ``emb_rd``
-(59,284 cells synthesized) was started in the freed slot and stopped in the
-flow's synthesis with the ``emb_tdt`` run, and ``emb_bxp`` (54,924) was not
-started, so their routing, DRC and slack are unknown. The pin access of
-global routing alone took 26 minutes on ``emb_tdt`` and 30 on ``emb_cq``.
+``emb_cq`` was first started with the earlier constraint, and its repair
+after clock tree synthesis inserted 9,241 hold buffers (7.2% more area),
+which took it to 64,334 cells. Global routing then failed with a total
+overflow of 56 after its 30 extra iterations, 1 h 37 min after the start.
+
+The second attempt ran on the release RTL (b4c279c, in a clone at 13cb482)
+with the current constraint and a core of 30% utilization in place of 40%
+(``syn/pnr_config.mk``), because the first failed in congestion around its
+17 register-file macros. The repair after clock tree synthesis inserted
+2,976 hold buffers, global routing passed after extra iterations in 11
+minutes, and detailed routing ended with no violation after 1 h 28 min,
+at a peak of 20.8 GB with two threads. The layout has 58,392 cells and all
+17 macros placed, 0 unrouted nets and no DRC or antenna violation. Setup
+meets with 32.7 ps at WC (on the combinational path from ``rb_addr`` to
+``desc_rd_table``) and 733.8 ps at BC, and hold meets at WC with 0.8 ps but
+misses at BC by 36.2 ps (TNS -17,083.4 ps) on paths from the ``epoch_slot``
+and ``epoch`` inputs into the job table's flops (``u_job.job_eslot_q`` and
+``u_job.job_epoch_q``). The repair after global routing found no hold
+violation, so the miss shows only with the routed parasitics and the timing
+of each corner apart in ``syn/pnr_sta.tcl``, and we have not found why.
+``syn/pnr_report.py`` fails the run on that hold slack. The
+whole run took 2 h 19 min. It is the second attempt, so ``emb_cq`` stays a
+miss with these figures. A hold repair at BC after routing would be the next
+step.
+
+``emb_rd`` (64,856 cells synthesized on b4c279c) was started once on
+eb9c840 and stopped in the flow's synthesis with the ``emb_tdt`` run, and
+``emb_bxp`` (54,924) was not started, so their routing, DRC and slack are
+unknown. The pin access of global routing alone took 26 minutes on
+``emb_tdt`` and 30 on ``emb_cq`` in the first attempts.
 
 ``make pnr`` covers only the units of 60,000 cells or fewer, and the other
 units and the port slice have no layout. ``make gls`` simulates the

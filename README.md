@@ -241,7 +241,7 @@ parasitics), one unit of the large build at a time. The results notes
 |---|---|---|---|---|---|---|---|---|---|
 | `emb_csr` | b4c279c | 6,884 | 2 x fakeregfile_64x64, both placed | 921.4 / 0.0 | 11.7 | 2,617.8 | 46.2% | 0 | met |
 | `emb_tdt` | 02051f8 | 40,469 synthesized | 2 x fakeregfile_128x64 | not finished | not finished | not finished | not finished | not finished | killed for lack of memory in its first detailed-routing iteration (15.0 GB) after 1 h 33 min |
-| `emb_cq` | eb9c840 | 46,496 synthesized | 5 x fakeregfile_128x64, 12 x fakeregfile_32x46 | none | none | none | none | none | failed global routing (congestion) after 1 h 37 min |
+| `emb_cq` | b4c279c (30% core) | 58,392 | 5 x fakeregfile_128x64, 12 x fakeregfile_32x46, all placed | 32.7 / 0.0 | -36.2 (TNS -17,083.4) | 28,897.3 | 33.2% | 0 | missed hold at BC after two attempts, on paths from the `epoch_slot` and `epoch` inputs |
 | `emb_rd` | eb9c840 | 59,284 synthesized | 4 x fakeregfile_32x46 | not finished | not finished | not finished | not finished | not finished | stopped in the flow's synthesis after 19 min |
 | `emb_bxp` | none | 54,924 synthesized | 24 x fakeregfile_32x46, 8 x fakeregfile_64x64 | not run | not run | not run | not run | not run | not run |
 
@@ -302,11 +302,14 @@ notes that gives the detail.
   in `emb_rc`) within its six rounds with little margin. On b4c279c seed 3
   of the large build needed all six and seed 4 of the small build five
   (design review, S6).
-- `make pnr` has not passed. Only `emb_csr` has a finished layout,
-  `emb_tdt` was killed for lack of memory in detailed routing, `emb_cq`
-  failed global routing, and `emb_rd` and `emb_bxp` have no finished run.
-  The other units and the port slice have no layout (results notes,
-  Layout).
+- `make pnr` has not passed. `emb_csr` meets. `emb_cq` routes with no DRC
+  violation and meets setup, but misses hold at BC by 36.2 ps on paths
+  from its `epoch_slot` and `epoch` inputs into its job table, after two
+  attempts (the second with a 30% core). `emb_tdt` was killed for lack of
+  memory in detailed routing, and `emb_rd` and `emb_bxp` have no finished
+  run. Detailed routing of `emb_cq` peaked at 20.8 GB with two threads, so
+  the larger units need the machine to themselves. The other units and the
+  port slice have no layout (results notes, Layout).
 - The synthesized netlist has been simulated only in part (`make gls`,
   design notes, Gate-level simulation). On b4c279c, 13 runs of the small
   build (every unit but `emb_bwd` and `emb_opt`, and the port slice) and 13
