@@ -896,11 +896,12 @@ Layout
 Layout comes from ``make pnr`` (OpenROAD flow on ASAP7 through detailed
 routing at 2,500 ps, then setup and hold at each corner from the routed
 parasitics). Each unit of the large build is laid out alone, one at a time
-with three threads. Cells are counted after layout without fill, decap and
-tap cells, and utilization is cell and macro area over the core area. The
-cells of ``emb_tdt`` and ``emb_cq`` in the README table are those of the
-flow's own synthesis, and those of ``emb_rd`` and ``emb_bxp`` come from the
-synthesis table.
+with three threads (two for the second ``emb_cq`` run). Cells are counted
+after layout without fill, decap and tap cells, and utilization is cell and
+macro area over the core area. The cells of ``emb_tdt`` in the README table
+are those of the flow's own synthesis, those of ``emb_rd`` come from the
+flow's synthesis on eb9c840, and those of ``emb_bxp`` from the synthesis
+table.
 
 ``emb_csr`` was laid out again on the release RTL (b4c279c, in a clone at
 6f46d6a) with the current port constraint, which times a port against the

@@ -242,7 +242,7 @@ parasitics), one unit of the large build at a time. The results notes
 | `emb_csr` | b4c279c | 6,884 | 2 x fakeregfile_64x64, both placed | 921.4 / 0.0 | 11.7 | 2,617.8 | 46.2% | 0 | met |
 | `emb_tdt` | 02051f8 | 40,469 synthesized | 2 x fakeregfile_128x64 | not finished | not finished | not finished | not finished | not finished | killed for lack of memory in its first detailed-routing iteration (15.0 GB) after 1 h 33 min |
 | `emb_cq` | b4c279c (30% core) | 58,392 | 5 x fakeregfile_128x64, 12 x fakeregfile_32x46, all placed | 32.7 / 0.0 | -36.2 (TNS -17,083.4) | 28,897.3 | 33.2% | 0 | missed hold at BC after two attempts, on paths from the `epoch_slot` and `epoch` inputs |
-| `emb_rd` | eb9c840 | 59,284 synthesized | 4 x fakeregfile_32x46 | not finished | not finished | not finished | not finished | not finished | stopped in the flow's synthesis after 19 min |
+| `emb_rd` | eb9c840 | 59,284 synthesized on eb9c840 (64,856 on b4c279c) | 4 x fakeregfile_32x46 | not finished | not finished | not finished | not finished | not finished | stopped in the flow's synthesis after 19 min |
 | `emb_bxp` | none | 54,924 synthesized | 24 x fakeregfile_32x46, 8 x fakeregfile_64x64 | not run | not run | not run | not run | not run | not run |
 
 ## Known issues
