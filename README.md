@@ -180,7 +180,7 @@ are in the results notes.
 | release proofs, one at a time | `rob_kind` (k-induction, 16 beats, 2 rows) 140 s, `rob_small` (10 cycles) 70 s, `haz6` 591 s, all pass, 802 s in all | `make formal-release FORMAL_JOBS=1` | b4c279c |
 | mutants | 220 killed, 38 proved equivalent, M060 and M425 waived, no survivor: the 252 rows of `make mutants` (218, 32, 2) and the eight of `make mutants-slow` (M067 and M110 killed, five proved, M208 proved alone with `dv/mutants/run.sh M208`) | `make mutants` (`.ci/run` of f89a22d), `make mutants-slow` | b4c279c |
 | coverage with toggle points, the 71 runs per build of `dv/tests/tests.list` before eleven short tests joined it | every unit at 96.8% of its line points and 93.5% of its branch points or more on the large build, 97.1% and 93.5% on the small one, 263 of 263 functional bins on both; toggle points 94.1% of 295,978 (large, lowest unit `emb_csr` 75.6%) and 96.5% of 301,876 (small, lowest `emb_tdt` 87.6%) | `make coverage` | b4c279c |
-| CI from a clean clone, empty HOME, eight cores shared with a synthesis run | passed, 504 passed and 0 failed, in 2,364 s (`make mutants` 252 rows: 218 killed, 32 proved, 2 waived) | `.ci/run` of f89a22d | b4c279c |
+| CI from a clean clone, empty HOME, eight cores shared with a layout run | passed, 530 passed and 0 failed, in 1,836 s (`make mutants` 252 rows: 218 killed, 32 proved, 2 waived) | `.ci/run` of c165f7f | 2bb9f56 (b4c279c with one comment changed) |
 | CI from a clean clone, two cores (`taskset -c 0,1`), empty HOME, the other six cores busy | passed in 4,805 s (80 minutes), 446 passed and 0 failed, `make mutants` 252 rows (218 killed, 32 proved, 2 waived) | `.ci/run` of 819438b | b4c279c |
 
 Synthesis comes from `make synth`, which times the ASAP7 netlist with
