@@ -125,7 +125,7 @@ def parameter_lines(top, parameters):
 # Verilator's inlining time grows with the square of the instances of one module, so every block
 # of COPY_SIZE instances of a cell gets its own copy of the cell's model, renamed and unchanged.
 COPY_SIZE = 1000
-CELL_RE = re.compile(r"^module\s+(\w+)\b.*?^endmodule\b", re.M | re.S)
+CELL_RE = re.compile(r"^module\s+(\w+)\b(.*?^endmodule\b)", re.M | re.S)
 
 
 class CellCopies:
@@ -134,7 +134,7 @@ class CellCopies:
         for path in cell_files:
             with open(path) as f:
                 for match in CELL_RE.finditer(f.read()):
-                    self.text[match.group(1)] = match.group(0)
+                    self.text[match.group(1)] = match.group(2)
         self.count = {}
 
     def instance(self, name):
@@ -151,8 +151,7 @@ class CellCopies:
             out.write("`timescale 1ns/10ps\n")
             for name in sorted(self.count):
                 for block in range(1, (self.count[name] - 1) // COPY_SIZE + 1):
-                    body = self.text[name]
-                    out.write(f"module {name}__copy{block}" + body[len("module ") + len(name):] + "\n")
+                    out.write(f"module {name}__copy{block}{self.text[name]}\n")
                     modules += 1
         return modules
 
@@ -326,7 +325,7 @@ def reset_one(folder, args):
     log = os.path.join(work, "icarus.log")
     sim = os.path.join(work, "sim.vvp")
     start = time.time()
-    code, _, error = run_logged(["iverilog", "-g2005", "-o", sim, "-s", "gls_reset_tb",
+    code, out, error = run_logged(["iverilog", "-g2005", "-o", sim, "-s", "gls_reset_tb",
                                  os.path.join(work, "gls_reset_tb.v"), netlist] + args.cells + args.models,
                                 log, "w")
     if error:
@@ -334,9 +333,8 @@ def reset_one(folder, args):
     if code != 0:
         return unit, commit, False, f"iverilog exit code {code}, log {log}"
     # Icarus before version 13 leaves the delayed signals of the flops' timing checks undriven.
-    with open(log) as f:
-        if "will not be driven" in f.read():
-            return unit, commit, False, f"iverilog leaves cell signals undriven (version 13 needed), log {log}"
+    if "will not be driven" in out:
+        return unit, commit, False, f"iverilog leaves cell signals undriven (version 13 needed), log {log}"
     compiled = time.time()
     code, out, error = run_logged(["vvp", "-n", sim], log, "a")
     if error:
