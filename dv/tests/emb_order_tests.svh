@@ -45,6 +45,11 @@
     if (offset == 'h18 || offset == 'h1C) value &= 'hFFFF;
   endtask
 
+  // 64-bit address from two words of the model's copy of ring r (0 for CMD_BASE, 2 for CPL_BASE)
+  function automatic longint ring_base(input int r, input int word);
+    return longint'(emb_ring_word(r, word)) & 64'hFFFF_FFFF | (longint'(emb_ring_word(r, word + 1)) << 32);
+  endfunction
+
   // The case needs a job of ring r in flight right after the write that was just made
   task automatic expect_busy(input int r, input string label);
     int value;
@@ -349,7 +354,7 @@
     wr_refused(ring_reg(0, 'h18), ci);
 
     // new command region holding the same commands
-    old_base = longint'(emb_ring_word(0, 0)) & 64'hFFFF_FFFF | (longint'(emb_ring_word(0, 1)) << 32);
+    old_base = ring_base(0, 0);
     new_base = emb_alloc(64 << 4, 4096);
     for (int i = 0; i < 16 * 16; i++) emb_mem_w32(new_base + 4 * i, emb_mem_r32(old_base + 4 * i));
     emb_count_range(new_base, new_base + (64 << 4));
@@ -410,10 +415,18 @@
     if (cpl >= ci) fail($sformatf("%s: no job of ring 0 in flight at the write, the case was not reached", label));
   endtask
 
+  // The case needs the commands behind the barrier fetched ahead, beats counted from counted on
+  task automatic wait_fetched_ahead(input longint counted, input longint beats);
+    longint start = cycle;
+    while (emb_count_beats() - counted < beats && cycle - start < 2000) @(posedge clk);
+    if (emb_count_beats() - counted < beats)
+      fail("the commands behind the barrier were not fetched ahead, the case was not reached");
+  endtask
+
   task automatic test_rings_base_refetch();
     int k, first, beats, value;
     int beats_per_cmd = 64 / (DATA_W / 8);
-    longint old_base, new_base, slow_lo, slow_hi, counted, start;
+    longint old_base, new_base, slow_lo, slow_hi, counted;
     order_setup();
 
     // ten commands, the fourth held by its barrier until the first three retire
@@ -425,7 +438,7 @@
     if (first % 16 != 0) fail($sformatf("ring 0 starts at command %0d, slot 0 expected", first));
 
     // copy of the ring, then the old slots changed
-    old_base = longint'(emb_ring_word(0, 0)) & 64'hFFFF_FFFF | (longint'(emb_ring_word(0, 1)) << 32);
+    old_base = ring_base(0, 0);
     new_base = emb_alloc(64 << 4, 4096);
     for (int i = 0; i < 16 * 16; i++) emb_mem_w32(new_base + 4 * i, emb_mem_r32(old_base + 4 * i));
     flip_cookies(0, first + 3, first + 4);
@@ -466,10 +479,7 @@
     counted = emb_count_beats();
     doorbell(0);
     wait_ci(0, first + 3);
-    start = cycle;
-    while (emb_count_beats() - counted < 3 * beats_per_cmd && cycle - start < 2000) @(posedge clk);
-    if (emb_count_beats() - counted < 3 * beats_per_cmd)
-      fail("the commands behind the barrier were not fetched ahead, the case was not reached");
+    wait_fetched_ahead(counted, 3 * beats_per_cmd);
     flip_cookies(0, first + 3, first + 6);
     disable_ring0_with_jobs(first + 3, "SIZE write");
     wr(ring_reg(0, 'h10), emb_ring_word(0, 4));
@@ -494,10 +504,7 @@
     counted = emb_count_beats();
     doorbell(0);
     wait_ci(0, first + 1);
-    start = cycle;
-    while (emb_count_beats() - counted < 3 * beats_per_cmd && cycle - start < 2000) @(posedge clk);
-    if (emb_count_beats() - counted < 3 * beats_per_cmd)
-      fail("the commands behind the barrier were not fetched ahead, the case was not reached");
+    wait_fetched_ahead(counted, 3 * beats_per_cmd);
     disable_ring0_with_jobs(first + 1, "CI write");
     wait_records(0);
     wr(ring_reg(0, 'h18), first + 1);
@@ -683,7 +690,7 @@
 
     js_basic(0, 2, 2, 4);
     submit_only(0, k);
-    slot = (longint'(emb_ring_word(0, 2)) & 64'hFFFF_FFFF | (longint'(emb_ring_word(0, 3)) << 32)) + 32 * (k % 8);
+    slot = ring_base(0, 2) + 32 * (k % 8);
     emb_mem_err_rule(slot, slot + 32, 2, 1);
     doorbell(0);
     wait_done(20000);
@@ -735,7 +742,7 @@
         js_basic(0, 2, 2, 4);
         emb_js_set("irq", flagged);
         submit_only(r, k);
-        slot = (longint'(emb_ring_word(r, 2)) & 64'hFFFF_FFFF | (longint'(emb_ring_word(r, 3)) << 32)) + 32 * (k % 8);
+        slot = ring_base(r, 2) + 32 * (k % 8);
         emb_mem_err_rule(slot, slot + 32, 2 + i, 1);
         doorbell(r);
         start = cycle;
