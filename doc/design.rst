@@ -1931,18 +1931,20 @@ kills M145 and M155. M120 passes the reorder buffer testbench, as before,
 and is proved (its row in ``dv/mutants/proofs.tsv``), so it counts among
 the proved rows and not the killed ones. ``make mutants-top`` kills M067 on
 the small build with ``reset_sweep``, the first test of its list, where an
-access started in the sweep completes in cycle 1,028 instead of 1,027 (398
+access started in the sweep completes at edge 1,028 instead of 1,027 (398
 processor seconds with the reference build of the small testbench).
 
 M067 starts the initialization sweep counter at 2,047, so the sweep takes
 1,025 cycles. The top-level test ``reset_sweep`` posts a ``STATUS`` read in
-the cycle of the reset release and requires it to complete in exactly cycle
-1,027 (two cycles of the reset synchronizer and the 1,024 cycles of the
-sweep), once after a reset from idle and once after a reset that falls in
-the sweep of the one before. The small build gives 1,027, and 1,028 with
-the fault. On the large build M067 passes the eight tests of the
-``emb_csr`` list and ``reset_sweep`` fails it in the same way, so
-``reset_sweep`` is on the large list too.
+the cycle in which ``rst_n`` rises and requires it to complete at exactly
+edge 1,027, with edges counted as in the interface specification (section
+Reset and initialization). These are the two edges of the reset
+synchronizer, the 1,024 of the sweep and the edge at which ``pready`` is
+sampled high. The test runs once after a reset from idle and once after a
+reset that falls in the sweep of the one before. The small build gives
+1,027, and 1,028 with the fault. On the large build M067 passes the eight
+tests of the ``emb_csr`` list and ``reset_sweep`` fails it in the same way,
+so ``reset_sweep`` is on the large list too.
 
 M086 sets every fence entry valid at reset. It survived the reorder buffer
 testbench until ``fence_reset`` was added, which sets fence entries while
@@ -2135,7 +2137,7 @@ completion record is checked for its command index, slot and phase bit, and
 M067 resets the initialization sweep counter to all ones, so the sweep
 takes one cycle more. On the large build it passed the other eight tests of
 the ``emb_csr`` list, and ``reset_sweep`` saw an access posted in the sweep
-complete in cycle 1,028 instead of 1,027, as on the small build.
+complete at edge 1,028 instead of 1,027, as on the small build.
 
 M003 resets the fetch pointer of every command ring to all ones, and M012
 sets the enable bit of every ring's shadow ``CTRL`` at reset. Both passed

@@ -107,7 +107,7 @@ reset.
    * - ``irq``
      - 1
      - out
-     - level interrupt, ``|(INT_STATUS & INT_ENABLE)``
+     - level interrupt, registered (see Interrupt)
 
 AXI4 manager ports
 ~~~~~~~~~~~~~~~~~~
@@ -127,8 +127,9 @@ bits. For a signal of width ``w`` port ``p`` occupies bits
 The engine issues INCR bursts of full-width beats (``AxSIZE`` = log2 of the
 beat bytes), with ``AxCACHE`` = 0011, ``AxPROT`` = 000, ``AxLOCK`` = 0 and
 ``AxQOS`` = 0. No burst crosses a 4 KB boundary. Read addresses are aligned
-to the beat, except a row read of a table whose stride is 8, 16 or 32 bytes,
-whose address is the row's own address. Write addresses are aligned to the
+to the beat, with two exceptions. A row read of a table whose stride is 8, 16
+or 32 bytes is sent at the row's own address, and an Adagrad state read is
+one beat at the state word's own address. Write addresses are aligned to the
 beat. The memory may return read bursts of different IDs in any order and
 may interleave their beats. ``SLVERR`` and ``DECERR`` are handled as listed
 under Errors. ``EXOKAY`` is treated as ``OKAY``.
@@ -139,7 +140,7 @@ row reads with any ID. Memory output of a bag is written through the port of
 the slice that reduced it, with ``AWID`` 0x00. Completion records are written
 through port 0 with ``AWID`` 0x01, each as one beat. On the large build that
 beat is at the 64-byte-aligned address below the record and has strobes on
-the record's 32 bytes.
+the record's 32 bytes. Backward row and state writes use ``AWID`` 0x02.
 
 APB4 subordinate
 ~~~~~~~~~~~~~~~~
@@ -167,8 +168,9 @@ initialization sweep. ``pslverr`` is raised, and nothing changes, for:
 Reads of the write-only registers return zero without an error.
 
 A write acts in the cycle before the one in which ``pready`` is high, and its
-effect is seen from the ``pready`` cycle on. Ordering gives the outcome when a
-write meets an event of the engine in that cycle.
+effect is seen from the ``pready`` cycle on (on ``irq`` from the cycle
+after). Ordering gives the outcome when a write meets an event of the engine
+in that cycle.
 
 Stream output
 ~~~~~~~~~~~~~
@@ -210,7 +212,8 @@ give every bag to its job from the sequence number alone, or from ``TID`` and
 Interrupt
 ~~~~~~~~~
 
-``irq`` is high while any bit of ``INT_STATUS & INT_ENABLE`` is set.
+``irq`` is a register. It is high in the cycle after one in which any bit of
+``INT_STATUS & INT_ENABLE`` is set.
 
 Reset and initialization
 ------------------------
@@ -225,16 +228,19 @@ after its synchronized release, no port accepts or issues a transfer:
 waits with ``pready`` low and completes in the first cycle after the sweep.
 So does an access started while ``rst_n`` is low, and a write completed
 this way takes effect.
-The release is synchronized in two cycles. Counting the rising edge of
-``clk`` after which ``rst_n`` is high as cycle 0, the sweep runs from cycle 2
-to cycle 1,026, and an access that waited in it completes in cycle 1,027.
-``STATUS.init_done`` is set from that cycle on, and from then every register
-access, including a doorbell, is accepted. The memory and the stream
+The release is synchronized in two cycles. Counting as edge 0 the last rising
+edge of ``clk`` at which ``rst_n`` is sampled low, no port is active in the
+cycles that end at edges 1 to 1,026, and an access that waited completes at
+edge 1,027, the first edge at which ``pready`` is sampled high.
+``STATUS.init_done`` reads 1 from then on, and every register access,
+including a doorbell, is accepted. The memory and the stream
 consumer are expected to be reset with the engine. A burst in flight at
 reset is abandoned.
 
 Register map
 ------------
+
+Bits outside the listed fields read as zero and ignore writes.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -279,7 +285,8 @@ Global registers
    * - 0x01C
      - ``INT_ENABLE``
      - RW
-     - one enable per ``INT_STATUS`` bit
+     - one enable per ``INT_STATUS`` bit. Bits of rings that the build does
+       not have read as zero
    * - 0x020
      - ``ERR_LEVEL``
      - RO
@@ -329,7 +336,8 @@ Global registers
    * - 0x080 + 4c
      - ``CLASS_MASK[c]`` shadow
      - RW
-     - [7:0] ways that cache class ``c`` may allocate, c = 0 to 7
+     - [7:0] ways that cache class ``c`` may allocate, c = 0 to 7. Reset
+       value 0xFF
    * - 0x0A0 + 4c
      - ``CLASS_MASK[c]`` active
      - RO
@@ -355,12 +363,14 @@ Global registers
 
 The cache counters of slice ``p`` exist for every port of the build, and the
 addresses of other slices are undefined. Each counter is reset to 0 and
-wraps modulo 2\ :sup:`32`. Every row piece that looks up the cache counts in
-exactly one of the four. A piece is read without allocating when no miss
-entry is free, the table's cache class permits no way or no way can be
-replaced, or a backward job on the piece's table version is in flight.
-Pieces of backward jobs' row and state reads do not look up the cache and
-are not counted.
+wraps modulo 2\ :sup:`32`. A row piece is the part of a row within one
+256-byte line. Every row piece that looks up the cache counts in exactly one
+of the four. A piece is read without allocating when no miss entry is free,
+the table's cache class permits no way or no way can be replaced, or a
+backward job on the piece's table version is in flight. A piece merges into a
+fill only until the fill's last beat, so one that looks up the line between
+that beat and the line's install misses again. Pieces of backward jobs' row
+and state reads do not look up the cache and are not counted.
 
 ``INT_STATUS`` bits. Bits of rings that the build does not have read as zero.
 
@@ -486,7 +496,8 @@ window at 0x2000 + 0x20 x t (RO, as committed).
      - [2:0] format, [4] scale layout, [8] error policy, [18:16] cache class
    * - 0x18
      - ``VERSION``
-     - active window only: [1:0] current version slot, [8] valid
+     - active window only: [1:0] current version slot, 0 after reset,
+       [8] valid
 
 Formats: 0 FP32, 1 FP16, 2 BF16, 3 INT8, 4 INT4. Scale layout: 0 FP16 scale
 and bias, 1 FP32 scale and bias. Error policy: 0 zero and log, 1 fault the
@@ -515,7 +526,8 @@ with an empty dirty set still increments ``EPOCH``. A commit also waits
 while a backward job on one of its captured tables is in flight, so no
 backward job runs across a commit of its table.
 
-Every table has four version slots. A committed table takes a free slot for
+Every table has four version slots. After reset slot 0 of every table is
+current and the other three are free. A committed table takes a free slot for
 its new version. The slot it leaves keeps serving the jobs stamped with it.
 Once the last of them has retired the slot is dead: its lines stop hitting
 in every slice at once, and each slice's cache sweep removes them. The slot
@@ -585,9 +597,10 @@ A command is 64 bytes, little-endian.
 The offsets are ``B + 1`` elements of the index type (INT32, or INT64 when
 flag 1 is set). Bag ``b`` holds index positions ``offsets[b]`` to
 ``offsets[b+1] - 1``, and ``offsets[0]`` need not be zero. Index ``k`` is at
-``indices + k x isize`` and its weight at ``weights + 4k``. Indices are
-signed. Offsets must be non-negative and below 2\ :sup:`32`, and must not
-decrease. Bits 63 to 48 of every address field are ignored.
+``indices + k x isize`` and its weight at ``weights + 4k``. Indices and
+offsets are signed, so an INT32 offset with bit 31 set is negative. Offsets
+must be non-negative and below 2\ :sup:`32`, and must not decrease. Bits 63
+to 48 of every address field are ignored.
 
 A command is checked when it is dispatched, in this order, and the first
 check that fails gives the status. A command that fails completes at once
@@ -876,9 +889,9 @@ dropped and counted in the same way.
      - the bag that the bad offset would end (0 for ``offsets[0]``)
      - 0
 
-A command fetch error belongs to no job, so its record has tag, table and
-cookie 0. A completion record write error carries the ring, tag, table and
-cookie of the record's job.
+A command fetch error belongs to no job, so its record has tag, table, cookie
+and the fault bit 0. A completion record write error carries the ring, tag,
+table and cookie of the record's job.
 
 The bag number in ``ERR_DATA2`` (codes 1, 2, 3, and 6 on a bag) is the
 bag's own number ``b`` within its job, where bag ``b`` holds index positions
@@ -958,6 +971,8 @@ Backward numerics
   ``state = add(state, mul(s, 1 / dim))`` where ``1 / dim`` is rounded to
   FP32. ``row = add(row, mul(mul(-lr, rsqrt(add(state, eps))), G))``, with
   the state just updated.
+* Write-back: a result for an FP16 or BF16 table is rounded to nearest even
+  before it is written.
 * Reciprocal square root of a positive normal ``x``: let ``x = m x 2^e`` with
   ``m`` in [1, 2). The seed is ``T[i] x 2^(-floor(e / 2))``, where ``i`` is
   the parity of ``e`` followed by the top 11 fraction bits of ``x``, and
@@ -1084,12 +1099,13 @@ Ordering
   retired: dispatch resumes at once, and ``INT_STATUS`` bit 16 + r is not
   set for that drain or abort, also not when the jobs retire later.
   ``RSTATUS.busy`` shows when they have.
-* A drain or abort written to a ring that has no job in flight, also one
-  already stopped by an earlier drain or abort or by a fetch error, and one
-  whose enable is clear: ``INT_STATUS`` bit 16 + r is set again in the cycle
-  after the write acts, so a read that follows the write sees it set. Every
-  drain or abort sets the bit once, when the ring has no job in flight, and
-  writes made while the same jobs are still in flight share one setting.
+* A drain or abort without resume written to a ring that has no job in
+  flight, also one already stopped by an earlier drain or abort or by a fetch
+  error, and one whose enable is clear: ``INT_STATUS`` bit 16 + r is set again
+  in the cycle after the write acts, so a read that follows the write sees it
+  set. Every drain or abort without resume sets the bit once, when the ring
+  has no job in flight, and writes made while the same jobs are still in
+  flight share one setting.
 * A ``CLASS_MASK`` commit while line fills are in flight: a mask limits only
   the ways that a miss may allocate, and it is read when the miss allocates.
   A fill allocated before the commit applies is installed in the way it was
@@ -1123,7 +1139,8 @@ Errors
      - record (code 4 or 5, fault bit), the job faults with ``CTRL_ERROR``
        at once. Further control read errors of a job that is already cut
        are not logged
-   * - Decreasing offsets or an offset of 2\ :sup:`32` or more
+   * - Decreasing offsets, a negative offset or an offset of 2\ :sup:`32` or
+       more
      - record (code 8, fault bit), the job faults with ``BAD_OFFSETS``
    * - Error on a command fetch
      - commands fetched before the failed one still dispatch. When the
@@ -1142,21 +1159,27 @@ Errors
 
 Every fault except a write error cuts the job, and so does an abort. A cut
 job issues no further row reads, with one exception. A miss of the job that
-allocated a line in the row cache before the cut, and into which other
-reads of the same line were merged before the cut, is still read once,
-because the merged reads wait for its data. Such a read can go out after the
-cut, at most one per miss, and the job retires only after it has returned.
-A row with a read that had not been issued
-is not read further, contributes nothing and logs nothing. The cut never
-splits a reservation: a bag whose output reservation was under way is
-reserved, closed and counted in the bags output. Bags that the job had
-started and not finished are closed: their elements are +0 and their error
-flag is set. Its later bags are not started. The bag that holds a faulting
-row or index is always closed this way. A bag finished before the fault was
-raised is output as computed, so each bag of a faulted job is either exact
-or closed, and the bags output are the job's first bags, as many as the
+allocated a line in the row cache before the cut, and into which other reads
+of the same line were merged before the cut, is still read once, because the
+merged reads wait for its data. Such a read can go out after the cut, at
+most one per miss, and the job retires only after it has returned. A row
+with a read that had not been issued is not read further, contributes
+nothing and logs nothing. The cut never splits a reservation: a bag whose
+output reservation was under way is reserved, closed and counted in the bags
+output. Bags that the job had started and not finished are closed: their
+elements are +0 and their error flag is set. Bags that had not started when
+the fault was raised are not started. The bag that holds a faulting row or
+index is always closed this way. A bag finished before the fault was raised
+is output as computed, so each bag of a faulted job is either exact or
+closed, and the bags output are the job's first bags, as many as the
 completion record gives. The same holds for an aborted job, with the aborted
 flag instead of the error flag.
+
+The empty flag of a closed bag, and the error flag of a bag closed by an
+abort, are not specified. For a cut job, which rows of its closed bags count
+in the record's zero-row count and log a record is not specified. When a job
+holds several out-of-range indices under the fault policy, any of them may be
+the one that faults it and is recorded.
 
 Drain and abort
 ~~~~~~~~~~~~~~~
@@ -1170,8 +1193,7 @@ dropped and fetched again later. ``RING_CMD.resume`` clears the stopped state
 and the fetch error, and dispatch continues from ``CI``. Other rings are not
 affected. When one write sets several bits they act in the order drain,
 abort, resume, so abort with resume cancels the jobs and lets dispatch
-continue at once. Such a write acts as an abort followed at once by a
-``RESUME``, so ``INT_STATUS`` bit 16 + r is not set when the cancelled jobs
-retire. A job whose bags are all output and that waits only for its write
-responses is still in flight, so an abort completes it with ``ABORTED``,
-and the bags it wrote stay written.
+continue at once. A write that sets resume together with drain or abort never
+sets ``INT_STATUS`` bit 16 + r. A job whose bags are all output and that
+waits only for its write responses is still in flight, so an abort completes
+it with ``ABORTED``, and the bags it wrote stay written.
