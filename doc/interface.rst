@@ -1104,8 +1104,9 @@ Ordering
   error, and one whose enable is clear: ``INT_STATUS`` bit 16 + r is set again
   in the cycle after the write acts, so a read that follows the write sees it
   set. Every drain or abort without resume sets the bit once, when the ring
-  has no job in flight, and writes made while the same jobs are still in
-  flight share one setting.
+  has no job in flight, unless a ``RESUME`` is written before then (see the
+  item above), and writes made while the same jobs are still in flight share
+  one setting.
 * A ``CLASS_MASK`` commit while line fills are in flight: a mask limits only
   the ways that a miss may allocate, and it is read when the miss allocates.
   A fill allocated before the commit applies is installed in the way it was
