@@ -10,6 +10,7 @@ const
   NUM_JOBS   : 2;   -- job tags
   NUM_PIECES : 1;   -- line pieces of a forward job
   MAX_WRITES : 1;   -- backward writes per line and version
+  MAX_OUTPUT : 1;   -- engine output writes per line and version
 
 type
   slot_t  : scalarset(NUM_SLOTS);
@@ -21,15 +22,23 @@ type
   piece_t : 0..NUM_PIECES-1;
   count_t : 0..NUM_PIECES;
   wgen_t  : 0..MAX_WRITES;
+  ogen_t  : 0..MAX_OUTPUT;
   inc_t   : 0..1;              -- incarnation of a slot, flips at reuse
   wrap_t  : 0..2;
 
   -- Data identity: the incarnation of the version it belongs to, the number
-  -- of backward writes it contains and whether its read failed.
+  -- of backward and of output writes it contains and whether its read failed.
   data_t : record
     inc  : inc_t;
     wgen : wgen_t;
+    ogen : ogen_t;
     bad  : boolean;
+  end;
+
+  mem_t : record
+    wgen  : wgen_t;
+    ogen  : ogen_t;
+    odone : ogen_t;      -- output writes whose job has retired
   end;
 
   slot_state_t : enum { S_FREE, S_LIVE, S_OLD, S_DEAD };
@@ -53,7 +62,7 @@ type
     slot : slot_t;
     line : line_t;
     inc  : inc_t;        -- incarnation of the allocating job
-    old  : boolean;      -- a backward job on its version started after it
+    old  : boolean;      -- aged by a backward start or staled by a walk
     rd   : read_state_t;
     data : data_t;       -- defined once served
     err  : boolean;
@@ -79,20 +88,33 @@ type
     inc     : inc_t;
     aborted : boolean;
     issued  : count_t;
+    barrier : array [line_t] of ogen_t;   -- output writes retired at dispatch
     pieces  : array [piece_t] of piece_rec_t;
     wst     : write_state_t;
     wline   : line_t;
     ack     : array [slice_t] of boolean;
   end;
 
+  -- A memory-output job of another table writes one bag over a line of
+  -- this table, as when two tables share memory.
+  output_state_t : enum { O_IDLE, O_WRITE, O_WALK };
+  output_rec_t : record
+    st      : output_state_t;
+    slot    : slot_t;    -- the written bytes hold this slot's line
+    line    : line_t;
+    retired : boolean;
+    ack     : array [slice_t] of boolean;
+  end;
+
 var
   cur    : slot_t;
   slots  : array [slot_t] of slot_rec_t;
-  mem    : array [slot_t] of array [line_t] of wgen_t;
+  mem    : array [slot_t] of array [line_t] of mem_t;
   cache  : array [slice_t] of array [set_t] of entry_t;
   mshrs  : array [slice_t] of array [mshr_t] of mshr_rec_t;
   sweep  : array [slice_t] of set_t;
   jobs   : array [job_t] of job_rec_t;
+  output : output_rec_t;
 
 -- HELPERS
 function bwd_busy(s : slot_t) : boolean;
@@ -100,9 +122,21 @@ begin
   return exists j : job_t do jobs[j].st = J_BWD & jobs[j].slot = s end;
 end;
 
+function output_over(s : slot_t) : boolean;
+begin
+  return output.st != O_IDLE & output.slot = s;
+end;
+
 function slot_in_use(s : slot_t) : boolean;
 begin
-  return exists j : job_t do jobs[j].st != J_IDLE & jobs[j].slot = s end;
+  return (exists j : job_t do jobs[j].st != J_IDLE & jobs[j].slot = s end) |
+         output_over(s);
+end;
+
+-- A slice has yet to walk an output write that has landed.
+function walk_owed(p : slice_t; s : slot_t; l : line_t) : boolean;
+begin
+  return output.st = O_WALK & output.slot = s & output.line = l & !output.ack[p];
 end;
 
 function slot_dead(s : slot_t) : boolean;
@@ -136,13 +170,29 @@ begin
   j.st := J_IDLE;
 end;
 
+procedure clear_output();
+begin
+  undefine output;
+  output.st := O_IDLE;
+end;
+
+procedure clear_memory(s : slot_t);
+begin
+  for l : line_t do
+    mem[s][l].wgen := 0;
+    mem[s][l].ogen := 0;
+    mem[s][l].odone := 0;
+  end;
+end;
+
 -- Every delivered row piece is checked here.
-procedure deliver(j : job_t; d : data_t; err : boolean; need : wgen_t);
+procedure deliver(j : job_t; l : line_t; d : data_t; err : boolean; need : wgen_t);
 begin
   if !err then
     assert !d.bad "errored data delivered without its error";
     assert d.inc = jobs[j].inc "job read a line of another version";
     assert d.wgen >= need "job read data older than a write it must see";
+    assert d.ogen >= jobs[j].barrier[l] "job read data older than a retired output write";
   end;
 end;
 
@@ -154,9 +204,7 @@ begin
     undefine slots[s].wraps;
     slots[s].st := S_FREE;
     slots[s].inc := 0;
-    for l : line_t do
-      mem[s][l] := 0;
-    end;
+    clear_memory(s);
   end;
   slots[cur].st := S_LIVE;
   for p : slice_t do
@@ -171,6 +219,7 @@ begin
   for j : job_t do
     clear_job(jobs[j]);
   end;
+  clear_output();
 end;
 
 -- COMMIT AND SLOT LIFE
@@ -185,9 +234,7 @@ ruleset s : slot_t do
     slots[cur].st := S_OLD;
     slots[s].st := S_LIVE;
     slots[s].inc := 1 - slots[s].inc;
-    for l : line_t do
-      mem[s][l] := 0;
-    end;
+    clear_memory(s);
     cur := s;
   end;
 
@@ -250,14 +297,18 @@ ruleset j : job_t do
     jobs[j].inc := slots[cur].inc;
     jobs[j].aborted := false;
     jobs[j].issued := 0;
+    for l : line_t do
+      jobs[j].barrier[l] := mem[cur][l].odone;
+    end;
     for i : piece_t do
       clear_piece(jobs[j].pieces[i], P_NONE);
     end;
   end;
 
   -- The start pulse ages every MSHR of the version in every slice.
+  -- Software keeps a backward job and an output write over its rows apart.
   rule "dispatch backward"
-    jobs[j].st = J_IDLE
+    jobs[j].st = J_IDLE & !output_over(cur)
   ==>
   begin
     jobs[j].st := J_BWD;
@@ -320,11 +371,11 @@ ruleset j : job_t; p : slice_t; l : line_t; alloc : boolean do
     alias pc : jobs[j].pieces[i]; e : cache[p][l] do
       pc.slice := p;
       pc.line := l;
-      pc.need := mem[s][l];
+      pc.need := mem[s][l].wgen;
 
       if e.st = L_VALID & e.slot = s then
         -- hit
-        deliver(j, e.data, false, pc.need);
+        deliver(j, l, e.data, false, pc.need);
         clear_piece(pc, P_DONE);
       else
         merged := false;
@@ -381,9 +432,11 @@ begin
   d.inc := inc;
   d.bad := err;
   if !err & inc = slots[s].inc then
-    d.wgen := mem[s][l];
+    d.wgen := mem[s][l].wgen;
+    d.ogen := mem[s][l].ogen;
   else
     d.wgen := 0;
+    d.ogen := 0;
   end;
   return d;
 end;
@@ -423,7 +476,7 @@ ruleset p : slice_t; m : mshr_t do
             alias pc : jobs[j].pieces[i] do
               if pc.st = P_MSHR then
                 if pc.slice = p & pc.mshr = m then
-                  deliver(j, r.data, r.err, pc.need);
+                  deliver(j, l, r.data, r.err, pc.need);
                   clear_piece(pc, P_DONE);
                 end;
               end;
@@ -465,7 +518,7 @@ ruleset j : job_t; i : piece_t do
   ==>
   begin
     alias pc : jobs[j].pieces[i] do
-      deliver(j, pc.data, pc.err, pc.need);
+      deliver(j, pc.line, pc.data, pc.err, pc.need);
       clear_piece(pc, P_DONE);
     end;
   end;
@@ -477,7 +530,7 @@ end;
 ruleset j : job_t; l : line_t do
   rule "row admitted"
     jobs[j].st = J_BWD & !jobs[j].aborted & jobs[j].wst = W_NONE &
-    mem[jobs[j].slot][l] < MAX_WRITES &
+    mem[jobs[j].slot][l].wgen < MAX_WRITES &
     !(exists k : job_t do
         jobs[k].st = J_BWD & (jobs[k].wst = W_INV | jobs[k].wst = W_WRITE) &
         jobs[k].wline = l end)
@@ -503,6 +556,13 @@ ruleset j : job_t; p : slice_t do
         end;
       end;
     end;
+    for m : mshr_t do
+      if mshrs[p][m].busy then
+        if mshrs[p][m].slot = jobs[j].slot & mshrs[p][m].line = jobs[j].wline then
+          mshrs[p][m].old := true;
+        end;
+      end;
+    end;
     jobs[j].ack[p] := true;
   end;
 end;
@@ -521,8 +581,82 @@ ruleset j : job_t do
     jobs[j].st = J_BWD & jobs[j].wst = W_WRITE
   ==>
   begin
-    mem[jobs[j].slot][jobs[j].wline] := mem[jobs[j].slot][jobs[j].wline] + 1;
+    mem[jobs[j].slot][jobs[j].wline].wgen := mem[jobs[j].slot][jobs[j].wline].wgen + 1;
     jobs[j].wst := W_DONE;
+  end;
+end;
+
+-- OUTPUT WRITE
+-- The write is one burst, and its landing and its B response are one step.
+-- The walk that follows clears the line in every slice and stales every
+-- MSHR on it. Versions keep separate memory here, so slot and line name the
+-- address, and the writing job's own stamp (of another table) matches no way.
+function walked() : boolean;
+begin
+  return forall p : slice_t do output.ack[p] end;
+end;
+
+ruleset s : slot_t; l : line_t do
+  rule "output write issued"
+    output.st = O_IDLE &
+    (slots[s].st = S_LIVE | slots[s].st = S_OLD) &
+    mem[s][l].ogen < MAX_OUTPUT & !bwd_busy(s)
+  ==>
+  begin
+    output.st := O_WRITE;
+    output.slot := s;
+    output.line := l;
+    output.retired := false;
+    for p : slice_t do
+      output.ack[p] := false;
+    end;
+  end;
+end;
+
+rule "output write lands"
+  output.st = O_WRITE
+==>
+begin
+  mem[output.slot][output.line].ogen := mem[output.slot][output.line].ogen + 1;
+  output.st := O_WALK;
+end;
+
+ruleset p : slice_t do
+  rule "slice walks output write"
+    output.st = O_WALK & !output.ack[p]
+  ==>
+  begin
+    alias e : cache[p][output.line] do
+      if e.st = L_VALID then
+        if e.slot = output.slot then
+          clear_entry(e);
+        end;
+      end;
+    end;
+    for m : mshr_t do
+      if mshrs[p][m].busy then
+        if mshrs[p][m].slot = output.slot & mshrs[p][m].line = output.line then
+          mshrs[p][m].old := true;
+        end;
+      end;
+    end;
+    output.ack[p] := true;
+    if output.retired & walked() then
+      clear_output();
+    end;
+  end;
+end;
+
+-- The request is freed at retirement or by the last walk after it, so no
+-- state is spent between the two.
+rule "output job retires"
+  output.st = O_WALK & !output.retired & walked()
+==>
+begin
+  mem[output.slot][output.line].odone := mem[output.slot][output.line].odone + 1;
+  output.retired := true;
+  if walked() then
+    clear_output();
   end;
 end;
 
@@ -533,8 +667,21 @@ invariant "valid line is current and clean"
       (slots[cache[p][l].slot].st != S_FREE &
        !cache[p][l].data.bad &
        cache[p][l].data.inc = slots[cache[p][l].slot].inc &
-       cache[p][l].data.wgen = mem[cache[p][l].slot][l])
+       cache[p][l].data.wgen = mem[cache[p][l].slot][l].wgen &
+       (cache[p][l].data.ogen = mem[cache[p][l].slot][l].ogen |
+        walk_owed(p, cache[p][l].slot, l)))
   end end;
+
+invariant "no line or live fill older than a retired output write"
+  (forall p : slice_t do forall l : line_t do
+     cache[p][l].st = L_VALID ->
+       cache[p][l].data.ogen >= mem[cache[p][l].slot][l].odone
+   end end) &
+  (forall p : slice_t do forall m : mshr_t do
+     (mshrs[p][m].busy & mshrs[p][m].rd = R_SERVED &
+      !mshrs[p][m].old & !mshrs[p][m].err) ->
+       mshrs[p][m].data.ogen >= mem[mshrs[p][m].slot][mshrs[p][m].line].odone
+   end end);
 
 invariant "free slot holds no line, fill or job"
   forall s : slot_t do
@@ -559,6 +706,6 @@ invariant "one live slot"
   (forall s : slot_t do slots[s].st = S_LIVE -> s = cur end);
 
 liveness "everything drains"
-  (forall j : job_t do jobs[j].st = J_IDLE end) &
+  (forall j : job_t do jobs[j].st = J_IDLE end) & output.st = O_IDLE &
   (forall p : slice_t do forall m : mshr_t do !mshrs[p][m].busy end end) &
   (forall s : slot_t do slots[s].st = S_FREE | slots[s].st = S_LIVE end);

@@ -8,26 +8,36 @@ Version and line life cycle
 
 ``model/cache_life.m`` follows one table through commits, jobs and the
 cache of one slice at the level of messages. Its size is two version slots,
-one line in a cache of two sets with one way each, one MSHR, and two job
-tags. A job is forward or backward. A forward job reads one line piece, and a
-backward job writes one row.
+one line in a cache of two sets with one way each, one MSHR, two job tags
+and one memory-output job of another table. A job is forward or backward. A
+forward job reads one line piece, a backward job writes one row, and the
+memory-output job writes one bag over a line of the live or a replaced
+version.
 
 The model contains commit (only with a free slot and no backward job in
 flight), dispatch with the version stamp, abort, retire, lookup, merge,
 allocation, non-allocating reads, fills with or without an error, the
 backward start pulse that ages every MSHR of its version, invalidation ahead
 of the write, the death of a replaced slot, the sweep with its wrap count,
-and slot reuse. A memory read is served at any time between its issue and
-its return, so a write may land before or after it. Data carries the
-incarnation of its version slot (which flips at every reuse), the number of
-backward writes it contains, and whether its read failed.
+and slot reuse. The output write lands with its B response, then each slice
+walks the line and the job retires. A memory read is served at any time
+between its issue and its return, so a write may land before or after it,
+and a fill that was allocated before the write can hold either content.
+Data carries the incarnation of its version slot (which flips at every
+reuse), the number of backward and of output writes it contains, and whether
+its read failed.
 
 It checks:
 
 * every delivered piece without an error holds data of its own version, no
-  older than memory held at its lookup, and never data of a failed read;
+  older than memory held at its lookup, never older than an output write
+  that retired before its job was dispatched, and never data of a failed
+  read;
 * every valid line holds the current content of a live, replaced or dead
-  version, with no error;
+  version, with no error, except that it can lag an output write that its
+  slice has yet to walk;
+* once the output job has retired, no valid line and no served MSHR that
+  can still merge or install holds data from before the write;
 * a free slot has no line, MSHR or job;
 * from every state, all jobs can retire and every replaced slot can become
   free (liveness).
@@ -42,15 +52,29 @@ We had to decide the following, and the RTL must keep to it:
 * A forward job retires only when every read it issued has returned, also
   after an abort. A replaced slot dies when no job stamped with it is in
   flight, and is freed after two wraps of the sweep.
-* The check on writes is stronger than the barrier rule: a lookup made
-  after a write has landed must see it.
+* The check on backward writes is stronger than the barrier rule: a lookup
+  made after a write has landed must see it. Output writes are held only to
+  the barrier rule.
+* The walk of an output write must start after its B response. Walked
+  early, a fill served between the walk and the landing installs the old
+  row. The walk stales every MSHR on the line, whatever its version, so that
+  such a fill neither installs nor takes merges, and it leaves a pending way
+  to its MSHR.
+* A backward job and an output write over its rows are not in flight
+  together, as the ordering rules of the interface require of software.
 
 It leaves out a second slice (with two slices the run took more than five
 minutes), sectors and more than one way, class masks (a miss may choose to
-bypass, which stands for an empty mask), more than one table, the row fence,
-the read half of a backward update, and more than one write per row and
-version. A commit is applied at once when its conditions hold, because the
-pending state only delays it.
+bypass, which stands for an empty mask), lines of this table under another
+table or version over the same bytes, the row fence, the read half of a
+backward update, and more than one write per row and version. A version
+owns its memory in the model, so the optimizer walk that matches the line
+alone behaves as one that matches table and version. Of the output path it
+leaves out completion records, write errors, coalesced walk requests, the
+reads of the writing job and a second output job. A commit is applied at
+once when its conditions hold, because the pending state only delays it. A
+slot under an output write does not die before the writing job has retired,
+which stands for software that keeps a version's memory while it is written.
 
 Cache pipeline
 ~~~~~~~~~~~~~~

@@ -174,7 +174,7 @@ are in the results notes.
 | check | result | make target | RTL |
 |---|---|---|---|
 | C model numerics against NumPy with ml-dtypes | equal, rsqrt within 1.73 ulp against 2 | `make crosscheck` | none (C model) |
-| Murphi models | both pass, all seven planted bugs found | `make model` | none (models) |
+| Murphi models | both pass (life cycle 2,864,976 states, pipeline 393,672), all twelve planted bugs found | `make model` | none (models) |
 | proofs | all 10 pass | `make formal` (in `.ci/run` of f89a22d) | b4c279c |
 | proofs, one at a time | all 10 pass in 272 s | `make formal FORMAL_JOBS=1` | b4c279c |
 | release proofs, one at a time | `rob_kind` (k-induction, 16 beats, 2 rows) 140 s, `rob_small` (10 cycles) 70 s, `haz6` 591 s, all pass, 802 s in all | `make formal-release FORMAL_JOBS=1` | b4c279c |
