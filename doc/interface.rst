@@ -828,7 +828,8 @@ Status codes: 0 ``OK``, 1 ``INDEX_FAULT``, 2 ``ROW_FAULT``, 3
 ``CTRL_ERROR``, 4 ``WRITE_ERROR``, 5 ``ABORTED``, 6 ``UNSUPPORTED``, 7
 ``BAD_TABLE``, 8 ``BAD_COMMAND``, 9 ``BAD_OFFSETS``. When several apply,
 the first one detected is reported. ``CPL_PI`` advances once the record's
-write response has returned.
+write response has returned and the record's line has left the row cache
+(see Jobs, dispatch and retirement).
 
 Error log records
 -----------------
@@ -1014,11 +1015,19 @@ works on one job at a time, in dispatch order, so the bags of a job are
 consecutive in the global bag sequence.
 
 A job retires when all its bags have been output (streamed, or written with
-their write responses), every read it issued has returned, and, for a job
-that was aborted or faulted, its cut bags have been closed. Retiring frees
+their write responses and removed from the row cache as below), every read
+it issued has returned, and, for a job that was aborted or faulted, its cut
+bags have been closed. Retiring frees
 the tag and the job's epoch and version counts and queues the completion
 record in its ring's completion queue, from which records are written in
 command order.
+
+Every write of the engine removes from the row cache of every slice the
+lines it covers, whatever table and version slot they were read for. A bag
+or completion record write does so after its write response, and counts as
+done only then. A backward row or state write does so before it is sent. A
+line is 256 bytes, so the rest of a written line is removed too, and a later
+read of it misses.
 
 Ordering
 --------
@@ -1053,8 +1062,9 @@ Ordering
 * A job that reads memory written by an earlier job (a table filled by a
   memory-output job, for example): with the barrier flag, in the ring of the
   writing job, it reads the written data, because a job retires only after
-  its write responses. Without a barrier, or from another ring, the reads
-  and the writes are not ordered.
+  its write responses and after the written lines have left the row cache.
+  Without a barrier, or from another ring, the reads and the writes are not
+  ordered.
 * Bags of two rings on the stream: the rings' jobs interleave job by job,
   never bag by bag, in dispatch order.
 * Completion records of one ring are written in command order, whatever the
