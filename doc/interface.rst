@@ -366,8 +366,9 @@ addresses of other slices are undefined. Each counter is reset to 0 and
 wraps modulo 2\ :sup:`32`. A row piece is the part of a row within one
 256-byte line. Every row piece that looks up the cache counts in exactly one
 of the four. A piece is read without allocating when no miss entry is free,
-the table's cache class permits no way or no way can be replaced, or a
-backward job on the piece's table version is in flight. A piece merges into a
+the table's cache class permits no way or no way can be replaced, the piece
+covers no whole 64-byte sector, a fill of its line is in flight that does not
+cover it, or a backward job on the piece's table version is in flight. A piece merges into a
 fill only until the fill's last beat, so one that looks up the line between
 that beat and the line's install misses again. Pieces of backward jobs' row
 and state reads do not look up the cache and are not counted.
