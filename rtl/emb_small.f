@@ -59,6 +59,7 @@ rtl/units/emb_opt_upd.v
 rtl/units/emb_opt_step.v
 rtl/units/emb_out.v
 rtl/units/emb_fence.v
+rtl/units/emb_inv.v
 rtl/units/emb_out_wr.v
 rtl/units/emb_rc.v
 rtl/units/emb_rc_data.v

@@ -381,7 +381,18 @@ module emb_top (
   wire [NUM_PORTS*TAG_W-1:0]        odl_tag;
 
   // ROW CACHE INVALIDATION AND ROW FENCE
+  wire                              opt_inv_valid;
+  wire [TABLE_W-1:0]                opt_inv_table;
+  wire [VER_W-1:0]                  opt_inv_version;
+  wire [ADDR_W-1:0]                 opt_inv_addr;
+  wire [BAG_BYTES_W-1:0]            opt_inv_bytes;
+  wire [NUM_PORTS-1:0]              opt_inv_ready;
+  wire [NUM_PORTS-1:0]              winv_valid;
+  wire [NUM_PORTS*ADDR_W-1:0]       winv_addr;
+  wire [NUM_PORTS*BAG_BYTES_W-1:0]  winv_bytes;
+  wire [NUM_PORTS-1:0]              winv_done;
   wire                              inv_valid;
+  wire                              inv_any;
   wire [TABLE_W-1:0]                inv_table;
   wire [VER_W-1:0]                  inv_version;
   wire [ADDR_W-1:0]                 inv_addr;
@@ -799,12 +810,12 @@ module emb_top (
       .odl_resp         (odl_resp),
       .odl_cut          (odl_cut),
       .odl_tag          (odl_tag),
-      .inv_valid        (inv_valid),
-      .inv_table        (inv_table),
-      .inv_version      (inv_version),
-      .inv_addr         (inv_addr),
-      .inv_bytes        (inv_bytes),
-      .inv_ready        (inv_ready),
+      .inv_valid        (opt_inv_valid),
+      .inv_table        (opt_inv_table),
+      .inv_version      (opt_inv_version),
+      .inv_addr         (opt_inv_addr),
+      .inv_bytes        (opt_inv_bytes),
+      .inv_ready        (opt_inv_ready),
       .wfn_set_valid    (wfn_set_valid),
       .wfn_set_entry    (wfn_set_entry),
       .wfn_set_addr     (wfn_set_addr),
@@ -838,6 +849,29 @@ module emb_top (
       .ev_pos           (ext_ev_pos[EV_OPT*POS_W+:POS_W]),
       .ev_fault         (ext_ev_fault[EV_OPT]),
       .ev_zero          (ext_ev_zero[EV_OPT])
+  );
+
+  // ROW CACHE INVALIDATION
+  emb_inv u_inv (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .opt_inv_valid    (opt_inv_valid),
+      .opt_inv_table    (opt_inv_table),
+      .opt_inv_version  (opt_inv_version),
+      .opt_inv_addr     (opt_inv_addr),
+      .opt_inv_bytes    (opt_inv_bytes),
+      .opt_inv_ready    (opt_inv_ready),
+      .winv_valid       (winv_valid),
+      .winv_addr        (winv_addr),
+      .winv_bytes       (winv_bytes),
+      .winv_done        (winv_done),
+      .inv_valid        (inv_valid),
+      .inv_any          (inv_any),
+      .inv_table        (inv_table),
+      .inv_version      (inv_version),
+      .inv_addr         (inv_addr),
+      .inv_bytes        (inv_bytes),
+      .inv_ready        (inv_ready)
   );
 
   // PORT SLICES
@@ -932,6 +966,7 @@ module emb_top (
           .ver_dead         (ver_dead),
           .sweep_wrap       (sweep_wrap[port]),
           .inv_valid        (inv_valid),
+          .inv_any          (inv_any),
           .inv_table        (inv_table),
           .inv_version      (inv_version),
           .inv_addr         (inv_addr),
@@ -1025,6 +1060,10 @@ module emb_top (
       .opt_b_entry      (opt_b_entry),
       .opt_b_final      (opt_b_final),
       .opt_b_err        (opt_b_err),
+      .winv_valid       (winv_valid),
+      .winv_addr        (winv_addr),
+      .winv_bytes       (winv_bytes),
+      .winv_done        (winv_done),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),
       .m_axi_awlen      (m_axi_awlen),

@@ -47,6 +47,7 @@ module emb_rc (
     ver_dead,
     sweep_wrap,
     inv_valid,
+    inv_any,
     inv_table,
     inv_version,
     inv_addr,
@@ -126,6 +127,7 @@ module emb_rc (
 
   // INVALIDATION
   input wire inv_valid;
+  input wire inv_any;  // address invalidation: line match only, any table and version
   input wire [TABLE_W-1:0] inv_table;
   input wire [VER_W-1:0] inv_version;
   input wire [ADDR_W-1:0] inv_addr;
@@ -151,6 +153,7 @@ module emb_rc (
   // INVALIDATION WALK
   reg inv_busy_q;
   reg inv_done_q;
+  reg inv_any_q;
   reg [RC_LINE_ADDR_W-1:0] inv_line_q;
   reg [RC_LINE_ADDR_W-1:0] inv_end_q;
   reg [TABLE_W-1:0] inv_table_q;
@@ -262,9 +265,7 @@ module emb_rc (
       c_inv_q      <= inv_busy_q;
       c_inv_last_q <= inv_last;
       if (inv_busy_q) begin
-        c_line_q    <= inv_line_q;
-        c_table_q   <= inv_table_q;
-        c_version_q <= inv_version_q;
+        c_line_q <= inv_line_q;
       end else if (lkp_valid) begin
         c_line_q    <= lkp_line;
         c_table_q   <= lkp_table;
@@ -286,6 +287,7 @@ module emb_rc (
   // C STAGE: LINE STATE OF THE SET
   wire [  RC_SET_W-1:0] c_set = c_line_q[RC_SET_W-1:0];
   wire [ RC_LTAG_W-1:0] c_ltag = c_line_q[RC_LINE_ADDR_W-1:RC_SET_W];
+  reg  [CACHE_WAYS-1:0] c_lmatch;
   reg  [CACHE_WAYS-1:0] c_tmatch;
   reg  [CACHE_WAYS-1:0] c_anyvalid;
   reg  [CACHE_WAYS-1:0] c_full;
@@ -303,7 +305,8 @@ module emb_rc (
     end
     for (w = 0; w < CACHE_WAYS; w = w + 1) begin
       c_way_valid = ls_valid_q[({c_set, w[RC_WAY_W-1:0]})*RC_SECTORS+:RC_SECTORS];
-      c_tmatch[w]   = (tag_rdata[w*RC_LTAG_W+:RC_LTAG_W] == c_ltag)
+      c_lmatch[w] = (tag_rdata[w*RC_LTAG_W+:RC_LTAG_W] == c_ltag);
+      c_tmatch[w]   = c_lmatch[w]
                       && (ls_table_q[({c_set, w[RC_WAY_W-1:0]})*TABLE_W+:TABLE_W] == c_table_q)
                       && (ls_version_q[({c_set, w[RC_WAY_W-1:0]})*VER_W+:VER_W] == c_version_q);
       c_anyvalid[w] = |c_way_valid;
@@ -391,7 +394,8 @@ module emb_rc (
   wire o_alloc = c_cached && !c_hit && !live_match && !bwd_blocked && (|c_whole) && free_any && victim_ok;
   wire o_bypass = c_look_q && !o_hit && !o_merge && !o_alloc;
   wire o_issue = o_alloc || o_bypass;
-  wire [CACHE_WAYS-1:0] c_inv_ways = c_inv_q ? c_tmatch : {CACHE_WAYS{1'b0}};
+  // A walk clears every way of the line, whatever table and version filled it.
+  wire [CACHE_WAYS-1:0] c_inv_ways = c_inv_q ? c_lmatch : {CACHE_WAYS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -487,6 +491,7 @@ module emb_rc (
     if (!rst_n) begin
       inv_busy_q    <= 1'b0;
       inv_done_q    <= 1'b0;
+      inv_any_q     <= 1'b0;
       inv_ready     <= 1'b0;
       inv_line_q    <= {RC_LINE_ADDR_W{1'b0}};
       inv_end_q     <= {RC_LINE_ADDR_W{1'b0}};
@@ -501,6 +506,7 @@ module emb_rc (
       end
       if (inv_start) begin
         inv_busy_q    <= 1'b1;
+        inv_any_q     <= inv_any;
         inv_line_q    <= inv_addr[ADDR_W-1:8];
         inv_end_q     <= inv_last_byte[ADDR_W-1:8];
         inv_table_q   <= inv_table;
@@ -583,9 +589,11 @@ module emb_rc (
       .bwd_start_table  (bwd_start_table),
       .bwd_start_version(bwd_start_version),
       .ver_dead         (ver_dead),
-      .inv_stale_valid  (inv_start || inv_busy_q),
+      .inv_stale_valid  ((inv_start && !inv_any) || (inv_busy_q && !inv_any_q)),
       .inv_table        (inv_start ? inv_table : inv_table_q),
       .inv_version      (inv_start ? inv_version : inv_version_q),
+      .inv_line_valid   (inv_busy_q),
+      .inv_line         (inv_line_q),
       .inst_block       (inv_start || inv_busy_q),
       .inst_valid       (inst_valid),
       .inst_urgent      (inst_urgent),

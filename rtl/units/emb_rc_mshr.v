@@ -47,6 +47,8 @@ module emb_rc_mshr (
     inv_stale_valid,
     inv_table,
     inv_version,
+    inv_line_valid,
+    inv_line,
     inst_block,
     inst_valid,
     inst_urgent,
@@ -144,6 +146,8 @@ module emb_rc_mshr (
   input wire inv_stale_valid;
   input wire [TABLE_W-1:0] inv_table;
   input wire [VER_W-1:0] inv_version;
+  input wire inv_line_valid;
+  input wire [RC_LINE_ADDR_W-1:0] inv_line;
 
   // INSTALL
   input wire inst_block;
@@ -254,8 +258,9 @@ module emb_rc_mshr (
       wire merge = mg_valid && (mg_idx == mshr);
       wire fill = fil_valid && (fil_mshr == mshr) && (state_q == ST_FILL);
       wire bad = fill && fil_resp[1];
+      wire walked = inv_line_valid && (line_q == inv_line);
       wire stale_set = (state_q != ST_FREE) && (bwd_busy[vt] || ver_dead[vt]
-                       || (bwd_start_valid && (start_vt == vt)) || (inv_stale_valid && (inv_vt == vt)));
+                       || (bwd_start_valid && (start_vt == vt)) || (inv_stale_valid && (inv_vt == vt)) || walked);
       wire stale_next = stale_q || stale_set;
       wire err_next = err_q || bad;
       wire retire = ret_take && (ret_idx_c == mshr);

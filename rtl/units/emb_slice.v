@@ -85,6 +85,7 @@ module emb_slice (
     ver_dead,
     sweep_wrap,
     inv_valid,
+    inv_any,
     inv_table,
     inv_version,
     inv_addr,
@@ -232,6 +233,7 @@ module emb_slice (
   input wire [RC_VT-1:0] ver_dead;
   output wire sweep_wrap;
   input wire inv_valid;
+  input wire inv_any;
   input wire [TABLE_W-1:0] inv_table;
   input wire [VER_W-1:0] inv_version;
   input wire [ADDR_W-1:0] inv_addr;
@@ -590,6 +592,7 @@ module emb_slice (
       .ver_dead         (ver_dead),
       .sweep_wrap       (sweep_wrap),
       .inv_valid        (inv_valid),
+      .inv_any          (inv_any),
       .inv_table        (inv_table),
       .inv_version      (inv_version),
       .inv_addr         (inv_addr),
