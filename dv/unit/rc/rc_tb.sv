@@ -63,6 +63,7 @@ module rc_tb;
   logic [RC_VT-1:0] ver_dead;
   wire sweep_wrap;
   logic inv_valid;
+  logic inv_any;
   logic [TABLE_W-1:0] inv_table;
   logic [VER_W-1:0] inv_version;
   logic [ADDR_W-1:0] inv_addr;
@@ -123,6 +124,7 @@ module rc_tb;
       .ver_dead(ver_dead),
       .sweep_wrap(sweep_wrap),
       .inv_valid(inv_valid),
+      .inv_any(inv_any),
       .inv_table(inv_table),
       .inv_version(inv_version),
       .inv_addr(inv_addr),
@@ -581,6 +583,52 @@ module rc_tb;
     repeat (n) @(posedge clk);
   endtask
 
+  // One invalidation as emb_inv presents it: held until the answer, then low
+  // for a single cycle before the caller may present the next.
+  task automatic invalidate(bit any, int tbl, int ver, longint addr, int bytes);
+    int c = 0;
+    int readies = 0;
+    @(negedge clk);
+    inv_any = any;
+    inv_table = tbl[TABLE_W-1:0];
+    inv_version = ver[VER_W-1:0];
+    inv_addr = addr[ADDR_W-1:0];
+    inv_bytes = BAG_BYTES_W'(bytes);
+    inv_valid = 1'b1;
+    while (readies == 0 && c < 200) begin
+      @(posedge clk);
+      c++;
+      if (inv_ready) readies++;
+    end
+    @(negedge clk);
+    inv_valid = 1'b0;
+    if (readies != 1) begin
+      $display("ERROR invalidation of %h not answered", addr);
+      errors++;
+    end
+    @(posedge clk);
+    if (inv_ready) begin
+      $display("ERROR invalidation of %h answered twice", addr);
+      errors++;
+    end
+  endtask
+
+  // Memory written over lines first to last for the given tables and versions.
+  task automatic write_lines(int tbls[], int vers[], longint first, longint last);
+    for (longint l = first; l <= last; l++) begin
+      foreach (tbls[i]) mem_gen[line_key(tbls[i], vers[i], l)] = mem_gen.exists(line_key(tbls[i], vers[i], l))
+                                                              ? mem_gen[line_key(tbls[i], vers[i], l)] + 1 : 1;
+    end
+  endtask
+
+  task automatic wait_issued(int p);
+    int c = 0;
+    while (!pieces[p].issued && c < STALL_LIMIT) begin
+      @(posedge clk);
+      c++;
+    end
+  endtask
+
   task automatic reset_dut();
     running = 0;
     rst_n = 1'b0;
@@ -603,6 +651,7 @@ module rc_tb;
     bwd_start_version = '0;
     ver_dead = '0;
     inv_valid = 1'b0;
+    inv_any = 1'b0;
     inv_table = '0;
     inv_version = '0;
     inv_addr = '0;
@@ -852,7 +901,8 @@ module rc_tb;
     end
   endtask
 
-  // Invalidation removes exactly the lines of the range, then answers once.
+  // An invalidation removes the lines that hold bytes of its range, of every
+  // version, and answers once.
   task automatic test_invalidate();
     int readies;
     mark_counters();
@@ -883,7 +933,7 @@ module rc_tb;
     for (int i = 0; i < 8; i++) void'(line_piece(7, 3, 0, (10 + i) % RC_SETS, 1000));
     void'(line_piece(7, 2, 0, 11 % RC_SETS, 1000));
     wait_idle();
-    expect_counters("after the invalidation", 6, 3, 0, 0);
+    expect_counters("after the invalidation", 5, 4, 0, 0);
   endtask
 
   // A fill in flight across a backward job installs nothing, and nothing merges
@@ -1057,6 +1107,146 @@ module rc_tb;
     wait_idle();
   endtask
 
+  // An address invalidation after a write clears the walked lines of every table
+  // and version and stales the misses in flight on them, whatever their table.
+  // Its table and version fields are ignored, and the lines beside the range stay.
+  task automatic test_addr_invalidate();
+    longint base = make_addr(4, 8000, 0);
+    longint first = base >> 8;
+    longint last = (base + 64 + 4096 - 1) >> 8;
+    longint far = make_addr(20 % RC_SETS, 8100, 0);
+    int late;
+    int slow;
+    for (longint l = first - 1; l <= last + 1; l++) begin
+      void'(add_piece(13, 0, 0, l << 8, LINE_BEATS));
+      void'(add_piece(14, 1, 0, l << 8, LINE_BEATS));
+    end
+    wait_idle();
+
+    // misses in flight across the walk, one of them slow enough to outlast it
+    lkp_gap_pct = 0;
+    lat_min = 600;
+    lat_max = 600;
+    mark_counters();
+    slow = add_piece(15, 0, 0, last << 8, LINE_BEATS);
+    wait_issued(slow);
+    lat_min = 100;
+    lat_max = 160;
+    for (int i = 0; i < 5; i++) void'(add_piece(15, 0, 0, (first + 3 * i) << 8, LINE_BEATS));
+    void'(add_piece(15, 0, 0, first << 8, LINE_BEATS));
+    void'(add_piece(16, 0, 0, far, LINE_BEATS));
+    while (send_queue.size() != 0) @(posedge clk);
+    wait_cycles(125);
+
+    // write, then walk, with the fields of table 16 that must not matter
+    write_lines('{13, 14, 15}, '{0, 1, 0}, first, last);
+    invalidate(1, 16, 0, base + 64, 4096);
+    if (pieces[slow].t_first >= 0) begin
+      $display("ERROR the slow fill returned before the walk ended");
+      errors++;
+    end
+
+    // nothing merges into the stale fill of the last line
+    late = add_piece(15, 0, 0, last << 8, LINE_BEATS);
+    wait_idle();
+    expect_counters("misses across the walk", 0, 8, 1, 0);
+
+    mark_counters();
+    for (longint l = first; l <= last; l++) begin
+      void'(add_piece(13, 0, 0, l << 8, LINE_BEATS));
+      void'(add_piece(14, 1, 0, l << 8, LINE_BEATS));
+    end
+    for (int i = 0; i < 5; i++) void'(add_piece(15, 0, 0, (first + 3 * i) << 8, LINE_BEATS));
+    wait_idle();
+    expect_counters("walked lines", 0, 2 * (last - first + 1) + 5, 0, 0);
+    mark_counters();
+    void'(add_piece(13, 0, 0, (first - 1) << 8, LINE_BEATS));
+    void'(add_piece(14, 1, 0, (first - 1) << 8, LINE_BEATS));
+    void'(add_piece(13, 0, 0, (last + 1) << 8, LINE_BEATS));
+    void'(add_piece(14, 1, 0, (last + 1) << 8, LINE_BEATS));
+    void'(add_piece(16, 0, 0, far, LINE_BEATS));
+    void'(add_piece(15, 0, 0, last << 8, LINE_BEATS));
+    wait_idle();
+    expect_counters("lines kept", 6, 0, 0, 0);
+  endtask
+
+  // The optimizer's walk also clears the walked lines of other tables and
+  // versions and stales their misses on them. It still stales every miss of
+  // its own table and version, walked or not.
+  task automatic test_opt_walk_misses();
+    longint base = make_addr(9, 8500, 0);
+    longint first = base >> 8;
+    longint last = first + 2;
+    longint far_own = make_addr(25 % RC_SETS, 8600, 0);
+    longint far_other = make_addr(26 % RC_SETS, 8600, 0);
+    int pending[3];
+    for (longint l = first - 1; l <= last + 1; l++) begin
+      void'(add_piece(17, 1, 0, l << 8, LINE_BEATS));
+      void'(add_piece(18, 0, 0, l << 8, LINE_BEATS));
+    end
+    wait_idle();
+
+    lkp_gap_pct = 0;
+    lat_min = 400;
+    lat_max = 400;
+    pending[0] = add_piece(17, 1, 0, far_own, LINE_BEATS);
+    pending[1] = add_piece(18, 0, 0, far_other, LINE_BEATS);
+    pending[2] = add_piece(19, 0, 0, (first + 1) << 8, LINE_BEATS);
+    foreach (pending[i]) wait_issued(pending[i]);
+    write_lines('{17, 18, 19}, '{1, 0, 0}, first, last);
+    invalidate(0, 17, 1, base, 3 * 256);
+    wait_idle();
+
+    lat_min = 20;
+    lat_max = 40;
+    mark_counters();
+    for (longint l = first; l <= last; l++) begin
+      void'(add_piece(17, 1, 0, l << 8, LINE_BEATS));
+      void'(add_piece(18, 0, 0, l << 8, LINE_BEATS));
+    end
+    void'(add_piece(19, 0, 0, (first + 1) << 8, LINE_BEATS));
+    void'(add_piece(17, 1, 0, far_own, LINE_BEATS));
+    wait_idle();
+    expect_counters("walked lines and own misses", 0, 8, 0, 0);
+    mark_counters();
+    void'(add_piece(17, 1, 0, (first - 1) << 8, LINE_BEATS));
+    void'(add_piece(18, 0, 0, (first - 1) << 8, LINE_BEATS));
+    void'(add_piece(17, 1, 0, (last + 1) << 8, LINE_BEATS));
+    void'(add_piece(18, 0, 0, (last + 1) << 8, LINE_BEATS));
+    void'(add_piece(18, 0, 0, far_other, LINE_BEATS));
+    wait_idle();
+    expect_counters("lines kept", 5, 0, 0, 0);
+  endtask
+
+  // Random traffic over a few lines of two tables and two versions, with a
+  // write and its address invalidation every hundred pieces. Lookups are held
+  // back from the write to the end of the walk, so every later piece must see
+  // the written data; data only.
+  task automatic test_addr_inv_random();
+    lat_min = 5;
+    lat_max = 300;
+    err_pct = 5;
+    lkp_gap_pct = 20;
+    iss_stall_pct = 20;
+    r_gap_pct = 20;
+    for (int i = 0; i < 2000; i++) begin
+      int set = $urandom_range(RC_SETS - 1);
+      int lb0 = $urandom_range(LINE_BEATS - 1);
+      int beats = $urandom_range(LINE_BEATS - lb0, 1);
+      void'(add_piece($urandom_range(1), $urandom_range(1), 0, make_addr(set, 40 + $urandom_range(3), lb0), beats));
+      if (i % 100 == 99) begin
+        longint addr = make_addr($urandom_range(RC_SETS - 1), 40 + $urandom_range(3), 0) + 4 * $urandom_range(63);
+        int bytes = $urandom_range(4096, 1);
+        bit any = ($urandom_range(3) != 0);
+        while (send_queue.size() != 0) @(posedge clk);
+        write_lines('{0, 0, 1, 1}, '{0, 1, 0, 1}, addr >> 8, (addr + bytes - 1) >> 8);
+        invalidate(any, $urandom_range(1), $urandom_range(1), addr, bytes);
+      end
+    end
+    wait_idle();
+    check_counter_sum();
+  endtask
+
   // Mixed random traffic with errors, masks, deaths and invalidations; data only.
   task automatic test_random();
     lat_min = 5;
@@ -1116,12 +1306,15 @@ module rc_tb;
       "rc_random": test_random();
       "rc_nocache": test_nocache();
       "rc_opt_invalidate": test_opt_invalidate();
+      "rc_addr_invalidate": test_addr_invalidate();
+      "rc_opt_walk_misses": test_opt_walk_misses();
+      "rc_addr_inv_random": test_addr_inv_random();
       default: begin
         $display("ERROR unknown test %s", name);
         errors++;
       end
     endcase
-    if (name != "rc_random") check_counter_sum();
+    if (name != "rc_random" && name != "rc_addr_inv_random") check_counter_sum();
     test_verdict(name, build_name, seed, errors - err_before,
                  $sformatf("pieces=%0d hits=%0d misses=%0d merges=%0d bypass=%0d cycles=%0d",
                            piece_count, rc_hits, rc_misses, rc_merges, rc_bypass, cycle));
@@ -1153,6 +1346,9 @@ module rc_tb;
       run("rc_random");
       run("rc_nocache");
       run("rc_opt_invalidate");
+      run("rc_addr_invalidate");
+      run("rc_opt_walk_misses");
+      run("rc_addr_inv_random");
     end
     $display("%0d passed, %0d failed, %0d known", tests_passed, tests_failed, tests_known);
     if (tests_failed > 0 || tests_passed + tests_known == 0) $fatal(1, "emb_rc unit test failed");
