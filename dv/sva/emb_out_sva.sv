@@ -243,21 +243,42 @@ module emb_out_wr_sva #(
     input logic        m_axi_bready,
     input logic [ 7:0] m_axi_bid,
     input logic        bag_push,
+    input logic [47:0] bag_addr,
+    input logic [ 7:0] bag_beats_a,
+    input logic [ 7:0] bag_beats_b,
+    input logic [ 3:0] bag_tag,
     input logic        rec_push,
+    input logic [47:0] rec_addr,
     input logic        aw_in_ready,
     input logic        trk_in_ready,
+    input logic        wait_in_ready,
+    input logic        bag_range_in_ready,
+    input logic        bag_err_in_ready,
     input logic        rtrk_in_ready,
     input logic        w_push,
     input logic        w_in_ready,
     input logic        b_valid_q,
     input logic [ 1:0] b_kind_q,
     input logic        trk_valid,
+    input logic        wait_valid,
+    input logic        trk_final,
+    input logic        bag_range_valid,
+    input logic        bag_range_pop,
+    input logic        bag_err_valid,
     input logic        rtrk_valid,
     input logic        otrk_valid,
     input logic        ev_push_bag,
     input logic        ev_in_ready,
     input logic        ev_valid,
-    input logic        ev_ready
+    input logic        ev_ready,
+    input logic        winv_valid,
+    input logic [47:0] winv_addr,
+    input logic [12:0] winv_bytes,
+    input logic        winv_done,
+    input logic [ 5:0] out_bags_q,
+    input logic        bag_done,
+    input logic [ 3:0] bag_done_tag,
+    input logic        cpl_done
 );
 
   default clocking cb @(posedge clk);
@@ -266,7 +287,7 @@ module emb_out_wr_sva #(
 
   // PUSHES
   a_bag_room :
-  assert property (bag_push |-> aw_in_ready && trk_in_ready);
+  assert property (bag_push |-> aw_in_ready && trk_in_ready && wait_in_ready && bag_range_in_ready);
   a_rec_room :
   assert property (rec_push |-> aw_in_ready && rtrk_in_ready && HAS_RECORDS != 0);
   a_push_one :
@@ -275,6 +296,8 @@ module emb_out_wr_sva #(
   assert property (w_push |-> w_in_ready);
   a_ev_room :
   assert property (ev_push_bag |-> ev_in_ready);
+  a_err_room :
+  assert property (trk_final |-> bag_err_in_ready);
 
   // AXI HANDSHAKES
   a_aw_stable :
@@ -293,13 +316,33 @@ module emb_out_wr_sva #(
   assert property (m_axi_bvalid && m_axi_bready |-> m_axi_bid == 8'd0 || m_axi_bid == 8'd2 ||
                    (HAS_RECORDS != 0 && m_axi_bid == 8'd1));
   a_bag_resp :
-  assert property (b_valid_q && b_kind_q == 2'd0 |-> trk_valid);
+  assert property (b_valid_q && b_kind_q == 2'd0 |-> wait_valid);
   a_rec_resp :
   assert property (b_valid_q && b_kind_q == 2'd1 |-> rtrk_valid);
   a_opt_resp :
   assert property (b_valid_q && b_kind_q == 2'd2 |-> otrk_valid);
   a_ev_hold :
   assert property (ev_valid && !ev_ready |=> ev_valid);
+
+  // TRACKING QUEUES
+  a_range_answered :
+  assert property (bag_range_pop |-> bag_range_valid);
+  a_release_tracked :
+  assert property (bag_done |-> trk_valid && bag_err_valid);
+
+  // INVALIDATION REQUESTS
+  a_winv_stable :
+  assert property (winv_valid && !winv_done |=> winv_valid && $stable({winv_addr, winv_bytes}));
+  a_winv_done :
+  assert property (winv_done |-> winv_valid);
+  a_winv_size :
+  assert property (winv_valid |-> winv_bytes != 13'd0 && winv_bytes <= 13'd4096);
+  a_winv_align :
+  assert property (winv_valid |-> (winv_addr & 48'(BEAT_BYTES - 1)) == 48'd0);
+  c_winv_joined :
+  cover property (winv_done && out_bags_q >= 6'd2);
+  c_winv_back :
+  cover property (winv_done ##1 winv_valid);
 
   // Write data follows the bursts in order
   int unsigned aw_lengths [$];
@@ -326,6 +369,124 @@ module emb_out_wr_sva #(
         void'(aw_lengths.pop_front());
         void'(w_lengths.pop_front());
       end
+    end
+  end
+
+  // DONE ONLY AFTER A COVERING INVALIDATION
+  // A bag or record is answered at its last response on the AXI port. It may be
+  // counted done only after a request presented later than that response, and
+  // holding every byte of its bursts, has completed.
+  longint unsigned cycle;
+  longint unsigned req_start;
+  logic            winv_was_valid;
+  logic            winv_was_done;
+  longint unsigned bag_sent_addr    [$];
+  longint unsigned bag_sent_end     [$];
+  int unsigned     bag_sent_bursts  [$];
+  int unsigned     bag_sent_tag     [$];
+  int unsigned     bag_seen;
+  longint unsigned bag_answer_addr  [$];
+  longint unsigned bag_answer_end   [$];
+  longint unsigned bag_answer_cycle [$];
+  int unsigned     bag_answer_tag   [$];
+  bit              bag_answer_cover [$];
+  longint unsigned rec_sent_addr    [$];
+  longint unsigned rec_answer_addr  [$];
+  longint unsigned rec_answer_cycle [$];
+  bit              rec_answer_cover [$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle = 0;
+      req_start = 0;
+      winv_was_valid = 1'b0;
+      winv_was_done = 1'b0;
+      bag_seen = 0;
+      bag_sent_addr.delete();
+      bag_sent_end.delete();
+      bag_sent_bursts.delete();
+      bag_sent_tag.delete();
+      bag_answer_addr.delete();
+      bag_answer_end.delete();
+      bag_answer_cycle.delete();
+      bag_answer_tag.delete();
+      bag_answer_cover.delete();
+      rec_sent_addr.delete();
+      rec_answer_addr.delete();
+      rec_answer_cycle.delete();
+      rec_answer_cover.delete();
+    end else begin
+      cycle = cycle + 1;
+
+      // request presented, then completed
+      if (winv_valid && (!winv_was_valid || winv_was_done)) req_start = cycle;
+      if (winv_valid && winv_done) begin
+        for (int i = 0; i < bag_answer_addr.size(); i++) begin
+          if (bag_answer_cycle[i] < req_start && bag_answer_addr[i] >= 64'(winv_addr)
+              && bag_answer_end[i] <= 64'(winv_addr) + 64'(winv_bytes)) begin
+            bag_answer_cover[i] = 1'b1;
+          end
+        end
+        for (int i = 0; i < rec_answer_addr.size(); i++) begin
+          if (rec_answer_cycle[i] < req_start && rec_answer_addr[i] >= 64'(winv_addr)
+              && rec_answer_addr[i] + 64'(BEAT_BYTES) <= 64'(winv_addr) + 64'(winv_bytes)) begin
+            rec_answer_cover[i] = 1'b1;
+          end
+        end
+      end
+      winv_was_valid = winv_valid;
+      winv_was_done = winv_done;
+
+      // releases
+      if (bag_done) begin
+        a_bag_done_answered : assert (bag_answer_addr.size() != 0);
+        if (bag_answer_addr.size() != 0) begin
+          a_bag_done_covered : assert (bag_answer_cover[0]);
+          a_bag_done_tag : assert (bag_answer_tag[0] == 32'(bag_done_tag));
+          void'(bag_answer_addr.pop_front());
+          void'(bag_answer_end.pop_front());
+          void'(bag_answer_cycle.pop_front());
+          void'(bag_answer_tag.pop_front());
+          void'(bag_answer_cover.pop_front());
+        end
+      end
+      if (cpl_done) begin
+        a_cpl_done_answered : assert (rec_answer_addr.size() != 0);
+        if (rec_answer_addr.size() != 0) begin
+          a_cpl_done_covered : assert (rec_answer_cover[0]);
+          void'(rec_answer_addr.pop_front());
+          void'(rec_answer_cycle.pop_front());
+          void'(rec_answer_cover.pop_front());
+        end
+      end
+
+      // responses
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == 8'd0 && bag_sent_addr.size() != 0) begin
+        bag_seen = bag_seen + 1;
+        if (bag_seen == bag_sent_bursts[0]) begin
+          bag_answer_addr.push_back(bag_sent_addr.pop_front());
+          bag_answer_end.push_back(bag_sent_end.pop_front());
+          bag_answer_tag.push_back(bag_sent_tag.pop_front());
+          bag_answer_cycle.push_back(cycle);
+          bag_answer_cover.push_back(1'b0);
+          void'(bag_sent_bursts.pop_front());
+          bag_seen = 0;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == 8'd1 && rec_sent_addr.size() != 0) begin
+        rec_answer_addr.push_back(rec_sent_addr.pop_front());
+        rec_answer_cycle.push_back(cycle);
+        rec_answer_cover.push_back(1'b0);
+      end
+
+      // pushes
+      if (bag_push) begin
+        bag_sent_addr.push_back(64'(bag_addr));
+        bag_sent_end.push_back(64'(bag_addr) + (64'(bag_beats_a) + 64'(bag_beats_b)) * BEAT_BYTES);
+        bag_sent_bursts.push_back(bag_beats_b != 8'd0 ? 2 : 1);
+        bag_sent_tag.push_back(32'(bag_tag));
+      end
+      if (rec_push) rec_sent_addr.push_back(64'(rec_addr));
     end
   end
 

@@ -63,6 +63,10 @@ module emb_out (
     m_axi_bresp,
     m_axi_bvalid,
     m_axi_bready,
+    winv_valid,
+    winv_addr,
+    winv_bytes,
+    winv_done,
     cpl_valid,
     cpl_ready,
     cpl_addr,
@@ -149,6 +153,12 @@ module emb_out (
   input wire [NUM_PORTS*2-1:0] m_axi_bresp;
   input wire [NUM_PORTS-1:0] m_axi_bvalid;
   output wire [NUM_PORTS-1:0] m_axi_bready;
+
+  // CACHE INVALIDATION REQUESTS, ONE STREAM PER PORT
+  output wire [NUM_PORTS-1:0] winv_valid;
+  output wire [NUM_PORTS*ADDR_W-1:0] winv_addr;
+  output wire [NUM_PORTS*BAG_BYTES_W-1:0] winv_bytes;
+  input wire [NUM_PORTS-1:0] winv_done;
 
   // COMPLETION RECORDS
   input wire cpl_valid;
@@ -797,6 +807,10 @@ module emb_out (
           .m_axi_bresp   (m_axi_bresp[port*2+:2]),
           .m_axi_bvalid  (m_axi_bvalid[port]),
           .m_axi_bready  (m_axi_bready[port]),
+          .winv_valid    (winv_valid[port]),
+          .winv_addr     (winv_addr[port*ADDR_W+:ADDR_W]),
+          .winv_bytes    (winv_bytes[port*BAG_BYTES_W+:BAG_BYTES_W]),
+          .winv_done     (winv_done[port]),
           .bag_done      (wr_bag_done[port]),
           .bag_done_tag  (wr_bag_done_tag[port*TAG_W+:TAG_W]),
           .bag_done_err  (wr_bag_done_err[port]),

@@ -50,6 +50,10 @@ module emb_out_wr (
     m_axi_bresp,
     m_axi_bvalid,
     m_axi_bready,
+    winv_valid,
+    winv_addr,
+    winv_bytes,
+    winv_done,
     bag_done,
     bag_done_tag,
     bag_done_err,
@@ -138,6 +142,12 @@ module emb_out_wr (
   input wire m_axi_bvalid;
   output wire m_axi_bready;
 
+  // CACHE INVALIDATION REQUESTS
+  output wire winv_valid;
+  output wire [ADDR_W-1:0] winv_addr;
+  output wire [BAG_BYTES_W-1:0] winv_bytes;
+  input wire winv_done;
+
   // RESULTS
   output wire bag_done;
   output wire [TAG_W-1:0] bag_done_tag;
@@ -154,11 +164,17 @@ module emb_out_wr (
   localparam [AXI_ID_W-1:0] OPT_AWID = 8'h02;
   localparam AW_ENTRY_W = 1 + ADDR_W + 2 * BEATS_W;
   localparam OPT_AW_W = ADDR_W + 2 * BEATS_W + OPT_ENTRY_W + 1;
-  localparam TRACK_W = TAG_W + BAG_W + 1;
+  localparam TRACK_W = TAG_W + BAG_W;
   localparam TRACK_DEPTH = 32;
   localparam TRACK_ADDR_W = 5;
   localparam REC_DEPTH = 8;
   localparam REC_ADDR_W = 3;
+  localparam BADDR_W = ADDR_W - BEAT_SHIFT;  // beat address
+  localparam RANGE_W = BADDR_W + BEATS_W;
+  localparam REQ_BEATS = 4096 / BEAT_BYTES;  // longest invalidation request
+  localparam REQ_BEATS_W = BAG_BYTES_W - BEAT_SHIFT;
+  localparam BAGS_W = TRACK_ADDR_W + 1;
+  localparam RECS_W = REC_ADDR_W + 1;
   localparam W_ENTRY_W = 2 + STREAM_KEEP_W + STREAM_W;
   localparam OPT_W_W = 1 + STRB_W + DATA_W;
   localparam ORDER_DEPTH = 8;
@@ -409,14 +425,14 @@ module emb_out_wr (
   assign ord_pop = w_sel_valid && m_axi_wready && m_axi_wlast;
 
   // RESPONSE STAGE
-  // Responses are registered before use. bready also leaves room in the event
-  // queue for the response already in the register.
-  wire [STAGE_ADDR_W:0] ev_level;
-  reg                   b_valid_q;
-  reg  [           1:0] b_kind_q;
-  reg                   b_err_q;
+  // Responses are registered before use. Every burst holds its tracking
+  // entries from its push, so bready never waits on a queue and optimizer
+  // responses pass straight on.
+  reg       b_valid_q;
+  reg [1:0] b_kind_q;
+  reg       b_err_q;
 
-  assign m_axi_bready = init_done && (ev_level < 3'd3);
+  assign m_axi_bready = init_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -427,16 +443,16 @@ module emb_out_wr (
       b_valid_q <= m_axi_bvalid && m_axi_bready;
       b_kind_q  <= (m_axi_bid == OPT_AWID) ? KIND_OPT
           : ((HAS_RECORDS != 0) && (m_axi_bid == REC_AWID)) ? KIND_REC : KIND_BAG;
-      b_err_q   <= m_axi_bresp[1];
+      b_err_q <= m_axi_bresp[1];
     end
   end
 
   // OPTIMIZER RESPONSES
   // The optimizer's bursts share one ID, so their responses return in burst order.
-  wire                   otrk_valid;
-  wire [     OTRK_W-1:0] otrk_entry;
-  wire                   otrk_resp = b_valid_q && (b_kind_q == KIND_OPT);
-  wire [  OTRK_ADDR_W:0] otrk_level_unused;
+  wire                 otrk_valid;
+  wire [   OTRK_W-1:0] otrk_entry;
+  wire                 otrk_resp = b_valid_q && (b_kind_q == KIND_OPT);
+  wire [OTRK_ADDR_W:0] otrk_level_unused;
 
   emb_fifo #(
       .WIDTH (OTRK_W),
@@ -458,27 +474,42 @@ module emb_out_wr (
   assign {opt_b_entry, opt_b_final} = otrk_entry;
   assign opt_b_err = b_err_q;
 
-  // BAG TRACKER
-  // One entry per bag in burst order. A bag of two bursts is done at its second response.
+  // BAG TRACKING
+  // A bag stays in the tracker from its push until an invalidation that
+  // covers its bytes has completed. Its range waits for the invalidation
+  // queue, and its burst count for its responses.
   /* verilator lint_off UNUSEDSIGNAL */
-  // Tracker and event queue states are checked by the bound checker.
+  // Queue states are checked by the bound checker.
   wire                  trk_valid;
+  wire                  wait_valid;
   wire                  rtrk_valid;
-  wire                  ev_in_ready;
+  wire                  bag_range_valid;
+  wire                  bag_err_valid;
+  wire                  bag_err_in_ready;
+  wire                  bag_range_in_ready;
+  wire                  wait_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                  trk_pop;
+  wire                  ev_in_ready;
   wire [   TRACK_W-1:0] trk_entry;
   wire [     TAG_W-1:0] trk_tag;
   wire [     BAG_W-1:0] trk_bag;
-  wire                  trk_two;
+  wire                  wait_two;
+  wire                  bag_err;
+  wire [   RANGE_W-1:0] bag_range;
+  wire                  bag_range_pop;
   wire [TRACK_ADDR_W:0] trk_level_unused;
+  wire [TRACK_ADDR_W:0] wait_level_unused;
+  wire [TRACK_ADDR_W:0] bag_range_level_unused;
+  wire [TRACK_ADDR_W:0] bag_err_level_unused;
   reg                   trk_seen_q;  // first response of a two-burst bag received
   reg                   trk_err_q;
+  reg  [    BAGS_W-1:0] bag_answered_q;  // bags with every response, range not yet taken
   wire                  trk_resp = b_valid_q && (b_kind_q == KIND_BAG);
+  wire                  trk_final = trk_resp && (!wait_two || trk_seen_q);
   wire                  trk_err = trk_err_q || b_err_q;
 
-  assign {trk_tag, trk_bag, trk_two} = trk_entry;
-  assign trk_pop = trk_resp && (!trk_two || trk_seen_q);
+  assign {trk_tag, trk_bag} = trk_entry;
 
   emb_fifo #(
       .WIDTH (TRACK_W),
@@ -489,18 +520,66 @@ module emb_out_wr (
       .rst_n    (rst_n),
       .in_valid (bag_push),
       .in_ready (trk_in_ready),
-      .in_data  ({bag_tag, bag_number, bag_beats_b != {BEATS_W{1'b0}}}),
+      .in_data  ({bag_tag, bag_number}),
       .out_valid(trk_valid),
       .out_ready(trk_pop),
       .out_data (trk_entry),
       .level    (trk_level_unused)
   );
 
+  emb_fifo #(
+      .WIDTH (1),
+      .DEPTH (TRACK_DEPTH),
+      .ADDR_W(TRACK_ADDR_W)
+  ) u_resp_wait (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bag_push),
+      .in_ready (wait_in_ready),
+      .in_data  (bag_beats_b != {BEATS_W{1'b0}}),
+      .out_valid(wait_valid),
+      .out_ready(trk_final),
+      .out_data (wait_two),
+      .level    (wait_level_unused)
+  );
+
+  emb_fifo #(
+      .WIDTH (RANGE_W),
+      .DEPTH (TRACK_DEPTH),
+      .ADDR_W(TRACK_ADDR_W)
+  ) u_bag_range (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bag_push),
+      .in_ready (bag_range_in_ready),
+      .in_data  ({bag_addr[ADDR_W-1:BEAT_SHIFT], bag_beats_a + bag_beats_b}),
+      .out_valid(bag_range_valid),
+      .out_ready(bag_range_pop),
+      .out_data (bag_range),
+      .level    (bag_range_level_unused)
+  );
+
+  emb_fifo #(
+      .WIDTH (1),
+      .DEPTH (TRACK_DEPTH),
+      .ADDR_W(TRACK_ADDR_W)
+  ) u_bag_err (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (trk_final),
+      .in_ready (bag_err_in_ready),
+      .in_data  (trk_err),
+      .out_valid(bag_err_valid),
+      .out_ready(trk_pop),
+      .out_data (bag_err),
+      .level    (bag_err_level_unused)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_seen_q <= 1'b0;
       trk_err_q  <= 1'b0;
-    end else if (trk_pop) begin
+    end else if (trk_final) begin
       trk_seen_q <= 1'b0;
       trk_err_q  <= 1'b0;
     end else if (trk_resp) begin
@@ -509,58 +588,271 @@ module emb_out_wr (
     end
   end
 
-  assign bag_done     = trk_pop;
-  assign bag_done_tag = trk_tag;
-  assign bag_done_err = trk_pop && trk_err;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bag_answered_q <= {BAGS_W{1'b0}};
+    end else if (trk_final != bag_range_pop) begin
+      bag_answered_q <= trk_final ? bag_answered_q + 1'b1 : bag_answered_q - 1'b1;
+    end
+  end
 
   // RECORDS IN FLIGHT
-  // Record responses return in order on their own ID, so a count is enough.
-  wire rec_resp = b_valid_q && (b_kind_q == KIND_REC);
+  // Record responses return in order on their own ID. A record counts from its
+  // push until the invalidation of its beat has completed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Unused on a port without records.
+  wire               rec_resp = b_valid_q && (b_kind_q == KIND_REC);
+  wire               rec_range_pop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire               rec_pop;
+  wire               rec_answered;
+  wire [BADDR_W-1:0] rec_range;
+  wire               rec_err;
 
   generate
     if (HAS_RECORDS != 0) begin : g_records
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Queue states are checked by the bound checker.
+      wire                rec_range_valid;
+      wire                rec_range_in_ready;
+      wire                rec_err_valid;
+      wire                rec_err_in_ready;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [REC_ADDR_W:0] rec_range_level_unused;
+      wire [REC_ADDR_W:0] rec_err_level_unused;
       reg  [REC_ADDR_W:0] rec_count_q;
+      reg  [  RECS_W-1:0] rec_answered_q;  // responses whose range is not yet taken
       wire                rec_take = rec_push && rtrk_in_ready;
-      wire                rec_free = rec_resp && rtrk_valid;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rec_count_q <= {(REC_ADDR_W + 1) {1'b0}};
-        end else if (rec_take != rec_free) begin
+        end else if (rec_take != rec_pop) begin
           rec_count_q <= rec_take ? rec_count_q + 1'b1 : rec_count_q - 1'b1;
         end
       end
 
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rec_answered_q <= {RECS_W{1'b0}};
+        end else if (rec_resp != rec_range_pop) begin
+          rec_answered_q <= rec_resp ? rec_answered_q + 1'b1 : rec_answered_q - 1'b1;
+        end
+      end
+
+      emb_fifo #(
+          .WIDTH (BADDR_W),
+          .DEPTH (REC_DEPTH),
+          .ADDR_W(REC_ADDR_W)
+      ) u_rec_range (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (rec_take),
+          .in_ready (rec_range_in_ready),
+          .in_data  (rec_addr[ADDR_W-1:BEAT_SHIFT]),
+          .out_valid(rec_range_valid),
+          .out_ready(rec_range_pop),
+          .out_data (rec_range),
+          .level    (rec_range_level_unused)
+      );
+
+      emb_fifo #(
+          .WIDTH (1),
+          .DEPTH (REC_DEPTH),
+          .ADDR_W(REC_ADDR_W)
+      ) u_rec_err (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (rec_resp),
+          .in_ready (rec_err_in_ready),
+          .in_data  (b_err_q),
+          .out_valid(rec_err_valid),
+          .out_ready(rec_pop),
+          .out_data (rec_err),
+          .level    (rec_err_level_unused)
+      );
+
       assign rtrk_in_ready = (rec_count_q != REC_DEPTH[REC_ADDR_W:0]);
       assign rtrk_valid    = (rec_count_q != {(REC_ADDR_W + 1) {1'b0}});
+      assign rec_answered  = (rec_answered_q != {RECS_W{1'b0}});
     end else begin : g_no_records
       assign rtrk_in_ready = 1'b0;
       assign rtrk_valid    = 1'b0;
+      assign rec_answered  = 1'b0;
+      assign rec_range     = {BADDR_W{1'b0}};
+      assign rec_err       = 1'b0;
     end
   endgenerate
 
-  assign cpl_done     = rec_resp;
-  assign cpl_done_err = rec_resp && b_err_q;
+  // INVALIDATION CANDIDATE
+  // One answered range per cycle, records first, with its end computed here
+  // to keep the add off the merge compare.
+  reg cand_valid_q;
+  reg cand_rec_q;
+  reg [BADDR_W-1:0] cand_addr_q;
+  reg [BADDR_W-1:0] cand_end_q;
+  reg [BEATS_W-1:0] cand_beats_q;
+  wire cand_take;
+  wire cand_load = !cand_valid_q || cand_take;
+  wire bag_answered = (bag_answered_q != {BAGS_W{1'b0}});
+  wire cand_fill = cand_load && (rec_answered || bag_answered);
+  wire [BADDR_W-1:0] cand_next_addr = rec_answered ? rec_range : bag_range[BEATS_W+:BADDR_W];
+  wire [BEATS_W-1:0] cand_next_beats = rec_answered ? {{(BEATS_W - 1) {1'b0}}, 1'b1}
+      : bag_range[BEATS_W-1:0];
+
+  assign rec_range_pop = cand_fill && rec_answered;
+  assign bag_range_pop = cand_fill && !rec_answered;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+      cand_rec_q   <= 1'b0;
+    end else if (cand_load) begin
+      cand_valid_q <= cand_fill;
+      cand_rec_q   <= rec_answered;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cand_fill) begin
+      cand_addr_q  <= cand_next_addr;
+      cand_end_q   <= cand_next_addr + {{(BADDR_W - BEATS_W) {1'b0}}, cand_next_beats};
+      cand_beats_q <= cand_next_beats;
+    end
+  end
+
+  // OPEN REQUEST
+  // The candidate joins the open request when it starts at the open end, or
+  // repeats the range last joined (two records in one beat), up to 4 KB.
+  reg open_valid_q;
+  reg [BADDR_W-1:0] open_addr_q;
+  reg [BADDR_W-1:0] open_end_q;
+  reg [BADDR_W-1:0] open_last_q;  // start of the range last joined
+  reg [REQ_BEATS_W-1:0] open_beats_q;
+  reg [BAGS_W-1:0] open_bags_q;
+  reg [RECS_W-1:0] open_recs_q;
+  reg out_valid_q;
+  wire out_free = !out_valid_q || winv_done;
+  wire open_move = open_valid_q && out_free;
+  wire [  BEATS_W:0] open_sum = {{(BEATS_W + 1 - REQ_BEATS_W) {1'b0}}, open_beats_q}
+      + {1'b0, cand_beats_q};
+  wire cand_next = (cand_addr_q == open_end_q) && (open_sum <= REQ_BEATS[BEATS_W:0]);
+  wire cand_repeat = (cand_addr_q == open_last_q) && (cand_end_q == open_end_q);
+  wire cand_join = open_valid_q && !open_move && (cand_next || cand_repeat);
+  wire cand_start = !open_valid_q || open_move;
+
+  assign cand_take = cand_valid_q && (cand_join || cand_start);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_q <= 1'b0;
+      open_bags_q  <= {BAGS_W{1'b0}};
+      open_recs_q  <= {RECS_W{1'b0}};
+    end else if (cand_take && cand_start) begin
+      open_valid_q <= 1'b1;
+      open_bags_q  <= {{(BAGS_W - 1) {1'b0}}, !cand_rec_q};
+      open_recs_q  <= {{(RECS_W - 1) {1'b0}}, cand_rec_q};
+    end else if (cand_take) begin
+      open_bags_q <= open_bags_q + {{(BAGS_W - 1) {1'b0}}, !cand_rec_q};
+      open_recs_q <= open_recs_q + {{(RECS_W - 1) {1'b0}}, cand_rec_q};
+    end else if (open_move) begin
+      open_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cand_take && cand_start) begin
+      open_addr_q  <= cand_addr_q;
+      open_end_q   <= cand_end_q;
+      open_last_q  <= cand_addr_q;
+      open_beats_q <= cand_beats_q[REQ_BEATS_W-1:0];
+    end else if (cand_take && cand_next) begin
+      open_end_q   <= cand_end_q;
+      open_last_q  <= cand_addr_q;
+      open_beats_q <= open_sum[REQ_BEATS_W-1:0];
+    end
+  end
+
+  // PRESENTED REQUEST
+  // The open request moves out in the cycle after the last one completed.
+  reg [BADDR_W-1:0] out_addr_q;
+  reg [REQ_BEATS_W-1:0] out_beats_q;
+  reg [BAGS_W-1:0] out_bags_q;
+  reg [RECS_W-1:0] out_recs_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_bags_q  <= {BAGS_W{1'b0}};
+      out_recs_q  <= {RECS_W{1'b0}};
+    end else if (open_move) begin
+      out_valid_q <= 1'b1;
+      out_bags_q  <= open_bags_q;
+      out_recs_q  <= open_recs_q;
+    end else if (winv_done) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (open_move) begin
+      out_addr_q  <= open_addr_q;
+      out_beats_q <= open_beats_q;
+    end
+  end
+
+  assign winv_valid = out_valid_q;
+  assign winv_addr  = {out_addr_q, {BEAT_SHIFT{1'b0}}};
+  assign winv_bytes = {out_beats_q, {BEAT_SHIFT{1'b0}}};
+
+  // RELEASE
+  // A completed request may cover many bags and records. They leave one per
+  // cycle, each kind on its own, so the counters behind see at most one per cycle.
+  reg  [BAGS_W-1:0] bag_release_q;
+  reg  [RECS_W-1:0] rec_release_q;
+  wire              req_done = winv_done && out_valid_q;
+
+  assign trk_pop = (bag_release_q != {BAGS_W{1'b0}}) && ev_in_ready;
+  assign rec_pop = (rec_release_q != {RECS_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bag_release_q <= {BAGS_W{1'b0}};
+      rec_release_q <= {RECS_W{1'b0}};
+    end else begin
+      bag_release_q <= bag_release_q + (req_done ? out_bags_q : {BAGS_W{1'b0}})
+          - {{(BAGS_W - 1) {1'b0}}, trk_pop};
+      rec_release_q <= rec_release_q + (req_done ? out_recs_q : {RECS_W{1'b0}})
+          - {{(RECS_W - 1) {1'b0}}, rec_pop};
+    end
+  end
+
+  assign bag_done     = trk_pop;
+  assign bag_done_tag = trk_tag;
+  assign bag_done_err = trk_pop && bag_err;
+  assign cpl_done     = rec_pop;
+  assign cpl_done_err = rec_pop && rec_err;
 
   // ERROR EVENTS
   // A bag raises one event however many of its bursts failed. Record write
   // errors leave through cpl_done_err, and emb_cq logs them with the job's fields.
   wire ev_push_bag = bag_done_err;
+  wire [STAGE_ADDR_W:0] ev_level_unused;
 
   emb_fifo #(
       .WIDTH (EV_W),
       .DEPTH (STAGE_DEPTH),
       .ADDR_W(STAGE_ADDR_W)
   ) u_events (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(ev_push_bag),
-      .in_ready(ev_in_ready),
-      .in_data({trk_tag, trk_bag}),
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ev_push_bag),
+      .in_ready (ev_in_ready),
+      .in_data  ({trk_tag, trk_bag}),
       .out_valid(ev_valid),
       .out_ready(ev_ready),
-      .out_data(ev_entry),
-      .level(ev_level)
+      .out_data (ev_entry),
+      .level    (ev_level_unused)
   );
 
 endmodule
