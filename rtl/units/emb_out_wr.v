@@ -674,7 +674,7 @@ module emb_out_wr (
 
       assign rtrk_in_ready = (rec_count_q != REC_DEPTH[REC_ADDR_W:0]);
       assign rtrk_valid    = (rec_count_q != {(REC_ADDR_W + 1) {1'b0}});
-      assign rec_answered  = (rec_answered_q != {RECS_W{1'b0}});
+      assign rec_answered  = (rec_answered_q != {RECS_W{1'b0}}) || rec_resp;
     end else begin : g_no_records
       assign rtrk_in_ready = 1'b0;
       assign rtrk_valid    = 1'b0;
@@ -686,7 +686,9 @@ module emb_out_wr (
 
   // INVALIDATION CANDIDATE
   // One answered range per cycle, records first, with its end computed here
-  // to keep the add off the merge compare.
+  // to keep the add off the merge compare. A response in the register is
+  // taken in its own cycle when nothing older waits, because the queue head is
+  // then its range.
   reg cand_valid_q;
   reg cand_rec_q;
   reg [BADDR_W-1:0] cand_addr_q;
@@ -694,10 +696,10 @@ module emb_out_wr (
   reg [BEATS_W-1:0] cand_beats_q;
   wire cand_take;
   wire cand_load = !cand_valid_q || cand_take;
-  wire bag_answered = (bag_answered_q != {BAGS_W{1'b0}});
+  wire bag_answered = (bag_answered_q != {BAGS_W{1'b0}}) || trk_final;
   wire cand_fill = cand_load && (rec_answered || bag_answered);
   wire [BADDR_W-1:0] cand_next_addr = rec_answered ? rec_range : bag_range[BEATS_W+:BADDR_W];
-  wire [BEATS_W-1:0] cand_next_beats = rec_answered ? {{(BEATS_W - 1) {1'b0}}, 1'b1}
+  wire [    BEATS_W-1:0] cand_next_beats = rec_answered ? {{(BEATS_W - 1) {1'b0}}, 1'b1}
       : bag_range[BEATS_W-1:0];
 
   assign rec_range_pop = cand_fill && rec_answered;
@@ -723,7 +725,8 @@ module emb_out_wr (
 
   // OPEN REQUEST
   // The candidate joins the open request when it starts at the open end, or
-  // repeats the range last joined (two records in one beat), up to 4 KB.
+  // repeats the range last joined (two records in one beat), up to 4 KB. With
+  // no request open and none out, it is presented directly.
   reg open_valid_q;
   reg [BADDR_W-1:0] open_addr_q;
   reg [BADDR_W-1:0] open_end_q;
@@ -734,25 +737,26 @@ module emb_out_wr (
   reg out_valid_q;
   wire out_free = !out_valid_q || winv_done;
   wire open_move = open_valid_q && out_free;
-  wire [  BEATS_W:0] open_sum = {{(BEATS_W + 1 - REQ_BEATS_W) {1'b0}}, open_beats_q}
+  wire [      BEATS_W:0] open_sum = {{(BEATS_W + 1 - REQ_BEATS_W) {1'b0}}, open_beats_q}
       + {1'b0, cand_beats_q};
   wire cand_next = (cand_addr_q == open_end_q) && (open_sum <= REQ_BEATS[BEATS_W:0]);
   wire cand_repeat = (cand_addr_q == open_last_q) && (cand_end_q == open_end_q);
   wire cand_join = open_valid_q && !open_move && (cand_next || cand_repeat);
-  wire cand_start = !open_valid_q || open_move;
+  wire cand_direct = !open_valid_q && out_free;
+  wire cand_start = open_move || (!open_valid_q && !out_free);
 
-  assign cand_take = cand_valid_q && (cand_join || cand_start);
+  assign cand_take = cand_valid_q && (cand_join || cand_direct || cand_start);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_valid_q <= 1'b0;
       open_bags_q  <= {BAGS_W{1'b0}};
       open_recs_q  <= {RECS_W{1'b0}};
-    end else if (cand_take && cand_start) begin
+    end else if (cand_valid_q && cand_start) begin
       open_valid_q <= 1'b1;
       open_bags_q  <= {{(BAGS_W - 1) {1'b0}}, !cand_rec_q};
       open_recs_q  <= {{(RECS_W - 1) {1'b0}}, cand_rec_q};
-    end else if (cand_take) begin
+    end else if (cand_valid_q && cand_join) begin
       open_bags_q <= open_bags_q + {{(BAGS_W - 1) {1'b0}}, !cand_rec_q};
       open_recs_q <= open_recs_q + {{(RECS_W - 1) {1'b0}}, cand_rec_q};
     end else if (open_move) begin
@@ -761,12 +765,12 @@ module emb_out_wr (
   end
 
   always @(posedge clk) begin
-    if (cand_take && cand_start) begin
+    if (cand_valid_q && cand_start) begin
       open_addr_q  <= cand_addr_q;
       open_end_q   <= cand_end_q;
       open_last_q  <= cand_addr_q;
       open_beats_q <= cand_beats_q[REQ_BEATS_W-1:0];
-    end else if (cand_take && cand_next) begin
+    end else if (cand_valid_q && cand_join && cand_next) begin
       open_end_q   <= cand_end_q;
       open_last_q  <= cand_addr_q;
       open_beats_q <= open_sum[REQ_BEATS_W-1:0];
@@ -774,11 +778,12 @@ module emb_out_wr (
   end
 
   // PRESENTED REQUEST
-  // The open request moves out in the cycle after the last one completed.
-  reg [BADDR_W-1:0] out_addr_q;
-  reg [REQ_BEATS_W-1:0] out_beats_q;
-  reg [BAGS_W-1:0] out_bags_q;
-  reg [RECS_W-1:0] out_recs_q;
+  // The next request is presented in the cycle after the last one completed.
+  reg  [    BADDR_W-1:0] out_addr_q;
+  reg  [REQ_BEATS_W-1:0] out_beats_q;
+  reg  [     BAGS_W-1:0] out_bags_q;
+  reg  [     RECS_W-1:0] out_recs_q;
+  wire                   out_direct = cand_valid_q && cand_direct;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -789,6 +794,10 @@ module emb_out_wr (
       out_valid_q <= 1'b1;
       out_bags_q  <= open_bags_q;
       out_recs_q  <= open_recs_q;
+    end else if (out_direct) begin
+      out_valid_q <= 1'b1;
+      out_bags_q  <= {{(BAGS_W - 1) {1'b0}}, !cand_rec_q};
+      out_recs_q  <= {{(RECS_W - 1) {1'b0}}, cand_rec_q};
     end else if (winv_done) begin
       out_valid_q <= 1'b0;
     end
@@ -798,6 +807,9 @@ module emb_out_wr (
     if (open_move) begin
       out_addr_q  <= open_addr_q;
       out_beats_q <= open_beats_q;
+    end else if (out_direct) begin
+      out_addr_q  <= cand_addr_q;
+      out_beats_q <= cand_beats_q[REQ_BEATS_W-1:0];
     end
   end
 
