@@ -748,7 +748,7 @@ typedef struct {
   long long op, table, nbags, len_min, len_max, pool, ofmt, idx64, wflag, mem, irq, barrier;
   long long oor_pct, empty_pct, repeat_pct, idx_lo, idx_hi, ostride, off0;
   long long bad_offsets, big_offset, misalign, wmix, opcode_raw;
-  long long opt, lr, eps, gstride, fwd_any, lean, gmix, gerr_bag;
+  long long opt, lr, eps, gstride, fwd_any, lean, gmix, gerr_bag, out;
 } jobspec_t;
 
 static jobspec_t js;
@@ -793,7 +793,8 @@ void emb_js_set(const char *key, long long v)
               {"opt", &js.opt},         {"lr", &js.lr},
               {"eps", &js.eps},         {"gstride", &js.gstride},
               {"fwd_any", &js.fwd_any}, {"lean", &js.lean},
-              {"gmix", &js.gmix},       {"gerr_bag", &js.gerr_bag}};
+              {"gmix", &js.gmix},       {"gerr_bag", &js.gerr_bag},
+              {"out", &js.out}};
   unsigned i;
   for (i = 0; i < sizeof(keys) / sizeof(keys[0]); i++) {
     if (!strcmp(keys[i].name, key)) {
@@ -901,8 +902,13 @@ int emb_js_submit(int ring)
   if (js.op == 2 && bwd_enabled) bwd_submit_gradients(&out, &ostride, nb);
   if (js.mem && js.op != 2) {
     ostride = js.ostride ? (uint64_t)js.ostride : 4096;
-    out = (uint64_t)emb_alloc((long long)(nb ? nb : 1) * (long long)ostride, 4096);
-    region_add(out, (uint64_t)(nb ? nb : 1) * ostride, REG_NOISE);
+    if (js.out) {
+      /* output over memory that is already there, such as the rows of a table */
+      out = (uint64_t)js.out;
+    } else {
+      out = (uint64_t)emb_alloc((long long)(nb ? nb : 1) * (long long)ostride, 4096);
+      region_add(out, (uint64_t)(nb ? nb : 1) * ostride, REG_NOISE);
+    }
   }
   free(len);
 
