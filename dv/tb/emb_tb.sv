@@ -473,6 +473,7 @@ module emb_tb;
 `include "emb_csr_tests.svh"
 `include "emb_ar_tests.svh"
 `include "emb_order_tests.svh"
+`include "emb_rc_write_tests.svh"
 `ifdef EMB_COVERAGE
 `include "emb_cov.svh"
 `endif
@@ -583,6 +584,10 @@ module emb_tb;
       "errlog_cpl_fail_irq": test_errlog_cpl_fail_irq();
       "rings_shared_cpl": test_rings_shared_cpl();
       "fwd_mem_bag_order": test_fwd_mem_bag_order();
+      "rc_write_mem_out": test_rc_write_mem_out();
+      "rc_write_wide_bag": test_rc_write_wide_bag();
+      "rc_write_alias_bwd": test_rc_write_alias_bwd();
+      "rc_write_cpl_record": test_rc_write_cpl_record();
       default: fail({"unknown test ", test_name});
     endcase
     errlog_poll = 1'b0;
