@@ -190,12 +190,13 @@
   // COMPLETION RECORDS OVER CACHED ROWS
   // The completion ring of ring 1 (eight slots, 256 bytes) starts at the base of table 0. Three
   // records of ring 1 land on rows 0 and 1, and once CPL_PI shows them a job of ring 0 reads the
-  // rows again. Rows 2 to 6 hold no record.
+  // rows again. Rows from 32 on hold no record and share no line with one, since a record write
+  // may remove the whole line around it.
   task automatic test_rc_write_cpl_record();
     longint base0, delta[4];
     int k, cpl, rows[$];
     longint start;
-    rows = '{0, 1, 2, 3, 4, 5, 6};
+    rows = '{0, 1, 32, 33, 40, 48, 63};
     set_fast();
     base0 = emb_tbl_prepare(0, FMT_FP32, 16, 64, 64, 0, 0, 0, 0);
     table_write(0);
