@@ -44,27 +44,71 @@ def read_list(path):
     return runs
 
 
+ENTRY_KINDS = ("metric", "unreached")
+TAGGED_ERROR = re.compile(r"ERROR: \[model @\d+\] \[(metric|unreached) (\w+)\] ")
+COUNTED_FAIL = re.compile(r"FAIL test=\S+ seed=\d+ build=\w+: (\d+) errors, first: ")
+
+
 def read_known(path):
     known = {}
     if not os.path.exists(path):
         return known
     with open(path) as f:
-        for line in f:
+        for number, line in enumerate(f, 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            fields = line.split(None, 3)
-            if len(fields) < 4:
-                sys.exit(f"{path}: cannot parse '{line}'")
-            known[(fields[0], fields[1], fields[2])] = fields[3]
+            fields = line.split(None, 4)
+            kind, _, tag = fields[3].partition(":") if len(fields) == 5 else ("", "", "")
+            if (len(fields) < 5 or fields[1] not in ("large", "small", "both")
+                    or not re.fullmatch(r"\d+(,\d+)*", fields[2]) or kind not in ENTRY_KINDS
+                    or not re.fullmatch(r"\w+", tag)):
+                sys.exit(f"{path}:{number}: cannot parse '{line}'")
+            builds = ["large", "small"] if fields[1] == "both" else [fields[1]]
+            for build in builds:
+                for seed in fields[2].split(","):
+                    key = (fields[0], build, int(seed))
+                    if key in known:
+                        sys.exit(f"{path}:{number}: {fields[0]} {build} seed {seed} is listed twice")
+                    known[key] = (kind, tag, fields[4])
     return known
 
 
 def is_known(known, name, build, seed):
-    for key in ((name, build, str(seed)), (name, build, "*"), (name, "both", str(seed)),
-                (name, "both", "*")):
-        if key in known:
-            return known[key]
+    return known.get((name, build, int(seed)))
+
+
+def failure_lines(out, code):
+    lines = out.splitlines()
+    found = [line for line in lines
+             if line.startswith(("ERROR: ", "FAIL ")) or "%Error" in line or "%Fatal" in line
+             or line == "wall-clock time-out"]
+    if code != 0:
+        found.append(f"exit code {code}")
+    verdicts = sum(1 for line in lines if line.startswith(("PASS ", "FAIL ")))
+    if verdicts != 1:
+        found.append("no verdict" if verdicts == 0 else f"{verdicts} verdicts")
+    return found
+
+
+# Why a failed run is not the failure its entry names, or None when it is
+def excuse(out, code, entry):
+    lines = out.splitlines()
+    verdicts = [line for line in lines if line.startswith(("PASS ", "FAIL "))]
+    errors = [line for line in lines if line.startswith("ERROR: ")]
+    counted = COUNTED_FAIL.match(verdicts[0]) if len(verdicts) == 1 else None
+    if code != 0 or not counted or any("%Error" in line or "%Fatal" in line for line in lines):
+        return "the run did not finish with counted errors"
+    if int(counted.group(1)) != len(errors):
+        return f"{counted.group(1)} errors, {len(errors)} printed"
+    kind, tag, _ = entry
+    for line in errors:
+        match = TAGGED_ERROR.match(line)
+        if not match or match.groups() != (kind, tag):
+            return f"a failure other than {kind} {tag}"
+    metrics = [line.split()[1] for line in lines if line.startswith("METRIC ") and len(line.split()) > 1]
+    if kind == "metric" and tag not in metrics:
+        return f"no METRIC line {tag}"
     return None
 
 
@@ -223,15 +267,9 @@ def run_one(name, build_name, seed, extra, folder=None):
         f.write(out)
     metrics = [line for line in out.splitlines() if line.startswith("METRIC ")]
     verdict = [line for line in out.splitlines() if line.startswith(("PASS ", "FAIL "))]
-    passed = code == 0 and len(verdict) == 1 and verdict[0].startswith("PASS ")
-    if passed:
-        reason = ""
-    elif verdict:
-        reason = verdict[-1]
-    else:
-        errors = [line for line in out.splitlines() if "Error" in line or "ERROR" in line]
-        reason = errors[0] if errors else f"exit code {code}, no verdict"
-    return name, build_name, seed, passed, reason, metrics, time.time() - start, log
+    failures = failure_lines(out, code)
+    passed = code == 0 and len(verdict) == 1 and verdict[0].startswith("PASS ") and not failures
+    return name, build_name, seed, passed, (out, code, failures), metrics, time.time() - start, log
 
 
 def main():
@@ -284,45 +322,57 @@ def main():
                 builds)))
         failed_builds = {b for b, ok in results.items() if not ok}
 
-    passed = failed = 0
-    known_failures = []
+    def state_of(outcome):
+        name, build_name, seed, ok, (out, code, failures), metrics, seconds, log = outcome
+        entry = is_known(known, name, build_name, seed)
+        if ok:
+            return ("KNOWN-PASS" if entry else "PASS"), None
+        if not entry:
+            return "FAIL", None
+        refused = excuse(out, code, entry)
+        if refused:
+            return "FAIL", f"listed for {entry[0]} {entry[1]}, not excused: {refused}"
+        return "KNOWN", None
+
     outcomes = []
     for name, build_name, seed, extra in runs:
         if build_name in failed_builds:
-            outcomes.append((name, build_name, seed, False, "build failed", [], 0.0, ""))
+            outcomes.append((name, build_name, seed, False, ("", 0, ["build failed"]), [], 0.0, ""))
     todo = [r for r in runs if r[1] not in failed_builds]
     with concurrent.futures.ThreadPoolExecutor(max(1, args.j)) as pool:
         futures = [pool.submit(run_one, *r, folder(r[1])) for r in todo]
         for future in concurrent.futures.as_completed(futures):
             outcome = future.result()
             outcomes.append(outcome)
-            name, build_name, seed, ok, reason, metrics, seconds, log = outcome
+            name, build_name, seed, ok, (out, code, failures), metrics, seconds, log = outcome
             for m in metrics:
                 print(f"  {build_name:5} {m}")
-            why = is_known(known, name, build_name, seed)
-            state = "PASS" if ok else "KNOWN" if why else "FAIL"
+            state, note = state_of(outcome)
+            verdict = [line for line in failures if line.startswith("FAIL ")]
             print(f"{state} {name:18} {build_name:5} seed {seed:<4} {seconds:6.1f} s"
-                  + ("" if ok else f"  {reason}"), flush=True)
-            if ok and why:
-                print(f"KNOWN-PASS {name} {build_name} {seed}: listed as known but passed", flush=True)
+                  + ("" if ok else f"  {(verdict or failures)[0]}"), flush=True)
+            for line in failures + ([note] if note else []):
+                print(f"    {line}", flush=True)
+
+    passed = failed = 0
+    known_failures = []
     known_passes = []
-    for name, build_name, seed, ok, reason, metrics, seconds, log in outcomes:
-        why = is_known(known, name, build_name, seed)
+    for outcome in outcomes:
+        name, build_name, seed, ok, (out, code, failures), metrics, seconds, log = outcome
+        state, note = state_of(outcome)
+        entry = is_known(known, name, build_name, seed)
         if ok:
             passed += 1
-            if why:
+            if entry:
                 known_passes.append(f"{name} {build_name} {seed}")
-            continue
-        if why:
-            known_failures.append(f"{name} {build_name} seed {seed}: {why}")
-            if reason == "build failed":
-                print(f"KNOWN {name:18} {build_name:5} seed {seed:<4} build failed")
+        elif state == "KNOWN":
+            known_failures.append(f"{name} {build_name} seed {seed}: {entry[0]} {entry[1]}, {entry[2]}")
         else:
             failed += 1
-            if reason == "build failed":
+            if failures == ["build failed"]:
                 print(f"FAIL {name:18} {build_name:5} seed {seed:<4} build failed")
     if known_failures:
-        print(f"known issues ({len(known_failures)} failed, not counted below):")
+        print(f"known issues ({len(known_failures)} failed as listed, not counted below):")
         for line in known_failures:
             print(f"  {line}")
     if known_passes:

@@ -335,6 +335,15 @@ module emb_tb;
     emb_fail(msg);
   endtask
 
+  // Tagged failures, named by known-issue entries
+  task automatic fail_metric(input string name, input string msg);
+    emb_fail($sformatf("[metric %s] %s", name, msg));
+  endtask
+
+  task automatic fail_unreached(input string name, input string msg);
+    emb_fail($sformatf("[unreached %s] %s", name, msg));
+  endtask
+
   task automatic wr(input int addr, input int data);
     bit err;
     apb.write(addr, data, err);

@@ -644,7 +644,8 @@
              steady, beside, all0, all1, real'(emb_wcount_beats() - wbeats0) / real'(window));
     $display("METRIC fwd_beside_bwd_over_steady %0.3f 0.95", beside / steady);
     if (beside / steady < 0.95)
-      fail($sformatf("forward throughput beside a backward job %0.3f of steady", beside / steady));
+      fail_metric("fwd_beside_bwd_over_steady",
+                  $sformatf("forward throughput beside a backward job %0.3f of steady", beside / steady));
     bwd_feed_run = 1'b0;
     tp_running = 1'b0;
 
@@ -711,7 +712,7 @@
     figure = real'(emb_wcount_beats() - beats0) / real'(cycle - start);
     name = opt ? "bwd_adagrad_fp32_d128_wbeats" : "bwd_sgd_fp32_d128_wbeats";
     $display("METRIC %s %0.3f 0.6", name, figure);
-    if (figure < 0.6) fail($sformatf("%s %0.3f below 0.6 of one port", name, figure));
+    if (figure < 0.6) fail_metric(name, $sformatf("%s %0.3f below 0.6 of one port", name, figure));
     bwd_feed_run = 1'b0;
     wait_done(1000000);
   endtask
@@ -846,7 +847,7 @@
              opt, update_at, met, delta[0], delta[1], delta[2], delta[3], cycle - start);
     $display("METRIC b2_lookups_beside_older_fill_opt%0d %0d none", opt, met);
     if (met == 0)
-      fail("no lookup of the barrier job was made while a fill older than the update was outstanding, the case was not reached");
+      fail_unreached("b2", "no lookup of the barrier job was made while a fill older than the update was outstanding");
     wait_job(0, kf, 50000);
     wait_job(1, kw, 50000);
     rc_delta(delta);
@@ -914,7 +915,7 @@
       fail($sformatf("%0d forward misses allocated while a backward job on their version was in flight",
                      early[1]));
     if (early[1] + early[2] + early[3] == 0)
-      fail("no forward lookup missed inside the update, the case was not reached");
+      fail_unreached("r1", "no forward lookup missed inside the update");
   endtask
 
   task automatic test_bwd_r1_slow_write();
@@ -975,7 +976,7 @@
         fail($sformatf("%0d forward misses allocated while a backward job on their version was in flight",
                        early[1]));
       if (early[1] + early[2] + early[3] == 0)
-        fail("no forward lookup missed inside the update, the case was not reached");
+        fail_unreached("r1", "no forward lookup missed inside the update");
 
       fwd_rows(0, 0, lo, 32, 1, 0, kf);
       wait_done(100000);

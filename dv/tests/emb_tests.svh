@@ -1216,7 +1216,7 @@
     // the requirement sets 0.85 for dimension 128, other dimensions are reported only
     if (dim == 128 && absolute) begin
       $display("METRIC %s %0.3f 0.85", name, steady);
-      if (steady < 0.85) fail($sformatf("%s %0.3f below 0.85", name, steady));
+      if (steady < 0.85) fail_metric(name, $sformatf("%s %0.3f below 0.85", name, steady));
     end else begin
       $display("METRIC %s %0.3f none", name, steady);
     end
@@ -1247,7 +1247,8 @@
       $display("METRIC swap_over_steady %0.3f 0.95", swapped_sum / steady_sum);
       $display("METRIC swap_commit_worst_apply %0d 2000", storm_worst);
       if (swapped_sum / steady_sum < 0.95)
-        fail($sformatf("table 0 throughput under commits %0.3f of steady", swapped_sum / steady_sum));
+        fail_metric("swap_over_steady",
+                    $sformatf("table 0 throughput under commits %0.3f of steady", swapped_sum / steady_sum));
       side_run = 1'b0;
     end
     tp_running = 1'b0;
@@ -1645,5 +1646,6 @@
     end
     $display("METRIC latency_cycles %0d %s", best, EMB_BUILD_SMALL ? "none" : "48");
     if (!hit_run) fail("the measured bag did not hit the cache on all eight rows");
-    else if (!EMB_BUILD_SMALL && best > 48) fail($sformatf("bag latency %0d cycles, the limit is 48", best));
+    else if (!EMB_BUILD_SMALL && best > 48)
+      fail_metric("latency_cycles", $sformatf("bag latency %0d cycles, the limit is 48", best));
   endtask
