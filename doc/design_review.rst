@@ -37,9 +37,9 @@ exist yet is marked as not yet written.
        the update, then a barrier job and two later jobs read the updated
        rows), ``rc_generations`` in ``make test-unit-rc`` (generation
        changes while fills are outstanding) and the life-cycle model of
-       ``make model``. A failure of the R1 part of ``bwd_fwd_barrier`` would
-       also be reported as known, so ``bwd_r1_slow_write`` is the top-level
-       test that fails the run on R1
+       ``make model``. The entry of ``bwd_fwd_barrier`` excuses only its
+       B2 case, so a failure of its R1 part fails the run, as one of
+       ``bwd_r1_slow_write`` does
    * - R2
      - An aborted job retires while its miss fill is still in memory. Its
        version slot dies, is swept and reused, and the late fill installs

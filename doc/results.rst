@@ -29,8 +29,7 @@ backward SGD fell from 0.685 on 6933cb8 to 0.639, and its Adagrad from
 0.858 on 6933cb8). The fall is the scatter of one 20,000-cycle window, and
 over eight seeds the banked store of ``emb_bwd`` shows no loss of 0.01 or
 more (Backward throughput, below). ``tp_bwd_beside`` gave 0.972 on the
-small build and 0.968 on the large one, so the small build's known-issue
-entry reports ``KNOWN-PASS`` at seed 1.
+small build and 0.968 on the large one.
 
 We ran seeds 1 to 4 of the forward-beside-backward runs and of
 ``tp_wsum_int64`` again on b4c279c with ``dv/run_tests.py --no-build`` and a
@@ -312,16 +311,14 @@ part alone spreads from 0.684 to 0.741 R beats per cycle between seeds on
 the small build. On the large build seed 2 has both the fastest steady
 window (0.706 forward row beats per cycle and port, against 0.650 to 0.687)
 and the slowest beside window (0.648, against 0.658 to 0.687), and that
-seed has not been analysed further. Both list entries run seed 1, so
-``make test`` meets the small build's miss of ``bwd_beside_fwd_short`` and
-``make throughput-bwd`` that of ``tp_bwd_beside``, while the other misses
-show only with more seeds. Every miss is listed in
-``dv/tests/known_issues.list``. With the registered slice and RAM inputs
-(RTL of b4c279c) seed 1 of ``bwd_beside_fwd_short`` gives 0.985 on the
-small build and 0.999 on the large one, so ``make test`` reports the small
-build's entry as ``KNOWN-PASS``. Seeds 1 to 4 of both runs on b4c279c are
-under Release RTL above. The small build still misses on one seed of each
-run, and the large build now misses on seed 2 of ``tp_bwd_beside``.
+seed has not been analysed further. With the registered slice and RAM
+inputs (RTL of b4c279c) seed 1 of ``bwd_beside_fwd_short`` gives 0.985 on
+the small build and 0.999 on the large one. Seeds 1 to 4 of both runs on
+b4c279c are under Release RTL above. The small build still misses on one
+seed of each run, and the large build now misses on seed 2 of
+``tp_bwd_beside``. Only those seeds are listed in
+``dv/tests/known_issues.list``, so a miss on seed 1, which ``make test``
+and ``make throughput`` run, fails the command.
 
 Backward throughput
 ~~~~~~~~~~~~~~~~~~~

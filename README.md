@@ -143,9 +143,20 @@ It runs lint and elab first, then three lanes side by side: `test` and then
 `mutants`, `test-macros-short`, and `model` and then `formal`.
 
 Tests that are known to fail are listed in `dv/tests/known_issues.list`.
-They run and are reported as `KNOWN`, but do not fail the command. A listed
-test that passes is reported as `KNOWN-PASS`, so that it can come off the
-list.
+Each line names a test, its build (or both), the seeds that fail, the way
+they fail and the reason. The way is `metric:NAME` when the target of the
+`METRIC` line NAME is missed, or `unreached:NAME` when the test did not
+reach the case NAME, and the testbench tags the failure message of that
+check with `[metric NAME]` or `[unreached NAME]`. The target checks of the
+throughput, backward throughput and latency tests and the B2 and R1 case
+checks carry tags. A listed run is reported as `KNOWN`, and does not fail
+the command, only when it ran to its verdict, printed every failure it
+counted, and each of them carries its entry's tag. Any other failure of
+a listed run (a data mismatch, a watchdog, an assertion, a crash, a
+time-out or a failed build) and any output that cannot be read are
+reported as `FAIL`, and every failed run is printed with all of its
+failure messages. A listed run that passes is reported as `KNOWN-PASS`, so
+that it can come off the list.
 
 ## Measured results
 
