@@ -104,7 +104,7 @@ def run_one(name, build_name, seed, extra):
         f.write(out)
     verdict = [line for line in out.splitlines() if line.startswith(("PASS ", "FAIL "))]
     passed = code == 0 and len(verdict) == 1 and verdict[0].startswith("PASS ")
-    return name, build_name, seed, passed, os.path.exists(data), time.time() - start
+    return name, build_name, seed, passed, (out, code), os.path.exists(data), time.time() - start
 
 
 # The unit testbenches are built by their own make targets, with coverage flags
@@ -399,8 +399,9 @@ def main():
                     os.makedirs(os.path.join(cov_dir(b), sub), exist_ok=True)
             start = time.time()
             with concurrent.futures.ThreadPoolExecutor(max(1, args.j)) as pool:
-                for name, b, seed, passed, wrote, seconds in pool.map(lambda r: run_one(*r), runs):
-                    why = run_tests.is_known(known, name, b, seed)
+                for name, b, seed, passed, (out, code), wrote, seconds in pool.map(lambda r: run_one(*r), runs):
+                    entry = run_tests.is_known(known, name, b, seed)
+                    why = entry and not passed and run_tests.excuse(out, code, entry) is None
                     state = "PASS" if passed else "KNOWN" if why else "FAIL"
                     if not wrote:
                         state = "NODATA"
