@@ -35,9 +35,11 @@ the writes through the write engine of ``emb_out`` on the same port.
                                           combining)   invalidation, row fence)
 
 The row cache ``emb_rc`` of each slice sits between the ROB allocation and
-the AR issue of ``emb_rd``. ``emb_opt`` invalidates a row's lines in every
-slice before it writes the row, and the row fence ``emb_fence`` in each slice
-holds a forward row whose update is being written.
+the AR issue of ``emb_rd``. Every write of the engine removes its lines from
+every slice through ``emb_inv``: ``emb_opt`` invalidates a row's lines before
+it writes the row, and ``emb_out`` invalidates the lines of each bag and
+completion record after its write response. The row fence ``emb_fence`` in
+each slice holds a forward row whose update is being written.
 
 Conventions
 -----------
@@ -1359,6 +1361,12 @@ gives the pipeline that keeps them.
   with a backward job in flight neither allocate nor merge.
 * A dead version slot stops hitting at once, and its lines are cleared by
   the sweep of each slice before the slot can be reused.
+* Every write of the engine walks its lines in every slice: a backward row
+  or state write before it is sent, a bag or completion record write after
+  its write response. A walk clears every way that holds a walked line,
+  whatever table and version filled it, and stales every MSHR of a walked
+  line, which then neither installs nor takes merges. A bag or record write
+  counts as done only after its walk.
 * ROB space is reserved before the lookup, so delivery order and results do
   not depend on hits, misses or merges.
 
@@ -1383,7 +1391,7 @@ the unit sections.
 * ``emb_opt`` admits a row through its 64-entry hazard table and reads the
   row, and the Adagrad state word, through the slice chosen by a hash of the
   row (``orq_*`` and ``odl_*``, one set per slice). It invalidates the row in
-  every slice (``inv_*`` broadcast, ``inv_ready`` per slice), sets and clears
+  every slice (``inv_*`` through ``emb_inv``, ``inv_ready`` per slice), sets and clears
   the row fence (``wfn_*`` broadcast, ``fnc_passed`` and ``fnc_delivered``
   per slice), and writes through ``emb_out`` on the port that read the row
   (``opt_aw_*``, ``opt_w_*``, ``opt_b_*``). A row whose read had an error is

@@ -359,7 +359,8 @@ cycle in which:
 * ``bwd_start_valid`` names the MSHR's (table, version);
 * ``bwd_busy`` of its (table, version) is high;
 * ``ver_dead`` of its (table, version) is high;
-* an invalidation names its (table, version).
+* an optimizer invalidation names its (table, version);
+* an invalidation walks its line, whatever its table and version.
 
 A stale MSHR installs nothing and takes no merge. Because ``bwd_busy`` is
 high from the dispatch cycle of a backward job to its retire, a fill
@@ -374,19 +375,55 @@ Invalidation
 While ``inv_valid`` is high and not yet answered, the slice walks the lines
 from the line of ``inv_addr`` to the line of ``inv_addr + inv_bytes - 1``,
 one per cycle, each taking the tag port in T ahead of any piece. In C every
-way whose tag, table and version match has all its valid bits cleared. The
-first line also marks every MSHR of that (table, version) stale. In the cycle
-after the last line's C, ``inv_ready`` of the slice is high for one cycle,
-and the slice then ignores ``inv_valid`` until it has been low for a cycle.
+way whose tag matches the line has all its valid bits cleared, whatever
+table and version filled it, because the walk stands for a write to those
+bytes. In T every MSHR whose line is the walked line is marked stale, so it
+is stale before installs are allowed again. An optimizer invalidation
+(``inv_any`` low) also marks every MSHR of its (table, version) stale from
+its first line. In the cycle after the last line's C, ``inv_ready`` of the
+slice is high for one cycle, and the slice then ignores ``inv_valid`` until
+it has been low for a cycle.
 
-``emb_opt`` holds ``inv_valid`` and the range until every slice has answered
-and then drops it for two cycles, which this rule accepts. The unit test
+A lookup that is already in C when a walk starts can still merge into an
+MSHR of a walked line, or allocate one, before the walk marks it. This is
+allowed, because such a lookup is not ordered after the write, and a new
+MSHR's read leaves after the write response that started the walk.
+
+``emb_inv`` drives ``inv_*`` for the optimizer and for the output writers
+(Invalidation broadcast, below). It holds ``inv_valid`` and
+the range until every slice has answered and then drops it for a cycle or
+more, which this rule accepts. The unit test
 ``rc_opt_invalidate`` (``make test-unit-rc``) drives 24 row invalidations that
 way, rows of 4 to 1,024 FP32 elements, some starting inside a line, with
 lookups of other lines in between. It checks one answer per request, and
 the testbench then changes memory under every line of the ranges, so a line
 left behind is caught by its data. ``rc_nocache`` checks that optimizer
 pieces read memory in lookup order, never count and leave no line.
+``rc_addr_invalidate`` walks 17 lines after a write, with lines of three
+tables and versions on them and misses in flight across the walk (one of
+them slower than the walk), and checks that nothing merges into the stale
+fill, that every walked line misses afterwards and that the lines on either
+side and elsewhere still hit. ``rc_opt_walk_misses`` checks that an
+optimizer walk clears other tables' lines over its bytes and still stales
+every miss of its own (table, version). ``rc_addr_inv_random`` mixes writes
+and both kinds of walk into random traffic with errors and stalls.
+
+Invalidation broadcast
+^^^^^^^^^^^^^^^^^^^^^^
+
+``emb_inv`` is the one source of ``inv_*``. It serves the optimizer and one
+request stream per port from ``emb_out`` (``winv_*``) by round-robin, one
+request at a time, and registers the broadcast. The optimizer keeps its own
+protocol: it holds ``inv_valid`` until it has seen every slice's ready, and
+``emb_inv`` passes the slices' readies to it only while its request is out.
+A write request is held by its port until ``winv_done``, a one-cycle pulse
+sent once every slice has answered, and it goes out with ``inv_any`` high,
+so the slices match lines alone and leave the optimizer's (table, version)
+staling out. A request of n lines takes n + 4 cycles from its grant to its
+done pulse, and the broadcast drops for at least a cycle between two
+requests. The checker bound to ``emb_inv`` asserts one owner at a time,
+stable fields, one answer per slice, the low cycle after completion, and
+that every request is broadcast and answered exactly once.
 
 Row fence hook
 ^^^^^^^^^^^^^^
