@@ -440,7 +440,7 @@ module emb_rc (
 
   // LINE STATE UPDATE
   // Later statements win: the sweep and an invalidation clear, an allocation and
-  // an install of a live version come last.
+  // an install of a live version come last. An install keeps this cycle's clears.
   wire ret_valid;
   wire [RC_SET_W-1:0] ret_set;
   wire [RC_WAY_W-1:0] ret_way;
@@ -479,7 +479,7 @@ module emb_rc (
       end
       if (inst_take) begin
         ls_valid_q[({inst_set, inst_way})*RC_SECTORS+:RC_SECTORS] <=
-            ls_valid_q[({inst_set, inst_way})*RC_SECTORS+:RC_SECTORS] | inst_sectors;
+            (ls_valid_q[({inst_set, inst_way})*RC_SECTORS+:RC_SECTORS] & ~ls_clear[({inst_set, inst_way})*RC_SECTORS+:RC_SECTORS]) | inst_sectors;
         ls_table_q[({inst_set, inst_way})*TABLE_W+:TABLE_W] <= inst_table;
         ls_version_q[({inst_set, inst_way})*VER_W+:VER_W] <= inst_version;
       end
