@@ -22,6 +22,7 @@ help:
 	@echo "mutants-slow planted faults with the slowest proofs, left out of make mutants (not in CI)"
 	@echo "model       Murphi models of the row cache, checked with rumur"
 	@echo "synth       ASAP7 synthesis and slow-corner timing of every unit and port slice of both builds"
+	@echo "sta-top     slow-corner timing of the assembled emb_top from the netlists of make synth"
 	@echo "test-macros unit and top-level tests with the RAM macro mapping (EMB_MACROS)"
 	@echo "gls         synthesized netlists: reset from X in Icarus and one top-level test"
 
@@ -49,6 +50,7 @@ include dv/unit/units.mk
 include dv/dv.mk
 include model/model.mk
 include syn/synth.mk
+include syn/top.mk
 include syn/pnr.mk
 include dv/macros/macros.mk
 include dv/formal/formal.mk

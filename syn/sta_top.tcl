@@ -1,0 +1,164 @@
+# SETUP
+set out_dir $::env(EMB_STA_DIR)
+set path_count 500
+
+foreach lib $::env(LIB_FILES) {
+    read_liberty $lib
+}
+set fh [open $out_dir/netlists.txt r]
+foreach netlist [split [string trim [read $fh]] "\n"] {
+    read_verilog $netlist
+}
+close $fh
+link_design -no_black_boxes emb_top
+
+suppress_msg 1551
+read_sdc $::env(SDC_FILE)
+
+# UNITS
+# Every unit is a hierarchical instance at the top of the glue netlist, emb_ctl's units
+# included, because the glue run flattens emb_ctl around them.
+set units {}
+foreach cell [get_cells *] {
+    if {[get_property $cell is_hierarchical]} {
+        lappend units [get_full_name $cell]
+    }
+}
+set units [lsort $units]
+
+proc unit_of {pin_name} {
+    global units
+    foreach unit $units {
+        if {[string first "$unit/" $pin_name] == 0} {
+            return $unit
+        }
+    }
+    if {[string first "/" $pin_name] < 0 && [llength [get_ports -quiet $pin_name]] > 0} {
+        return port
+    }
+    return glue
+}
+
+# Data pins of a unit, without its clock and reset.
+proc boundary_pins {unit direction} {
+    set pins {}
+    foreach pin [get_pins $unit/*] {
+        set name [get_property $pin name]
+        if {[get_property $pin direction] eq $direction && $name ne "clk" && $name ne "rst_n"} {
+            lappend pins $pin
+        }
+    }
+    return $pins
+}
+
+# Launch unit, the units passed through, and the capture unit of a path.
+proc route_of {path} {
+    set route {}
+    foreach point [get_property $path points] {
+        set unit [unit_of [get_full_name [get_property $point pin]]]
+        if {[llength $route] == 0 || [lindex $route end] ne $unit} {
+            lappend route $unit
+        }
+    }
+    return $route
+}
+
+proc path_line {path} {
+    set route [route_of $path]
+    set through [lrange $route 1 end-1]
+    if {[llength $through] == 0} {
+        set through -
+    }
+    return "[format %.1f [get_property $path slack]] [lindex $route 0] [join $through ,]\
+        [lindex $route end] [get_full_name [get_property $path startpoint]]\
+        [get_full_name [get_property $path endpoint]]"
+}
+
+# WHOLE DESIGN
+report_checks -path_delay max -group_path_count 1 -format full_clock_expanded \
+    -fields {fanout cap slew} -digits 1 > $out_dir/worst_path.rpt
+report_checks -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
+    -format end -digits 1 > $out_dir/endpoints.rpt
+check_setup -verbose > $out_dir/check_setup.rpt
+
+# A search frees the paths of the one before, so each result is written out at once.
+set cells [get_cells -hierarchical -filter "is_hierarchical==0" *]
+set worst [find_timing_paths -path_delay max -group_path_count 1]
+if {[llength $worst] == 0} {
+    set worst_line "slack none"
+} else {
+    set worst_line "worst [path_line [lindex $worst 0]]"
+}
+set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 1000000 \
+    -endpoint_path_count 1]
+set failing_lines {}
+foreach path $failing {
+    lappend failing_lines [path_line $path]
+}
+
+set fh [open $out_dir/summary.txt w]
+puts $fh "build $::env(EMB_BUILD)"
+puts $fh "period [get_property [get_clocks clk] period]"
+puts $fh "cells [llength $cells]"
+puts $fh "units [llength $units]"
+puts $fh $worst_line
+puts $fh "tns [format %.1f [sta::total_negative_slack_cmd max]]"
+puts $fh "failing [llength $failing_lines]"
+close $fh
+
+# FAILING PATHS
+# Each failing endpoint with its worst path, and the full path of the worst fifty.
+set fh [open $out_dir/failing.txt w]
+foreach line $failing_lines {
+    puts $fh $line
+}
+close $fh
+report_checks -path_delay max -slack_max 0 -group_path_count 50 -endpoint_path_count 1 \
+    -format full_clock_expanded -fields {fanout cap slew} -digits 1 > $out_dir/failing_paths.rpt
+
+# UNIT BOUNDARIES
+# The worst path into and out of each unit, and the worst path of each route among the worst
+# endpoints of those searches. A route missing from the list has at least the slack of the last
+# endpoint searched on that side of that unit.
+set routes [dict create]
+set fh [open $out_dir/boundaries.txt w]
+foreach unit $units {
+    foreach direction {input output} {
+        set pins [boundary_pins $unit $direction]
+        set paths [find_timing_paths -path_delay max -through $pins \
+            -group_path_count $path_count -endpoint_path_count 1]
+        if {[llength $paths] == 0} {
+            puts $fh "$unit $direction none"
+            continue
+        }
+        puts $fh "$unit $direction [llength $paths] [format %.1f [get_property [lindex $paths end] slack]]\
+            [path_line [lindex $paths 0]]"
+        foreach path $paths {
+            set route [route_of $path]
+            if {[llength $route] < 2} {
+                continue
+            }
+            set slack [get_property $path slack]
+            if {![dict exists $routes $route] || [lindex [dict get $routes $route] 0] > $slack} {
+                dict set routes $route [list $slack [path_line $path]]
+            }
+        }
+    }
+}
+close $fh
+
+set fh [open $out_dir/routes.txt w]
+foreach route [lsort -real -index 0 [dict values $routes]] {
+    puts $fh [lindex $route 1]
+}
+close $fh
+
+foreach unit $units {
+    set name [string map {/ _ . _ [ _ ] _ \\ {}} $unit]
+    foreach direction {input output} {
+        set pins [boundary_pins $unit $direction]
+        report_checks -path_delay max -through $pins -group_path_count 1 \
+            -format full_clock_expanded -fields {fanout cap slew} -digits 1 \
+            > $out_dir/boundary_${name}_$direction.rpt
+    }
+}

@@ -1,0 +1,41 @@
+# ASSEMBLED DESIGN
+# emb_top is timed from the unit netlists of make synth. Its own logic (emb_top, emb_ctl and
+# emb_rst_sync) is the glue run <build>/emb_top, synthesized with these units as black boxes.
+TOP_UNITS := emb_csr emb_tdt emb_cq emb_crd_arb emb_idx emb_bxp emb_bwd emb_opt emb_slice emb_out
+TOP_DIR   := $(BUILD_DIR)/sta_top
+
+GLUE_MAKE = $(MAKE) -S -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(abspath $(SYNTH_DIR)/$*/emb_top/config.mk) \
+            WORK_HOME=$(abspath $(SYNTH_DIR)/$*/emb_top)
+
+.PHONY: sta-top $(addprefix sta-top-,$(BUILDS)) $(addsuffix /emb_top,$(addprefix synth-,$(BUILDS)))
+sta-top: $(addprefix sta-top-,$(BUILDS))
+
+# GLUE RUN
+# Only the flow's Yosys step runs, because the netlist does not link without its units.
+$(addsuffix /emb_top,$(addprefix synth-,$(BUILDS))): synth-%/emb_top:
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "FLOW_HOME does not hold the ASAP7 platform"; exit 1; }
+	rm -rf $(SYNTH_DIR)/$*/emb_top
+	mkdir -p $(SYNTH_DIR)/$*/emb_top
+	printf 'EMB_ROOT  = %s\nEMB_BUILD = %s\nEMB_UNIT  = emb_top\ninclude $$(EMB_ROOT)/syn/config.mk\nexport SYNTH_BLACKBOXES = %s\n' \
+	    $(CURDIR) $* "$(TOP_UNITS)" > $(SYNTH_DIR)/$*/emb_top/config.mk
+	echo "$$(git log -1 --format=%H -- rtl)$$(test -z "$$(git status --porcelain -- rtl)" || echo -dirty)" \
+	    > $(SYNTH_DIR)/$*/emb_top/rtl_commit.txt
+	$(GLUE_MAKE) $(abspath $(SYNTH_DIR)/$*/emb_top)/results/asap7/emb_top/base/1_2_yosys.v \
+	    > $(SYNTH_DIR)/$*/emb_top/flow.log 2>&1 || { tail -30 $(SYNTH_DIR)/$*/emb_top/flow.log; exit 1; }
+
+# TIMING
+# The netlists are checked against the RTL and copied with their module names prefixed by unit,
+# then OpenSTA links the whole design.
+$(addprefix sta-top-,$(BUILDS)): sta-top-%:
+	rm -rf $(TOP_DIR)/$*
+	mkdir -p $(TOP_DIR)/$*/netlists
+	$(PYTHON) syn/top_prepare.py --build $* --synth-dir $(SYNTH_DIR) --out $(TOP_DIR)/$* $(TOP_UNITS)
+	EMB_BUILD=$* EMB_STA_DIR=$(TOP_DIR)/$* SDC_FILE=syn/emb.sdc \
+	LIB_FILES="$$($(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath $(SYNTH_DIR)/$*/emb_top/config.mk) print-LIB_FILES \
+	    | sed -n 's/^LIB_FILES: //p')" \
+	    /usr/bin/time -v -o $(TOP_DIR)/$*/sta_time.txt \
+	    sta -no_init -no_splash -exit syn/sta_top.tcl > $(TOP_DIR)/$*/sta.log 2>&1 \
+	    || { tail -30 $(TOP_DIR)/$*/sta.log; exit 1; }
+	$(PYTHON) syn/top_report.py $(TOP_DIR)/$*

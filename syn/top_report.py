@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+SDC = Path(__file__).resolve().parent / "emb.sdc"
+NUMBER = r"-?\d+(?:\.\d+)?"
+PATH = rf"({NUMBER}) (\S+) (\S+) (\S+) (\S+) (\S+)"
+PATH_FORM = re.compile(PATH)
+SUMMARY_FORMS = {
+    "build": re.compile(r"large|small"),
+    "period": re.compile(NUMBER),
+    "cells": re.compile(r"\d+"),
+    "units": re.compile(r"\d+"),
+    "worst": PATH_FORM,
+    "slack": re.compile(r"none"),
+    "tns": re.compile(NUMBER),
+    "failing": re.compile(r"\d+"),
+}
+BOUNDARY_FORM = re.compile(rf"(\S+) (input|output) (?:none|(\d+) ({NUMBER}) {PATH})")
+COMMIT_FORM = re.compile(r"(timed) ([0-9a-f]{40})|(run) (\S+) ([0-9a-f]{40}) (\d+)")
+SHOWN_FAILING = 50
+
+
+def read_lines(path):
+    if not path.is_file():
+        raise ValueError(f"{path}: missing")
+    return path.read_text().splitlines()
+
+
+def parse(path, form):
+    rows = []
+    for number, line in enumerate(read_lines(path), 1):
+        match = form.fullmatch(line)
+        if match is None:
+            raise ValueError(f"{path}:{number}: unparsed line: {line!r}")
+        rows.append(match.groups())
+    return rows
+
+
+def read_summary(path):
+    fields = {}
+    for number, line in enumerate(read_lines(path), 1):
+        key, _, value = line.partition(" ")
+        form = SUMMARY_FORMS.get(key)
+        match = form.fullmatch(value) if form else None
+        if match is None or key in fields:
+            raise ValueError(f"{path}:{number}: unparsed or repeated line: {line!r}")
+        fields[key] = match.groups() if key == "worst" else value
+    required = {"build", "period", "cells", "units", "tns", "failing"}
+    missing = required - set(fields)
+    if not {"worst", "slack"} & set(fields):
+        missing.add("worst")
+    if missing:
+        raise ValueError(f"{path}: missing {missing}")
+    return fields
+
+
+def read_memory(path):
+    text = "\n".join(read_lines(path))
+    memory = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    elapsed = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
+    if memory is None or elapsed is None:
+        raise ValueError(f"{path}: no memory or elapsed time")
+    return int(memory.group(1)) / 2**20, elapsed.group(1)
+
+
+def table(header, rows):
+    widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
+    print()
+
+
+def path_row(groups):
+    slack, launch, through, capture, start, end = groups
+    return [slack, launch, through, capture, f"{start} -> {end}"]
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Check the timing of the assembled emb_top.")
+    parser.add_argument("sta_dir", type=Path, help="build/sta_top/<build>")
+    args = parser.parse_args()
+    sta_dir = args.sta_dir
+
+    errors = []
+    try:
+        period = float(re.search(rf"^set clk_period ({NUMBER})$", SDC.read_text(), re.M).group(1))
+        commits = parse(sta_dir / "rtl_commits.txt", COMMIT_FORM)
+        summary = read_summary(sta_dir / "summary.txt")
+        boundaries = parse(sta_dir / "boundaries.txt", BOUNDARY_FORM)
+        routes = parse(sta_dir / "routes.txt", PATH_FORM)
+        failing = parse(sta_dir / "failing.txt", PATH_FORM)
+        check = read_lines(sta_dir / "check_setup.rpt")
+        memory, elapsed = read_memory(sta_dir / "sta_time.txt")
+        for name in ("worst_path.rpt", "endpoints.rpt", "failing_paths.rpt"):
+            read_lines(sta_dir / name)
+    except (ValueError, OSError, AttributeError) as error:
+        print(f"FAIL {error}", file=sys.stderr)
+        return 1
+
+    # RTL
+    timed = [row[1] for row in commits if row[0] == "timed"]
+    print(f"RTL commit {timed[0] if timed else 'none'}")
+    runs = [(row[3], row[4][:7], row[5]) for row in commits if row[2] == "run"]
+    table(("run", "rtl", "files checked"), runs)
+    if len(timed) != 1 or not runs:
+        errors.append(f"{sta_dir}/rtl_commits.txt: no timed commit or no run")
+
+    # Whole design
+    print(f"build {summary['build']}, {summary['cells']} cells, {summary['units']} unit instances, "
+          f"OpenSTA {memory:.1f} GB peak in {elapsed}")
+    if float(summary["period"]) != period:
+        errors.append(f"timed at {summary['period']} ps, {SDC.name} has {period:g} ps")
+    if "worst" not in summary:
+        errors.append("no constrained path")
+    else:
+        print(f"worst slack {summary['worst'][0]} ps, TNS {summary['tns']} ps, "
+              f"{summary['failing']} failing endpoints\n")
+        if float(summary["worst"][0]) < 0:
+            errors.append(f"negative slack {summary['worst'][0]} ps, {len(failing)} failing endpoints")
+    if int(summary["failing"]) != len(failing):
+        errors.append(f"summary counts {summary['failing']} failing endpoints, failing.txt has "
+                      f"{len(failing)}")
+    warnings = [line.strip() for line in check if line.strip()]
+    if warnings:
+        shown = "; ".join(warnings[:10]) + ("; ..." if len(warnings) > 10 else "")
+        errors.append(f"{sta_dir}/check_setup.rpt, {len(warnings)} lines: {shown}")
+
+    # Unit boundaries
+    if len(boundaries) != 2 * int(summary["units"]):
+        errors.append(f"{len(boundaries)} boundary searches for {summary['units']} units")
+    rows = []
+    for unit, direction, count, last, *path in boundaries:
+        if count is None:
+            rows.append([unit, direction, "", "", "none", "", "", ""])
+        else:
+            rows.append([unit, direction, count, last] + path_row(path))
+    table(("unit", "side", "endpoints", "last slack", "slack", "launch", "through", "capture",
+           "path"), rows)
+
+    print("worst path of each route among the endpoints searched")
+    table(("slack", "launch", "through", "capture", "path"), [path_row(row) for row in routes])
+
+    if failing:
+        print(f"failing endpoints ({len(failing)}, the worst {SHOWN_FAILING} shown)")
+        table(("slack", "launch", "through", "capture", "path"),
+              [path_row(row) for row in failing[:SHOWN_FAILING]])
+
+    for error in errors:
+        print(f"FAIL {error}", file=sys.stderr)
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
