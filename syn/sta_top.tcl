@@ -118,10 +118,11 @@ report_checks -path_delay max -slack_max 0 -group_path_count 50 -endpoint_path_c
 
 # UNIT BOUNDARIES
 # The worst path into and out of each unit, and the worst path of each route among the worst
-# endpoints of those searches. A route missing from the list has at least the slack of the last
-# endpoint searched on that side of that unit.
+# path to each endpoint that those searches return. The route list is a sample, not every route.
 set routes [dict create]
 set fh [open $out_dir/boundaries.txt w]
+sta::set_report_path_format full_clock_expanded
+sta::redirect_file_begin $out_dir/boundaries.rpt
 foreach unit $units {
     foreach direction {input output} {
         set pins [boundary_pins $unit $direction]
@@ -133,6 +134,7 @@ foreach unit $units {
         }
         puts $fh "$unit $direction [llength $paths] [format %.1f [get_property [lindex $paths end] slack]]\
             [path_line [lindex $paths 0]]"
+        sta::report_path_end [lindex $paths 0]
         foreach path $paths {
             set route [route_of $path]
             if {[llength $route] < 2} {
@@ -145,6 +147,7 @@ foreach unit $units {
         }
     }
 }
+sta::redirect_file_end
 close $fh
 
 set fh [open $out_dir/routes.txt w]
@@ -152,13 +155,3 @@ foreach route [lsort -real -index 0 [dict values $routes]] {
     puts $fh [lindex $route 1]
 }
 close $fh
-
-foreach unit $units {
-    set name [string map {/ _ . _ [ _ ] _ \\ {}} $unit]
-    foreach direction {input output} {
-        set pins [boundary_pins $unit $direction]
-        report_checks -path_delay max -through $pins -group_path_count 1 \
-            -format full_clock_expanded -fields {fanout cap slew} -digits 1 \
-            > $out_dir/boundary_${name}_$direction.rpt
-    }
-}

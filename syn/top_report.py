@@ -95,7 +95,7 @@ def main():
         failing = parse(sta_dir / "failing.txt", PATH_FORM)
         check = read_lines(sta_dir / "check_setup.rpt")
         memory, elapsed = read_memory(sta_dir / "sta_time.txt")
-        for name in ("worst_path.rpt", "endpoints.rpt", "failing_paths.rpt"):
+        for name in ("worst_path.rpt", "endpoints.rpt", "failing_paths.rpt", "boundaries.rpt"):
             read_lines(sta_dir / name)
     except (ValueError, OSError, AttributeError) as error:
         print(f"FAIL {error}", file=sys.stderr)
