@@ -3909,9 +3909,10 @@ which includes ``syn/config.mk``.
 
 The small build is not synthesized as one design (``emb_top``), because a run
 of the whole design never finished. Its unit runs and its slice cover the
-same logic except the wiring of ``emb_ctl`` and ``emb_top``, which has no
-registers of its own. A path that crosses units there is timed only against
-the port budgets.
+same logic except the wiring of ``emb_ctl`` and ``emb_top`` and the reset
+synchronizer. A unit run times a path that crosses units only against the
+port budgets, and ``make sta-top`` times the assembled design from the same
+netlists (Assembled design, below).
 
 The targets are:
 
@@ -4012,6 +4013,107 @@ on several commits for a partial look, and the output then begins with the
 commits and the number of runs on each instead of a single commit. The
 report is not part of CI, because one pass of ``make synth`` takes hours on
 a shared machine.
+
+Assembled design
+~~~~~~~~~~~~~~~~
+
+``make sta-top-<build>`` (``make sta-top`` for both builds) times
+``emb_top`` as one design in OpenSTA, at 2,500 ps at the slow corner, with
+the libraries of ``make synth`` and ``syn/emb.sdc`` as it is. It
+synthesizes nothing. It links these netlists:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Made by
+   * - ``emb_csr``, ``emb_tdt`` and ``emb_cq`` (inside ``emb_ctl``),
+       ``emb_crd_arb``, ``emb_idx``, ``emb_bxp``, ``emb_bwd``, ``emb_opt``,
+       ``emb_out``
+     - ``make synth-<build>/<unit>``
+   * - the port slice, once per port
+     - ``make synth-<build>/emb_slice``
+   * - ``emb_top``, ``emb_ctl`` and ``emb_rst_sync`` (the glue)
+     - ``make synth-<build>/emb_top``, the flow's Yosys step alone with the
+       units above as black boxes (``SYNTH_BLACKBOXES``)
+
+The ports of ``emb_top`` keep the budgets, driving cell and load of the
+SDC. The ports of the units inside get no delay of their own, so a path
+from one unit's flops through the next unit's logic is timed through the
+gates of both.
+
+``syn/top_prepare.py`` checks the runs and copies their netlists,
+``syn/sta_top.tcl`` times the design, and ``syn/top_report.py`` prints the
+result and decides pass or fail. The reports are in
+``build/sta_top/<build>``.
+
+Each netlist must come from the RTL being timed:
+
+* ``rtl/`` must equal its last commit, which is the timed commit.
+* A run made on another commit is accepted when none of its unit's files
+  differs between the two commits. A unit's files are those of the modules
+  in its hierarchy, found from the module names in each file's code, and
+  every include file of the build. The glue's files are ``emb_top.v``,
+  ``emb_ctl.v``, ``emb_rst_sync.v``, the include files and the top files of
+  the units, whose port lists it reads.
+* Every ``rtl/`` source named in a netlist's ``src`` attributes must be one
+  of those files.
+* A run on uncommitted RTL (``-dirty``) is refused.
+
+The file lists (``rtl/emb_<build>.f``) are not part of the check, so a new
+file in them does not make the runs of other units stale. ``syn/report.py``
+still asks for one commit across the runs it reads, unless it is given
+``--mixed-commits``.
+
+The hierarchical unit netlists keep submodules (FIFOs, RAM wrappers,
+multipliers) under the same names in several units, with different gates.
+``syn/top_prepare.py`` therefore prefixes every module that a unit's
+netlist defines with the unit's name (``emb_rc$emb_slice.u_rc`` in the
+slice netlist becomes ``emb_slice__emb_rc$emb_slice.u_rc``, for example).
+It gives the glue's black boxes the prefixed names and drops their
+parameters, which OpenSTA cannot read. The link leaves no module undefined
+(``link_design -no_black_boxes``).
+
+The reports are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``summary.txt``, ``worst_path.rpt``
+     - cells, worst path with its launch unit, units passed and capture
+       unit, TNS, number of failing endpoints
+   * - ``endpoints.rpt``
+     - the 500 worst endpoints
+   * - ``failing.txt``, ``failing_paths.rpt``
+     - every failing endpoint with its worst path, and the worst fifty in
+       full
+   * - ``boundaries.txt``, ``boundaries.rpt``
+     - for every unit instance, the worst path through its input pins and
+       the worst through its output pins (``clk`` and ``rst_n`` left out),
+       and the slack of the last of the 500 endpoints of each search
+   * - ``routes.txt``
+     - the worst path of each route (launch unit, units passed, capture
+       unit) among the paths that the boundary searches return, one per
+       endpoint for its 500 worst endpoints
+   * - ``check_setup.rpt``
+     - OpenSTA's setup check
+
+The worst path through each boundary is exact. ``routes.txt`` is a
+sample, so a route that is missing from it is not shown to meet by it.
+The target fails on a missing run, netlist, library or report, an
+unparsed line, a run whose files changed, an undefined module, a
+``check_setup`` warning, no constrained path or negative slack.
+
+Limits of the method:
+
+* There are no wires, as in the unit runs.
+* Every slice of the large build uses the netlist of port 0
+  (``PORT_INDEX`` 0). Slices 1 to 3 have no control read port and more row
+  IDs in ``emb_rd``, so their own paths are not timed.
+* OpenSTA holds the whole design. The memory it takes is in the results
+  notes (Synthesis).
 
 Results
 ~~~~~~~

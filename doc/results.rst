@@ -870,6 +870,95 @@ port budget of ``syn/emb.sdc``. Small ``emb_cq`` has more cells than the
 large one because arrays that are macros in the large build stay in flops
 below 4,096 bits.
 
+Assembled small build
+~~~~~~~~~~~~~~~~~~~~~
+
+``make sta-top-small`` timed the assembled small build on the RTL of
+2bb9f56. It linked the glue run and the ten unit runs of the small build
+that ``emb_top`` instantiates, all made on 2bb9f56 in a clone of 3fe600c
+(``make synth-small/<unit>`` and ``make synth-small/emb_top``). Each unit
+run gave the cells and slack of the README table again. The design has
+1,632,512 cells and meets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - worst slack
+     - 204.3 ps, inside the port slice (its own worst path in the README
+       table)
+   * - worst path that crosses a unit boundary
+     - 242.2 ps, ``u_bxp/cur`` through ``btk_tag`` into ``emb_bwd``, whose
+       ``btk_ready`` returns to ``u_bxp/u_walk.bag_closed``
+   * - failing endpoints, TNS
+     - 0, 0.0 ps
+   * - OpenSTA
+     - 4 min 4 s, 10.7 GB peak, beside two syntheses
+
+The worst path through the boundary of each unit, from ``boundaries.txt``
+(A, B, C: launched in A, through B, captured in C):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Into the unit (ps)
+     - Out of the unit (ps)
+   * - ``emb_bxp``, ``emb_bwd``
+     - 242.2, ``emb_bxp``, ``emb_bwd``, ``emb_bxp``
+     - 242.2, the same path
+   * - ``emb_cq``, ``emb_tdt``
+     - 315.5, ``emb_csr``, ``emb_cq`` and ``emb_tdt``, port slice
+     - 315.5, the same path
+   * - ``emb_csr``
+     - 1,149.5, ``emb_bxp`` into the error log
+     - 315.5, the same path as ``emb_cq``
+   * - port slice
+     - 315.5, the same path as ``emb_cq``
+     - 855.2, port slice (``u_rd/r0_id[3]``), ``emb_crd_arb``, ``emb_cq``
+       (``u_fetch.fch_ptr_q``)
+   * - ``emb_crd_arb``
+     - 855.2, the same path as the slice's
+     - 855.2, the same path
+   * - ``emb_idx``
+     - 558.9, ``emb_idx``, ``emb_out``, ``emb_idx`` (``u_bag.bo_bag``)
+     - 483.5, ``emb_idx`` (``ex_ctx[0]``) into ``emb_out``
+       (``res_seq_q``)
+   * - ``emb_out``
+     - 483.5, the same path as ``emb_idx``'s
+     - 558.9, the same path as ``emb_idx``'s
+   * - ``emb_opt``
+     - 1,240.1, ``emb_cq``, ``emb_opt``, ``emb_bwd``
+     - 690.8, ``emb_opt`` (``u_haz/hdr_tag_q[0]``) into ``emb_bwd``'s
+       chunk FIFO
+
+The paths named in the notes below, from OpenSTA on the same netlists with
+``report_checks -through`` the pins named:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Through
+     - Worst slack (ps)
+     - Start, end
+   * - ``desc_rd_table`` of ``emb_cq``
+     - 627.9
+     - ``u_csr/rb_addr[3]``, ``u_tdt/u_desc_ram.rd_data[100]``
+   * - ``emb_idx``, then ``rd_tag_busy`` of the slice
+     - 1,844.9
+     - ``u_idx/u_row.o_ctx[0]``, ``u_cq/u_job.job_active_q[2]``
+   * - ``ow_valid`` of the slice, then ``ow_ready``
+     - 1,930.0
+     - ``u_red/u_fin/u_word_queue/level[2]``, the same queue's
+       ``level[3]``
+
+The large build was not timed whole. Its design is about 5.7 million
+cells (four slices of 1,028,109 and the large units of the README table),
+and the small run took about 6.9 KB per cell, so OpenSTA would need about
+38 GB. The large slice netlist of the release RTL is also not on the
+machine of this pass.
+
 Paths that cross two units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -879,10 +968,11 @@ fence's compare in the same cycle, so those paths cross two unit
 boundaries, and so do the handshake term of ``rd_tag_busy`` (from
 ``emb_idx`` through ``emb_rd`` into ``emb_cq``) and the output word
 handshake (from ``emb_red`` through ``emb_out`` and back). The design notes
-(Interfaces inside the port slice) list them. They meet in synthesis on
-both builds' slices of b4c279c (the table above for the large one), and
-whether they meet after placement is not known, because the slice has no
-layout.
+(Interfaces inside the port slice) list them. The paths inside the slice
+meet in synthesis on both builds' slices of b4c279c (the table above for
+the large one). The two handshakes leave the slice, and they meet in the
+assembled small build only (above). Whether any of them meets after
+placement is not known, because the slice has no layout.
 
 The wrapper inputs that still come from logic in the port slice
 (``emb_rc_data``, ``emb_rob_store``, ``emb_red``'s read) would each add a

@@ -130,6 +130,7 @@ was simulated).
 | `make coverage` | Verilator line, branch and toggle coverage and the covergroups over the top-level tests and unit testbenches of both builds, against 90% of the line and of the branch points of each unit and every bin, report in `doc/coverage_report.txt` | no |
 | `make flops` | Yosys elaboration of each large-build unit with the macros as black boxes, and its flop bits per register or array | no |
 | `make synth` | ASAP7 synthesis and OpenSTA at 2,500 ps at the slow corner of every unit and port slice of both builds, then `syn/report.py`, a pass taking hours (`make synth-large-runs`, `make synth-small-runs`, or one run with `make synth-<build>/<unit>`) | no |
+| `make sta-top` | OpenSTA at 2,500 ps at the slow corner of the assembled `emb_top` of each build (`make sta-top-large`, `make sta-top-small`), linked from the netlists of `make synth` and of the glue run `make synth-<build>/emb_top`, each checked against the RTL's files, failing on negative slack | no |
 | `make gls` | the netlists of `make synth` (`GLS_SYNTH_DIR`): every run of the small build released from reset in Icarus with all flops at X, failing on any unknown control output, and one top-level test on the small top with its units taken from their netlists | no |
 | `make pnr` | ASAP7 layout through detailed routing at 2,500 ps of `emb_csr`, `emb_tdt`, `emb_cq`, `emb_bxp` and `emb_rd` of the large build, then `syn/pnr_report.py` (setup and hold at WC and BC, DRC, unrouted nets, macros placed) | no |
 
@@ -190,7 +191,10 @@ nets. Every run of both tables is on the release RTL (b4c279c), made with
 `syn/report.py` passes on the 30 runs read together as one table. Each
 build is synthesized unit by unit, with its port slice whole. A run of the
 small build as one design never finished, and these runs take its place
-(results notes, Synthesis).
+(results notes, Synthesis). `make sta-top-small` links the small build's
+runs of 2bb9f56 under `emb_top` and times the assembled design, which meets
+with 204.3 ps, and with 242.2 ps on the worst path between units. The large
+build has not been timed whole.
 
 The large build:
 
