@@ -953,6 +953,12 @@ The paths named in the notes below, from OpenSTA on the same netlists with
      - ``u_red/u_fin/u_word_queue/level[2]``, the same queue's
        ``level[3]``
 
+In the same pass the small ``emb_rd``, ``emb_rob``, ``emb_deq``, ``emb_red``
+and ``emb_rc`` and the large ``emb_crd_arb``, ``emb_csr``, ``emb_tdt``,
+``emb_cq``, ``emb_rd``, ``emb_bxp``, ``emb_rob``, ``emb_idx`` and
+``emb_deq`` were synthesized again on 2bb9f56, and each gave the cells and
+slack of the README table.
+
 The large build was not timed whole. Its design is about 5.7 million
 cells (four slices of 1,028,109 and the large units of the README table),
 and the small run took about 6.9 KB per cell, so OpenSTA would need about
