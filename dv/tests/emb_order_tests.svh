@@ -775,7 +775,16 @@
       submit(rings_used[i]);
     end
     wait_done(20000);
-    repeat (20) @(posedge clk);
+    // a record counts as written once its line has left the cache, and CPL_PI shows it
+    foreach (rings_used[i]) begin
+      int dispatched;
+      ring_word(rings_used[i], 'h18, dispatched);
+      start = cycle;
+      do ring_word(rings_used[i], 'h1C, value);
+      while (value != dispatched && cycle - start < 2000);
+      if (value != dispatched)
+        fail($sformatf("ring %0d CPL_PI reads %0d after its last job, %0d expected", rings_used[i], value, dispatched));
+    end
     rd('h018, status);
     foreach (rings_used[i])
       if (!status[rings_used[i]]) fail($sformatf("INT_STATUS 0x%08h after a written record of ring %0d with the IRQ flag", status, rings_used[i]));
