@@ -399,3 +399,89 @@ full.
        notes now say so. The comment at the intake queue in ``emb_rd`` still
        gives the old reason.
      - none needed (read from the RTL)
+
+Write invalidation
+------------------
+
+Memory-output bags written over rows that the row cache held were read back
+old by a later barrier job, because only the optimizer's writes reached the
+cache. The change walks the lines of every bag and completion record write
+in every slice after its write response, matches walked lines whatever
+table and version filled them, and adds ``emb_inv`` to broadcast both
+kinds of walk. It was reviewed by a reviewer who had no part in it and
+worked from the requirements, the change's plan and the design notes. No
+deadlock was found. Among the cases that held: a fill in flight or waiting
+to install when the walk starts, an install just before the walk, a lookup
+in C in the walk's first cycle, two ports writing one line, a record
+response while a bag's walk is out, an abort while bag writes wait for
+their walks, an errored write response, a reset in mid-walk, and the sweep
+in the cycle of a walk. The life-cycle model of ``make model`` was extended
+with memory-output writes over cached lines before the RTL was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A way that is being sector-filled keeps its older valid sectors. If
+       the walk left a pending way alone, those sectors would survive the
+       write and a barrier job would hit them.
+     - high
+     - The walk clears the valid bits of every way that holds the line,
+       pending or not, and an install ORs its sectors into the current
+       valid bits. An install in the cycle of a walk's last clear keeps
+       that clear.
+     - ``rc_addr_invalidate`` and ``rc_addr_inv_random`` of ``make
+       test-unit-rc`` (lines of three tables and versions on the walked
+       lines, misses in flight across the walk). A sector fill held across
+       a walk has no targeted case yet
+   * - W2
+     - A response that joins a walk request already presented is answered
+       by a walk that may have passed its line before a fill of the old
+       bytes was allocated.
+     - high
+     - A response joins only the request that is still open in
+       ``emb_out_wr``, never one that has been presented.
+     - the checker bound to ``emb_out``, which asserts that a bag or record
+       is counted done only after a request presented after its response,
+       and holding all of its bytes, has completed, in every top-level test
+   * - W3
+     - Registering the broadcast in ``emb_inv`` adds a cycle to every
+       optimizer invalidation, which could cost backward throughput on rows
+       of one 256-byte line.
+     - medium
+     - None yet.
+     - ``tp_bwd_sgd`` and ``tp_bwd_adagrad`` (FP32 rows of dimension 128,
+       two lines) meet 0.6. Rows of one line have not been measured
+   * - W4
+     - One walk is out at a time for all ports, so memory-output jobs of
+       small bags at a large stride are limited to about one bag per five
+       cycles, and every slice loses a lookup cycle per line walked.
+     - low
+     - Contiguous bags of one port are joined into one request of up to
+       4,096 bytes. No target covers memory output of small bags.
+     - none
+   * - W5
+     - A response held in its register while its walk waits would stop
+       ``BREADY`` and delay the optimizer's responses on the same port.
+     - medium
+     - Every burst holds its tracking entries from its push, so ``BREADY``
+       never waits for a walk.
+     - the checker bound to ``emb_out``
+   * - W6
+     - A fill of a line by another table over the same bytes as a row that
+       a backward job is updating can read the old bytes after the
+       optimizer's walk and before the write lands, and install them.
+       A later barrier job through that table hits the old row.
+     - medium
+     - None. Misses of the updated table version neither allocate nor
+       merge, but those of another descriptor over the same bytes do. A
+       walk after each backward write response would cost the invalidation
+       budget that backward throughput needs. Listed as a known issue.
+     - ``rc_write_alias_bwd`` covers the sequential case (rows cached
+       through the other descriptor before the update), not the race
