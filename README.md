@@ -24,6 +24,9 @@ they were dispatched with.
                   |                                  ^ row writes  | rows, state
                   |                                  |             v
                   +--> emb_bxp --> emb_bwd --> emb_opt (hazard table, SGD, Adagrad)
+
+ emb_opt (before a row write) and emb_out (after a bag or record write)
+   --> emb_inv --(line invalidations)--> emb_rc of every slice
 ```
 
 ## Builds
@@ -75,7 +78,11 @@ was simulated).
   committed like descriptors, 64 MSHRs that merge misses to a line being
   filled, non-allocating reads when no MSHR or way is free, no install from
   an errored fill, a sweep that clears replaced versions before their slot
-  is reused, and hit, miss, merge and bypass counters per slice.
+  is reused, and hit, miss, merge and bypass counters per slice. Every
+  write of the engine removes the lines it covers from every slice, whatever
+  table and version they were read for, and a bag or completion record
+  write counts as done only after that, so a barrier job reads what an
+  earlier job of its ring wrote.
 - Bit-exact FP32 accumulation in index order with round to nearest even,
   interleaved through the three-stage add loop. Results do not depend on
   hits, misses or memory latency.
@@ -313,6 +320,22 @@ notes that gives the detail.
   RAM wrapper inputs driven by logic remain in the slice and the control
   units, and the slice has no layout (results notes, Synthesis, and design
   notes, Registered RAM inputs).
+- A table descriptor over the same bytes as a table under a backward update
+  can keep an old row in the cache. Its forward miss can read the row after
+  the optimizer's walk and before the write lands, and install it, because
+  only misses of the updated table version are held off. A later barrier
+  job through that descriptor then hits the old row. `rc_write_alias_bwd`
+  covers the case where the rows were cached before the update, not this
+  race (design review, W6).
+- Registering the invalidation broadcast in `emb_inv` adds a cycle to each
+  of the optimizer's walks. Backward throughput is measured on rows of two
+  lines (FP32, dimension 128), and rows of one 256-byte line have not been
+  measured. One walk is out at a time for all ports, so memory-output jobs
+  of small bags at a large stride are limited to about one bag per five
+  cycles (design review, W3 and W4).
+- The pipeline model of `make model` (`model/rc_pipe.m`) does not model
+  the walks of writes, only the life-cycle model does (design notes,
+  Models).
 - `rc_cancel_merge` reaches its case (a cancel in the cycle a merge lands
   in `emb_rc`) within its six rounds with little margin. On b4c279c seed 3
   of the large build needed all six and seed 4 of the small build five
