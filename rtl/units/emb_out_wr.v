@@ -688,7 +688,7 @@ module emb_out_wr (
   // One answered range per cycle, records first, with its end computed here
   // to keep the add off the merge compare. A response in the register is
   // taken in its own cycle when nothing older waits, because the queue head is
-  // then its range.
+  // then its range. With nothing queued or out, the range is presented at once.
   reg cand_valid_q;
   reg cand_rec_q;
   reg [BADDR_W-1:0] cand_addr_q;
@@ -698,6 +698,7 @@ module emb_out_wr (
   wire cand_load = !cand_valid_q || cand_take;
   wire bag_answered = (bag_answered_q != {BAGS_W{1'b0}}) || trk_final;
   wire cand_fill = cand_load && (rec_answered || bag_answered);
+  wire head_out;
   wire [BADDR_W-1:0] cand_next_addr = rec_answered ? rec_range : bag_range[BEATS_W+:BADDR_W];
   wire [    BEATS_W-1:0] cand_next_beats = rec_answered ? {{(BEATS_W - 1) {1'b0}}, 1'b1}
       : bag_range[BEATS_W-1:0];
@@ -710,7 +711,7 @@ module emb_out_wr (
       cand_valid_q <= 1'b0;
       cand_rec_q   <= 1'b0;
     end else if (cand_load) begin
-      cand_valid_q <= cand_fill;
+      cand_valid_q <= cand_fill && !head_out;
       cand_rec_q   <= rec_answered;
     end
   end
@@ -785,6 +786,8 @@ module emb_out_wr (
   reg  [     RECS_W-1:0] out_recs_q;
   wire                   out_direct = cand_valid_q && cand_direct;
 
+  assign head_out = cand_fill && !cand_valid_q && cand_direct;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
@@ -798,6 +801,10 @@ module emb_out_wr (
       out_valid_q <= 1'b1;
       out_bags_q  <= {{(BAGS_W - 1) {1'b0}}, !cand_rec_q};
       out_recs_q  <= {{(RECS_W - 1) {1'b0}}, cand_rec_q};
+    end else if (head_out) begin
+      out_valid_q <= 1'b1;
+      out_bags_q  <= {{(BAGS_W - 1) {1'b0}}, !rec_answered};
+      out_recs_q  <= {{(RECS_W - 1) {1'b0}}, rec_answered};
     end else if (winv_done) begin
       out_valid_q <= 1'b0;
     end
@@ -810,6 +817,9 @@ module emb_out_wr (
     end else if (out_direct) begin
       out_addr_q  <= cand_addr_q;
       out_beats_q <= cand_beats_q[REQ_BEATS_W-1:0];
+    end else if (head_out) begin
+      out_addr_q  <= cand_next_addr;
+      out_beats_q <= cand_next_beats[REQ_BEATS_W-1:0];
     end
   end
 
