@@ -174,7 +174,8 @@ module emb_out_wr (
   localparam REQ_BEATS = 4096 / BEAT_BYTES;  // longest invalidation request
   localparam REQ_BEATS_W = BAG_BYTES_W - BEAT_SHIFT;
   localparam BAGS_W = TRACK_ADDR_W + 1;
-  localparam RECS_W = REC_ADDR_W + 1;
+  localparam REC_LIVE = 12;  // records until their invalidation completes
+  localparam RECS_W = 4;
   localparam W_ENTRY_W = 2 + STREAM_KEEP_W + STREAM_W;
   localparam OPT_W_W = 1 + STRB_W + DATA_W;
   localparam ORDER_DEPTH = 8;
@@ -597,8 +598,9 @@ module emb_out_wr (
   end
 
   // RECORDS IN FLIGHT
-  // Record responses return in order on their own ID. A record counts from its
-  // push until the invalidation of its beat has completed.
+  // Record responses return in order on their own ID, so counts are enough.
+  // Eight records may wait for their responses, as many as the bus held before
+  // invalidation, and four more for their invalidation.
   /* verilator lint_off UNUSEDSIGNAL */
   // Unused on a port without records.
   wire               rec_resp = b_valid_q && (b_kind_q == KIND_REC);
@@ -618,17 +620,28 @@ module emb_out_wr (
       wire                rec_err_valid;
       wire                rec_err_in_ready;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [REC_ADDR_W:0] rec_range_level_unused;
-      wire [REC_ADDR_W:0] rec_err_level_unused;
-      reg  [REC_ADDR_W:0] rec_count_q;
+      wire [    RECS_W:0] rec_range_level_unused;
+      wire [    RECS_W:0] rec_err_level_unused;
+      reg  [REC_ADDR_W:0] rec_count_q;  // awaiting the response
+      reg  [  RECS_W-1:0] rec_live_q;  // pushed, not yet released
       reg  [  RECS_W-1:0] rec_answered_q;  // responses whose range is not yet taken
       wire                rec_take = rec_push && rtrk_in_ready;
+      wire                rec_free = rec_resp && rtrk_valid;
+      wire                rec_live_room = (rec_live_q != REC_LIVE[RECS_W-1:0]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rec_count_q <= {(REC_ADDR_W + 1) {1'b0}};
-        end else if (rec_take != rec_pop) begin
+        end else if (rec_take != rec_free) begin
           rec_count_q <= rec_take ? rec_count_q + 1'b1 : rec_count_q - 1'b1;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rec_live_q <= {RECS_W{1'b0}};
+        end else if (rec_take != rec_pop) begin
+          rec_live_q <= rec_take ? rec_live_q + 1'b1 : rec_live_q - 1'b1;
         end
       end
 
@@ -642,8 +655,8 @@ module emb_out_wr (
 
       emb_fifo #(
           .WIDTH (BADDR_W),
-          .DEPTH (REC_DEPTH),
-          .ADDR_W(REC_ADDR_W)
+          .DEPTH (REC_LIVE),
+          .ADDR_W(RECS_W)
       ) u_rec_range (
           .clk      (clk),
           .rst_n    (rst_n),
@@ -658,8 +671,8 @@ module emb_out_wr (
 
       emb_fifo #(
           .WIDTH (1),
-          .DEPTH (REC_DEPTH),
-          .ADDR_W(REC_ADDR_W)
+          .DEPTH (REC_LIVE),
+          .ADDR_W(RECS_W)
       ) u_rec_err (
           .clk      (clk),
           .rst_n    (rst_n),
@@ -672,7 +685,7 @@ module emb_out_wr (
           .level    (rec_err_level_unused)
       );
 
-      assign rtrk_in_ready = (rec_count_q != REC_DEPTH[REC_ADDR_W:0]);
+      assign rtrk_in_ready = (rec_count_q != REC_DEPTH[REC_ADDR_W:0]) && rec_live_room;
       assign rtrk_valid    = (rec_count_q != {(REC_ADDR_W + 1) {1'b0}});
       assign rec_answered  = (rec_answered_q != {RECS_W{1'b0}}) || rec_resp;
     end else begin : g_no_records
