@@ -794,8 +794,8 @@ Job status between the control units
      - 16
      - emb_out to emb_cq
      - the tag has reserved bags not yet streamed, memory writes
-       without their write response, or a failed write whose error event
-       has not been accepted
+       without their write response or their lines' walk, or a failed
+       write whose error event has not been accepted
    * - ``out_first_seq``
      - 16 x 32
      - emb_out to emb_cq
@@ -1301,9 +1301,8 @@ Completion records: emb_cq to emb_out
      - record address and contents
    * - ``cpl_done``, ``cpl_done_err``
      - 1, 1
-     - emb_out to emb_cq, no ready: a record's write response returned, in
-       the order the records were accepted, at the earliest in the cycle
-       after the record's handshake
+     - emb_out to emb_cq, no ready: a record's write response returned and
+       its line's walk completed, in the order the records were accepted
 
 Error events
 ------------

@@ -130,12 +130,14 @@ Responses
      - On the last response
    * - Bag burst
      - 0x00
-     - the bag is done and its tag's count drops. When any of its bursts
-       returned ``SLVERR`` or ``DECERR``, an error event is raised instead,
-       and the count drops when the event is accepted
+     - the bag's lines are walked, and once the walk has completed the bag
+       is done and its tag's count drops. When any of its bursts returned
+       ``SLVERR`` or ``DECERR``, an error event is raised instead, and the
+       count drops when the event is accepted
    * - Completion record
      - 0x01
-     - ``cpl_done`` pulses, with ``cpl_done_err`` for ``SLVERR`` or
+     - the record's line is walked, and once the walk has completed
+       ``cpl_done`` pulses, with ``cpl_done_err`` for ``SLVERR`` or
        ``DECERR``, and an error event without the fault bit is raised
    * - Optimizer row or state write
      - 0x02
@@ -143,9 +145,32 @@ Responses
        last write
 
 Each kind keeps its own ID, so responses of one kind return in order and
-match the trackers (32 bags and 8 records per port). B is registered before
-use, and ``bready`` drops when the port's four-entry event FIFO could not
-take another event. ``EXOKAY`` counts as ``OKAY``.
+match the trackers (32 bags per port, and on port 0 8 records waiting for
+their responses and 4 more waiting for their walk). B is registered before
+use, and ``bready`` is high from ``init_done`` on, because every burst
+holds its tracking entries from its push and room in the port's event FIFO
+is checked when a bag or record is released. ``EXOKAY`` counts as ``OKAY``.
+
+Write walks
+^^^^^^^^^^^
+
+The lines of every bag and record write are removed from the row cache of
+every slice after the write's last response (``winv_*`` to ``emb_inv``), so
+that a barrier job of the same ring reads the written bytes. The answered
+range of a bag (its address and beats) or record (its beat) becomes the
+port's candidate, records first. With no request open or out it is
+presented at once. Otherwise it joins the open request when it starts where
+that request ends, or repeats its last range (two records in one beat), up
+to 4,096 bytes, and a new request is opened when it cannot join. Each port
+has one request out and one open, and a range never joins a request that
+has been presented, because that walk may already have passed its line. A
+completed request loads counters of the bags and records it covers, which
+are released one per cycle, so ``bag_done`` and ``cpl_done`` keep their
+one-per-cycle form. A record's ``cpl_done`` comes 8 cycles after its write
+response when nothing else is walking. The checker bound to ``emb_out``
+keeps its own model of the ranges and asserts that every bag and record is
+released only after a request that was presented after its last response,
+and holds all of its bytes, has completed.
 
 Error events carry ``ERR_WRITE``. A bag event gives the tag and the bag
 number within the job. It always faults and carries no ring, so
@@ -165,9 +190,8 @@ Tag status
 ^^^^^^^^^^
 
 A counter per tag counts bags from reservation until the stream accepts
-their ``TLAST`` or the last write response of a memory bag returns.
-``out_tag_busy`` is the counter being non-zero. The count falls one cycle
-after the write response because responses are registered.
+their ``TLAST``, or a memory bag's write walk has completed after its last
+write response. ``out_tag_busy`` is the counter being non-zero.
 
 A memory bag whose write failed stays counted until its error event has been
 accepted. The event takes at least two more cycles to leave the port's queue and the
