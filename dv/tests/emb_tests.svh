@@ -701,6 +701,8 @@
     rd(ring_reg(r, 'h1C), value);
     if ((value & 'hFFFF) != index)
       fail($sformatf("ring %0d CPL_PI reads 0x%04h after CI was written with 0x%04h", r, value, index));
+    // PI follows, or the enabled ring would fetch the stale slots from the new CI up to the old PI
+    wr(ring_reg(r, 'h14), index);
 
     wr(ring_reg(r, 'h20), 1 | (2 << 8));
     commit();
