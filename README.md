@@ -178,17 +178,17 @@ are in the results notes.
 
 | run | target | large | small | make target | RTL |
 |---|---|---|---|---|---|
-| dimension 128, 20% R stalls (`tp_d128_stall20`) | 0.85 | 0.859 | 0.869 | `make throughput` | b4c279c |
-| the same over 100,000 cycles, seeds 1 to 4 (`tp_d128_long`) | 0.85 | 0.865, 0.870, 0.868, 0.871 | 0.885, 0.883, 0.881, 0.875 | `make throughput` | b4c279c |
-| dimension 128, no R stalls (`tp_d128_nostall`) | 0.85 | 0.937 | 0.938 | `make throughput` | b4c279c |
-| dimension 128, weighted INT64 jobs, no R stalls (`tp_wsum_int64`) | 0.85 | 0.853 | 0.891 | `make throughput` | b4c279c |
-| dimension 64, 20% R stalls (`tp_d64`) | reported | 0.808 | 0.846 | `make throughput` | b4c279c |
-| dimension 16, 20% R stalls (`tp_d16`) | reported | 0.549 | 0.581 | `make throughput` | b4c279c |
-| other tables while one is committed every 2,000 cycles, share of steady state (`tp_swap`, `commit_swap`) | 0.95 | 0.970, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles | `make throughput` | b4c279c |
-| backward SGD (`tp_bwd_sgd`) | 0.6 | 0.857 | 0.639 | `make throughput-bwd` | b4c279c |
-| backward row-wise Adagrad (`tp_bwd_adagrad`) | 0.6 | 0.858 | 0.609 (seed 1; 0.576 and 0.592 on seeds 2 and 7, listed) | `make throughput-bwd` (seed 1), seeds 2 to 8 by `dv/run_tests.py` | b4c279c |
-| forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.968 (seed 1; 0.938 on seed 2, listed) | 0.972 (seed 1; 0.928 on seed 3, listed) | `make throughput-bwd` (seed 1), seeds 2 to 4 by `dv/run_tests.py` | b4c279c |
-| cache-hit bag latency, cycles | 48 (large) | 48 | 58 | `make latency` (the `latency` test) | b4c279c |
+| dimension 128, 20% R stalls (`tp_d128_stall20`) | 0.85 | 0.868 | 0.869 | `make throughput` | 0bdc70b |
+| the same over 100,000 cycles, seeds 1 to 4 (`tp_d128_long`) | 0.85 | 0.874, 0.864, 0.863, 0.868 | 0.884, 0.876, 0.882, 0.873 | `make throughput` | 0bdc70b |
+| dimension 128, no R stalls (`tp_d128_nostall`) | 0.85 | 0.934 | 0.938 | `make throughput` | 0bdc70b |
+| dimension 128, weighted INT64 jobs, no R stalls (`tp_wsum_int64`) | 0.85 | 0.857 | 0.891 | `make throughput` | 0bdc70b |
+| dimension 64, 20% R stalls (`tp_d64`) | reported | 0.777 | 0.828 | `make throughput` | 0bdc70b |
+| dimension 16, 20% R stalls (`tp_d16`) | reported | 0.545 | 0.486 | `make throughput` | 0bdc70b |
+| other tables while one is committed every 2,000 cycles, share of steady state (`tp_swap`, `commit_swap`) | 0.95 | 1.008, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles | `make throughput` | 0bdc70b |
+| backward SGD (`tp_bwd_sgd`) | 0.6 | 0.856 | 0.672 | `make throughput-bwd` | 0bdc70b |
+| backward row-wise Adagrad (`tp_bwd_adagrad`) | 0.6 | 0.856 | 0.624 (seed 1; 0.576 and 0.592 on seeds 2 and 7 on b4c279c, listed) | `make throughput-bwd` (seed 1), seeds 2 to 8 by `dv/run_tests.py` | 0bdc70b |
+| forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.960 (seed 1; 0.938 on seed 2 on b4c279c, listed) | 0.930, 0.963, 0.921, 0.944 on seeds 1 to 4, missed on 1, 3 and 4 (listed) | `make throughput-bwd` (seed 1), seeds 2 to 4 by the test binary | 0bdc70b |
+| cache-hit bag latency, cycles | 48 (large) | 48 | 58 | `make latency` (the `latency` test) | 0bdc70b |
 
 | check | result | make target | RTL |
 |---|---|---|---|
@@ -274,12 +274,15 @@ the section of the results notes (Euclase-EMB measured results) or design
 notes that gives the detail.
 
 - Forward throughput beside back-to-back backward jobs misses 0.95 of
-  steady state on some seeds. On b4c279c, `tp_bwd_beside` (`make
-  throughput-bwd`) misses on seed 3 of the small build (0.928) and on seed 2
-  of the large build (0.938), and `bwd_beside_fwd_short` (`make test`)
-  misses on seed 4 of the small build (0.887). Both targets run seed 1,
-  which passes on both builds, and the misses move between seeds from one
-  RTL to the next. The loss is in the memory's R channel and the in-order
+  steady state on some seeds. On 0bdc70b `tp_bwd_beside` misses on seeds
+  1, 3 and 4 of the small build (0.930, 0.921, 0.944), so `make
+  throughput-bwd`, which runs seed 1, fails on the small build. On b4c279c
+  it missed on seed 3 of the small build (0.928) and on seed 2 of the large
+  build (0.938), and `bwd_beside_fwd_short` (`make test`) on seed 4 of the
+  small build (0.887). The large seed 2 and the `bwd_beside_fwd_short`
+  seeds were not run again on 0bdc70b. The small build's fall came with the
+  write invalidation and has not been analysed. The misses move between
+  seeds from one RTL to the next. The loss is in the memory's R channel and the in-order
   wait for older rows, which the engine cannot reorder. The misses are
   listed in `dv/tests/known_issues.list` (results notes, Throughput and
   Forward reads beside backward jobs).
