@@ -53,8 +53,12 @@ Both builds have the same registers and formats.
 
 This is release 1.0. The `VERSION` register (0x050) reads 0x00000100, major
 1 and minor 0, and the `regs` test of `make test` checks it on both builds.
-The release RTL is that of commit 2bb9f56, which differs from b4c279c only
-in one comment of `rtl/units/emb_rd.v`. Every figure below names the make
+The release RTL of 1.0 was that of commit 2bb9f56, which differs from
+b4c279c only in one comment of `rtl/units/emb_rd.v`. The RTL has changed
+since, at 0bdc70b: every write of the engine now removes its lines from the
+row cache, which changes `emb_rc`, `emb_out`, the port slice and `emb_top`
+and adds `emb_inv`. `VERSION` still reads 1.0. Synthesis rows of those
+units below are of b4c279c unless they say otherwise. Every figure below names the make
 target or CI run and the RTL commit it was measured on (`none` where no RTL
 was simulated).
 
