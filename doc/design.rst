@@ -35,9 +35,11 @@ the writes through the write engine of ``emb_out`` on the same port.
                                           combining)   invalidation, row fence)
 
 The row cache ``emb_rc`` of each slice sits between the ROB allocation and
-the AR issue of ``emb_rd``. ``emb_opt`` invalidates a row's lines in every
-slice before it writes the row, and the row fence ``emb_fence`` in each slice
-holds a forward row whose update is being written.
+the AR issue of ``emb_rd``. Every write of the engine removes its lines from
+every slice through ``emb_inv``: ``emb_opt`` invalidates a row's lines before
+it writes the row, and ``emb_out`` invalidates the lines of each bag and
+completion record after its write response. The row fence ``emb_fence`` in
+each slice holds a forward row whose update is being written.
 
 Conventions
 -----------
@@ -792,8 +794,8 @@ Job status between the control units
      - 16
      - emb_out to emb_cq
      - the tag has reserved bags not yet streamed, memory writes
-       without their write response, or a failed write whose error event
-       has not been accepted
+       without their write response or their lines' walk, or a failed
+       write whose error event has not been accepted
    * - ``out_first_seq``
      - 16 x 32
      - emb_out to emb_cq
@@ -1299,9 +1301,8 @@ Completion records: emb_cq to emb_out
      - record address and contents
    * - ``cpl_done``, ``cpl_done_err``
      - 1, 1
-     - emb_out to emb_cq, no ready: a record's write response returned, in
-       the order the records were accepted, at the earliest in the cycle
-       after the record's handshake
+     - emb_out to emb_cq, no ready: a record's write response returned and
+       its line's walk completed, in the order the records were accepted
 
 Error events
 ------------
@@ -1359,6 +1360,12 @@ gives the pipeline that keeps them.
   with a backward job in flight neither allocate nor merge.
 * A dead version slot stops hitting at once, and its lines are cleared by
   the sweep of each slice before the slot can be reused.
+* Every write of the engine walks its lines in every slice: a backward row
+  or state write before it is sent, a bag or completion record write after
+  its write response. A walk clears every way that holds a walked line,
+  whatever table and version filled it, and stales every MSHR of a walked
+  line, which then neither installs nor takes merges. A bag or record write
+  counts as done only after its walk.
 * ROB space is reserved before the lookup, so delivery order and results do
   not depend on hits, misses or merges.
 
@@ -1383,7 +1390,7 @@ the unit sections.
 * ``emb_opt`` admits a row through its 64-entry hazard table and reads the
   row, and the Adagrad state word, through the slice chosen by a hash of the
   row (``orq_*`` and ``odl_*``, one set per slice). It invalidates the row in
-  every slice (``inv_*`` broadcast, ``inv_ready`` per slice), sets and clears
+  every slice (``inv_*`` through ``emb_inv``, ``inv_ready`` per slice), sets and clears
   the row fence (``wfn_*`` broadcast, ``fnc_passed`` and ``fnc_delivered``
   per slice), and writes through ``emb_out`` on the port that read the row
   (``opt_aw_*``, ``opt_w_*``, ``opt_b_*``). A row whose read had an error is
@@ -3911,9 +3918,10 @@ which includes ``syn/config.mk``.
 
 The small build is not synthesized as one design (``emb_top``), because a run
 of the whole design never finished. Its unit runs and its slice cover the
-same logic except the wiring of ``emb_ctl`` and ``emb_top``, which has no
-registers of its own. A path that crosses units there is timed only against
-the port budgets.
+same logic except the wiring of ``emb_ctl`` and ``emb_top`` and the reset
+synchronizer. A unit run times a path that crosses units only against the
+port budgets, and ``make sta-top`` times the assembled design from the same
+netlists (Assembled design, below).
 
 The targets are:
 
@@ -4014,6 +4022,107 @@ on several commits for a partial look, and the output then begins with the
 commits and the number of runs on each instead of a single commit. The
 report is not part of CI, because one pass of ``make synth`` takes hours on
 a shared machine.
+
+Assembled design
+~~~~~~~~~~~~~~~~
+
+``make sta-top-<build>`` (``make sta-top`` for both builds) times
+``emb_top`` as one design in OpenSTA, at 2,500 ps at the slow corner, with
+the libraries of ``make synth`` and ``syn/emb.sdc`` as it is. It
+synthesizes nothing. It links these netlists:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Made by
+   * - ``emb_csr``, ``emb_tdt`` and ``emb_cq`` (inside ``emb_ctl``),
+       ``emb_crd_arb``, ``emb_idx``, ``emb_bxp``, ``emb_bwd``, ``emb_opt``,
+       ``emb_out``
+     - ``make synth-<build>/<unit>``
+   * - the port slice, once per port
+     - ``make synth-<build>/emb_slice``
+   * - ``emb_top``, ``emb_ctl`` and ``emb_rst_sync`` (the glue)
+     - ``make synth-<build>/emb_top``, the flow's Yosys step alone with the
+       units above as black boxes (``SYNTH_BLACKBOXES``)
+
+The ports of ``emb_top`` keep the budgets, driving cell and load of the
+SDC. The ports of the units inside get no delay of their own, so a path
+from one unit's flops through the next unit's logic is timed through the
+gates of both.
+
+``syn/top_prepare.py`` checks the runs and copies their netlists,
+``syn/sta_top.tcl`` times the design, and ``syn/top_report.py`` prints the
+result and decides pass or fail. The reports are in
+``build/sta_top/<build>``.
+
+Each netlist must come from the RTL being timed:
+
+* ``rtl/`` must equal its last commit, which is the timed commit.
+* A run made on another commit is accepted when none of its unit's files
+  differs between the two commits. A unit's files are those of the modules
+  in its hierarchy, found from the module names in each file's code, and
+  every include file of the build. The glue's files are ``emb_top.v``,
+  ``emb_ctl.v``, ``emb_rst_sync.v``, the include files and the top files of
+  the units, whose port lists it reads.
+* Every ``rtl/`` source named in a netlist's ``src`` attributes must be one
+  of those files.
+* A run on uncommitted RTL (``-dirty``) is refused.
+
+The file lists (``rtl/emb_<build>.f``) are not part of the check, so a new
+file in them does not make the runs of other units stale. ``syn/report.py``
+still asks for one commit across the runs it reads, unless it is given
+``--mixed-commits``.
+
+The hierarchical unit netlists keep submodules (FIFOs, RAM wrappers,
+multipliers) under the same names in several units, with different gates.
+``syn/top_prepare.py`` therefore prefixes every module that a unit's
+netlist defines with the unit's name (``emb_rc$emb_slice.u_rc`` in the
+slice netlist becomes ``emb_slice__emb_rc$emb_slice.u_rc``, for example).
+It gives the glue's black boxes the prefixed names and drops their
+parameters, which OpenSTA cannot read. The link leaves no module undefined
+(``link_design -no_black_boxes``).
+
+The reports are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``summary.txt``, ``worst_path.rpt``
+     - cells, worst path with its launch unit, units passed and capture
+       unit, TNS, number of failing endpoints
+   * - ``endpoints.rpt``
+     - the 500 worst endpoints
+   * - ``failing.txt``, ``failing_paths.rpt``
+     - every failing endpoint with its worst path, and the worst fifty in
+       full
+   * - ``boundaries.txt``, ``boundaries.rpt``
+     - for every unit instance, the worst path through its input pins and
+       the worst through its output pins (``clk`` and ``rst_n`` left out),
+       and the slack of the last of the 500 endpoints of each search
+   * - ``routes.txt``
+     - the worst path of each route (launch unit, units passed, capture
+       unit) among the paths that the boundary searches return, one per
+       endpoint for its 500 worst endpoints
+   * - ``check_setup.rpt``
+     - OpenSTA's setup check
+
+The worst path through each boundary is exact. ``routes.txt`` is a
+sample, so a route that is missing from it is not shown to meet by it.
+The target fails on a missing run, netlist, library or report, an
+unparsed line, a run whose files changed, an undefined module, a
+``check_setup`` warning, no constrained path or negative slack.
+
+Limits of the method:
+
+* There are no wires, as in the unit runs.
+* Every slice of the large build uses the netlist of port 0
+  (``PORT_INDEX`` 0). Slices 1 to 3 have no control read port and more row
+  IDs in ``emb_rd``, so their own paths are not timed.
+* OpenSTA holds the whole design. The memory it takes is in the results
+  notes (Synthesis).
 
 Results
 ~~~~~~~

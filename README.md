@@ -24,6 +24,9 @@ they were dispatched with.
                   |                                  ^ row writes  | rows, state
                   |                                  |             v
                   +--> emb_bxp --> emb_bwd --> emb_opt (hazard table, SGD, Adagrad)
+
+ emb_opt (before a row write) and emb_out (after a bag or record write)
+   --> emb_inv --(line invalidations)--> emb_rc of every slice
 ```
 
 ## Builds
@@ -50,8 +53,12 @@ Both builds have the same registers and formats.
 
 This is release 1.0. The `VERSION` register (0x050) reads 0x00000100, major
 1 and minor 0, and the `regs` test of `make test` checks it on both builds.
-The release RTL is that of commit 2bb9f56, which differs from b4c279c only
-in one comment of `rtl/units/emb_rd.v`. Every figure below names the make
+The release RTL of 1.0 was that of commit 2bb9f56, which differs from
+b4c279c only in one comment of `rtl/units/emb_rd.v`. The RTL has changed
+since, at 0bdc70b: every write of the engine now removes its lines from the
+row cache, which changes `emb_rc`, `emb_out`, the port slice and `emb_top`
+and adds `emb_inv`. `VERSION` still reads 1.0. Synthesis rows of those
+units below are of b4c279c unless they say otherwise. Every figure below names the make
 target or CI run and the RTL commit it was measured on (`none` where no RTL
 was simulated).
 
@@ -75,7 +82,11 @@ was simulated).
   committed like descriptors, 64 MSHRs that merge misses to a line being
   filled, non-allocating reads when no MSHR or way is free, no install from
   an errored fill, a sweep that clears replaced versions before their slot
-  is reused, and hit, miss, merge and bypass counters per slice.
+  is reused, and hit, miss, merge and bypass counters per slice. Every
+  write of the engine removes the lines it covers from every slice, whatever
+  table and version they were read for, and a bag or completion record
+  write counts as done only after that, so a barrier job reads what an
+  earlier job of its ring wrote.
 - Bit-exact FP32 accumulation in index order with round to nearest even,
   interleaved through the three-stage add loop. Results do not depend on
   hits, misses or memory latency.
@@ -130,6 +141,7 @@ was simulated).
 | `make coverage` | Verilator line, branch and toggle coverage and the covergroups over the top-level tests and unit testbenches of both builds, against 90% of the line and of the branch points of each unit and every bin, report in `doc/coverage_report.txt` | no |
 | `make flops` | Yosys elaboration of each large-build unit with the macros as black boxes, and its flop bits per register or array | no |
 | `make synth` | ASAP7 synthesis and OpenSTA at 2,500 ps at the slow corner of every unit and port slice of both builds, then `syn/report.py`, a pass taking hours (`make synth-large-runs`, `make synth-small-runs`, or one run with `make synth-<build>/<unit>`) | no |
+| `make sta-top` | OpenSTA at 2,500 ps at the slow corner of the assembled `emb_top` of each build (`make sta-top-large`, `make sta-top-small`), linked from the netlists of `make synth` and of the glue run `make synth-<build>/emb_top`, each checked against the RTL's files, failing on negative slack | no |
 | `make gls` | the netlists of `make synth` (`GLS_SYNTH_DIR`): every run of the small build released from reset in Icarus with all flops at X, failing on any unknown control output, and one top-level test on the small top with its units taken from their netlists | no |
 | `make pnr` | ASAP7 layout through detailed routing at 2,500 ps of `emb_csr`, `emb_tdt`, `emb_cq`, `emb_bxp` and `emb_rd` of the large build, then `syn/pnr_report.py` (setup and hold at WC and BC, DRC, unrouted nets, macros placed) | no |
 
@@ -143,9 +155,20 @@ It runs lint and elab first, then three lanes side by side: `test` and then
 `mutants`, `test-macros-short`, and `model` and then `formal`.
 
 Tests that are known to fail are listed in `dv/tests/known_issues.list`.
-They run and are reported as `KNOWN`, but do not fail the command. A listed
-test that passes is reported as `KNOWN-PASS`, so that it can come off the
-list.
+Each line names a test, its build (or both), the seeds that fail, the way
+they fail and the reason. The way is `metric:NAME` when the target of the
+`METRIC` line NAME is missed, or `unreached:NAME` when the test did not
+reach the case NAME, and the testbench tags the failure message of that
+check with `[metric NAME]` or `[unreached NAME]`. The target checks of the
+throughput, backward throughput and latency tests and the B2 and R1 case
+checks carry tags. A listed run is reported as `KNOWN`, and does not fail
+the command, only when it ran to its verdict, printed every failure it
+counted, and each of them carries its entry's tag. Any other failure of
+a listed run (a data mismatch, a watchdog, an assertion, a crash, a
+time-out or a failed build) and any output that cannot be read are
+reported as `FAIL`, and every failed run is printed with all of its
+failure messages. A listed run that passes is reported as `KNOWN-PASS`, so
+that it can come off the list.
 
 ## Measured results
 
@@ -159,17 +182,17 @@ are in the results notes.
 
 | run | target | large | small | make target | RTL |
 |---|---|---|---|---|---|
-| dimension 128, 20% R stalls (`tp_d128_stall20`) | 0.85 | 0.859 | 0.869 | `make throughput` | b4c279c |
-| the same over 100,000 cycles, seeds 1 to 4 (`tp_d128_long`) | 0.85 | 0.865, 0.870, 0.868, 0.871 | 0.885, 0.883, 0.881, 0.875 | `make throughput` | b4c279c |
-| dimension 128, no R stalls (`tp_d128_nostall`) | 0.85 | 0.937 | 0.938 | `make throughput` | b4c279c |
-| dimension 128, weighted INT64 jobs, no R stalls (`tp_wsum_int64`) | 0.85 | 0.853 | 0.891 | `make throughput` | b4c279c |
-| dimension 64, 20% R stalls (`tp_d64`) | reported | 0.808 | 0.846 | `make throughput` | b4c279c |
-| dimension 16, 20% R stalls (`tp_d16`) | reported | 0.549 | 0.581 | `make throughput` | b4c279c |
-| other tables while one is committed every 2,000 cycles, share of steady state (`tp_swap`, `commit_swap`) | 0.95 | 0.970, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles | `make throughput` | b4c279c |
-| backward SGD (`tp_bwd_sgd`) | 0.6 | 0.857 | 0.639 | `make throughput-bwd` | b4c279c |
-| backward row-wise Adagrad (`tp_bwd_adagrad`) | 0.6 | 0.858 | 0.609 (seed 1; 0.576 and 0.592 on seeds 2 and 7, listed) | `make throughput-bwd` (seed 1), seeds 2 to 8 by `dv/run_tests.py` | b4c279c |
-| forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.968 (seed 1; 0.938 on seed 2, listed) | 0.972 (seed 1; 0.928 on seed 3, listed) | `make throughput-bwd` (seed 1), seeds 2 to 4 by `dv/run_tests.py` | b4c279c |
-| cache-hit bag latency, cycles | 48 (large) | 48 | 58 | `make latency` (the `latency` test) | b4c279c |
+| dimension 128, 20% R stalls (`tp_d128_stall20`) | 0.85 | 0.868 | 0.869 | `make throughput` | 0bdc70b |
+| the same over 100,000 cycles, seeds 1 to 4 (`tp_d128_long`) | 0.85 | 0.874, 0.864, 0.863, 0.868 | 0.884, 0.876, 0.882, 0.873 | `make throughput` | 0bdc70b |
+| dimension 128, no R stalls (`tp_d128_nostall`) | 0.85 | 0.934 | 0.938 | `make throughput` | 0bdc70b |
+| dimension 128, weighted INT64 jobs, no R stalls (`tp_wsum_int64`) | 0.85 | 0.857 | 0.891 | `make throughput` | 0bdc70b |
+| dimension 64, 20% R stalls (`tp_d64`) | reported | 0.777 | 0.828 | `make throughput` | 0bdc70b |
+| dimension 16, 20% R stalls (`tp_d16`) | reported | 0.545 | 0.486 | `make throughput` | 0bdc70b |
+| other tables while one is committed every 2,000 cycles, share of steady state (`tp_swap`, `commit_swap`) | 0.95 | 1.008, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles | `make throughput` | 0bdc70b |
+| backward SGD (`tp_bwd_sgd`) | 0.6 | 0.856 | 0.672 | `make throughput-bwd` | 0bdc70b |
+| backward row-wise Adagrad (`tp_bwd_adagrad`) | 0.6 | 0.856 | 0.624 (seed 1; 0.576 and 0.592 on seeds 2 and 7 on b4c279c, listed) | `make throughput-bwd` (seed 1), seeds 2 to 8 by `dv/run_tests.py` | 0bdc70b |
+| forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.960 (seed 1; 0.938 on seed 2 on b4c279c, listed) | 0.930, 0.963, 0.921, 0.944 on seeds 1 to 4, missed on 1, 3 and 4 (listed) | `make throughput-bwd` (seed 1), seeds 2 to 4 by the test binary | 0bdc70b |
+| cache-hit bag latency, cycles | 48 (large) | 48 | 58 | `make latency` (the `latency` test) | 0bdc70b |
 
 | check | result | make target | RTL |
 |---|---|---|---|
@@ -190,7 +213,10 @@ nets. Every run of both tables is on the release RTL (b4c279c), made with
 `syn/report.py` passes on the 30 runs read together as one table. Each
 build is synthesized unit by unit, with its port slice whole. A run of the
 small build as one design never finished, and these runs take its place
-(results notes, Synthesis).
+(results notes, Synthesis). `make sta-top-small` links the small build's
+runs of 2bb9f56 under `emb_top` and times the assembled design, which meets
+with 204.3 ps, and with 242.2 ps on the worst path between units. The large
+build has not been timed whole.
 
 The large build:
 
@@ -252,12 +278,15 @@ the section of the results notes (Euclase-EMB measured results) or design
 notes that gives the detail.
 
 - Forward throughput beside back-to-back backward jobs misses 0.95 of
-  steady state on some seeds. On b4c279c, `tp_bwd_beside` (`make
-  throughput-bwd`) misses on seed 3 of the small build (0.928) and on seed 2
-  of the large build (0.938), and `bwd_beside_fwd_short` (`make test`)
-  misses on seed 4 of the small build (0.887). Both targets run seed 1,
-  which passes on both builds, and the misses move between seeds from one
-  RTL to the next. The loss is in the memory's R channel and the in-order
+  steady state on some seeds. On 0bdc70b `tp_bwd_beside` misses on seeds
+  1, 3 and 4 of the small build (0.930, 0.921, 0.944), so `make
+  throughput-bwd`, which runs seed 1, fails on the small build. On b4c279c
+  it missed on seed 3 of the small build (0.928) and on seed 2 of the large
+  build (0.938), and `bwd_beside_fwd_short` (`make test`) on seed 4 of the
+  small build (0.887). The large seed 2 and the `bwd_beside_fwd_short`
+  seeds were not run again on 0bdc70b. The small build's fall came with the
+  write invalidation and has not been analysed. The misses move between
+  seeds from one RTL to the next. The loss is in the memory's R channel and the in-order
   wait for older rows, which the engine cannot reorder. The misses are
   listed in `dv/tests/known_issues.list` (results notes, Throughput and
   Forward reads beside backward jobs).
@@ -298,6 +327,22 @@ notes that gives the detail.
   RAM wrapper inputs driven by logic remain in the slice and the control
   units, and the slice has no layout (results notes, Synthesis, and design
   notes, Registered RAM inputs).
+- A table descriptor over the same bytes as a table under a backward update
+  can keep an old row in the cache. Its forward miss can read the row after
+  the optimizer's walk and before the write lands, and install it, because
+  only misses of the updated table version are held off. A later barrier
+  job through that descriptor then hits the old row. `rc_write_alias_bwd`
+  covers the case where the rows were cached before the update, not this
+  race (design review, W6).
+- Registering the invalidation broadcast in `emb_inv` adds a cycle to each
+  of the optimizer's walks. Backward throughput is measured on rows of two
+  lines (FP32, dimension 128), and rows of one 256-byte line have not been
+  measured. One walk is out at a time for all ports, so memory-output jobs
+  of small bags at a large stride are limited to about one bag per five
+  cycles (design review, W3 and W4).
+- The pipeline model of `make model` (`model/rc_pipe.m`) does not model
+  the walks of writes, only the life-cycle model does (design notes,
+  Models).
 - `rc_cancel_merge` reaches its case (a cancel in the cycle a merge lands
   in `emb_rc`) within its six rounds with little margin. On b4c279c seed 3
   of the large build needed all six and seed 4 of the small build five
