@@ -4107,6 +4107,9 @@ The reports are:
      - the worst path of each route (launch unit, units passed, capture
        unit) among the paths that the boundary searches return, one per
        endpoint for its 500 worst endpoints
+   * - ``pins.txt``
+     - for every data pin of every unit instance, the worst slack through
+       it, taken from the leaf loads and top ports on its far side
    * - ``check_setup.rpt``
      - OpenSTA's setup check
 
@@ -4122,8 +4125,61 @@ Limits of the method:
 * Every slice of the large build uses the netlist of port 0
   (``PORT_INDEX`` 0). Slices 1 to 3 have no control read port and more row
   IDs in ``emb_rd``, so their own paths are not timed.
-* OpenSTA holds the whole design. The memory it takes is in the results
-  notes (Synthesis).
+* OpenSTA holds the whole design, at about 7 KB per cell. The large build
+  would need about 38 GB, so it is timed by the target below.
+
+Interface logic and timing models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make sta-top-model-<build>`` times the same assembled design from the same
+checked netlists in a fraction of the memory. Each unit is cut down or
+replaced before OpenSTA links the design:
+
+* Every unit not named in ``STA_TOP_MODELS`` is cut down to its interface
+  logic by ``syn/top_ilm.py``. Yosys flattens the unit netlist, and the
+  script keeps the forward cone of every port through the combinational
+  arcs of the Liberty files to the endpoints, the backward cone of every
+  output port and of every arc input of a cell in the forward cone back to
+  the start points, and every load of a net in either cone. A path that
+  touches a port of the unit keeps all its cells, loads and slews, so it is
+  timed exactly as in the full design. The side inputs are needed because
+  OpenSTA takes the worst slew over a gate's inputs, so a path into a gate
+  of the forward cone sees the port's slew. A path that touches no port has
+  the cells, loads and slews of the unit's own run, and the target runs
+  ``syn/report.py`` on the unit runs, which must meet.
+* The units named in ``STA_TOP_MODELS`` (the port slice by default) are
+  replaced by extracted timing models. ``syn/top_etm.tcl`` writes each one
+  with OpenSTA's ``write_timing_model`` from the unit netlist, against the
+  clock alone and with every input at a slew of ``STA_TOP_MODEL_SLEW``. A
+  model holds one delay or setup value per arc at that slew, with a table
+  over the output load. Delays grow with the input slew, so the report
+  fails when a model input sees a larger slew in the assembled design.
+  Every path through a model pin must also keep a slack of
+  ``STA_TOP_MARGIN``. Both values are in ``syn/top.mk``, and the results
+  notes (Synthesis) give their basis.
+
+``STA_TOP_EXACT`` names instances of a modelled unit that keep their
+interface logic (``STA_TOP_EXACT='g_slice[0].u_slice'``), which times one
+slice exactly beside the models of the others. With ``STA_TOP_MODELS``
+empty the run holds interface logic alone and is exact.
+
+Three kinds of pin are left out or tied:
+
+* A reset port that reaches only set and clear pins is left out with its
+  loads, because the SDC cuts every path to those pins. The script stops if
+  the reset of a unit reaches a data pin.
+* A checked input of a kept flop or macro that lies outside both cones is
+  tied low, so that OpenSTA does not count it as an unconstrained endpoint.
+* A model output without an arc is a constant in the unit netlist. The
+  report accepts the top ports it drives as unconstrained endpoints, and
+  lists them in ``model_constants.txt``.
+
+The reports are those of ``make sta-top`` in ``build/sta_top_model/<build>``,
+with ``abstracts.txt`` (cells of each unit before and after) and
+``model_slews.txt``. ``make sta-top-compare-<build>`` reads ``pins.txt`` of
+both targets on the same netlists. Without a model every pin must match the
+full run within 0.1 ps, and with one no pin may have more slack than in the
+full run by more than ``STA_TOP_MARGIN``.
 
 Results
 ~~~~~~~

@@ -5,6 +5,17 @@ set path_count 500
 foreach lib $::env(LIB_FILES) {
     read_liberty $lib
 }
+set models {}
+if {[file exists $out_dir/models.txt]} {
+    set fh [open $out_dir/models.txt r]
+    foreach line [split [string trim [read $fh]] "\n"] {
+        if {$line ne ""} {
+            lappend models [lindex $line 0]
+            read_liberty [lindex $line 1]
+        }
+    }
+    close $fh
+}
 set fh [open $out_dir/netlists.txt r]
 foreach netlist [split [string trim [read $fh]] "\n"] {
     read_verilog $netlist
@@ -18,10 +29,15 @@ read_sdc $::env(SDC_FILE)
 # UNITS
 # Every unit is a hierarchical instance at the top of the glue netlist, emb_ctl's units
 # included, because the glue run flattens emb_ctl around them.
+# A unit replaced by an extracted timing model is a leaf cell of its own library.
 set units {}
+set model_units {}
 foreach cell [get_cells *] {
     if {[get_property $cell is_hierarchical]} {
         lappend units [get_full_name $cell]
+    } elseif {[lsearch -exact $models [get_property $cell ref_name]] >= 0} {
+        lappend units [get_full_name $cell]
+        lappend model_units [get_full_name $cell]
     }
 }
 set units [lsort $units]
@@ -80,6 +96,20 @@ report_checks -path_delay max -group_path_count 1 -format full_clock_expanded \
 report_checks -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
     -format end -digits 1 > $out_dir/endpoints.rpt
 check_setup -verbose > $out_dir/check_setup.rpt
+
+# A model output without an arc is a constant in its unit netlist, and a top port that it drives
+# is listed here, because check_setup counts it as an unconstrained endpoint.
+set fh [open $out_dir/model_constants.txt w]
+foreach unit $model_units {
+    foreach pin [boundary_pins $unit output] {
+        if {[llength [get_timing_edges -to $pin]] == 0} {
+            foreach port [get_ports -quiet -of_objects [get_nets -of_objects $pin]] {
+                puts $fh [get_full_name $port]
+            }
+        }
+    }
+}
+close $fh
 
 # A search frees the paths of the one before, so each result is written out at once.
 set cells [get_cells -hierarchical -filter "is_hierarchical==0" *]
@@ -153,5 +183,69 @@ close $fh
 set fh [open $out_dir/routes.txt w]
 foreach route [lsort -real -index 0 [dict values $routes]] {
     puts $fh [lindex $route 1]
+}
+close $fh
+
+# BOUNDARY PINS
+# The worst slack through a data pin of a unit is the worst slack of the leaf loads and top
+# ports on its far side, or the slack of the pin itself on a model.
+proc pin_slack {object} {
+    set slack [get_property $object slack_max]
+    if {![string is double -strict $slack] || $slack > 1e20} {
+        return {}
+    }
+    return [list $slack]
+}
+
+proc net_loads {net} {
+    set slacks {}
+    foreach pin [get_pins -quiet -of_objects $net] {
+        if {[get_property $pin direction] ne "input"} {
+            continue
+        }
+        if {[get_property $pin is_hierarchical]} {
+            set slacks [concat $slacks [net_loads [get_nets -quiet [get_full_name $pin]]]]
+        } else {
+            set slacks [concat $slacks [pin_slack $pin]]
+        }
+    }
+    foreach port [get_ports -quiet -of_objects $net] {
+        if {[get_property $port direction] eq "output"} {
+            set slacks [concat $slacks [pin_slack $port]]
+        }
+    }
+    return $slacks
+}
+
+set fh [open $out_dir/pins.txt w]
+foreach unit $units {
+    set model [expr {[lsearch -exact $model_units $unit] >= 0}]
+    foreach direction {input output} {
+        foreach pin [boundary_pins $unit $direction] {
+            if {$model} {
+                set slacks [pin_slack $pin]
+            } elseif {$direction eq "input"} {
+                set slacks [net_loads [get_nets -quiet [get_full_name $pin]]]
+            } else {
+                set slacks [net_loads [get_nets -quiet -of_objects $pin]]
+            }
+            set worst none
+            if {[llength $slacks] > 0} {
+                set worst [format %.1f [tcl::mathfunc::min {*}$slacks]]
+            }
+            puts $fh "$direction [expr {$model ? "model" : "netlist"}] $worst [get_full_name $pin]"
+        }
+    }
+}
+close $fh
+
+# MODEL INPUT SLEWS
+# A timing model is written for one input slew, and its delays are only bounds while every
+# input of the model sees a smaller slew in the assembled design.
+set fh [open $out_dir/model_slews.txt w]
+foreach unit $model_units {
+    foreach pin [boundary_pins $unit input] {
+        puts $fh "[format %.1f [get_property $pin slew_max]] [get_full_name $pin]"
+    }
 }
 close $fh

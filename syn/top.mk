@@ -39,3 +39,36 @@ $(addprefix sta-top-,$(BUILDS)): sta-top-%:
 	    sta -no_init -no_splash -exit syn/sta_top.tcl > $(TOP_DIR)/$*/sta.log 2>&1 \
 	    || { tail -30 $(TOP_DIR)/$*/sta.log; exit 1; }
 	$(PYTHON) syn/top_report.py $(TOP_DIR)/$*
+
+# INTERFACE MODELS
+# The same design with each unit cut down to its interface logic, and the units listed in
+# STA_TOP_MODELS replaced by extracted timing models. STA_TOP_EXACT names instances of a modelled
+# unit that keep their interface logic instead. The unit runs time the paths inside each unit.
+STA_TOP_MODELS     ?= emb_slice
+STA_TOP_EXACT      ?=
+STA_TOP_MODEL_SLEW := 160
+STA_TOP_MARGIN     := 10
+MODEL_DIR          := $(BUILD_DIR)/sta_top_model
+
+.PHONY: $(addprefix sta-top-model-,$(BUILDS)) $(addprefix sta-top-compare-,$(BUILDS))
+$(addprefix sta-top-model-,$(BUILDS)): sta-top-model-%:
+	rm -rf $(MODEL_DIR)/$*
+	mkdir -p $(MODEL_DIR)/$*/netlists
+	$(PYTHON) syn/top_prepare.py --build $* --synth-dir $(SYNTH_DIR) --out $(MODEL_DIR)/$* $(TOP_UNITS)
+	LIB_FILES="$$($(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath $(SYNTH_DIR)/$*/emb_top/config.mk) print-LIB_FILES \
+	    | sed -n 's/^LIB_FILES: //p')" && \
+	SDC_FILE=syn/emb.sdc /usr/bin/time -v -o $(MODEL_DIR)/$*/prepare_time.txt \
+	    $(PYTHON) syn/top_ilm.py --dir $(MODEL_DIR)/$* --models "$(STA_TOP_MODELS)" \
+	    --exact "$(STA_TOP_EXACT)" --model-slew $(STA_TOP_MODEL_SLEW) $$LIB_FILES && \
+	EMB_BUILD=$* EMB_STA_DIR=$(MODEL_DIR)/$* SDC_FILE=syn/emb.sdc LIB_FILES="$$LIB_FILES" \
+	    /usr/bin/time -v -o $(MODEL_DIR)/$*/sta_time.txt \
+	    sta -no_init -no_splash -exit syn/sta_top.tcl > $(MODEL_DIR)/$*/sta.log 2>&1 \
+	    || { tail -30 $(MODEL_DIR)/$*/sta.log; exit 1; }
+	$(PYTHON) syn/top_report.py --margin $(STA_TOP_MARGIN) --model-slew $(STA_TOP_MODEL_SLEW) \
+	    $(MODEL_DIR)/$*
+	$(PYTHON) syn/report.py --mixed-commits $(addprefix $(SYNTH_DIR)/$*/,$(TOP_UNITS))
+
+# Every boundary pin of the model run against the full run of the same netlists.
+$(addprefix sta-top-compare-,$(BUILDS)): sta-top-compare-%:
+	$(PYTHON) syn/top_compare.py --margin $(STA_TOP_MARGIN) $(TOP_DIR)/$* $(MODEL_DIR)/$*

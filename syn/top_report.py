@@ -20,7 +20,10 @@ SUMMARY_FORMS = {
     "failing": re.compile(r"\d+"),
 }
 BOUNDARY_FORM = re.compile(rf"(\S+) (input|output) (?:none|(\d+) ({NUMBER}) {PATH})")
+SLEW_FORM = re.compile(rf"({NUMBER}) (\S+)")
+PIN_FORM = re.compile(rf"(input|output) (model|netlist) (none|{NUMBER}) (\S+)")
 COMMIT_FORM = re.compile(r"(timed) ([0-9a-f]{40})|(run) (\S+) ([0-9a-f]{40}) (\d+)")
+UNCONSTRAINED_FORM = re.compile(r"Warning: There (?:are|is) \d+ unconstrained endpoints?\.")
 SHOWN_FAILING = 50
 
 
@@ -67,6 +70,27 @@ def read_memory(path):
     return int(memory.group(1)) / 2**20, elapsed.group(1)
 
 
+def unconstrained_beside(warnings, constants):
+    """The check_setup lines less the unconstrained endpoints that are constant model outputs."""
+    kept, names = [], None
+    for line in warnings:
+        match = UNCONSTRAINED_FORM.fullmatch(line)
+        if match:
+            names = []
+            continue
+        if names is not None and " " not in line:
+            if line not in constants:
+                names.append(line)
+            continue
+        if names:
+            kept += [f"Warning: There are {len(names)} unconstrained endpoints."] + names
+        names = None
+        kept.append(line)
+    if names:
+        kept += [f"Warning: There are {len(names)} unconstrained endpoints."] + names
+    return kept
+
+
 def table(header, rows):
     widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
     for row in [header] + rows:
@@ -82,6 +106,10 @@ def path_row(groups):
 def main():
     parser = argparse.ArgumentParser(description="Check the timing of the assembled emb_top.")
     parser.add_argument("sta_dir", type=Path, help="build/sta_top/<build>")
+    parser.add_argument("--margin", type=float, default=0.0,
+                        help="slack that every path through a timing model must keep (ps)")
+    parser.add_argument("--model-slew", type=float, default=0.0,
+                        help="input slew that the timing models were written for (ps)")
     args = parser.parse_args()
     sta_dir = args.sta_dir
 
@@ -94,6 +122,9 @@ def main():
         routes = parse(sta_dir / "routes.txt", PATH_FORM)
         failing = parse(sta_dir / "failing.txt", PATH_FORM)
         check = read_lines(sta_dir / "check_setup.rpt")
+        pins = parse(sta_dir / "pins.txt", PIN_FORM)
+        slews = parse(sta_dir / "model_slews.txt", SLEW_FORM)
+        constants = set(read_lines(sta_dir / "model_constants.txt"))
         memory, elapsed = read_memory(sta_dir / "sta_time.txt")
         for name in ("worst_path.rpt", "endpoints.rpt", "failing_paths.rpt", "boundaries.rpt"):
             read_lines(sta_dir / name)
@@ -125,6 +156,8 @@ def main():
         errors.append(f"summary counts {summary['failing']} failing endpoints, failing.txt has "
                       f"{len(failing)}")
     warnings = [line.strip() for line in check if line.strip()]
+    if constants:
+        warnings = unconstrained_beside(warnings, constants)
     if warnings:
         shown = "; ".join(warnings[:10]) + ("; ..." if len(warnings) > 10 else "")
         errors.append(f"{sta_dir}/check_setup.rpt, {len(warnings)} lines: {shown}")
@@ -148,6 +181,26 @@ def main():
         print(f"failing endpoints ({len(failing)}, the worst {SHOWN_FAILING} shown)")
         table(("slack", "launch", "through", "capture", "path"),
               [path_row(row) for row in failing[:SHOWN_FAILING]])
+
+    # Timing models
+    if slews:
+        worst_slew = max(slews, key=lambda row: float(row[0]))
+        print(f"{len(slews)} model inputs, largest slew {worst_slew[0]} ps at {worst_slew[1]}, "
+              f"models written for {args.model_slew:g} ps")
+        if float(worst_slew[0]) > args.model_slew:
+            errors.append(f"a model input sees a slew of {worst_slew[0]} ps, above the "
+                          f"{args.model_slew:g} ps its model was written for")
+    modelled = [row for row in pins if row[1] == "model"]
+    timed = [row for row in modelled if row[2] != "none"]
+    if modelled:
+        worst = min(timed, key=lambda row: float(row[2]), default=None)
+        print(f"{len(modelled)} pins of timing models, {len(timed)} with a path, margin "
+              f"{args.margin:g} ps, worst {worst[2] + ' ps at ' + worst[3] if worst else 'none'}")
+        short = [row for row in timed if float(row[2]) < args.margin]
+        if short:
+            errors.append(f"{len(short)} model pins below the margin of {args.margin:g} ps, worst "
+                          f"{min(float(row[2]) for row in short)} ps")
+    print(f"{len(pins)} unit boundary pins, {sum(row[2] != 'none' for row in pins)} with a path")
 
     for error in errors:
         print(f"FAIL {error}", file=sys.stderr)
