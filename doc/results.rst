@@ -871,11 +871,12 @@ Assembled small build
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``make sta-top-small`` timed the assembled small build on the RTL of
-2bb9f56. It linked the glue run and the ten unit runs of the small build
-that ``emb_top`` instantiates, all made on 2bb9f56 in a clone of 3fe600c
-(``make synth-small/<unit>`` and ``make synth-small/emb_top``). Each unit
-run gave the cells and slack of the README table again. The design has
-1,632,512 cells and meets:
+0bdc70b. It linked the glue run (``make synth-small/emb_top``, with
+``emb_inv`` inside the glue) and the ten unit runs that ``emb_top``
+instantiates. ``emb_out`` and the glue were synthesized on 0bdc70b, the
+port slice on 73530be, and the other eight units on 2bb9f56, whose files
+for those units equal those of 0bdc70b (``syn/top_prepare.py`` checks
+this). The design has 1,651,647 cells and meets:
 
 .. list-table::
    :header-rows: 1
@@ -883,7 +884,7 @@ run gave the cells and slack of the README table again. The design has
    * - Result
      - Value
    * - worst slack
-     - 204.3 ps, inside the port slice (its own worst path in the README
+     - 167.1 ps, inside ``emb_out`` (its own worst path in the README
        table)
    * - worst path that crosses a unit boundary
      - 242.2 ps, ``u_bxp/cur`` through ``btk_tag`` into ``emb_bwd``, whose
@@ -891,7 +892,7 @@ run gave the cells and slack of the README table again. The design has
    * - failing endpoints, TNS
      - 0, 0.0 ps
    * - OpenSTA
-     - 4 min 4 s, 10.7 GB peak, beside two syntheses
+     - 4 min 23 s, 10.8 GB peak
 
 The worst path through the boundary of each unit, from ``boundaries.txt``
 (A, B, C: launched in A, through B, captured in C):
@@ -906,61 +907,90 @@ The worst path through the boundary of each unit, from ``boundaries.txt``
      - 242.2, ``emb_bxp``, ``emb_bwd``, ``emb_bxp``
      - 242.2, the same path
    * - ``emb_cq``, ``emb_tdt``
-     - 315.5, ``emb_csr``, ``emb_cq`` and ``emb_tdt``, port slice
-     - 315.5, the same path
+     - 244.0, ``emb_csr`` (``rb_addr[3]``), ``emb_cq`` and ``emb_tdt``,
+       port slice (``u_rc/u_mshr``)
+     - 244.0, the same path
    * - ``emb_csr``
      - 1,149.5, ``emb_bxp`` into the error log
-     - 315.5, the same path as ``emb_cq``
+     - 244.0, the same path as ``emb_cq``
    * - port slice
-     - 315.5, the same path as ``emb_cq``
-     - 855.2, port slice (``u_rd/r0_id[3]``), ``emb_crd_arb``, ``emb_cq``
+     - 244.0, the same path as ``emb_cq``
+     - 803.9, port slice (``u_rd/r0_id[3]``), ``emb_crd_arb``, ``emb_cq``
        (``u_fetch.fch_ptr_q``)
    * - ``emb_crd_arb``
-     - 855.2, the same path as the slice's
-     - 855.2, the same path
+     - 803.9, the same path as the slice's
+     - 803.9, the same path
    * - ``emb_idx``
-     - 558.9, ``emb_idx``, ``emb_out``, ``emb_idx`` (``u_bag.bo_bag``)
-     - 483.5, ``emb_idx`` (``ex_ctx[0]``) into ``emb_out``
+     - 480.7, ``emb_idx``, ``emb_out``, ``emb_idx`` (``u_bag.bo_bag``)
+     - 308.1, ``emb_idx`` (``ex_ctx[0]``) into ``emb_out``
        (``res_seq_q``)
    * - ``emb_out``
-     - 483.5, the same path as ``emb_idx``'s
-     - 558.9, the same path as ``emb_idx``'s
+     - 308.1, the same path as ``emb_idx``'s
+     - 480.7, the same path as ``emb_idx``'s
    * - ``emb_opt``
-     - 1,240.1, ``emb_cq``, ``emb_opt``, ``emb_bwd``
+     - 1,236.9, ``emb_cq``, ``emb_opt``, ``emb_bwd``
      - 690.8, ``emb_opt`` (``u_haz/hdr_tag_q[0]``) into ``emb_bwd``'s
        chunk FIFO
 
-The paths named in the notes below, from OpenSTA on the same netlists with
-``report_checks -through`` the pins named:
+The ``report_checks -through`` figures for ``desc_rd_table``,
+``rd_tag_busy`` and the output word handshake were taken on 2bb9f56 and
+were not repeated on 0bdc70b.
+
+Interface models
+~~~~~~~~~~~~~~~~
+
+We checked ``make sta-top-model-<build>`` (design notes, Interface logic and
+timing models) against the full run of the same netlists, pin by pin with
+``syn/top_compare.py``, on the small build of 2bb9f56. The full run has
+16,391 unit pins, 14,303 of them with a path.
 
 .. list-table::
    :header-rows: 1
 
-   * - Through
-     - Worst slack (ps)
-     - Start, end
-   * - ``desc_rd_table`` of ``emb_cq``
-     - 627.9
-     - ``u_csr/rb_addr[3]``, ``u_tdt/u_desc_ram.rd_data[100]``
-   * - ``emb_idx``, then ``rd_tag_busy`` of the slice
-     - 1,844.9
-     - ``u_idx/u_row.o_ctx[0]``, ``u_cq/u_job.job_active_q[2]``
-   * - ``ow_valid`` of the slice, then ``ow_ready``
-     - 1,930.0
-     - ``u_red/u_fin/u_word_queue/level[2]``, the same queue's
-       ``level[3]``
+   * - Run
+     - Cells
+     - OpenSTA
+     - Against the full run
+   * - full (``make sta-top-small``)
+     - 1,632,512
+     - 4 min 35 s, 11.2 GB
+     - the same
+   * - interface logic alone (``STA_TOP_MODELS=``)
+     - 730,165
+     - 2 min 54 s, 5.3 GB
+     - every pin equal, every boundary path and route the same
+   * - slice model at 0 ps input slew
+     - 488,084
+     - 1 min 53 s, 3.6 GB
+     - up to 33.6 ps optimistic
+   * - slice model at 80 ps
+     - 488,084
+     - about 2 min
+     - up to 11.1 ps optimistic
+   * - slice model at 160 ps (the setting)
+     - 488,084
+     - about 2 min
+     - from 47.0 ps pessimistic to 2.1 ps optimistic (``odl_valid``)
 
-In the same pass the small ``emb_rd``, ``emb_rob``, ``emb_deq``, ``emb_red``
-and ``emb_rc`` and the large ``emb_crd_arb``, ``emb_csr``, ``emb_tdt``,
-``emb_cq``, ``emb_rd``, ``emb_bxp``, ``emb_rob``, ``emb_idx`` and
-``emb_deq`` were synthesized again on 2bb9f56, and each gave the cells and
-slack of the README table.
+A model holds one value per arc at its input slew, and the slice inputs
+see slews of up to 147.6 ps (``cq_cancel[4]``), so a model written at a
+smaller slew is optimistic. At 160 ps every input is below the model's
+slew, and the 2.1 ps left come from the load tables of the outputs. We set
+``STA_TOP_MARGIN`` to 10 ps, about five times that, for the other loads of
+the large slice. The margin has not been checked on the large build, where
+the run with ``STA_TOP_EXACT='g_slice[0].u_slice'`` would compare the exact
+slice 0 with its model. Writing the slice model took 3.5 to 5 minutes and
+4.0 GB.
 
-The large build was not timed whole. Its design is about 5.7 million
-cells (four slices of 1,028,109 and the large units of the README table),
-and the small run took about 6.9 KB per cell, so OpenSTA would need about
-38 GB. The large slice netlist of the release RTL is also not on the
-machine of this pass.
+On the RTL of 0bdc70b, ``make sta-top-model-small`` meets with 500,189
+cells in 1 min 48 s and 3.7 GB after 5 min 42 s of preparation, and
+``make sta-top-compare-small`` passes. The slice pins lie from 52.2 ps
+pessimistic to 2.1 ps optimistic against the full run, and the largest
+model input slew is 155.8 ps, close to the 160 ps of the model.
+
+The large build was not timed. Its ``emb_rc`` and ``emb_out`` runs are on
+the RTL of 0bdc70b (README table), but the large port slice, ``emb_red``,
+``emb_opt``, ``emb_bwd`` and the glue have no run on it.
 
 Paths that cross two units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

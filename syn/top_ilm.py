@@ -204,10 +204,10 @@ def interface_cells(netlist, library, clock_nets):
             continue
         forward.add(net)
         for index, pin in sinks.get(net, ()):
-            outputs = arc_outputs(index, pin)
-            if outputs:
+            driven = arc_outputs(index, pin)
+            if driven:
                 passed.add(index)
-            pending += [out for out in outputs if out not in forward]
+            pending += [out for out in driven if out not in forward]
 
     # Backward cone
     pending = list(outputs - clock_nets)

@@ -205,14 +205,17 @@ are in the results notes.
 Synthesis comes from `make synth`, which times the ASAP7 netlist with
 OpenSTA at 2,500 ps at the slow corner, with no wires and no buffering of
 nets. Every run of both tables is on the release RTL (b4c279c), made with
-`make synth-<build>/<unit>` in a clone of 6f46d6a, and all 30 meet.
+`make synth-<build>/<unit>` in a clone of 6f46d6a, except the rows that
+name their own RTL commit, and all 30 meet.
 `syn/report.py` passes on the 30 runs read together as one table. Each
 build is synthesized unit by unit, with its port slice whole. A run of the
 small build as one design never finished, and these runs take its place
 (results notes, Synthesis). `make sta-top-small` links the small build's
-runs of 2bb9f56 under `emb_top` and times the assembled design, which meets
-with 204.3 ps, and with 242.2 ps on the worst path between units. The large
-build has not been timed whole.
+runs under `emb_top` and times the assembled design of 0bdc70b, which meets
+with 167.1 ps, and with 242.2 ps on the worst path between units.
+`make sta-top-model-small`, which cuts the units to their interface logic
+and models the slice, meets in 3.7 GB against 10.8 GB. The large build has
+not been timed whole.
 
 The large build:
 
@@ -227,8 +230,8 @@ The large build:
 | `emb_rob` | flat | 88,248 | 16 x fakeram7_64x256, 4 x fakeregfile_128x64 | 1054.4 | `rwr_valid` to `u_track.g_row[47].done_q` | met |
 | `emb_idx` | hierarchical | 126,403 | 12 x fakeregfile_32x46, 16 x fakeregfile_64x64 | 187.2 | `job_cut[1]` to `u_bag/ent_left[195]` | met |
 | `emb_deq` | flat | 145,817 | none | 595.8 | `dlv_row_first` to `dlv_ready` | met |
-| `emb_rc` | hierarchical | 167,958 | 8 x fakeram7_256x256 | 257.6 | `u_mshr/g_mshr[61].state_q[0]` to `g_tag[4].u_ram/g_array.mem[28][27]` | met |
-| `emb_out` | hierarchical | 192,829 | 44 x fakeregfile_128x64 | 802.8 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
+| `emb_rc` (73530be) | hierarchical | 174,906 | 8 x fakeram7_256x256 | 329.7 | `u_mshr/g_mshr[63].state_q[1]` to `g_tag[5].u_ram/rdata[1]` | met |
+| `emb_out` (0bdc70b) | hierarchical | 239,434 | 44 x fakeregfile_128x64 | 200.9 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
 | `emb_red` | hierarchical | 513,853 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
 | `emb_opt` | hierarchical | 482,729 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 331.3 | `u_haz/hdr_tag_q[1]` to `opt_tag_busy[0]` | met |
 | `emb_bwd` | hierarchical | 668,205 | 160 x fakeregfile_128x64 | 37.8 | `u_comb/scale_s1[30]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | met |
@@ -247,12 +250,12 @@ The small build:
 | `emb_rob` | flat | 62,212 | 8 x fakeram7_64x256, 4 x fakeregfile_128x64 | 1020.5 | `rwr_valid` to `rel_valid` | met |
 | `emb_idx` | flat | 74,279 | 8 x fakeregfile_128x64, 6 x fakeregfile_32x46 | 589.6 | `job_cut[3]` to `u_bag.ent_k[152]` | met |
 | `emb_deq` | flat | 75,283 | none | 580.5 | `dlv_dim[0]` to `dlv_ready` | met |
-| `emb_rc` | hierarchical | 96,486 | 4 x fakeram7_256x256 | 358.2 | `u_mshr/g_mshr[63].state_q[1]` to `ls_table_q[81]` | met |
-| `emb_out` | flat | 67,400 | 44 x fakeregfile_128x64 | 233.5 | `rd_ptr_q[6]` to `u_stream.fifo_mem[0][278]` | met |
+| `emb_rc` (73530be) | hierarchical | 98,714 | 4 x fakeram7_256x256 | 305.0 | `u_mshr/g_mshr[61].state_q[1]` to `ls_valid_q[464]` | met |
+| `emb_out` (0bdc70b) | flat | 81,903 | 44 x fakeregfile_128x64 | 167.1 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
 | `emb_red` | hierarchical | 277,475 | 16 x fakeregfile_128x64 | 447.0 | `u_in_fifo/fifo_rd_ptr` to `g_mul[10].u_mul/mul_exp_s1[8]` | met |
 | `emb_opt` | hierarchical | 308,766 | 2 x fakeregfile_64x64, 32 x fakeregfile_128x64, 7 x fakeregfile_32x46 | 394.9 | `u_haz/hdr_tag_q[0]` to `opt_tag_busy[0]` | met |
 | `emb_bwd` | hierarchical | 375,586 | 152 x fakeregfile_128x64 | 359.3 | `btk_row[14]` to `btk_ready` | met |
-| port slice `emb_slice` | hierarchical | 611,442 | 4 x fakeram7_256x256, 8 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 204.3 | `u_rob/u_head_fifo.fifo_rd_ptr[0]` to `u_rd/g_tag_busy[6].busy_rows_q[9]` | met |
+| port slice `emb_slice` (73530be) | hierarchical | 615,811 | 4 x fakeram7_256x256, 8 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 231.7 | `u_rob/u_head_fifo.fifo_rd_ptr[0]` to `u_rd/g_tag_busy[7].busy_rows_q[8]` | met |
 
 Layout comes from `make pnr` (OpenROAD flow on ASAP7 through detailed
 routing at 2,500 ps, setup and hold at each corner from the routed
