@@ -211,7 +211,10 @@ OpenSTA at 2,500 ps at the slow corner, with no wires and no buffering of
 nets. Every run of both tables is on the release RTL (b4c279c), made with
 `make synth-<build>/<unit>` in a clone of 6f46d6a, except the rows that
 name their own RTL commit, and all 30 meet.
-`syn/report.py` passes on the 30 runs read together as one table. Each
+`syn/report.py` passed on the 30 runs of b4c279c read together as one
+table, and has not been run on the table with the later rows, because it
+requires one RTL commit. The large port slice row is of b4c279c, before the
+change of `emb_rc`, and the large slice has not been synthesized since. Each
 build is synthesized unit by unit, with its port slice whole. A run of the
 small build as one design never finished, and these runs take its place
 (results notes, Synthesis). `make sta-top-small` links the small build's
