@@ -385,6 +385,11 @@ notes that gives the detail.
   CI, failed on a machine at a load of 25 because the M208 proof reached
   the 1,200 s limit of its proof script. Alone on a quiet machine M208 was
   proved in 320 s (results notes, Continuous integration runs).
+- Mutant M074 (`emb_deq.v` line 395, the slow-path busy flag) survived
+  its five top-level tests in the clean-clone run of `make mutants` on
+  0bdc70b. They killed it before the write invalidation changed the timing
+  of completions. It is listed in `dv/mutants/known_survivors.tsv` and
+  needs a test that holds a row on that cycle.
 - The mutant waivers M060 and M425 are argued and not proved, and several
   equivalence proofs hold at reduced sizes or with read assumptions.
   M264 was run only against `make test-unit-opt`, where
