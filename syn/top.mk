@@ -31,7 +31,7 @@ $(addprefix sta-top-,$(BUILDS)): sta-top-%:
 	rm -rf $(TOP_DIR)/$*
 	mkdir -p $(TOP_DIR)/$*/netlists
 	$(PYTHON) syn/top_prepare.py --build $* --synth-dir $(SYNTH_DIR) --out $(TOP_DIR)/$* $(TOP_UNITS)
-	EMB_BUILD=$* EMB_STA_DIR=$(TOP_DIR)/$* SDC_FILE=syn/emb.sdc \
+	EMB_BUILD=$* EMB_STA_DIR=$(TOP_DIR)/$* SDC_FILE=syn/emb.sdc EMB_STA_PATHS=syn/top_paths.txt \
 	LIB_FILES="$$($(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath $(SYNTH_DIR)/$*/emb_top/config.mk) print-LIB_FILES \
 	    | sed -n 's/^LIB_FILES: //p')" \
@@ -61,7 +61,8 @@ $(addprefix sta-top-model-,$(BUILDS)): sta-top-model-%:
 	SDC_FILE=syn/emb.sdc /usr/bin/time -v -o $(MODEL_DIR)/$*/prepare_time.txt \
 	    $(PYTHON) syn/top_ilm.py --dir $(MODEL_DIR)/$* --models "$(STA_TOP_MODELS)" \
 	    --exact "$(STA_TOP_EXACT)" --model-slew $(STA_TOP_MODEL_SLEW) $$LIB_FILES && \
-	EMB_BUILD=$* EMB_STA_DIR=$(MODEL_DIR)/$* SDC_FILE=syn/emb.sdc LIB_FILES="$$LIB_FILES" \
+	EMB_BUILD=$* EMB_STA_DIR=$(MODEL_DIR)/$* SDC_FILE=syn/emb.sdc EMB_STA_PATHS=syn/top_paths.txt \
+	    LIB_FILES="$$LIB_FILES" \
 	    /usr/bin/time -v -o $(MODEL_DIR)/$*/sta_time.txt \
 	    sta -no_init -no_splash -exit syn/sta_top.tcl > $(MODEL_DIR)/$*/sta.log 2>&1 \
 	    || { tail -30 $(MODEL_DIR)/$*/sta.log; exit 1; }

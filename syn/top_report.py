@@ -6,6 +6,7 @@ import sys
 from pathlib import Path
 
 SDC = Path(__file__).resolve().parent / "emb.sdc"
+NAMED = Path(__file__).resolve().parent / "top_paths.txt"
 NUMBER = r"-?\d+(?:\.\d+)?"
 PATH = rf"({NUMBER}) (\S+) (\S+) (\S+) (\S+) (\S+)"
 PATH_FORM = re.compile(PATH)
@@ -22,6 +23,7 @@ SUMMARY_FORMS = {
 BOUNDARY_FORM = re.compile(rf"(\S+) (input|output) (?:none|(\d+) ({NUMBER}) {PATH})")
 SLEW_FORM = re.compile(rf"({NUMBER}) (\S+)")
 PIN_FORM = re.compile(rf"(input|output) (model|netlist) (none|{NUMBER}) (\S+)")
+THROUGH_FORM = re.compile(rf"(\S+) (?:(none)|nopins (\S+)|({NUMBER}) (model|netlist) {PATH})")
 COMMIT_FORM = re.compile(r"(timed) ([0-9a-f]{40})|(run) (\S+) ([0-9a-f]{40}) (\d+)")
 UNCONSTRAINED_FORM = re.compile(r"Warning: There (?:are|is) \d+ unconstrained endpoints?\.")
 SHOWN_FAILING = 50
@@ -123,10 +125,14 @@ def main():
         failing = parse(sta_dir / "failing.txt", PATH_FORM)
         check = read_lines(sta_dir / "check_setup.rpt")
         pins = parse(sta_dir / "pins.txt", PIN_FORM)
+        named = parse(sta_dir / "through.txt", THROUGH_FORM)
+        names = [line.split()[0] for line in read_lines(NAMED)
+                 if line.strip() and not line.startswith("#")]
         slews = parse(sta_dir / "model_slews.txt", SLEW_FORM)
         constants = set(read_lines(sta_dir / "model_constants.txt"))
         memory, elapsed = read_memory(sta_dir / "sta_time.txt")
-        for name in ("worst_path.rpt", "endpoints.rpt", "failing_paths.rpt", "boundaries.rpt"):
+        for name in ("worst_path.rpt", "endpoints.rpt", "failing_paths.rpt", "boundaries.rpt",
+                     "through.rpt"):
             read_lines(sta_dir / name)
     except (ValueError, OSError, AttributeError) as error:
         print(f"FAIL {error}", file=sys.stderr)
@@ -176,6 +182,21 @@ def main():
 
     print("worst path of each route among the endpoints searched")
     table(("slack", "launch", "through", "capture", "path"), [path_row(row) for row in routes])
+
+    # Named paths
+    print(f"worst path through the pins of each line of {NAMED.name}")
+    rows = []
+    for name, none, missing, arrival, kind, *path in named:
+        if missing:
+            errors.append(f"{NAMED.name}: no pin matches {missing} ({name})")
+            rows.append([name, "", "", f"no pin {missing}", "", "", "", ""])
+        elif none:
+            rows.append([name, "", "", "no path", "", "", "", ""])
+        else:
+            rows.append([name, arrival, kind] + path_row(path))
+    table(("name", "arrival", "timed on", "slack", "launch", "through", "capture", "path"), rows)
+    if [row[0] for row in named] != names:
+        errors.append(f"through.txt has {[row[0] for row in named]}, {NAMED.name} names {names}")
 
     if failing:
         print(f"failing endpoints ({len(failing)}, the worst {SHOWN_FAILING} shown)")
