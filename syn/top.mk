@@ -48,28 +48,28 @@ STA_TOP_MODELS     ?= emb_slice
 STA_TOP_EXACT      ?=
 STA_TOP_MODEL_SLEW := 160
 STA_TOP_MARGIN     := 10
-MODEL_DIR          := $(BUILD_DIR)/sta_top_model
+TOP_MODEL_DIR          := $(BUILD_DIR)/sta_top_model
 
 .PHONY: $(addprefix sta-top-model-,$(BUILDS)) $(addprefix sta-top-compare-,$(BUILDS))
 $(addprefix sta-top-model-,$(BUILDS)): sta-top-model-%:
-	rm -rf $(MODEL_DIR)/$*
-	mkdir -p $(MODEL_DIR)/$*/netlists
-	$(PYTHON) syn/top_prepare.py --build $* --synth-dir $(SYNTH_DIR) --out $(MODEL_DIR)/$* $(TOP_UNITS)
+	rm -rf $(TOP_MODEL_DIR)/$*
+	mkdir -p $(TOP_MODEL_DIR)/$*/netlists
+	$(PYTHON) syn/top_prepare.py --build $* --synth-dir $(SYNTH_DIR) --out $(TOP_MODEL_DIR)/$* $(TOP_UNITS)
 	LIB_FILES="$$($(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath $(SYNTH_DIR)/$*/emb_top/config.mk) print-LIB_FILES \
 	    | sed -n 's/^LIB_FILES: //p')" && \
-	SDC_FILE=syn/emb.sdc /usr/bin/time -v -o $(MODEL_DIR)/$*/prepare_time.txt \
-	    $(PYTHON) syn/top_ilm.py --dir $(MODEL_DIR)/$* --models "$(STA_TOP_MODELS)" \
+	SDC_FILE=syn/emb.sdc /usr/bin/time -v -o $(TOP_MODEL_DIR)/$*/prepare_time.txt \
+	    $(PYTHON) syn/top_ilm.py --dir $(TOP_MODEL_DIR)/$* --models "$(STA_TOP_MODELS)" \
 	    --exact "$(STA_TOP_EXACT)" --model-slew $(STA_TOP_MODEL_SLEW) $$LIB_FILES && \
-	EMB_BUILD=$* EMB_STA_DIR=$(MODEL_DIR)/$* SDC_FILE=syn/emb.sdc EMB_STA_PATHS=syn/top_paths.txt \
+	EMB_BUILD=$* EMB_STA_DIR=$(TOP_MODEL_DIR)/$* SDC_FILE=syn/emb.sdc EMB_STA_PATHS=syn/top_paths.txt \
 	    LIB_FILES="$$LIB_FILES" \
-	    /usr/bin/time -v -o $(MODEL_DIR)/$*/sta_time.txt \
-	    sta -no_init -no_splash -exit syn/sta_top.tcl > $(MODEL_DIR)/$*/sta.log 2>&1 \
-	    || { tail -30 $(MODEL_DIR)/$*/sta.log; exit 1; }
+	    /usr/bin/time -v -o $(TOP_MODEL_DIR)/$*/sta_time.txt \
+	    sta -no_init -no_splash -exit syn/sta_top.tcl > $(TOP_MODEL_DIR)/$*/sta.log 2>&1 \
+	    || { tail -30 $(TOP_MODEL_DIR)/$*/sta.log; exit 1; }
 	$(PYTHON) syn/top_report.py --margin $(STA_TOP_MARGIN) --model-slew $(STA_TOP_MODEL_SLEW) \
-	    $(MODEL_DIR)/$*
+	    $(TOP_MODEL_DIR)/$*
 	$(PYTHON) syn/report.py --mixed-commits $(addprefix $(SYNTH_DIR)/$*/,$(TOP_UNITS))
 
 # Every boundary pin of the model run against the full run of the same netlists.
 $(addprefix sta-top-compare-,$(BUILDS)): sta-top-compare-%:
-	$(PYTHON) syn/top_compare.py --margin $(STA_TOP_MARGIN) $(TOP_DIR)/$* $(MODEL_DIR)/$*
+	$(PYTHON) syn/top_compare.py --margin $(STA_TOP_MARGIN) $(TOP_DIR)/$* $(TOP_MODEL_DIR)/$*
