@@ -82,3 +82,23 @@ $(addprefix sta-,$(SYNTH_RUNS)): sta-%:
 	LIB_FILES="$$($(ORFS_MAKE) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	    sta -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/$*/sta/sta.log 2>&1 \
 	    || { tail -30 $(SYNTH_DIR)/$*/sta/sta.log; exit 1; }
+
+# NAMED PATHS OF ONE RUN
+# The worst path through each pin list of STA_PATHS in the netlist of a run, with the SDC of the
+# run. The run folder is only read, and the reports go to build/sta_paths/<build>/<unit>.
+STA_PATHS ?= syn/slice_paths.txt
+PATHS_DIR := $(BUILD_DIR)/sta_paths
+
+.PHONY: $(addprefix sta-paths-,$(SYNTH_RUNS))
+$(addprefix sta-paths-,$(SYNTH_RUNS)): sta-paths-%:
+	rm -rf $(PATHS_DIR)/$*
+	mkdir -p $(PATHS_DIR)/$*
+	cp $(SYNTH_DIR)/$*/rtl_commit.txt $(PATHS_DIR)/$*/
+	EMB_UNIT=$(synth_unit) EMB_STA_DIR=$(PATHS_DIR)/$* EMB_STA_PATHS=$(STA_PATHS) \
+	EMB_NETLIST=$(SYNTH_DIR)/$*/results/asap7/$(synth_unit)/base/1_2_yosys.v \
+	SDC_FILE=syn/emb.sdc \
+	LIB_FILES="$$($(ORFS_MAKE) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	    /usr/bin/time -v -o $(PATHS_DIR)/$*/sta_time.txt \
+	    sta -no_init -no_splash -exit syn/sta_paths.tcl > $(PATHS_DIR)/$*/sta.log 2>&1 \
+	    || { tail -30 $(PATHS_DIR)/$*/sta.log; exit 1; }
+	cat $(PATHS_DIR)/$*/paths.txt
