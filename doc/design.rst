@@ -1098,8 +1098,10 @@ Output words: emb_red to emb_out
 ``ow_data`` its head entry, and ``emb_out``'s slice arbiter forms ``ow_ready``
 from every slice's ``ow_valid``. A path therefore runs from ``emb_red``'s
 queue count through ``emb_out``'s arbiter back into ``emb_red``'s pop in one
-cycle. It is the one path at the slice's boundary that crosses two unit
-boundaries with logic on each side, and it has not been cut.
+cycle. It is one of the two paths at the slice's boundary that cross two
+unit boundaries with logic on each side (Interfaces inside the port slice),
+and it has not been cut. In the assembled small build of 0bdc70b it meets
+with 1,913.8 ps (results notes, Assembled small build).
 
 ``emb_red`` packs the finished bag into 512-bit words in the stream layout
 and writes them in order to the words reserved for the bag. Bags of one
@@ -1247,7 +1249,10 @@ Two paths at the slice's edge still have logic in three units. The
 handshake term of ``rd_tag_busy`` compares ``sreq_tag``, which ``emb_idx``
 reads out of its job table, and goes on into ``emb_cq``'s OR of the busy
 inputs. The output word handshake runs from ``emb_red`` through ``emb_out``
-and back (see Output words). Both are short, and neither has been cut.
+and back (see Output words). Neither has been cut. In the assembled small
+build of 0bdc70b they meet with 1,844.4 ps and 1,913.8 ps (``make
+sta-top-model-small`` with the slice exact, results notes, Assembled small
+build).
 
 Bag reservation: emb_idx to emb_out
 -----------------------------------
@@ -3940,6 +3945,11 @@ The targets are:
        ``make synth-small-report``
      - ``syn/report.py`` on every run or on one build's runs, with
        ``SYNTH_REPORT_ARGS`` passed on
+   * - ``make sta-paths-<build>/<unit>``
+     - OpenSTA on the netlist of one run with the same libraries and SDC,
+       the worst path through each pin list of ``STA_PATHS`` (by default
+       ``syn/slice_paths.txt``, the allocation interfaces of the port
+       slice), reports in ``build/sta_paths/<build>/<unit>``
 
 A run records the last commit that changed ``rtl/``, marked ``-dirty`` when
 ``rtl/`` differs from it. Runs made from later commits of the flow or the
@@ -3951,8 +3961,8 @@ around synthesis and timing, and only one of them runs at a time whatever
 the slice of the large build and ``emb_opt``, ``emb_bwd`` and the slice of
 the small build.
 
-The sizes of the small build's units are estimates until their runs exist.
-Yosys elaborates each unit in both builds, and we scale the large run's
+The list was drawn up from estimates, before the small build had runs.
+Yosys elaborates each unit in both builds, and we scaled the large run's
 cells by the ratio of a weighted bit count, two per flop bit, one per
 operator output bit and 5.3 per bit of an array that stays in flops. The
 weights fit the small runs of ``emb_cq``, ``emb_tdt`` and ``emb_bxp`` to
@@ -3961,8 +3971,9 @@ an eighth, because a slice has 16 lanes against 32 and the tag,
 ID, MSHR and version counts do not shrink. Some are larger. An array that is
 over 4,096 bits in the large build can fall under it in the small build and
 stay in flops, and the small ``emb_cq`` has 100,040 cells against 46,496 for
-that reason. The small ``emb_opt`` is expected at about 400,000 cells and is
-on the list.
+that reason. The small ``emb_opt`` was expected at about 400,000 cells. Its
+run on 2bb9f56 has 308,766, ``emb_bwd`` has 375,586, and the small slice of
+73530be has 615,811.
 
 Flow settings:
 
@@ -3977,11 +3988,12 @@ Flow settings:
   one alone. These are ``emb_idx``, ``emb_rc``, ``emb_red``, ``emb_out``,
   ``emb_bwd``, ``emb_opt`` and the port slice of the large build, whose flat
   mapping ran for over an hour without finishing, and the same units of the
-  small build less ``emb_idx`` and ``emb_out``. Those two are expected under
+  small build less ``emb_idx`` and ``emb_out``. Those two were expected under
   80,000 cells, below ``emb_rob``, whose flat run finished, and they are
-  mapped flat. The small ``emb_rc`` is expected at about 110,000 cells,
-  three fifths of a large unit whose flat mapping stalled, and keeps its
-  hierarchy. OpenSTA times the hierarchical netlist as it is, and nothing
+  mapped flat. Their flat runs on 2bb9f56 have 74,279 and 67,400 cells, and
+  ``emb_out`` of 0bdc70b has 81,903. The small ``emb_rc`` was expected at
+  about 110,000 cells, three fifths of a large unit whose flat mapping
+  stalled, and keeps its hierarchy (96,486 cells on 2bb9f56). OpenSTA times the hierarchical netlist as it is, and nothing
   is optimized across a kept module's ports.
 * An array over 4,096 bits that is not behind a RAM wrapper is refused by
   the flow. We let the flow shrink it to one word
@@ -4109,6 +4121,11 @@ The reports are:
    * - ``pins.txt``
      - for every data pin of every unit instance, the worst slack through
        it, taken from the leaf loads and top ports on its far side
+   * - ``through.txt``, ``through.rpt``
+     - the worst path through each line of ``syn/top_paths.txt``, a name
+       and one pin pattern per ``-through``, with its arrival, launch,
+       units passed and capture unit, and whether it runs through a
+       timing model
    * - ``check_setup.rpt``
      - OpenSTA's setup check
 
@@ -4116,7 +4133,9 @@ The worst path through each boundary is exact. ``routes.txt`` is a
 sample, so a route that is missing from it is not shown to meet by it.
 The target fails on a missing run, netlist, library or report, an
 unparsed line, a run whose files changed, an undefined module, a
-``check_setup`` warning, no constrained path or negative slack.
+``check_setup`` warning, no constrained path or negative slack. A line of
+``syn/top_paths.txt`` whose pattern matches no pin fails it too, and a line
+with pins but no path through them is reported as such.
 
 Limits of the method:
 
@@ -4189,6 +4208,11 @@ shared with other jobs at a load of 11 to 35, and only part of the pass
 finished in the time we had. The table lists every unit whose synthesis and
 timing finished. Slack is the worst setup slack at the slow corner against
 2,500 ps, and the path gives its start and end points.
+
+The run folders of these commits were not kept, so the figures of this
+section are those recorded when each run was made, and no report is left
+to read them from. The runs whose folders are kept are those of 2bb9f56,
+73530be and 0bdc70b (results notes, Synthesis).
 
 .. list-table::
    :header-rows: 1
@@ -4374,8 +4398,8 @@ Rows without a commit ran on a2df840.
   throughput loss was not found. The slice stays a miss after two
   attempts. The slice's boundaries were then registered as a whole (see
   Interfaces inside the port slice and the port slice section). Both paths
-  end at a flop of the unit they leave in that RTL, but it has not been
-  synthesized.
+  end at a flop of the unit they leave in that RTL, whose slice runs follow
+  below.
 * ``emb_rc`` and ``emb_idx`` were timed on a flattened copy of their
   hierarchical netlists, with the same SDC and libraries.
 * ``emb_idx`` missed on 81f0586 by 363.7 ps, because the stream buffer's
@@ -4433,13 +4457,15 @@ registered boundaries remove both misses.
 
 What did not finish or was not run:
 
-* The small build as a whole (``emb_top``) was never finished, and the
-  unit and slice runs replace it. The small ``emb_rd``, ``emb_rob``,
-  ``emb_idx``, ``emb_deq``, ``emb_rc``, ``emb_out``, ``emb_red``,
-  ``emb_opt`` and ``emb_bwd`` have not been run.
-* ``emb_opt`` ran on the RTL before it was split into ``emb_opt_haz``,
-  ``emb_opt_addr`` and ``emb_opt_wb``, a split that moves logic between
-  modules without changing it.
+* The small build as a whole (``emb_top``) never finished as one run, and
+  the unit and slice runs replace it. At the time the small ``emb_rd``,
+  ``emb_rob``, ``emb_idx``, ``emb_deq``, ``emb_rc``, ``emb_out``,
+  ``emb_red``, ``emb_opt`` and ``emb_bwd`` had not been run. All of them
+  have runs on 2bb9f56 now (README table), and ``emb_rc`` and ``emb_out``
+  on later RTL too.
+* The ``emb_opt`` row above ran on the RTL before it was split into
+  ``emb_opt_haz``, ``emb_opt_addr`` and ``emb_opt_wb``, a split that moves
+  logic between modules without changing it.
 
 Largest flop structures
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -785,12 +785,21 @@ one RTL commit.
 Release RTL
 ~~~~~~~~~~~
 
-The README tables are the 30 runs of ``make synth-<build>/<unit>`` on
+The README tables began as the 30 runs of ``make synth-<build>/<unit>`` on
 b4c279c, made in a clone of 6f46d6a over two working days, two at a time at
 most and the runs over 400,000 cells one at a time (``syn/synth.mk`` holds a
-lock for them). Every run meets, and ``syn/report.py`` passes on the 30
-together. Flat runs of the control units took seconds to seven minutes and
-at most 1.9 GB. The large port slice took 1 h 53 min and 3.9 GB in
+lock for them). Every run met, and ``syn/report.py`` passed on the 30
+together, but those run folders were not kept. The runs that are kept were
+made again on 2bb9f56, whose RTL differs from b4c279c in one comment of
+``emb_rd.v``: the fifteen runs of the small build and nine of the large
+build, every large unit but ``emb_red``, ``emb_opt``, ``emb_bwd`` and the
+port slice (the large ``emb_red`` run was stopped in ABC). Each of the 24
+gives the cells, macros, slack and worst path that the README gave for
+b4c279c, and ``syn/report.py`` passes on the 24 together. The large
+``emb_red``, ``emb_opt``, ``emb_bwd`` and port slice figures and the run
+times below were recorded with the b4c279c runs, and no kept report shows
+them. Flat runs of the control units took seconds to seven minutes and at
+most 1.9 GB. The large port slice took 1 h 53 min and 3.9 GB in
 synthesis on a machine at a load of 12 to 27, 80% of it in ABC, which maps
 each of the slice's 32 multipliers and 32 converters of the reducer as a
 module of its own. On a quieter machine the other large runs took 22 to 34
@@ -801,8 +810,12 @@ min and 4.7 GB), and the small ones 17 to 24 minutes (``emb_opt`` 17 min,
 a layout.
 
 Against the runs on earlier RTL, the large ``emb_out`` went from 51.0 to
-802.8 ps with its registered RAM inputs, the large ``emb_idx`` from 52.5 to
-187.2 ps and the large ``emb_opt`` from 289.1 to 331.3 ps. The large
+802.8 ps with its registered RAM inputs (b4c279c), the large ``emb_idx``
+from 52.5 to 187.2 ps and the large ``emb_opt`` from 289.1 to 331.3 ps
+(b4c279c). With the write invalidation of 0bdc70b, ``emb_out`` has 200.9 ps
+on the large build and 167.1 ps on the small one, both from the read
+pointer of its output buffer to ``buf_rd_armed_q`` (``make
+synth-large/emb_out`` and ``make synth-small/emb_out``). The large
 ``emb_rd`` has 542.6 ps against 932.3 ps before, on a path from the
 ``rob_free_beats`` input through the allocation decision to the
 ``fnc_next_addr`` output. It crosses the unit in one cycle, as the design
@@ -810,7 +823,8 @@ notes (Interfaces inside the port slice) say, and in this run it takes the
 500 ps budgets of both ports. The large slice keeps 104.5 ps in the
 reducer's finish stage, as on 6933cb8, and the small slice has 204.3 ps
 (212.6 ps on 6933cb8) on a path from the reorder buffer's head queue into
-``emb_rd``'s row counts. The large ``emb_bwd`` gives 668,205 cells and
+``emb_rd``'s row counts. The small slice of 73530be, whose slice files are
+those of 0bdc70b, has 231.7 ps on the same kind of path. The large ``emb_bwd`` gives 668,205 cells and
 37.8 ps, the figures of 34e1581, whose ``emb_bwd`` files the release RTL
 took over. The small ``emb_opt`` and ``emb_bwd``, never synthesized before,
 meet with 394.9 and 359.3 ps.
@@ -845,7 +859,45 @@ and SDC as ``make synth``):
 
 The worst of them start at the ``bwd_read_limit`` input with its 500 ps
 budget. Each row is the worst over all start points, so the paths that
-start at flops inside the slice have at least that much slack.
+start at flops inside the slice have at least that much slack. The large
+slice netlist of b4c279c was not kept, so these figures are those recorded
+at the time.
+
+``make sta-paths-small/emb_slice`` times the same pin lists
+(``syn/slice_paths.txt``) on the small slice of 73530be, whose slice files
+are those of 0bdc70b, in 1 min 4 s and 4.0 GB:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Through
+     - Worst slack (ps)
+     - Arrival (ps)
+     - Start, end
+   * - ``u_rd/alc_*`` (99 pins)
+     - 523.3
+     - 1,939.9
+     - ``bwd_read_limit[7]`` input, ``u_rob/u_track/g_row[213].done_q``
+   * - ``u_rd/lkp_*`` (68 pins)
+     - 286.8
+     - 2,178.5
+     - ``bwd_read_limit[7]`` input, ``u_rc/c_qidx_q[1]``
+   * - ``u_fence/fnc_next_addr`` (48 pins)
+     - 332.5
+     - 2,153.1
+     - ``bwd_read_limit[7]`` input, ``u_fence/fnc_stall``
+   * - ``u_fence/fnc_stall``
+     - 824.9
+     - 1,640.4
+     - ``u_fence/fnc_stall``, ``u_rc/c_qidx_q[1]``
+   * - ``u_rc/lkp_ready``
+     - 1,141.6
+     - 1,343.9
+     - ``u_rc/lkp_ready``, ``u_fence/fnc_stall``
+
+The small slice has less slack on these paths than the large one had, from
+the same start point. In the assembled design ``bwd_read_limit`` comes from
+a flop of ``emb_csr`` instead of the 500 ps budget.
 
 Earlier RTL
 ~~~~~~~~~~~
@@ -932,9 +984,36 @@ The worst path through the boundary of each unit, from ``boundaries.txt``
      - 690.8, ``emb_opt`` (``u_haz/hdr_tag_q[0]``) into ``emb_bwd``'s
        chunk FIFO
 
-The ``report_checks -through`` figures for ``desc_rd_table``,
-``rd_tag_busy`` and the output word handshake were taken on 2bb9f56 and
-were not repeated on 0bdc70b.
+The paths that cross two units and leave the slice are the lines of
+``syn/top_paths.txt``, which both assembled targets time with
+``report_checks -through`` the pins named, one ``-through`` per pin list
+(``through.txt``). The figures below are from ``make sta-top-model-small
+STA_TOP_EXACT='g_slice[0].u_slice'`` on 0bdc70b, which keeps the interface
+logic of the slice exact instead of its model. That run gave 746,717 cells,
+3 min 32 s and 5.2 GB in OpenSTA after 9 min 35 s of preparation, met with
+167.1 ps, and ``make sta-top-compare-small`` found every unit pin equal to
+the full run above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Through
+     - Slack (ps)
+     - Arrival (ps)
+     - Start, end
+   * - ``desc_rd_table`` of ``emb_cq``
+     - 627.9
+     - 1,863.7
+     - ``u_ctl.u_csr/rb_addr[3]``, ``u_ctl.u_tdt/u_desc_ram.rd_data[100]``
+   * - the ``sreq_*`` inputs of the slice, then its ``rd_tag_busy``
+     - 1,844.4
+     - 642.7
+     - ``u_idx/u_row.o_ctx[0]``, ``u_ctl.u_cq/u_job.job_active_q[9]``
+   * - ``ow_valid`` of the slice, then ``ow_ready``
+     - 1,913.8
+     - 575.1
+     - ``u_red/u_fin/u_word_queue/level[2]`` of the slice, the same queue's
+       ``level[3]``
 
 Interface models
 ~~~~~~~~~~~~~~~~
@@ -942,7 +1021,10 @@ Interface models
 We checked ``make sta-top-model-<build>`` (design notes, Interface logic and
 timing models) against the full run of the same netlists, pin by pin with
 ``syn/top_compare.py``, on the small build of 2bb9f56. The full run has
-16,391 unit pins, 14,303 of them with a path.
+16,391 unit pins, 14,303 of them with a path. The folders of the runs in
+this table were not kept, and the figures are those recorded at the time.
+The full run of 2bb9f56 that is kept gave the same 1,632,512 cells in 4 min
+4 s and 10.7 GB, beside two syntheses.
 
 .. list-table::
    :header-rows: 1
@@ -983,8 +1065,8 @@ slice 0 with its model. Writing the slice model took 3.5 to 5 minutes and
 4.0 GB.
 
 On the RTL of 0bdc70b, ``make sta-top-model-small`` meets with 500,189
-cells in 1 min 48 s and 3.7 GB after 5 min 42 s of preparation, and
-``make sta-top-compare-small`` passes. The slice pins lie from 52.2 ps
+cells in 1 min 48 s and 3.5 GB after 5 min 42 s of preparation (3.9 GB
+peak), and ``make sta-top-compare-small`` passes. The slice pins lie from 52.2 ps
 pessimistic to 2.1 ps optimistic against the full run, and the largest
 model input slew is 155.8 ps, close to the 160 ps of the model.
 
@@ -1002,10 +1084,14 @@ boundaries, and so do the handshake term of ``rd_tag_busy`` (from
 ``emb_idx`` through ``emb_rd`` into ``emb_cq``) and the output word
 handshake (from ``emb_red`` through ``emb_out`` and back). The design notes
 (Interfaces inside the port slice) list them. The paths inside the slice
-meet in synthesis on both builds' slices of b4c279c (the table above for
-the large one). The two handshakes leave the slice, and they meet in the
-assembled small build only (above). Whether any of them meets after
-placement is not known, because the slice has no layout.
+meet on the small slice of 73530be with 286.8 ps or more (``make
+sta-paths-small/emb_slice``, Release RTL above), and met on the large slice
+of b4c279c with 423.4 ps or more, a figure whose netlist was not kept. The
+two handshakes leave the slice. In the assembled small build of 0bdc70b
+they meet with 1,844.4 ps (``rd_tag_busy``) and 1,913.8 ps (output word),
+and ``desc_rd_table`` between ``emb_cq`` and ``emb_tdt`` with 627.9 ps
+(Assembled small build, above). Whether any of them meets after placement
+is not known, because the slice has no layout.
 
 The wrapper inputs that still come from logic in the port slice
 (``emb_rc_data``, ``emb_rob_store``, ``emb_red``'s read) would each add a

@@ -37,7 +37,11 @@ Stage split
 
 We size each stage from the slow-corner figures of the reference flow (a
 32-bit add in about 1.1 ns, a 16x16 multiply in about 1.5 ns, of a 2.5 ns
-cycle). The blocks have not yet been through the project's synthesis flow.
+cycle). The split was made before synthesis. In the runs of ``make synth``
+on 2bb9f56 the worst path of every dequantizer lane of the large
+``emb_deq`` has 863.8 ps of slack or more, and the worst path of the small
+``emb_red`` (447.0 ps) starts at its input FIFO and ends in the first stage
+of a weight multiplier.
 
 * Adder stage 1 compares the magnitudes (31 bits), swaps the operands, and
   shifts the smaller mantissa right with a sticky bit. Both exponent

@@ -239,9 +239,9 @@ Known limits
 
 * The issue stage finds its candidates by scanning the eight open bags once
   per slice and the job fields are read through four-way multiplexers by
-  context number. In synthesis (``make synth``, large build) the issue stage
-  ends at about 2,250 ps of the 2,500 ps cycle (the job's cut flag through
-  the candidate scan and the lane picks), so everything it feeds is
+  context number. In synthesis (``make synth-large/emb_idx`` on 2bb9f56) the
+  issue stage ends at 2,275.7 ps of the 2,500 ps cycle (the job's cut flag
+  through the candidate scan and the lane picks), so everything it feeds is
   registered first: the stream buffer's read request, stage R and the copy
   of the issued tokens that the per-job token counters add.
 * The row queues (eight rows of 122 bits per slice) and the job contexts are
