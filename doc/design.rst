@@ -4485,7 +4485,8 @@ because synthesis builds them from logic. The table lists the groups of
 1,024 bits or more, except the pipeline registers of the FP32 multipliers
 and adders, which are 1,024 to 1,152 bits per group of 32 lanes in
 ``emb_red``, ``emb_deq`` and ``emb_bwd``. The cells are those of the
-synthesis results above.
+synthesis runs of the time, and those of ``emb_cq``, ``emb_out`` and
+``emb_bwd`` differ from the Results table above.
 
 .. list-table::
    :header-rows: 1
@@ -4688,7 +4689,8 @@ Both ran with the first form of the port clock. ``emb_tdt`` was started
 again with the reference pin on eb9c840, whose RTL is that of c6a3930,
 beside ``emb_cq`` on the same RTL with the first form. Each run had a flow
 slot of its own with three threads, on a machine shared with simulations
-and syntheses at a load of 15 to 27.
+and syntheses at a load of 15 to 27. The run folders of these layouts were
+not kept, so the figures below are those recorded when each run was made.
 
 .. list-table::
    :header-rows: 1
@@ -4833,8 +4835,8 @@ result. What its steps showed:
 The core of ``emb_cq`` was sized for its synthesized area, so the hold
 buffers took up room that placement had left for routing. We did not try
 the unit without them, so it is our reading, not a measurement, that they
-caused the congestion. ``emb_cq`` needs a second attempt with the reference
-pin. ``emb_rd`` (59,284 cells synthesized, RTL of eb9c840) was started with
+caused the congestion. The second attempt at ``emb_cq``, on the release RTL
+with a 30% core, is in the results notes (Layout). ``emb_rd`` (59,284 cells synthesized, RTL of eb9c840) was started with
 the reference pin when the slot of ``emb_cq`` freed up, and it was
 stopped with ``emb_tdt``, 19 minutes after its start, in the flow's
 synthesis. ``emb_bxp`` (54,924) has not been laid out.

@@ -911,7 +911,8 @@ through the row fence into the MSHR match. With the unit boundaries
 registered (RTL of 6933cb8) the large slice met with 104.5 ps and the small
 one with 212.6 ps (``make synth-large/emb_slice``, ``make
 synth-small/emb_slice``). ``emb_bwd`` missed by 279.5 ps on its store read
-address before that address was registered. The design notes (Synthesis and
+address before that address was registered. The run folders of these
+commits were not kept. The design notes (Synthesis and
 timing) give the constraints and the earlier figures.
 
 Most worst paths of the flat runs start at input ports and use the 500 ps
@@ -1111,6 +1112,9 @@ macro area over the core area. The cells of ``emb_tdt`` in the README table
 are those of the flow's own synthesis, those of ``emb_rd`` come from the
 flow's synthesis on eb9c840, and those of ``emb_bxp`` from the synthesis
 table.
+
+The run folders of the layouts below were not kept, so their figures are
+those recorded when each run was made.
 
 ``emb_csr`` was laid out again on the release RTL (b4c279c, in a clone at
 6f46d6a) with the current port constraint, which times a port against the
