@@ -793,9 +793,9 @@ together, but those run folders were not kept. The runs that are kept were
 made again on 2bb9f56, whose RTL differs from b4c279c in one comment of
 ``emb_rd.v``: the fifteen runs of the small build and nine of the large
 build, every large unit but ``emb_red``, ``emb_opt``, ``emb_bwd`` and the
-port slice (the large ``emb_red`` run was stopped in ABC). Each of the 24
-gives the cells, macros, slack and worst path that the README gave for
-b4c279c, and ``syn/report.py`` passes on the 24 together. The large
+port slice (the large ``emb_red`` run did not finish, and its log ends in
+ABC). Each of the 24 gives the cells, macros, slack and worst path that the
+README gave for b4c279c, and ``syn/report.py`` passes on the 24 together. The large
 ``emb_red``, ``emb_opt``, ``emb_bwd`` and port slice figures and the run
 times below were recorded with the b4c279c runs, and no kept report shows
 them. Flat runs of the control units took seconds to seven minutes and at
@@ -824,9 +824,9 @@ notes (Interfaces inside the port slice) say, and in this run it takes the
 reducer's finish stage, as on 6933cb8, and the small slice has 204.3 ps
 (212.6 ps on 6933cb8) on a path from the reorder buffer's head queue into
 ``emb_rd``'s row counts. The small slice of 73530be, whose slice files are
-those of 0bdc70b, has 231.7 ps on the same kind of path. The large ``emb_bwd`` gives 668,205 cells and
-37.8 ps, the figures of 34e1581, whose ``emb_bwd`` files the release RTL
-took over. The small ``emb_opt`` and ``emb_bwd``, never synthesized before,
+those of 0bdc70b, has 231.7 ps on the same kind of path. The large
+``emb_bwd`` gives 668,205 cells and 37.8 ps, the figures of 34e1581, whose
+``emb_bwd`` files the release RTL took over. The small ``emb_opt`` and ``emb_bwd``, never synthesized before,
 meet with 394.9 and 359.3 ps.
 
 The allocation decision of ``emb_rd`` still reaches the row tracker, the
