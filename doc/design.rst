@@ -3983,9 +3983,9 @@ Flow settings:
   boxes from their Liberty and LEF files.
 * ``SYNTH_ARGS = -noabc`` and an empty ``ADDER_MAP_FILE``. The flow then maps
   the logic with ABC against the 2,500 ps clock. A flat run maps the whole
-  unit in one ABC call. The runs listed in ``SYNTH_HIER`` are synthesized
-  with ``SYNTH_HIERARCHICAL = 1``, which keeps their modules and maps each
-  one alone. These are ``emb_idx``, ``emb_rc``, ``emb_red``, ``emb_out``,
+  unit in one ABC call. The runs listed in ``SYNTH_HIER`` are synthesized with
+  ``SYNTH_HIERARCHICAL = 1``, which keeps their modules and maps each one
+  alone. These are ``emb_idx``, ``emb_rc``, ``emb_red``, ``emb_out``,
   ``emb_bwd``, ``emb_opt`` and the port slice of the large build, whose flat
   mapping ran for over an hour without finishing, and the same units of the
   small build less ``emb_idx`` and ``emb_out``. Those two were expected under
@@ -3993,8 +3993,9 @@ Flow settings:
   mapped flat. Their flat runs on 2bb9f56 have 74,279 and 67,400 cells, and
   ``emb_out`` of 0bdc70b has 81,903. The small ``emb_rc`` was expected at
   about 110,000 cells, three fifths of a large unit whose flat mapping
-  stalled, and keeps its hierarchy (96,486 cells on 2bb9f56). OpenSTA times the hierarchical netlist as it is, and nothing
-  is optimized across a kept module's ports.
+  stalled, and keeps its hierarchy (96,486 cells on 2bb9f56). OpenSTA times
+  the hierarchical netlist as it is, and nothing is optimized across a kept
+  module's ports.
 * An array over 4,096 bits that is not behind a RAM wrapper is refused by
   the flow. We let the flow shrink it to one word
   (``SYNTH_MOCK_LARGE_MEMORIES``) so that the rest of the unit is still
@@ -4833,13 +4834,14 @@ result. What its steps showed:
   stopped with the flow's congestion error. Pin access took 30 of the step's 52 minutes.
 
 The core of ``emb_cq`` was sized for its synthesized area, so the hold
-buffers took up room that placement had left for routing. We did not try
-the unit without them, so it is our reading, not a measurement, that they
-caused the congestion. The second attempt at ``emb_cq``, on the release RTL
-with a 30% core, is in the results notes (Layout). ``emb_rd`` (59,284 cells synthesized, RTL of eb9c840) was started with
-the reference pin when the slot of ``emb_cq`` freed up, and it was
-stopped with ``emb_tdt``, 19 minutes after its start, in the flow's
-synthesis. ``emb_bxp`` (54,924) has not been laid out.
+buffers took up room that placement had left for routing. We did not try the
+unit without them, so it is our reading, not a measurement, that they caused
+the congestion. The second attempt at ``emb_cq``, on the release RTL with a
+30% core, is in the results notes (Layout). ``emb_rd`` (59,284 cells
+synthesized, RTL of eb9c840) was started with the reference pin when the
+slot of ``emb_cq`` freed up, and it was stopped with ``emb_tdt``, 19 minutes
+after its start, in the flow's synthesis. ``emb_bxp`` (54,924) has not been
+laid out.
 
 Gate-level simulation
 ---------------------

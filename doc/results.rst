@@ -795,39 +795,37 @@ made again on 2bb9f56, whose RTL differs from b4c279c in one comment of
 build, every large unit but ``emb_red``, ``emb_opt``, ``emb_bwd`` and the
 port slice (the large ``emb_red`` run did not finish, and its log ends in
 ABC). Each of the 24 gives the cells, macros, slack and worst path that the
-README gave for b4c279c, and ``syn/report.py`` passes on the 24 together. The large
-``emb_red``, ``emb_opt``, ``emb_bwd`` and port slice figures and the run
-times below were recorded with the b4c279c runs, and no kept report shows
-them. Flat runs of the control units took seconds to seven minutes and at
-most 1.9 GB. The large port slice took 1 h 53 min and 3.9 GB in
-synthesis on a machine at a load of 12 to 27, 80% of it in ABC, which maps
-each of the slice's 32 multipliers and 32 converters of the reducer as a
-module of its own. On a quieter machine the other large runs took 22 to 34
-minutes (``emb_red`` 31 min and 3.5 GB, ``emb_opt`` 22 min, ``emb_bwd`` 34
-min and 4.7 GB), and the small ones 17 to 24 minutes (``emb_opt`` 17 min,
-``emb_bwd`` 19 min, the port slice 24 min and 4.3 GB). The small
-``emb_opt`` was held stopped for five minutes of its run to leave memory to
-a layout.
+README gave for b4c279c, and ``syn/report.py`` passes on the 24 together.
+The large ``emb_red``, ``emb_opt``, ``emb_bwd`` and port slice figures and
+the run times below were recorded with the b4c279c runs, and no kept report
+shows them. Flat runs of the control units took seconds to seven minutes and
+at most 1.9 GB. The large port slice took 1 h 53 min and 3.9 GB in synthesis
+on a machine at a load of 12 to 27, 80% of it in ABC, which maps each of the
+slice's 32 multipliers and 32 converters of the reducer as a module of its
+own. On a quieter machine the other large runs took 22 to 34 minutes
+(``emb_red`` 31 min and 3.5 GB, ``emb_opt`` 22 min, ``emb_bwd`` 34 min and
+4.7 GB), and the small ones 17 to 24 minutes (``emb_opt`` 17 min,
+``emb_bwd`` 19 min, the port slice 24 min and 4.3 GB). The small ``emb_opt``
+was held stopped for five minutes of its run to leave memory to a layout.
 
 Against the runs on earlier RTL, the large ``emb_out`` went from 51.0 to
 802.8 ps with its registered RAM inputs (b4c279c), the large ``emb_idx``
 from 52.5 to 187.2 ps and the large ``emb_opt`` from 289.1 to 331.3 ps
 (b4c279c). With the write invalidation of 0bdc70b, ``emb_out`` has 200.9 ps
-on the large build and 167.1 ps on the small one, both from the read
-pointer of its output buffer to ``buf_rd_armed_q`` (``make
-synth-large/emb_out`` and ``make synth-small/emb_out``). The large
-``emb_rd`` has 542.6 ps against 932.3 ps before, on a path from the
-``rob_free_beats`` input through the allocation decision to the
-``fnc_next_addr`` output. It crosses the unit in one cycle, as the design
-notes (Interfaces inside the port slice) say, and in this run it takes the
-500 ps budgets of both ports. The large slice keeps 104.5 ps in the
-reducer's finish stage, as on 6933cb8, and the small slice has 204.3 ps
-(212.6 ps on 6933cb8) on a path from the reorder buffer's head queue into
-``emb_rd``'s row counts. The small slice of 73530be, whose slice files are
-those of 0bdc70b, has 231.7 ps on the same kind of path. The large
+on the large build and 167.1 ps on the small one, both from the read pointer
+of its output buffer to ``buf_rd_armed_q`` (``make synth-large/emb_out`` and
+``make synth-small/emb_out``). The large ``emb_rd`` has 542.6 ps against
+932.3 ps before, on a path from the ``rob_free_beats`` input through the
+allocation decision to the ``fnc_next_addr`` output. It crosses the unit in
+one cycle, as the design notes (Interfaces inside the port slice) say, and
+in this run it takes the 500 ps budgets of both ports. The large slice keeps
+104.5 ps in the reducer's finish stage, as on 6933cb8, and the small slice
+has 204.3 ps (212.6 ps on 6933cb8) on a path from the reorder buffer's head
+queue into ``emb_rd``'s row counts. The small slice of 73530be, whose slice
+files are those of 0bdc70b, has 231.7 ps on the same kind of path. The large
 ``emb_bwd`` gives 668,205 cells and 37.8 ps, the figures of 34e1581, whose
-``emb_bwd`` files the release RTL took over. The small ``emb_opt`` and ``emb_bwd``, never synthesized before,
-meet with 394.9 and 359.3 ps.
+``emb_bwd`` files the release RTL took over. The small ``emb_opt`` and
+``emb_bwd``, never synthesized before, meet with 394.9 and 359.3 ps.
 
 The allocation decision of ``emb_rd`` still reaches the row tracker, the
 row cache and the fence compare in the cycle it is made. On the large
