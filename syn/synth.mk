@@ -27,6 +27,11 @@ SYNTH_REPORT_ARGS ?=
 ORFS_MAKE = $(MAKE) -S -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath $(SYNTH_DIR)/$*/config.mk) WORK_HOME=$(abspath $(SYNTH_DIR)/$*)
 
+# Queries of the flow's variables call make by name, because a recipe line that holds $(MAKE)
+# runs even under make -n.
+LIB_QUERY = make -s --no-print-directory -f $(FLOW_HOME)/Makefile print-LIB_FILES \
+            DESIGN_CONFIG=$(abspath $(1)) | sed -n 's/^LIB_FILES: //p'
+
 synth_build = $(word 1,$(subst /, ,$*))
 synth_unit  = $(word 2,$(subst /, ,$*))
 
@@ -79,7 +84,7 @@ $(addprefix sta-,$(SYNTH_RUNS)): sta-%:
 	EMB_STA_DIR=$(SYNTH_DIR)/$*/sta \
 	EMB_NETLIST=$(SYNTH_DIR)/$*/results/asap7/$(synth_unit)/base/1_2_yosys.v \
 	SDC_FILE=syn/emb.sdc \
-	LIB_FILES="$$($(ORFS_MAKE) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	LIB_FILES="$$($(call LIB_QUERY,$(SYNTH_DIR)/$*/config.mk))" \
 	    sta -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/$*/sta/sta.log 2>&1 \
 	    || { tail -30 $(SYNTH_DIR)/$*/sta/sta.log; exit 1; }
 
@@ -97,7 +102,7 @@ $(addprefix sta-paths-,$(SYNTH_RUNS)): sta-paths-%:
 	EMB_UNIT=$(synth_unit) EMB_STA_DIR=$(PATHS_DIR)/$* EMB_STA_PATHS=$(STA_PATHS) \
 	EMB_NETLIST=$(SYNTH_DIR)/$*/results/asap7/$(synth_unit)/base/1_2_yosys.v \
 	SDC_FILE=syn/emb.sdc \
-	LIB_FILES="$$($(ORFS_MAKE) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	LIB_FILES="$$($(call LIB_QUERY,$(SYNTH_DIR)/$*/config.mk))" \
 	    /usr/bin/time -v -o $(PATHS_DIR)/$*/sta_time.txt \
 	    sta -no_init -no_splash -exit syn/sta_paths.tcl > $(PATHS_DIR)/$*/sta.log 2>&1 \
 	    || { tail -30 $(PATHS_DIR)/$*/sta.log; exit 1; }

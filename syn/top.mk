@@ -32,9 +32,7 @@ $(addprefix sta-top-,$(BUILDS)): sta-top-%:
 	mkdir -p $(TOP_DIR)/$*/netlists
 	$(PYTHON) syn/top_prepare.py --build $* --synth-dir $(SYNTH_DIR) --out $(TOP_DIR)/$* $(TOP_UNITS)
 	EMB_BUILD=$* EMB_STA_DIR=$(TOP_DIR)/$* SDC_FILE=syn/emb.sdc EMB_STA_PATHS=syn/top_paths.txt \
-	LIB_FILES="$$($(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(abspath $(SYNTH_DIR)/$*/emb_top/config.mk) print-LIB_FILES \
-	    | sed -n 's/^LIB_FILES: //p')" \
+	LIB_FILES="$$($(call LIB_QUERY,$(SYNTH_DIR)/$*/emb_top/config.mk))" \
 	    /usr/bin/time -v -o $(TOP_DIR)/$*/sta_time.txt \
 	    sta -no_init -no_splash -exit syn/sta_top.tcl > $(TOP_DIR)/$*/sta.log 2>&1 \
 	    || { tail -30 $(TOP_DIR)/$*/sta.log; exit 1; }
@@ -48,16 +46,14 @@ STA_TOP_MODELS     ?= emb_slice
 STA_TOP_EXACT      ?=
 STA_TOP_MODEL_SLEW := 160
 STA_TOP_MARGIN     := 10
-TOP_MODEL_DIR          := $(BUILD_DIR)/sta_top_model
+TOP_MODEL_DIR      := $(BUILD_DIR)/sta_top_model
 
 .PHONY: $(addprefix sta-top-model-,$(BUILDS)) $(addprefix sta-top-compare-,$(BUILDS))
 $(addprefix sta-top-model-,$(BUILDS)): sta-top-model-%:
 	rm -rf $(TOP_MODEL_DIR)/$*
 	mkdir -p $(TOP_MODEL_DIR)/$*/netlists
 	$(PYTHON) syn/top_prepare.py --build $* --synth-dir $(SYNTH_DIR) --out $(TOP_MODEL_DIR)/$* $(TOP_UNITS)
-	LIB_FILES="$$($(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(abspath $(SYNTH_DIR)/$*/emb_top/config.mk) print-LIB_FILES \
-	    | sed -n 's/^LIB_FILES: //p')" && \
+	LIB_FILES="$$($(call LIB_QUERY,$(SYNTH_DIR)/$*/emb_top/config.mk))" && \
 	SDC_FILE=syn/emb.sdc /usr/bin/time -v -o $(TOP_MODEL_DIR)/$*/prepare_time.txt \
 	    $(PYTHON) syn/top_ilm.py --dir $(TOP_MODEL_DIR)/$* --models "$(STA_TOP_MODELS)" \
 	    --exact "$(STA_TOP_EXACT)" --model-slew $(STA_TOP_MODEL_SLEW) $$LIB_FILES && \
