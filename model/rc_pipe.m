@@ -11,6 +11,7 @@ const
   NUM_ISSQ   : 2;
   NUM_IDS    : 1;
   NUM_ROB    : 2;   -- beats, one per row
+  WRITE_LINE : 0;   -- line under memory-output writes
 
 type
   way_t   : 0..NUM_WAYS-1;
@@ -113,6 +114,10 @@ type
 
   inv_state_t : enum { I_IDLE, I_REQ, I_CMP, I_WRITE };
 
+  -- Walk of an output write: owed after its B response, then the cycle of
+  -- inv_start, then T and C of the walked line.
+  walk_state_t : enum { W_IDLE, W_OWED, W_START, W_T, W_C };
+
   state_t : record
     -- intake and reorder buffer
     req_v    : boolean;
@@ -148,6 +153,9 @@ type
     inv_line : line_t;
     inv_tags : array [way_t] of line_t;
     bwd_busy : boolean;
+    -- output write of WRITE_LINE and its walk
+    walk     : walk_state_t;
+    again    : boolean;      -- a write landed after the walk started
     mem      : array [line_t] of wgen_t;
   end;
 
@@ -226,6 +234,33 @@ begin
   return S.mshr[m].st = M_FILL & !S.mshr[m].stale;
 end;
 
+-- An output write of the line has landed and its walk has not finished.
+function walk_owed(l : line_t) : boolean;
+begin
+  return S.walk != W_IDLE & l = WRITE_LINE;
+end;
+
+-- The data that an MSHR installs or will install is current, where it has
+-- been read already.
+function fill_current(m : mshr_t) : boolean;
+begin
+  alias e : S.mshr[m] do
+    if e.st = M_FILL & !e.stale then
+      return
+        (forall i : id_t do
+           (S.ids[i].busy & S.ids[i].mshr_v & S.ids[i].mshr = m) ->
+             S.ids[i].data.wgen = S.mem[e.line] end) &
+        ((S.rin.valid & S.rin.mshr_v & S.rin.mshr = m & !S.rin.err) ->
+           S.rin.data.wgen = S.mem[e.line]) &
+        ((S.rwr.valid & S.rwr.mshr_v & S.rwr.mshr = m & !S.rwr.err) ->
+           S.rwr.data.wgen = S.mem[e.line]);
+    elsif e.st = M_DONE & e.install then
+      return S.bank[e.way][e.sect].wgen = S.mem[e.line];
+    end;
+    return true;
+  end;
+end;
+
 -- The piece at the intake takes the tag port and ROB space in this cycle.
 function alloc_now() : boolean;
 var need : 1..2;
@@ -234,7 +269,7 @@ begin
   if S.cmp.valid then
     need := 2;
   end;
-  return S.inv != I_REQ & S.req_v & S.rob_used < NUM_ROB &
+  return S.inv != I_REQ & S.walk != W_T & S.req_v & S.rob_used < NUM_ROB &
          NUM_HITQ - S.hitn >= need & NUM_ISSQ - S.issn >= need;
 end;
 
@@ -275,6 +310,8 @@ begin
   clear_seq(S.seq);
   S.inv := I_IDLE;
   S.bwd_busy := false;
+  S.walk := W_IDLE;
+  S.again := false;
   for l : line_t do
     S.mem[l] := 0;
   end;
@@ -285,16 +322,21 @@ end;
 -- (piece-1) % 2 offered at the intake. ret: 0 none, else the read whose R
 -- beat is handed over, with an error when err (fills only, because an error
 -- on a non-allocating read only reaches its own ROB beat). ctl: 0 none, 1
--- starts a backward job that invalidates line 0, 2 lands its write. Line 1
--- is the same by symmetry.
+-- starts a backward job that invalidates line 0, 2 lands its write, 3 lands
+-- an output write of line 0 with its B response, 4 starts its walk
+-- (inv_start). Line 1 is the same by symmetry. A backward job and an output
+-- write are not in flight together, and a second output write lands only
+-- after the walk of the first has started.
 ruleset piece : 0..NUM_LINES*NUM_SECTS; ret : 0..NUM_IDS; err : boolean;
-        ctl : 0..2 do
+        ctl : 0..4 do
 rule "cycle"
   (err -> ret > 0) &
   (ret > 0 -> (S.ids[ret-1].busy & (err -> S.ids[ret-1].mshr_v))) &
   (piece > 0 -> (!S.req_v | alloc_now())) &
-  (ctl = 1 -> S.inv = I_IDLE) &
-  (ctl = 2 -> S.inv = I_WRITE)
+  (ctl = 1 -> S.inv = I_IDLE & S.walk = W_IDLE) &
+  (ctl = 2 -> S.inv = I_WRITE) &
+  (ctl = 3 -> !S.bwd_busy & !S.again & S.walk != W_OWED) &
+  (ctl = 4 -> S.walk = W_OWED)
 ==>
 var N : state_t;
     port_inv, port_alloc, port_inst : boolean;
@@ -307,6 +349,8 @@ var N : state_t;
     c_hitq : boolean;
     bwd_start : boolean;
     k : 0..NUM_ISSQ;
+    stale_line : boolean;
+    wl : line_t;
 begin
   N := S;
   bwd_start := ctl = 1;
@@ -324,12 +368,24 @@ begin
     undefine N.inv_line;
   end;
 
+  -- OUTPUT WRITE
+  -- A write that lands after its walk has started needs a walk of its own.
+  if ctl = 3 then
+    N.mem[WRITE_LINE] := 1 - S.mem[WRITE_LINE];
+    if S.walk = W_IDLE then
+      N.walk := W_OWED;
+    else
+      N.again := true;
+    end;
+  end;
+
   -- TAG PORT
-  -- invalidation first, then the piece at allocation, then an install
-  port_inv := S.inv = I_REQ;
+  -- invalidation first, then the piece at allocation, then an install. No
+  -- install is taken in the cycle a walk starts.
+  port_inv := S.inv = I_REQ | S.walk = W_T;
   port_alloc := alloc_now();
   port_inst := false;
-  if !port_inv & !port_alloc then
+  if !port_inv & !port_alloc & S.walk != W_START then
     for m : mshr_t do
       if !port_inst & S.mshr[m].st = M_DONE then
         if S.mshr[m].install & !S.mshr[m].stale then
@@ -341,7 +397,7 @@ begin
   end;
 
   -- INVALIDATION
-  if port_inv then
+  if S.inv = I_REQ then
     N.inv := I_CMP;
     N.inv_tags := S.tag;
     for m : mshr_t do
@@ -369,6 +425,43 @@ begin
     end;
   end;
 
+  -- WRITE WALK
+  -- The walk clears every way whose tag it read in T, pending or not.
+  if ctl = 4 then
+    N.walk := W_START;
+  end;
+  if S.walk = W_START then
+    N.walk := W_T;
+  end;
+  if S.walk = W_T then
+    N.walk := W_C;
+    N.inv_tags := S.tag;
+  end;
+  if S.walk = W_C then
+    for w2 : way_t do
+      if S.inv_tags[w2] = WRITE_LINE then
+        for s : sect_t do
+          N.vld[w2][s] := false;
+        end;
+      end;
+    end;
+    if N.again then
+      N.walk := W_OWED;
+    else
+      N.walk := W_IDLE;
+    end;
+    N.again := false;
+    undefine N.inv_tags;
+  end;
+  stale_line := S.walk = W_T;
+  if stale_line then
+    for m : mshr_t do
+      if S.mshr[m].st != M_FREE & S.mshr[m].line = WRITE_LINE then
+        N.mshr[m].stale := true;
+      end;
+    end;
+  end;
+
   -- ALLOCATION AND TAG READ
   clear_cmp(N.cmp);
   if port_alloc then
@@ -382,6 +475,9 @@ begin
       r.acc[0] := false;
       r.acc[1] := false;
       r.acc[S.mem[S.req_line]] := true;
+      if walk_owed(S.req_line) then
+        r.acc[1 - S.mem[S.req_line]] := true;
+      end;
     end;
     N.rob_tail := (S.rob_tail + 1) % NUM_ROB;
     N.rob_used := N.rob_used + 1;
@@ -404,12 +500,18 @@ begin
     end;
   end;
 
-  -- A piece allocated before the write lands may see either content.
-  if ctl = 2 then
+  -- A piece allocated before a write lands may see either content, and so
+  -- may one allocated before the walk of an output write has finished.
+  if ctl = 2 | ctl = 3 then
+    if ctl = 2 then
+      wl := S.inv_line;
+    else
+      wl := WRITE_LINE;
+    end;
     for r : rob_t do
       if N.rob[r].st = B_ALLOC then
-        if N.rob[r].line = S.inv_line then
-          N.rob[r].acc[N.mem[S.inv_line]] := true;
+        if N.rob[r].line = wl then
+          N.rob[r].acc[N.mem[wl]] := true;
         end;
       end;
     end;
@@ -742,8 +844,13 @@ invariant "valid sector holds the current line"
   forall w : way_t do forall s : sect_t do
     S.vld[w][s] ->
       (S.bank[w][s].line = S.tag[w] & S.bank[w][s].sect = s &
-       S.bank[w][s].wgen = S.mem[S.tag[w]])
+       (S.bank[w][s].wgen = S.mem[S.tag[w]] | walk_owed(S.tag[w])))
   end end;
+
+invariant "no installable fill older than a walked write"
+  forall m : mshr_t do
+    (S.mshr[m].st != M_FREE & !walk_owed(S.mshr[m].line)) -> fill_current(m)
+  end;
 
 invariant "a way is pending for exactly its MSHR"
   forall w : way_t do
@@ -761,5 +868,5 @@ invariant "one live MSHR per line"
   end end;
 
 liveness "everything drains"
-  S.rob_used = 0 & !S.req_v & S.inv = I_IDLE &
+  S.rob_used = 0 & !S.req_v & S.inv = I_IDLE & S.walk = W_IDLE &
   (forall m : mshr_t do S.mshr[m].st = M_FREE end);
