@@ -114,9 +114,9 @@ type
 
   inv_state_t : enum { I_IDLE, I_REQ, I_CMP, I_WRITE };
 
-  -- Walk of an output write: owed after its B response, then the cycle of
-  -- inv_start, then T and C of the walked line.
-  walk_state_t : enum { W_IDLE, W_OWED, W_START, W_T, W_C };
+  -- Walk of an output write: owed after its B response until inv_start,
+  -- then T and C of the walked line.
+  walk_state_t : enum { W_IDLE, W_OWED, W_T, W_C };
 
   state_t : record
     -- intake and reorder buffer
@@ -323,8 +323,8 @@ end;
 -- beat is handed over, with an error when err (fills only, because an error
 -- on a non-allocating read only reaches its own ROB beat). ctl: 0 none, 1
 -- starts a backward job that invalidates line 0, 2 lands its write, 3 lands
--- an output write of line 0 with its B response, 4 starts its walk
--- (inv_start). Line 1 is the same by symmetry. A backward job and an output
+-- an output write of line 0 with its B response, 4 is the inv_start cycle
+-- of its walk. Line 1 is the same by symmetry. A backward job and an output
 -- write are not in flight together, and a second output write lands only
 -- after the walk of the first has started.
 ruleset piece : 0..NUM_LINES*NUM_SECTS; ret : 0..NUM_IDS; err : boolean;
@@ -385,7 +385,7 @@ begin
   port_inv := S.inv = I_REQ | S.walk = W_T;
   port_alloc := alloc_now();
   port_inst := false;
-  if !port_inv & !port_alloc & S.walk != W_START then
+  if !port_inv & !port_alloc & ctl != 4 then
     for m : mshr_t do
       if !port_inst & S.mshr[m].st = M_DONE then
         if S.mshr[m].install & !S.mshr[m].stale then
@@ -428,9 +428,6 @@ begin
   -- WRITE WALK
   -- The walk clears every way whose tag it read in T, pending or not.
   if ctl = 4 then
-    N.walk := W_START;
-  end;
-  if S.walk = W_START then
     N.walk := W_T;
   end;
   if S.walk = W_T then
