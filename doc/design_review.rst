@@ -438,8 +438,16 @@ with memory-output writes over cached lines before the RTL was merged.
        that clear.
      - ``rc_addr_invalidate`` and ``rc_addr_inv_random`` of ``make
        test-unit-rc`` (lines of three tables and versions on the walked
-       lines, misses in flight across the walk). A sector fill held across
-       a walk has no targeted case yet
+       lines, misses in flight across the walk), and the pipeline model of
+       ``make model``, whose planted bug of a walk that skips pending ways
+       is found in a copy with two sectors (a sector fill allocated in the
+       walk's T cycle next to an older valid sector). That copy without the
+       bug runs past five minutes, so it is not in ``make model`` and was
+       checked once by hand without its liveness property (20,234,020
+       states, no error). No walk reaches an install in the cycle of its
+       clear at the RTL's timing, because the MSHRs of the line are stale
+       by then, so the same-cycle rule is not checked for walks. A sector
+       fill held across a walk has no targeted test yet
    * - W2
      - A response that joins a walk request already presented is answered
        by a walk that may have passed its line before a fill of the old
@@ -449,7 +457,11 @@ with memory-output writes over cached lines before the RTL was merged.
        ``emb_out_wr``, never one that has been presented.
      - the checker bound to ``emb_out``, which asserts that a bag or record
        is counted done only after a request presented after its response,
-       and holding all of its bytes, has completed, in every top-level test
+       and holding all of its bytes, has completed, in every top-level test,
+       and the pipeline model of ``make model``, where a write that lands
+       after its walk has started is walked again. Its planted bug joins
+       such a write to the started walk, and a miss allocated in the walk's
+       T cycle then installs the old row
    * - W3
      - Registering the broadcast in ``emb_inv`` adds a cycle to every
        optimizer invalidation, which could cost backward throughput on rows

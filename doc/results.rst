@@ -528,7 +528,7 @@ of ``make formal`` pass (Formal proofs in the design notes).
      - C numerics equal to NumPy with ml-dtypes, rsqrt within 1.73 ulp
      - 2 ulp
    * - ``make model``
-     - both Murphi models pass (2,864,976 and 393,672 states) and all twelve planted bugs are found
+     - both Murphi models pass (2,864,976 and 1,026,060 states) and all seventeen planted bugs are found
      - all
    * - ``make test-unit-opt``, optimizer alone
      - 0.695 (SGD) and 0.649 (Adagrad) row write beats per cycle (large), 0.790 and 0.795 (small)

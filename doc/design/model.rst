@@ -83,7 +83,9 @@ Cache pipeline
 as the row cache design describes it. One rule firing is one clock cycle.
 In each cycle the environment may offer a piece at the intake, return the
 R beat of an outstanding read (of a fill with or without an error), start a
-backward job that invalidates a line, or land its write. The beats of an
+backward job that invalidates a line, land the backward write, land a
+memory-output write with its B response, or start the walk of a landed
+output write. The beats of an
 errored fill are left undefined in the data bank, so reading them stops the
 run. The model holds the ROB
 beats, the compare stage with its registered tags and MSHR match, the line
@@ -95,11 +97,25 @@ while the hit queue or the issue queue lacks room for the piece in compare
 and the new one. The sequencer gives way to a fill on the same bank and to
 an R beat in the next cycle.
 
+The walk of an output write starts in any cycle after the write has landed,
+which stands for the time it spends in ``emb_out`` and ``emb_inv``, and it
+then keeps the slice's own timing. In the cycle of ``inv_start`` no install
+is taken, but a piece can still be allocated, because the lookup ready is
+registered. In the next cycle (T) the walk takes the tag port, no piece is
+allocated, and every MSHR on the line that is not free becomes stale. An
+MSHR allocated in that cycle by the piece in compare stays live. In C every
+way whose tag was read in T has its valid bits cleared, whether its fill is
+pending or not, and an install may take the tag port in the same cycle. A
+write that lands after its walk has started is owed a walk of its own. The
+ROB check lets a piece that was allocated before the walk finished read
+either content. This is stronger than the barrier rule, which holds only a
+job dispatched after ``winv_done``.
+
 Its size is one set of two ways, two lines, one sector of one beat, two
 MSHRs, one merge entry, two hit queue and two issue queue entries, one read
-ID and two ROB beats. Only line 0 is invalidated, because the two lines are
-interchangeable. A tag or a data beat that nothing can read again is
-dropped from the state.
+ID and two ROB beats. Only line 0 is invalidated or written, because the two
+lines are interchangeable. A tag or a data beat that nothing can read again
+is dropped from the state.
 
 It checks:
 
@@ -107,7 +123,10 @@ It checks:
   piece, with content that memory held at some time between the lookup and
   the write;
 * at most one ROB write per cycle;
-* every valid line holds the current content of memory;
+* every valid line holds the current content of memory, except a line whose
+  output write has not been walked yet;
+* once the walk of an output write has finished, no MSHR that can still
+  install holds or has read data from before the write;
 * a way is pending for exactly one MSHR, and a line has at most one live
   MSHR;
 * from every state the pipeline can drain (liveness).
@@ -123,6 +142,15 @@ We had to decide the following, and the RTL must keep to it:
   in the next cycle, because it uses the ROB write port.
 * The compare stage must see the MSHR allocated by the piece one cycle
   ahead. Without it two live MSHRs for one line were found.
+* The walk of an output write must stale the MSHRs of its line in T. Staled
+  in C, a fill whose last beat was written in T installed in the cycle of
+  the clear and left the old row valid.
+* A write that lands after its walk has started needs a walk of its own.
+  Joined to the started walk, a write landing in the walk's C cycle let a
+  miss that had allocated in T read the old row and install it after the
+  walk.
+* No install is taken in the cycle of ``inv_start`` in the RTL. With that
+  rule removed the model still passes, so write walks do not depend on it.
 
 It leaves out sectors and multi-beat pieces (so the sector fill of a
 present line is not covered), more sets and ways, class masks (every way is
@@ -133,6 +161,24 @@ more than one beat, a second read ID and read errors on non-allocating
 reads, which reach only their own ROB beat. Two sectors, a third ROB beat
 or a second read ID each made the run take more than five minutes on a
 loaded machine, most of it in the liveness check.
+
+Of the output writes it leaves out walks of more than one line, output
+writes during a backward job (``emb_inv`` sends one walk at a time in any
+case), a second write that lands before the first one's walk has reached T
+(that walk follows both), and ``inv_ready`` and ``winv_done``. An install
+keeps a clear of its own cycle in the RTL, but no walk reaches that case at
+this timing, because the MSHRs of the walked line are stale by the clear, so
+it is not checked.
+
+With one sector a pending way holds a valid sector only while an installed
+fill still replays its merges, and no walk reaches such a way in the model.
+The planted bug of a walk that skips pending ways is therefore applied to a
+copy with two sectors, where a sector fill of a present line allocated in
+the walk's T cycle meets the clear. The same copy without the bug runs past
+five minutes, so it is not part of ``make model``. Run once by hand with its
+liveness property removed, it passed with 20,234,020 states in 832 s on
+three threads. A run that kept the property found no error in the same
+search, and its liveness check was stopped unfinished.
 
 Planted bugs
 ~~~~~~~~~~~~
