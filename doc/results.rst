@@ -320,6 +320,69 @@ seed of each run, and the large build now misses on seed 2 of
 ``dv/tests/known_issues.list``, so a miss on seed 1, which ``make test``
 and ``make throughput`` run, fails the command.
 
+With the write invalidation (RTL of 0bdc70b) the small build's
+``tp_bwd_beside`` gave 0.930, 0.963, 0.921 and 0.944 on seeds 1 to 4. We
+ran both RTLs on the same seeds with ``dv/run_tests.py`` and a list of
+seeds with the plusargs of ``dv/tests/throughput.list`` and
+``dv/tests/tests.list``, and counted the invalidation walks with a monitor
+that is not in the repository. The small build's figures of the b4c279c
+column were run on 2bb9f56, whose RTL differs from b4c279c only in a
+comment, and the large build's are those of Release RTL above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - b4c279c
+     - 0bdc70b
+   * - ``tp_bwd_beside``, small, seeds 1 to 4
+     - 0.972, 0.955, 0.928, 0.972
+     - 0.930, 0.963, 0.921, 0.944
+   * - ``tp_bwd_beside``, small, seeds 1 to 16, mean (lowest, highest)
+     - 0.954 (0.917, 0.988), 6 seeds under 0.95
+     - 0.947 (0.903, 0.993), 8 seeds under 0.95
+   * - ``tp_bwd_beside``, large, seeds 1 and 2
+     - 0.968, 0.938
+     - 0.960, 0.951
+   * - ``bwd_beside_fwd_short``, small, seeds 1 to 4
+     - 0.985, 0.980, 0.995, 0.887
+     - 0.985, 0.980, 0.995, 0.887
+   * - ``bwd_beside_fwd_short``, large, seed 2
+     - 0.965
+     - 0.951
+
+The walks take almost nothing from the forward reads. In the small build's
+20,000-cycle beside window the optimizer starts 32 to 34 walks and the
+output writer three (for completion records), the broadcast is busy for
+172 to 182 cycles and the slice walks for 102 to 108 (seeds 1 to 16).
+No walk cleared a line or staled an MSHR, and no forward
+row hit in the cache, because the rows are uniform over four million. An
+optimizer walk takes 6 cycles from request to completion, one more than
+before, for the register in ``emb_inv``. The beside window of
+``bwd_beside_fwd_short`` on the small build holds no optimizer write and
+no walk, and its seeds give the same figures on both RTLs.
+
+What the walks change is the timing. On each seed both RTLs issue the same
+ARs on the same cycles until a walk delays one forward row's AR by a cycle.
+That is a record walk on seeds 1 and 4 (cycles 26,053 and 20,295, the
+latter inside the steady window) and an optimizer walk, one cycle later
+than before, on seeds 2 and 3. From there the memory model's latencies, R
+stalls, return order and AR backpressure, which come from one random
+generator, fall on other bursts, and the rest of the run is another sample
+of the same traffic. Seeds 1 to 3 keep the same steady window on both RTLs,
+and seed 4 does not (0.871 of the R bandwidth before, 0.883 now).
+
+Over seeds 1 to 16 the new RTL is lower by 0.007 on average, with a
+standard deviation of 0.019 between seeds, and it is higher on 6 of them.
+That is within the spread of the run. Each window alone moves by about
+0.014 of the R bandwidth between seeds (the steady window from 0.848 to
+0.897), so their ratio misses 0.95 on a third to a half of the seeds on
+either RTL. The fall on seeds 1 to 4 is a new draw of the same noise, not
+a cost of the invalidation, and no design change recovers it. The
+forward row's time is lost where it was before, in the R channel and the
+in-order wait. On seed 1 its ROB residence grows from 725 to 755 cycles,
+of which 8 are the wait for the R channel and 24 the wait for older rows.
+
 Backward throughput
 ~~~~~~~~~~~~~~~~~~~
 
