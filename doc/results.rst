@@ -355,8 +355,11 @@ The walks take almost nothing from the forward reads. In the small build's
 20,000-cycle beside window the optimizer starts 32 to 34 walks and the
 output writer three (for completion records), the broadcast is busy for
 172 to 182 cycles and the slice walks for 102 to 108 (seeds 1 to 16).
-No walk cleared a line or staled an MSHR, and no forward
-row hit in the cache, because the rows are uniform over four million. An
+On seeds 1 to 4 a walk held back the lookup of a row that was ready for
+the ROB in 0 to 4 cycles of the window (3 on each seed before), against
+about 1,700 row allocations. No walk cleared a line or staled an MSHR, and
+no forward row hit in the cache, because the rows are uniform over four
+million. An
 optimizer walk takes 6 cycles from request to completion, one more than
 before, for the register in ``emb_inv``. The beside window of
 ``bwd_beside_fwd_short`` on the small build holds no optimizer write and
@@ -365,23 +368,26 @@ no walk, and its seeds give the same figures on both RTLs.
 What the walks change is the timing. On each seed both RTLs issue the same
 ARs on the same cycles until a walk delays one forward row's AR by a cycle.
 That is a record walk on seeds 1 and 4 (cycles 26,053 and 20,295, the
-latter inside the steady window) and an optimizer walk, one cycle later
-than before, on seeds 2 and 3. From there the memory model's latencies, R
+latter inside the steady window, where it is the only lookup a walk held
+back) and an optimizer walk, one cycle later than before, on seeds 2 and
+3. From there the memory model's latencies, R
 stalls, return order and AR backpressure, which come from one random
 generator, fall on other bursts, and the rest of the run is another sample
 of the same traffic. Seeds 1 to 3 keep the same steady window on both RTLs,
 and seed 4 does not (0.871 of the R bandwidth before, 0.883 now).
 
 Over seeds 1 to 16 the new RTL is lower by 0.007 on average, with a
-standard deviation of 0.019 between seeds, and it is higher on 6 of them.
-That is within the spread of the run. Each window alone moves by about
+standard deviation of 0.019 between seeds (a standard error of 0.005), and
+it is higher on 6 of them, so 16 seeds do not tell it from no change. Each
+window alone moves by about
 0.014 of the R bandwidth between seeds (the steady window from 0.848 to
 0.897), so their ratio misses 0.95 on a third to a half of the seeds on
 either RTL. The fall on seeds 1 to 4 is a new draw of the same noise, not
 a cost of the invalidation, and no design change recovers it. The
 forward row's time is lost where it was before, in the R channel and the
-in-order wait. On seed 1 its ROB residence grows from 725 to 755 cycles,
-of which 8 are the wait for the R channel and 24 the wait for older rows.
+in-order wait. On seed 1 a forward row beat stays 755 cycles in the ROB
+in the beside window, against 725 on the earlier RTL. The wait for the R
+channel grows by 8 cycles and the wait for older rows by 24.
 
 Backward throughput
 ~~~~~~~~~~~~~~~~~~~
