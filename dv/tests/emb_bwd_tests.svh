@@ -689,6 +689,7 @@
   // BACKWARD THROUGHPUT
   task automatic test_bwd_throughput();
     int opt = plusarg_int("tp_opt", 0);
+    int dim = plusarg_int("tp_dim", 128);
     int window = plusarg_int("tp_window", 20000);
     int warm = plusarg_int("tp_warm", 6000);
     longint base, beats0, start;
@@ -696,9 +697,9 @@
     string name;
     emb_bwd_enable(1);
     tp_memory(plusarg_int("tp_stall", 20));
-    base = emb_tbl_prepare(0, FMT_FP32, 128, 4194304, 0, 0, 0, 0, 0);
+    base = emb_tbl_prepare(0, FMT_FP32, dim, 4194304, 0, 0, 0, 0, 0);
     table_write(0);
-    emb_wcount_range(base, base + longint'(4194304) * 512);
+    emb_wcount_range(base, emb_row_addr(0, 4194304));
     ring_cfg(0, 6, 1);
     commit();
     bwd_feed_run = 1'b1;
@@ -710,9 +711,14 @@
     start = cycle;
     repeat (window) @(posedge clk);
     figure = real'(emb_wcount_beats() - beats0) / real'(cycle - start);
-    name = opt ? "bwd_adagrad_fp32_d128_wbeats" : "bwd_sgd_fp32_d128_wbeats";
-    $display("METRIC %s %0.3f 0.6", name, figure);
-    if (figure < 0.6) fail_metric(name, $sformatf("%s %0.3f below 0.6 of one port", name, figure));
+    name = $sformatf("bwd_%s_fp32_d%0d_wbeats", opt ? "adagrad" : "sgd", dim);
+    // 0.6 is held on rows of dimension 128, other dimensions are reported only
+    if (dim == 128) begin
+      $display("METRIC %s %0.3f 0.6", name, figure);
+      if (figure < 0.6) fail_metric(name, $sformatf("%s %0.3f below 0.6 of one port", name, figure));
+    end else begin
+      $display("METRIC %s %0.3f none", name, figure);
+    end
     bwd_feed_run = 1'b0;
     wait_done(1000000);
   endtask

@@ -1133,6 +1133,9 @@
   // THROUGHPUT
   bit tp_running;
   bit side_run;
+  int tp_rows = 32;  // rows per bag of the fed jobs
+  bit tp_mem = 1'b0;
+  int tp_ostride = 4096;
 
   task automatic tp_feed(input int rings, input int tbl, input int bags, input int wsum,
                          input int idx64);
@@ -1141,10 +1144,14 @@
       for (int r = 0; r < rings; r++) begin
         ring_pending(r, pending);
         if (pending < 6) begin
-          js_basic(tbl, bags, 32, 32);
+          js_basic(tbl, bags, tp_rows, tp_rows);
           emb_js_set("pool", wsum ? 1 : 0);
           emb_js_set("wflag", wsum);
           emb_js_set("idx64", idx64);
+          if (tp_mem) begin
+            emb_js_set("mem", 1);
+            emb_js_set("ostride", tp_ostride);
+          end
           submit(r);
         end
       end
@@ -1167,6 +1174,22 @@
     counted = real'(emb_count_beats() - range0) / available;
   endtask
 
+  // Bags completed per cycle over at least the window, counted in whole jobs of the feed from
+  // one completion record to another
+  task automatic tp_bag_rate(input int window, input int bags, output real rate);
+    int done0, done1;
+    longint start;
+    done0 = emb_jobs_done();
+    while (emb_jobs_done() == done0) @(posedge clk);
+    done0 = emb_jobs_done();
+    start = cycle;
+    repeat (window) @(posedge clk);
+    done1 = emb_jobs_done();
+    while (emb_jobs_done() == done1) @(posedge clk);
+    done1 = emb_jobs_done();
+    rate = real'(done1 - done0) * real'(bags) / real'(cycle - start);
+  endtask
+
   task automatic test_throughput();
     test_throughput_body(plusarg_int("tp_swap", 0), 1);
   endtask
@@ -1180,10 +1203,14 @@
     int idx64 = plusarg_int("tp_idx64", 0);
     int bags = plusarg_int("tp_bags", 16);
     int pairs = plusarg_int("tp_pairs", 1);
+    int fmt = plusarg_int("tp_fmt", FMT_FP16);
     int rings = 2;
-    real steady, swapped, steady0, swapped0, steady_sum, swapped_sum;
+    real steady, swapped, steady0, swapped0, steady_sum, swapped_sum, bag_rate;
     longint base0;
     string name;
+    tp_rows = plusarg_int("tp_rows", 32);
+    tp_mem = plusarg_int("tp_mem", 0) != 0;
+    tp_ostride = plusarg_int("tp_ostride", 4096);
     cfg_lat_min = 150;
     cfg_lat_max = 400;
     cfg_r_stall = stall;
@@ -1192,7 +1219,7 @@
     cfg_w_bp = 0;
     cfg_interleave = 30;
     cfg_tready = 100;
-    base0 = emb_tbl_prepare(0, FMT_FP16, dim, 4194304, 0, 0, 0, 0, 0);
+    base0 = emb_tbl_prepare(0, fmt, dim, 4194304, 0, 0, 0, 0, 0);
     table_write(0);
     emb_count_range(base0, base0 + longint'(4194304) * longint'(emb_tbl_word(0, 4)));
     commit_version(1, FMT_FP16, 64, 4096, 0);
@@ -1213,10 +1240,24 @@
       end
     join_none
     repeat (warm) @(posedge clk);
-    tp_measure(window, steady, steady0);
-    name = $sformatf("fwd_fp16_d%0d_stall%0d%s%s", dim, stall, wsum ? "_wsum" : "", idx64 ? "_int64" : "");
-    // the requirement sets 0.85 for dimension 128, other dimensions are reported only
-    if (dim == 128 && absolute) begin
+    name = $sformatf("fwd_%s_d%0d_stall%0d%s%s%s%s",
+                     fmt == FMT_FP32 ? "fp32" : fmt == FMT_FP16 ? "fp16" : $sformatf("fmt%0d", fmt), dim,
+                     stall, wsum ? "_wsum" : "", idx64 ? "_int64" : "",
+                     tp_rows != 32 ? $sformatf("_rows%0d", tp_rows) : "",
+                     tp_mem ? $sformatf("_mem%0d", tp_ostride) : "");
+
+    // the jobs of the side ring would be counted as bags of the feed
+    if (swap) begin
+      tp_measure(window, steady, steady0);
+    end else begin
+      fork
+        tp_measure(window, steady, steady0);
+        tp_bag_rate(window, bags, bag_rate);
+      join
+      $display("METRIC %s_bags %0.4f none", name, bag_rate);
+    end
+    // the requirement sets 0.85 for FP16 rows of dimension 128, other jobs are reported only
+    if (fmt == FMT_FP16 && dim == 128 && tp_rows == 32 && !tp_mem && absolute) begin
       $display("METRIC %s %0.3f 0.85", name, steady);
       if (steady < 0.85) fail_metric(name, $sformatf("%s %0.3f below 0.85", name, steady));
     end else begin
