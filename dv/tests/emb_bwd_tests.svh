@@ -711,7 +711,8 @@
     start = cycle;
     repeat (window) @(posedge clk);
     figure = real'(emb_wcount_beats() - beats0) / real'(cycle - start);
-    name = $sformatf("bwd_%s_fp32_d%0d_wbeats", opt ? "adagrad" : "sgd", dim);
+    name = $sformatf("bwd_sgd_fp32_d%0d_wbeats", dim);
+    if (opt) name = $sformatf("bwd_adagrad_fp32_d%0d_wbeats", dim);
     // 0.6 is held on rows of dimension 128, other dimensions are reported only
     if (dim == 128) begin
       $display("METRIC %s %0.3f 0.6", name, figure);

@@ -1134,6 +1134,7 @@
   bit tp_running;
   bit side_run;
   int tp_rows = 32;  // rows per bag of the fed jobs
+  int tp_idx_hi = 0;  // indices drawn below this row, 0 for the whole table
   bit tp_mem = 1'b0;
   int tp_ostride = 4096;
 
@@ -1148,6 +1149,7 @@
           emb_js_set("pool", wsum ? 1 : 0);
           emb_js_set("wflag", wsum);
           emb_js_set("idx64", idx64);
+          if (tp_idx_hi > 0) emb_js_set("idx_hi", tp_idx_hi);
           if (tp_mem) begin
             emb_js_set("mem", 1);
             emb_js_set("ostride", tp_ostride);
@@ -1209,6 +1211,7 @@
     longint base0;
     string name;
     tp_rows = plusarg_int("tp_rows", 32);
+    tp_idx_hi = plusarg_int("tp_idx_hi", 0);
     tp_mem = plusarg_int("tp_mem", 0) != 0;
     tp_ostride = plusarg_int("tp_ostride", 4096);
     cfg_lat_min = 150;
@@ -1240,11 +1243,15 @@
       end
     join_none
     repeat (warm) @(posedge clk);
-    name = $sformatf("fwd_%s_d%0d_stall%0d%s%s%s%s",
-                     fmt == FMT_FP32 ? "fp32" : fmt == FMT_FP16 ? "fp16" : $sformatf("fmt%0d", fmt), dim,
-                     stall, wsum ? "_wsum" : "", idx64 ? "_int64" : "",
-                     tp_rows != 32 ? $sformatf("_rows%0d", tp_rows) : "",
-                     tp_mem ? $sformatf("_mem%0d", tp_ostride) : "");
+    // names built by parts, because a conditional of two string literals pads the shorter one
+    name = $sformatf("fwd_fmt%0d_d%0d_stall%0d", fmt, dim, stall);
+    if (fmt == FMT_FP16) name = $sformatf("fwd_fp16_d%0d_stall%0d", dim, stall);
+    if (fmt == FMT_FP32) name = $sformatf("fwd_fp32_d%0d_stall%0d", dim, stall);
+    if (wsum) name = {name, "_wsum"};
+    if (idx64) name = {name, "_int64"};
+    if (tp_rows != 32) name = {name, $sformatf("_rows%0d", tp_rows)};
+    if (tp_idx_hi > 0) name = {name, $sformatf("_over%0d", tp_idx_hi)};
+    if (tp_mem) name = {name, $sformatf("_mem%0d", tp_ostride)};
 
     // the jobs of the side ring would be counted as bags of the feed
     if (swap) begin
@@ -1257,7 +1264,7 @@
       $display("METRIC %s_bags %0.4f none", name, bag_rate);
     end
     // the requirement sets 0.85 for FP16 rows of dimension 128, other jobs are reported only
-    if (fmt == FMT_FP16 && dim == 128 && tp_rows == 32 && !tp_mem && absolute) begin
+    if (fmt == FMT_FP16 && dim == 128 && tp_rows == 32 && tp_idx_hi == 0 && !tp_mem && absolute) begin
       $display("METRIC %s %0.3f 0.85", name, steady);
       if (steady < 0.85) fail_metric(name, $sformatf("%s %0.3f below 0.85", name, steady));
     end else begin
