@@ -1214,8 +1214,8 @@
     tp_idx_hi = plusarg_int("tp_idx_hi", 0);
     tp_mem = plusarg_int("tp_mem", 0) != 0;
     tp_ostride = plusarg_int("tp_ostride", 4096);
-    cfg_lat_min = 150;
-    cfg_lat_max = 400;
+    cfg_lat_min = plusarg_int("tp_lat_min", 150);
+    cfg_lat_max = plusarg_int("tp_lat_max", 400);
     cfg_r_stall = stall;
     cfg_ar_bp = 0;
     cfg_aw_bp = 0;
@@ -1252,6 +1252,7 @@
     if (tp_rows != 32) name = {name, $sformatf("_rows%0d", tp_rows)};
     if (tp_idx_hi > 0) name = {name, $sformatf("_over%0d", tp_idx_hi)};
     if (tp_mem) name = {name, $sformatf("_mem%0d", tp_ostride)};
+    if (cfg_lat_min != 150 || cfg_lat_max != 400) name = {name, $sformatf("_lat%0d_%0d", cfg_lat_min, cfg_lat_max)};
 
     // the jobs of the side ring would be counted as bags of the feed
     if (swap) begin
@@ -1264,7 +1265,8 @@
       $display("METRIC %s_bags %0.4f none", name, bag_rate);
     end
     // the requirement sets 0.85 for FP16 rows of dimension 128, other jobs are reported only
-    if (fmt == FMT_FP16 && dim == 128 && tp_rows == 32 && tp_idx_hi == 0 && !tp_mem && absolute) begin
+    if (fmt == FMT_FP16 && dim == 128 && tp_rows == 32 && tp_idx_hi == 0 && !tp_mem && cfg_lat_min == 150
+        && cfg_lat_max == 400 && absolute) begin
       $display("METRIC %s %0.3f 0.85", name, steady);
       if (steady < 0.85) fail_metric(name, $sformatf("%s %0.3f below 0.85", name, steady));
     end else begin
