@@ -457,7 +457,12 @@ with memory-output writes over cached lines before the RTL was merged.
      - medium
      - None yet.
      - ``tp_bwd_sgd`` and ``tp_bwd_adagrad`` (FP32 rows of dimension 128,
-       two lines) meet 0.6. Rows of one line have not been measured
+       two lines) meet 0.6. ``tp_bwd_sgd_d64``, ``tp_bwd_adagrad_d64``,
+       ``tp_bwd_sgd_d16`` and ``tp_bwd_adagrad_d16`` of ``make throughput``
+       (rows of one line and of 64 bytes, reported) show the cost. On the
+       large build SGD falls by 10% at dimension 64 and 15% at dimension 16
+       against 2bb9f56, to one row per 7.1 cycles, and falls below 0.6 at
+       dimension 64 (results notes, Rows of one line)
    * - W4
      - One walk is out at a time for all ports, so memory-output jobs of
        small bags at a large stride are limited to about one bag per five
@@ -465,7 +470,13 @@ with memory-output writes over cached lines before the RTL was merged.
      - low
      - Contiguous bags of one port are joined into one request of up to
        4,096 bytes. No target covers memory output of small bags.
-     - none
+     - ``tp_fwd_fast_r1_stream`` and ``tp_fwd_fast_r1_mem`` of ``make
+       throughput`` (one-row FP32 bags of dimension 16 at a 4 KB stride,
+       latency 20 to 40 cycles, reported): 0.467 bags per cycle on the
+       stream and 0.195 to memory on the large build. With the memory model
+       of the throughput target both give about 0.07 (``tp_fwd_r4_stream``
+       and ``tp_fwd_r4_mem``), and the walks do not bind (results notes,
+       Memory output of small bags)
    * - W5
      - A response held in its register while its walk waits would stop
        ``BREADY`` and delay the optimizer's responses on the same port.

@@ -490,6 +490,142 @@ RTL of 39d6c5b, 0.628 with the combining store in banks (RTL of 568e678) and
 0.613 on the registered slice (6933cb8), all at seed 1. They lie within the
 scatter above.
 
+Rows of one line
+~~~~~~~~~~~~~~~~
+
+The write invalidation registers the broadcast of ``emb_inv``, so every
+walk of ``emb_opt`` takes one more cycle (design review, W3). A row of one
+256-byte line has one walk for fewer write beats than a row of dimension 128,
+so we measured backward SGD and Adagrad on FP32 rows of dimension 64 (one
+line) and 16 (one 64-byte sector). The runs are ``tp_bwd_sgd_d64``,
+``tp_bwd_adagrad_d64``, ``tp_bwd_sgd_d16`` and ``tp_bwd_adagrad_d16`` of
+``make throughput``, seeds 1 to 3, with the plusargs of ``tp_bwd_sgd`` and
+``+tp_dim``. They are reported without a target, because the backward target
+is measured on rows of dimension 128. We ran them on the RTL of 0bdc70b and,
+with the same testbench change and list, on 2bb9f56, the last RTL before the
+write invalidation. Every run that we made on two builds of one RTL gave
+the same figure.
+
+.. list-table:: Row write beats per cycle, seeds 1 to 3
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - 2bb9f56
+     - 0bdc70b
+   * - SGD, dimension 64 (``tp_bwd_sgd_d64``)
+     - large
+     - 0.613, 0.626, 0.627, mean 0.622
+     - 0.547, 0.561, 0.570, mean 0.559
+   * - Adagrad, dimension 64 (``tp_bwd_adagrad_d64``)
+     - large
+     - 0.574, 0.573, 0.574, mean 0.574
+     - 0.570, 0.569, 0.572, mean 0.570
+   * - SGD, dimension 16 (``tp_bwd_sgd_d16``)
+     - large
+     - 0.165, 0.166, 0.165, mean 0.165
+     - 0.137, 0.142, 0.143, mean 0.141
+   * - Adagrad, dimension 16 (``tp_bwd_adagrad_d16``)
+     - large
+     - 0.149, 0.149, 0.148, mean 0.149
+     - 0.143, 0.143, 0.143, mean 0.143
+   * - SGD, dimension 64 (``tp_bwd_sgd_d64``)
+     - small
+     - 0.635, 0.663, 0.663, mean 0.654
+     - 0.648, 0.669, 0.673, mean 0.663
+   * - Adagrad, dimension 64 (``tp_bwd_adagrad_d64``)
+     - small
+     - 0.582, 0.589, 0.551, mean 0.574
+     - 0.567, 0.584, 0.565, mean 0.572
+   * - SGD, dimension 16 (``tp_bwd_sgd_d16``)
+     - small
+     - 0.282, 0.298, 0.298, mean 0.293
+     - 0.272, 0.286, 0.285, mean 0.281
+   * - Adagrad, dimension 16 (``tp_bwd_adagrad_d16``)
+     - small
+     - 0.266, 0.269, 0.270, mean 0.268
+     - 0.265, 0.269, 0.271, mean 0.268
+
+On the large build these rows are limited per row, not per beat. A row of
+dimension 64 is four beats and one of dimension 16 is one, and both give
+about 0.14 rows per cycle on 0bdc70b, one row per 7.1 cycles with SGD and
+7.0 with Adagrad. On 2bb9f56 SGD took 6.4 cycles per row at dimension 64
+and 6.1 at dimension 16, so the extra cycle of W3 costs SGD 10% at
+dimension 64 and 15% at dimension 16. Adagrad, which was already near 7
+cycles per row, loses 1% and 4%.
+
+The small build reaches the same per-row rate at dimension 16 (two beats per
+row, 0.140 rows per cycle with SGD on 0bdc70b against 0.146 on 2bb9f56).
+At dimension 64 it is limited by the optimizer buffers, as at dimension 128
+(Backward throughput, above), and the two RTLs cannot be told apart.
+
+The limit is the same on one port and on four, which fits one walk at a time
+for all ports (design review, W4). We did not count the cycles of the walks
+or of the hazard table, so the cause is not shown.
+
+Against 0.6 row write beats per cycle, which the backward target sets at
+dimension 128, the large build at dimension 64 now falls below it with both
+optimizers (SGD reached it on 2bb9f56), the small build falls below it with
+Adagrad on both RTLs, and every run at dimension 16 is far below it.
+
+Memory output of small bags
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bag written to memory is done only after the walk of its lines, and one
+walk is out at a time for all ports (design review, W4). We compared forward
+jobs of FP32 rows of dimension 16, 64 bags per job, written at a stride of
+4 KB, with the same jobs on the stream, in bags per cycle (``make
+throughput``, seed 1, reported without a target). The rate counts whole jobs
+from one completion record to another over at least 20,000 cycles.
+
+.. list-table:: Bags per cycle, seed 1
+   :header-rows: 1
+
+   * - Jobs
+     - Build
+     - 2bb9f56 stream, memory
+     - 0bdc70b stream, memory
+   * - four-row bags, memory model of the throughput target (``tp_fwd_r4_stream``, ``tp_fwd_r4_mem``)
+     - large
+     - 0.0731, 0.0744
+     - 0.0732, 0.0734
+   * - one-row bags, indices below row 256, same memory model (``tp_fwd_hit_r1_stream``, ``tp_fwd_hit_r1_mem``)
+     - large
+     - 0.0831, 0.0804
+     - 0.0831, 0.0758
+   * - one-row bags, latency 20 to 40 cycles, no R stalls (``tp_fwd_fast_r1_stream``, ``tp_fwd_fast_r1_mem``)
+     - large
+     - 0.467, 0.468
+     - 0.467, 0.195
+   * - four-row bags, memory model of the throughput target
+     - small
+     - 0.0198, 0.0201
+     - 0.0198, 0.0200
+   * - one-row bags, indices below row 256, same memory model
+     - small
+     - 0.0378, 0.0342
+     - 0.0378, 0.0348
+   * - one-row bags, latency 20 to 40 cycles, no R stalls
+     - small
+     - 0.129, 0.129
+     - 0.129, 0.129
+
+With the memory latency of the throughput target the forward path itself
+gives fewer than 0.1 bags per cycle on these jobs, on either build and RTL.
+With indices over four million rows memory output costs nothing. With
+indices below row 256 it gives 3% fewer bags than the stream on 2bb9f56 and
+9% fewer on 0bdc70b on the large build, and 10% and 8% fewer on the small
+one. The bags in flight at the two ends of the window make these rates
+uncertain by a few percent, so the difference between the RTLs is only a
+hint.
+
+The walks bind only when bags complete faster. With 20 to 40 cycles of
+latency the large build streams 0.467 bags per cycle, and memory output is
+held to 0.195, one bag per 5.1 cycles, as W4 expects. On 2bb9f56 memory
+output kept up with the stream (0.468 against 0.467), so the loss is the
+walks'. The small build gives 0.129 bags per cycle either way, below the
+walk limit.
+
 Latency
 ~~~~~~~
 

@@ -1252,7 +1252,8 @@
     if (tp_rows != 32) name = {name, $sformatf("_rows%0d", tp_rows)};
     if (tp_idx_hi > 0) name = {name, $sformatf("_over%0d", tp_idx_hi)};
     if (tp_mem) name = {name, $sformatf("_mem%0d", tp_ostride)};
-    if (cfg_lat_min != 150 || cfg_lat_max != 400) name = {name, $sformatf("_lat%0d_%0d", cfg_lat_min, cfg_lat_max)};
+    if (cfg_lat_min != 150 || cfg_lat_max != 400)
+      name = {name, $sformatf("_lat%0d_%0d", cfg_lat_min, cfg_lat_max)};
 
     // the jobs of the side ring would be counted as bags of the feed
     if (swap) begin
