@@ -483,6 +483,7 @@ module emb_tb;
 `include "emb_ar_tests.svh"
 `include "emb_order_tests.svh"
 `include "emb_rc_write_tests.svh"
+`include "emb_deq_tests.svh"
 `ifdef EMB_COVERAGE
 `include "emb_cov.svh"
 `endif
@@ -597,6 +598,7 @@ module emb_tb;
       "rc_write_wide_bag": test_rc_write_wide_bag();
       "rc_write_alias_bwd": test_rc_write_alias_bwd();
       "rc_write_cpl_record": test_rc_write_cpl_record();
+      "deq_slow_fast_mix": test_deq_slow_fast_mix();
       default: fail({"unknown test ", test_name});
     endcase
     errlog_poll = 1'b0;
