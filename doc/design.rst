@@ -1910,6 +1910,39 @@ same cycle as without it. The proof flow compares the RAM requests of both
 copies, so it cannot show this, and M425 is waived (Waivers, below).
 M182, which had not run before, is killed by the watchdog of ``regs``.
 
+M074 clears the slow-path busy flag of ``emb_deq`` in cycles where only one
+of ``deq_slow_a1`` and ``deq_slow_a2`` is set, so a chunk of an FP32, FP16
+or BF16 row can leave ahead of a quantized chunk that is still in the
+pipeline. The first five tests of the ``emb_deq`` list killed it until the
+write invalidation moved the timing of completions, and on 0bdc70b it
+survived all five. We added ``deq_slow_fast_mix`` to the end of the list
+for it. Each of its 48 rounds runs four to ten short forward jobs on ring 0
+that alternate between one of four quantized tables (INT8 and INT4, both
+scale layouts) and one of four plain tables, with bags of one to five rows,
+random pooling and output format, and every bag is checked against the C
+model. Six of the eight tables have rows of one chunk, so quantized chunks
+enter the pipeline with gaps between them. The rounds change the bag sizes,
+the memory latency (1 to 4 cycles up to 150 to 400) and the R stalls (0 to
+30%). The rows come from 48 hot rows per table, which hit in the cache
+after the first rounds, and in a third of the later rounds the quantized
+jobs read cold rows while the plain jobs behind them hit. Some jobs have
+empty bags, and every eighth round adds out-of-range indices to the
+quantized jobs.
+
+``dv/mutants/run.sh M074`` on 0bdc70b ran the row from the schema. The
+first five tests of the list passed, and ``deq_slow_fast_mix`` failed on
+seeds 1 to 3 by the bound checkers, ``a_row_first`` of ``emb_deq`` on
+seeds 1 and 3 and ``a_chk_slot_closed`` of ``emb_red`` on seed 2, so M074
+is killed and has left ``dv/mutants/known_survivors.tsv``. The test passes
+on both builds at seeds 1 to 3 without the fault.
+
+On the small build a monitor that is not in the repository counted 168 to
+218 cycles per seed (seeds 1 to 3) in which a plain row was offered to
+``emb_deq`` while only one of the two add stages was full, which are the
+cycles where M074 acts. It also counted the cycles from each quantized item
+to the next plain one. About four in five were 1 cycle, every gap from 2 to
+8 cycles occurred on some seed, and the rest were longer.
+
 Every row that the schema ran and that had a result from an earlier run
 built on its own gave the same verdict, apart from M208, whose proof then
 ran past the limit of ``dv/mutants/proof/prove.sh`` before it was made
