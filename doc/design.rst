@@ -1933,8 +1933,11 @@ quantized jobs.
 first five tests of the list passed, and ``deq_slow_fast_mix`` failed on
 seeds 1 to 3 by the bound checkers, ``a_row_first`` of ``emb_deq`` on
 seeds 1 and 3 and ``a_chk_slot_closed`` of ``emb_red`` on seed 2, so M074
-is killed and has left ``dv/mutants/known_survivors.tsv``. The test passes
-on both builds at seeds 1 to 3 without the fault.
+is killed and has left ``dv/mutants/known_survivors.tsv``. Built with the
+fault and without the bound checkers (``dv/run_tests.py --no-sva``), the
+test fails on seeds 1 and 2 by bags that differ from the C model and
+passes on seed 3. The test passes on both builds at seeds 1 to 3 without
+the fault.
 
 On the small build a monitor that is not in the repository counted 168 to
 218 cycles per seed (seeds 1 to 3) in which a plain row was offered to
