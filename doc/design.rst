@@ -1918,10 +1918,9 @@ M182, which had not run before, is killed by the watchdog of ``regs``.
 M074 clears the slow-path busy flag of ``emb_deq`` in cycles where only one
 of ``deq_slow_a1`` and ``deq_slow_a2`` is set, so a chunk of an FP32, FP16
 or BF16 row can leave ahead of a quantized chunk that is still in the
-pipeline. The first five tests of the ``emb_deq`` list killed it until the
-write invalidation moved the timing of completions, and on 0bdc70b it
-survived all five. We added ``deq_slow_fast_mix`` to the end of the list
-for it. Each of its 48 rounds runs four to ten short forward jobs on ring 0
+pipeline. On 0bdc70b the first five tests of the ``emb_deq`` list do not
+meet such a cycle with a row behind it, and ``deq_slow_fast_mix``, at the
+end of the list, does. Each of its 48 rounds runs four to ten short forward jobs on ring 0
 that alternate between one of four quantized tables (INT8 and INT4, both
 scale layouts) and one of four plain tables, with bags of one to five rows,
 random pooling and output format, and every bag is checked against the C
