@@ -597,6 +597,8 @@ module emb_tb;
       "rc_write_wide_bag": test_rc_write_wide_bag();
       "rc_write_alias_bwd": test_rc_write_alias_bwd();
       "rc_write_cpl_record": test_rc_write_cpl_record();
+      "rc_write_random": test_rc_write_random();
+      "rc_write_bwd_race": test_rc_write_bwd_race();
       default: fail({"unknown test ", test_name});
     endcase
     errlog_poll = 1'b0;

@@ -228,3 +228,680 @@
     rc_delta(delta);
     rc_write_reached("record, read after CPL_PI", 5, delta);
   endtask
+
+  // RANDOM WRITES OVER LIVE TABLES
+  // Five regions carry several table views each. Region 0 holds table 0 (FP32, 64-byte rows) with
+  // tables 1, 2, 13 and the swapped table 8 over it, region 1 holds table 3 (FP16, 128-byte rows)
+  // with tables 4, 5, 6 and 14, region 2 holds table 7 (256-byte rows) with table 9, region 3 holds
+  // table 10, whose rows 0 to 7 take the completion ring of ring 3, and region 4 holds table 11
+  // with table 12, updated only by backward jobs. Every round submits random jobs to rings 0 to 3
+  // and then waits until CPL_PI shows every record. Within a round the bytes of every row and bag
+  // are tracked in 8-byte granules: a granule written by a memory-output job is read only by later
+  // jobs of its ring behind a barrier, and a granule read without that order is never written.
+  // Bytes that follow a bag up to its stride must still hold their first contents, because the
+  // model checks that they were not written, so those are never written at all.
+  localparam int RW_RINGS = 4;
+  localparam int RW_CPL_RING = 3;
+  localparam int RW_REGIONS = 5;
+  localparam int RW_BWD_REGION = 4;
+
+  longint rw_tbase[16];
+  int     rw_tstride[16];
+  int     rw_tbytes[16];
+  int     rw_trows[16];
+  int     rw_tdim[16];
+  int     rw_tregion[16];
+  bit     rw_tsource[16];
+  longint rw_rlo[RW_REGIONS];
+  longint rw_rhi[RW_REGIONS];
+  int     rw_views[RW_REGIONS][$];
+  int     rw_all_views[$];
+  longint rw_cpl_lo;
+  int     rw_swap_version;
+
+  // Granule state of the round: absent untouched, -1 read, -2 kept as it is, -3 blocked, else
+  // 1 + 256 x ring + position of the writing job in its ring
+  int     rw_state[longint];
+  bit     rw_dirty[longint];
+  int     rw_pos[RW_RINGS];
+  int     rw_barrier[RW_RINGS];
+  longint rw_wlo[RW_RINGS][$];
+  longint rw_whi[RW_RINGS][$];
+  bit     rw_wprev[RW_RINGS][$];
+  longint rw_prev[$];
+  longint rw_cur[$];
+  int     rw_bwd_rows[$];
+
+  // counts for the summary
+  int     rw_jobs;
+  int     rw_mem_jobs;
+  int     rw_mem_bags;
+  int     rw_mem_over_prev;
+  int     rw_back_rows;
+  int     rw_back_over_prev;
+  int     rw_swaps;
+  int     rw_bwd_jobs;
+  int     rw_cpl_rounds;
+
+  function automatic bit rw_can_read(input int r, input int p, input bit barrier, input longint lo,
+                                     input longint hi);
+    int fence = barrier ? p : rw_barrier[r];
+    for (longint g = lo >> 3; g <= (hi - 1) >> 3; g++) begin
+      int s;
+      if (!rw_state.exists(g)) continue;
+      s = rw_state[g];
+      if (s == -3) return 1'b0;
+      if (s > 0 && ((s - 1) / 256 != r || fence <= (s - 1) % 256)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void rw_mark_read(input longint lo, input longint hi);
+    for (longint g = lo >> 3; g <= (hi - 1) >> 3; g++)
+      if (!rw_state.exists(g)) rw_state[g] = -1;
+  endfunction
+
+  function automatic bit rw_can_write(input longint lo, input longint hi);
+    for (longint g = lo >> 3; g <= (hi - 1) >> 3; g++)
+      if (rw_state.exists(g)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit rw_can_keep(input longint lo, input longint hi);
+    for (longint g = lo >> 3; g <= (hi - 1) >> 3; g++) begin
+      if (rw_dirty.exists(g)) return 1'b0;
+      if (rw_state.exists(g) && rw_state[g] != -1 && rw_state[g] != -2) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void rw_set(input longint lo, input longint hi, input int value);
+    for (longint g = lo >> 3; g <= (hi - 1) >> 3; g++) rw_state[g] = value;
+  endfunction
+
+  function automatic longint rw_row_lo(input int t, input int row);
+    return rw_tbase[t] + longint'(row) * rw_tstride[t];
+  endfunction
+
+  task automatic rw_view(input int t, input int region, input int fmt, input int dim,
+                         input int stride, input int rows, input int bytes, input bit source);
+    if (t != 0 && t != 3 && t != 7 && t != 10 && t != 11)
+      void'(emb_tbl_prepare_at(t, rw_rlo[region], fmt, dim, rows, stride, 0));
+    table_write(t);
+    rw_tbase[t] = rw_rlo[region];
+    rw_tstride[t] = stride;
+    rw_tbytes[t] = bytes;
+    rw_trows[t] = rows;
+    rw_tdim[t] = dim;
+    rw_tregion[t] = region;
+    rw_tsource[t] = source;
+    rw_views[region].push_back(t);
+    rw_all_views.push_back(t);
+  endtask
+
+  task automatic rw_setup();
+    rw_rlo[0] = emb_tbl_prepare(0, FMT_FP32, 16, 256, 64, 0, 0, 0, 0);
+    rw_rlo[1] = emb_tbl_prepare(3, FMT_FP16, 64, 128, 128, 0, 0, 0, 0);
+    rw_rlo[2] = emb_tbl_prepare(7, FMT_FP32, 64, 64, 256, 0, 0, 0, 0);
+    rw_rlo[3] = emb_tbl_prepare(10, FMT_FP32, 16, 64, 64, 0, 0, 0, 0);
+    rw_rlo[4] = emb_tbl_prepare(11, FMT_FP32, 32, 64, 128, 0, 0, 0, 0);
+    rw_rhi[0] = rw_rlo[0] + 256 * 64;
+    rw_rhi[1] = rw_rlo[1] + 128 * 128;
+    rw_rhi[2] = rw_rlo[2] + 64 * 256;
+    rw_rhi[3] = rw_rlo[3] + 64 * 64;
+    rw_rhi[4] = rw_rlo[4] + 64 * 128;
+    rw_view(0, 0, FMT_FP32, 16, 64, 256, 64, 1);
+    rw_view(1, 0, FMT_FP16, 32, 64, 256, 64, 1);
+    rw_view(2, 0, FMT_FP32, 24, 128, 128, 96, 1);
+    rw_view(13, 0, FMT_BF16, 16, 32, 512, 32, 1);
+    rw_swap_version = 0;
+    rw_view(8, 0, FMT_FP32, 16, 64, 256, 64, 0);
+    rw_view(3, 1, FMT_FP16, 64, 128, 128, 128, 1);
+    rw_view(4, 1, FMT_FP32, 32, 128, 128, 128, 1);
+    rw_view(5, 1, FMT_INT8, 60, 128, 128, 64, 1);
+    rw_view(6, 1, FMT_FP16, 16, 32, 512, 32, 1);
+    rw_view(14, 1, FMT_FP32, 20, 128, 128, 80, 1);
+    rw_view(7, 2, FMT_FP32, 64, 256, 64, 256, 1);
+    rw_view(9, 2, FMT_BF16, 48, 256, 64, 96, 1);
+    rw_view(10, 3, FMT_FP32, 16, 64, 64, 64, 1);
+    rw_view(11, 4, FMT_FP32, 32, 128, 64, 128, 1);
+    rw_view(12, 4, FMT_FP16, 64, 128, 64, 128, 1);
+    for (int r = 0; r < RW_RINGS; r++) ring_cfg(r, r == RW_CPL_RING ? 4 : 5, 1 + emb_rand(3));
+
+    // the 16 records of ring 3 cover rows 0 to 7 of table 10
+    rw_cpl_lo = rw_rlo[3];
+    wr(ring_reg(RW_CPL_RING, 'h08), int'(rw_cpl_lo));
+    wr(ring_reg(RW_CPL_RING, 'h0C), int'(rw_cpl_lo >> 32));
+    commit();
+    for (longint g = rw_cpl_lo >> 3; g < (rw_cpl_lo + 512) >> 3; g++) rw_dirty[g] = 1'b1;
+  endtask
+
+  // A row of table t that job p of ring r may read, -1 when none was found. Half of the picks
+  // start from a row read in the previous round, so its lines are likely to be in the cache.
+  function automatic int rw_pick_row(input int t, input int r, input int p, input bit barrier);
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      int row = emb_rand(rw_trows[t]);
+      if (rw_prev.size() != 0 && emb_rand(2) == 0) begin
+        longint a = rw_prev[emb_rand(rw_prev.size())];
+        if (a >= rw_tbase[t] && a < rw_tbase[t] + longint'(rw_trows[t]) * rw_tstride[t])
+          row = int'((a - rw_tbase[t]) / rw_tstride[t]);
+      end
+      if (rw_can_read(r, p, barrier, rw_row_lo(t, row), rw_row_lo(t, row) + rw_tbytes[t])) return row;
+    end
+    return -1;
+  endfunction
+
+  task automatic rw_submit(input int r, input int t, input int len, input int rows[$], input bit barrier,
+                           input longint out, input int stride, input int ofmt);
+    int k, pool = emb_rand(4);
+    js_basic(t, rows.size() / len, len, len);
+    emb_js_set("barrier", barrier);
+    emb_js_set("pool", pool);
+    emb_js_set("ofmt", ofmt);
+    if (pool == POOL_WSUM) emb_js_set("wflag", 1);
+    if (out != 0) begin
+      emb_js_set("mem", 1);
+      emb_js_set("out", out);
+      emb_js_set("ostride", stride);
+    end
+    foreach (rows[i]) emb_js_force(i, rows[i]);
+    submit_only(r, k);
+    foreach (rows[i]) begin
+      rw_mark_read(rw_row_lo(t, rows[i]), rw_row_lo(t, rows[i]) + rw_tbytes[t]);
+      rw_cur.push_back(rw_row_lo(t, rows[i]));
+    end
+    if (barrier) rw_barrier[r] = rw_pos[r];
+    rw_jobs++;
+  endtask
+
+  // Forward job on table t, rows from want first
+  function automatic bit rw_rows_for(input int t, input int r, input bit barrier, input int want[$],
+                                     output int len, output int rows[$]);
+    int nbags = 1 + emb_rand(4);
+    len = 1 + emb_rand(3);
+    rows.delete();
+    foreach (want[i])
+      if (rows.size() < nbags * len &&
+          rw_can_read(r, rw_pos[r], barrier, rw_row_lo(t, want[i]), rw_row_lo(t, want[i]) + rw_tbytes[t]))
+        rows.push_back(want[i]);
+    while (rows.size() < nbags * len) begin
+      int row = rw_pick_row(t, r, rw_pos[r], barrier);
+      if (row < 0) break;
+      rows.push_back(row);
+    end
+    if (rows.size() < len) len = rows.size();
+    if (len == 0) return 1'b0;
+    while (rows.size() % len != 0) void'(rows.pop_back());
+    return 1'b1;
+  endfunction
+
+  function automatic int rw_any_view(input bit source);
+    int t;
+    do t = rw_all_views[emb_rand(rw_all_views.size())]; while (source && !rw_tsource[t]);
+    return t;
+  endfunction
+
+  task automatic rw_read_job(input int r, input int t, input bit barrier, input int want[$], output bit ok);
+    int len, rows[$];
+    ok = rw_rows_for(t, r, barrier, want, len, rows);
+    if (ok) rw_submit(r, t, len, rows, barrier, 0, 0, emb_rand(3));
+  endtask
+
+  // Memory-output job of ring r over the rows of a region
+  task automatic rw_write_job(input int r, output bit ok);
+    int t = rw_any_view(1), ofmt = emb_rand(3), len, rows[$], want[$], region, stride, bag, span, nbags;
+    bit barrier = emb_rand(5) == 0, found = 1'b0, over_prev = 1'b0;
+    longint out, total;
+    ok = rw_rows_for(t, r, barrier, want, len, rows);
+    if (!ok) return;
+    foreach (rows[i]) rw_mark_read(rw_row_lo(t, rows[i]), rw_row_lo(t, rows[i]) + rw_tbytes[t]);
+    nbags = rows.size() / len;
+    bag = rw_tdim[t] * (ofmt == 0 ? 4 : 2);
+    span = (bag + 63) / 64 * 64;
+    stride = emb_rand(2) ? span : span + 64 * (1 + emb_rand(6));
+    total = longint'(nbags - 1) * stride + bag;
+    region = emb_rand(RW_BWD_REGION);
+    for (int attempt = 0; attempt < 12 && !found; attempt++) begin
+      over_prev = rw_prev.size() != 0 && emb_rand(10) < 6;
+      out = rw_rlo[region] + 64 * longint'(emb_rand(int'((rw_rhi[region] - rw_rlo[region] - total) / 64) + 1));
+      if (over_prev) begin
+        longint a = rw_prev[emb_rand(rw_prev.size())] & ~longint'(63);
+        if (a >= rw_rlo[region] && a + total <= rw_rhi[region]) out = a;
+        else over_prev = 1'b0;
+      end
+      if (out + total > rw_rhi[region]) continue;
+      found = 1'b1;
+      for (int b = 0; b < nbags && found; b++) begin
+        longint lo = out + longint'(b) * stride;
+        longint keep = stride < bag + 64 ? stride : bag + 64;
+        if (!rw_can_write(lo, lo + bag)) found = 1'b0;
+        if (keep > bag && !rw_can_keep(lo + bag, lo + keep)) found = 1'b0;
+      end
+    end
+    if (!found) begin
+      rw_submit(r, t, len, rows, barrier, 0, 0, ofmt);
+      return;
+    end
+    for (int b = 0; b < nbags; b++) begin
+      longint lo = out + longint'(b) * stride;
+      longint keep = stride < bag + 64 ? stride : bag + 64;
+      for (longint g = (lo + bag) >> 3; g < (lo + keep) >> 3; g++)
+        if (!rw_state.exists(g)) rw_state[g] = -2;
+      rw_set(lo, lo + bag, 1 + 256 * r + rw_pos[r]);
+      for (longint g = lo >> 3; g <= (lo + bag - 1) >> 3; g++) rw_dirty[g] = 1'b1;
+      rw_wlo[r].push_back(lo);
+      rw_whi[r].push_back(lo + bag);
+      rw_wprev[r].push_back(over_prev);
+    end
+    rw_submit(r, t, len, rows, barrier, out, stride, ofmt);
+    rw_mem_jobs++;
+    rw_mem_bags += nbags;
+    if (over_prev) rw_mem_over_prev++;
+  endtask
+
+  // Barrier job of ring r that reads rows over bytes that the ring wrote in this round
+  task automatic rw_back_job(input int r, output bit ok);
+    int w = emb_rand(rw_wlo[r].size()), region = -1, t, want[$];
+    longint lo = rw_wlo[r][w], hi = rw_whi[r][w];
+    ok = 1'b0;
+    for (int g = 0; g < RW_REGIONS; g++)
+      if (lo >= rw_rlo[g] && lo < rw_rhi[g]) region = g;
+    if (region < 0) return;
+    t = rw_views[region][emb_rand(rw_views[region].size())];
+    for (int row = int'((lo - rw_tbase[t]) / rw_tstride[t]); row < rw_trows[t]; row++) begin
+      longint row_lo = rw_row_lo(t, row);
+      if (row_lo >= hi) break;
+      if (row_lo + rw_tbytes[t] > lo && want.size() < 6 &&
+          rw_can_read(r, rw_pos[r], 1'b1, row_lo, row_lo + rw_tbytes[t]))
+        want.push_back(row);
+    end
+    if (want.size() == 0) return;
+    want.shuffle();
+    rw_back_rows += want.size();
+    if (rw_wprev[r][w]) rw_back_over_prev += want.size();
+    rw_read_job(r, t, 1'b1, want, ok);
+  endtask
+
+  // Backward job of ring 0 on table 11, over rows read in the previous round
+  task automatic rw_bwd_job();
+    int k, nbags = 1 + emb_rand(3), len = 1 + emb_rand(3);
+    rw_bwd_rows.delete();
+    for (int i = 0; i < nbags * len; i++) begin
+      int row = emb_rand(64);
+      if (rw_prev.size() != 0) begin
+        longint a = rw_prev[emb_rand(rw_prev.size())];
+        if (a >= rw_rlo[RW_BWD_REGION] && a < rw_rhi[RW_BWD_REGION]) row = int'((a - rw_rlo[RW_BWD_REGION]) / 128);
+      end
+      rw_bwd_rows.push_back(row);
+    end
+    js_bwd(11, nbags, len, len, emb_rand(2));
+    emb_js_set("idx_lo", 0);
+    emb_js_set("idx_hi", 64);
+    foreach (rw_bwd_rows[i]) emb_js_force(i, rw_bwd_rows[i]);
+    submit_only(0, k);
+    rw_jobs++;
+    rw_bwd_jobs++;
+  endtask
+
+  task automatic rw_swap();
+    int fmt = rw_swap_version == 0 ? FMT_FP16 : rw_swap_version == 1 ? FMT_BF16 : FMT_FP32;
+    rw_swap_version = (rw_swap_version + 1) % 3;
+    void'(emb_tbl_prepare_at(8, rw_rlo[0], fmt, fmt == FMT_FP32 ? 16 : 32, 256, 64, 0));
+    table_write(8);
+    commit();
+    rw_swaps++;
+  endtask
+
+  task automatic rw_memory();
+    cfg_lat_min = 5 + emb_rand(60);
+    cfg_lat_max = cfg_lat_min + emb_rand(300);
+    cfg_r_stall = emb_rand(30);
+    cfg_ar_bp = emb_rand(20);
+    cfg_aw_bp = emb_rand(30);
+    cfg_w_bp = emb_rand(40);
+    cfg_interleave = emb_rand(60);
+    cfg_tready = 50 + emb_rand(51);
+    cfg_wr_apply_gap = emb_rand(4) == 0 ? 1 + emb_rand(6) : 0;
+    emb_mem_lat_clear();
+    for (int g = 0; g < RW_REGIONS; g++) begin
+      int slow = emb_rand(3);
+      if (slow == 1) emb_mem_wlat_rule(rw_rlo[g], rw_rhi[g] + 4096, 2, 100);
+      if (slow == 2) emb_mem_wlat_rule(rw_rlo[g], rw_rhi[g] + 4096, 200, 800);
+    end
+  endtask
+
+  // Every record written and its line gone, as CPL_PI shows
+  task automatic rw_quiesce();
+    wait_done(300000);
+    for (int r = 0; r < RW_RINGS; r++) begin
+      int cpl;
+      longint start = cycle;
+      do begin
+        rd(ring_reg(r, 'h1C), cpl);
+        if (cycle - start > 20000) begin
+          fail($sformatf("ring %0d CPL_PI reads %0d, %0d records expected", r, cpl & 'hFFFF, emb_ring_pi(r)));
+          break;
+        end
+      end while ((cpl & 'hFFFF) != emb_ring_pi(r));
+    end
+  endtask
+
+  task automatic rw_round(input int round);
+    bit cpl_round = round % 2 == 1;
+    bit bwd_round = round % 4 == 3;
+    bit swap = emb_rand(2) == 1;
+    int bwd_pos = 1 + emb_rand(2), left[RW_RINGS], total = 0;
+    rw_state.delete();
+    rw_prev = rw_cur;
+    rw_cur.delete();
+    for (int r = 0; r < RW_RINGS; r++) begin
+      rw_pos[r] = 0;
+      rw_barrier[r] = -1;
+      rw_wlo[r].delete();
+      rw_whi[r].delete();
+      rw_wprev[r].delete();
+      left[r] = r == RW_CPL_RING && !cpl_round ? 0 : 4 + emb_rand(7);
+      total += left[r];
+    end
+    rw_memory();
+    if (cpl_round) begin
+      rw_set(rw_cpl_lo, rw_cpl_lo + 512, -3);
+      rw_cpl_rounds++;
+    end
+    if (bwd_round) rw_set(rw_rlo[RW_BWD_REGION], rw_rhi[RW_BWD_REGION], 1 + bwd_pos);
+    else rw_bwd_rows.delete();
+
+    // jobs, drawn ring by ring in a random interleaving
+    while (total > 0) begin
+      int r, choice, want[$];
+      bit ok;
+      r = emb_rand(RW_RINGS);
+      choice = emb_rand(100);
+      want.delete();
+      ok = 1'b0;
+      if (left[r] == 0) continue;
+
+      // rows that the next round updates or covers with records, read into the cache first
+      if (round % 4 == 2 && r == 1 && rw_pos[r] == 0) begin
+        for (int i = 0; i < 8; i++) want.push_back(8 * emb_rand(8) + i);
+        rw_read_job(r, 12, 1'b0, want, ok);
+      end else if (!cpl_round && r == 2 && rw_pos[r] == 0) begin
+        for (int i = 0; i < 8; i++) want.push_back(i);
+        want.shuffle();
+        rw_read_job(r, 10, 1'b0, want, ok);
+      end else if (bwd_round && r == 0 && rw_pos[r] == bwd_pos) begin
+        rw_bwd_job();
+        ok = 1'b1;
+      end else if (bwd_round && r == 0 && rw_pos[r] == bwd_pos + 1) begin
+        rw_read_job(r, emb_rand(2) ? 12 : 11, 1'b1, rw_bwd_rows, ok);
+      end else if (choice < 40) begin
+        rw_write_job(r, ok);
+      end else if (choice < 65 && rw_wlo[r].size() != 0) begin
+        rw_back_job(r, ok);
+      end
+      if (!ok) rw_read_job(r, rw_any_view(0), emb_rand(5) == 0, want, ok);
+      if (ok) rw_pos[r]++;
+      left[r]--;
+      total--;
+    end
+
+    // doorbells in a random order, a commit of table 8 beside them
+    fork
+      begin
+        int order[$];
+        for (int r = 0; r < RW_RINGS; r++) order.push_back(r);
+        order.shuffle();
+        foreach (order[i]) begin
+          repeat (emb_rand(200)) @(posedge clk);
+          if (rw_pos[order[i]] != 0) doorbell(order[i]);
+        end
+      end
+      if (swap) begin
+        repeat (50 + emb_rand(1500)) @(posedge clk);
+        rw_swap();
+      end
+    join
+    rw_quiesce();
+  endtask
+
+  task automatic test_rc_write_random();
+    int rounds = plusarg_int("rw_rounds", 16);
+    longint delta[4];
+    rw_setup();
+    rc_mark_now();
+    for (int round = 0; round < rounds; round++) rw_round(round);
+    rc_delta(delta);
+    $display("random writes: %0d rounds, %0d jobs, %0d memory-output jobs with %0d bags (%0d over rows read in the round before), %0d rows read behind a barrier over written bytes (%0d over rows read in the round before), %0d swaps, %0d backward jobs, %0d rounds of records over table 10",
+             rounds, rw_jobs, rw_mem_jobs, rw_mem_bags, rw_mem_over_prev, rw_back_rows, rw_back_over_prev,
+             rw_swaps, rw_bwd_jobs, rw_cpl_rounds);
+    $display("random writes: %0d hits, %0d misses, %0d merges, %0d bypass", delta[0], delta[1], delta[2], delta[3]);
+    $display("METRIC rcw_barrier_rows_over_cached_writes %0d none", rw_back_over_prev);
+    if (rw_back_over_prev == 0 || rw_bwd_jobs == 0 || rw_swaps == 0 || delta[0] == 0)
+      fail_unreached("rcw_random", "no barrier read of bytes written over rows read in the round before, no backward job, no swap or no hit");
+  endtask
+
+  // BACKWARD UPDATE RACING A FILL THROUGH ANOTHER DESCRIPTOR
+  // Tables 0 and 1 describe the same bytes. Ring 0 runs a backward SGD job on row 8 of table 0 and
+  // a barrier job that reads the same bytes through table 1. The update's write is slowed while
+  // ring 1 keeps reading those bytes through table 1, so a miss of table 1 after the optimizer's
+  // walk can read the old row. The case is reached when a read issued after the update's write
+  // address returned the old bytes, and no lookup meanwhile was read without allocating, so that
+  // read was a line fill. Ring 1 weights the row by +0 beside another row,
+  // so its bags do not depend on the version they saw, which the specification leaves undefined.
+  // The barrier job, and a second barrier job once every record is written, must see the update.
+  longint race_lo;
+  longint race_hi;
+  longint race_aw_cycle;
+  longint race_land_cycle;
+  int     race_old_beats;
+  int     race_new_beats;
+  int     race_ars;
+  bit     race_run;
+  bit [7:0] race_old[64];
+
+  task automatic race_monitor();
+    longint burst_addr[NUM_PORTS][$];
+    longint burst_at[NUM_PORTS][$];
+    int     burst_id[NUM_PORTS][$];
+    int     burst_seq[NUM_PORTS][$];
+    int     burst_beat[NUM_PORTS][$];
+    int     issued[NUM_PORTS][256];
+    int     served[NUM_PORTS][256];
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int i = 0; i < 256; i++) begin
+        issued[p][i] = 0;
+        served[p][i] = 0;
+      end
+    while (race_run) begin
+      @(posedge clk);
+
+      // first cycle in which the memory holds new bytes of the row
+      if (race_aw_cycle >= 0 && race_land_cycle < 0)
+        for (int w = 0; w < 16; w++)
+          if (emb_mem_r32(race_lo + 4 * w) != {race_old[4*w+3], race_old[4*w+2], race_old[4*w+1], race_old[4*w]})
+            race_land_cycle = cycle;
+
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        // R beats of bursts over the row
+        if (m_axi_rvalid[p] === 1'b1 && m_axi_rready[p] === 1'b1) begin
+          int id = int'(m_axi_rid[p*AXI_ID_W+:AXI_ID_W]);
+          for (int i = 0; i < burst_id[p].size(); i++) begin
+            if (burst_id[p][i] != id || burst_seq[p][i] != served[p][id]) continue;
+            begin
+              longint at = (burst_addr[p][i] & ~longint'(BEAT_BYTES - 1)) + longint'(BEAT_BYTES) * burst_beat[p][i];
+              if (at < race_hi && at + BEAT_BYTES > race_lo && race_aw_cycle >= 0 && burst_at[p][i] > race_aw_cycle) begin
+                bit old = 1'b1;
+                for (longint a = at; a < at + BEAT_BYTES; a++)
+                  if (a >= race_lo && a < race_hi &&
+                      m_axi_rdata[p*DATA_W+8*int'(a-at)+:8] != race_old[int'(a-race_lo)])
+                    old = 1'b0;
+                if (old) race_old_beats++;
+                else race_new_beats++;
+              end
+              burst_beat[p][i]++;
+              if (m_axi_rlast[p] === 1'b1) begin
+                burst_addr[p].delete(i);
+                burst_at[p].delete(i);
+                burst_id[p].delete(i);
+                burst_seq[p].delete(i);
+                burst_beat[p].delete(i);
+              end
+            end
+            break;
+          end
+          if (m_axi_rlast[p] === 1'b1) served[p][id]++;
+        end
+
+        // row reads over the row
+        if (m_axi_arvalid[p] === 1'b1 && m_axi_arready[p] === 1'b1) begin
+          int id = int'(m_axi_arid[p*AXI_ID_W+:AXI_ID_W]);
+          longint lo = longint'(m_axi_araddr[p*ADDR_W+:ADDR_W]) & ~longint'(BEAT_BYTES - 1);
+          longint hi = lo + longint'(BEAT_BYTES) * (int'(m_axi_arlen[p*AXI_LEN_W+:AXI_LEN_W]) + 1);
+          if (lo < race_hi && hi > race_lo && !(p == 0 && id >= 'hC0)) begin
+            burst_addr[p].push_back(longint'(m_axi_araddr[p*ADDR_W+:ADDR_W]));
+            burst_at[p].push_back(cycle);
+            burst_id[p].push_back(id);
+            burst_seq[p].push_back(issued[p][id]);
+            burst_beat[p].push_back(0);
+            if (race_aw_cycle >= 0) race_ars++;
+          end
+          issued[p][id]++;
+        end
+
+        // write address of the update
+        if (m_axi_awvalid[p] === 1'b1 && m_axi_awready[p] === 1'b1 && race_aw_cycle < 0 &&
+            m_axi_awid[p*AXI_ID_W+:AXI_ID_W] == 8'h02) begin
+          longint lo = longint'(m_axi_awaddr[p*ADDR_W+:ADDR_W]);
+          longint hi = lo + longint'(BEAT_BYTES) * (int'(m_axi_awlen[p*AXI_LEN_W+:AXI_LEN_W]) + 1);
+          if (lo < race_hi && hi > race_lo) race_aw_cycle = cycle;
+        end
+      end
+    end
+  endtask
+
+  // Bag of row (weight +0) and other (weight 1.0) through table 1 on ring 1
+  task automatic race_read(input int row, input int other);
+    int k;
+    longint weights;
+    js_basic(1, 1, 2, 2);
+    emb_js_set("pool", POOL_WSUM);
+    emb_js_set("wflag", 1);
+    emb_js_force(0, row);
+    emb_js_force(1, other);
+    submit_only(1, k);
+    weights = emb_job_field(1, k, "wgt");
+    emb_mem_w32(weights, 0);
+    emb_mem_w32(weights + 4, 'h3F80_0000);
+    doorbell(1);
+  endtask
+
+  task automatic race_feed(input int row, input int other);
+    int pending;
+    ring_pending(1, pending);
+    if (pending < 12) race_read(row, other);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Write data is held from before the update (mode 0), or write beats land one every gap cycles
+  // behind the bags of a memory-output job of ring 2 (mode 1)
+  task automatic test_rc_write_bwd_race();
+    int mode = plusarg_int("race_mode", 1);
+    int window = plusarg_int("race_window", 800);
+    int gap = plusarg_int("race_gap", 60);
+    int alias_stride = plusarg_int("race_alias_stride", 128);
+    int row = 8, other = 40, alias_row, alias_other, k, kb, kf, rows[$], single[$];
+    longint base0, start, window_delta[4], delta[4];
+    set_fast();
+    cfg_lat_min = 5;
+    cfg_lat_max = 12;
+    cfg_r_stall = 0;
+    cfg_w_bp = 0;
+    base0 = emb_tbl_prepare(0, FMT_FP32, 16, 64, 64, 0, 0, 0, 0);
+    table_write(0);
+    table_cfg(2, FMT_FP32, 16, 64, 64, 0, 0, 0);
+    void'(emb_tbl_prepare_at(1, base0, FMT_FP32, 16, 64 * 64 / alias_stride, alias_stride, 0));
+    table_write(1);
+    alias_row = row * 64 / alias_stride;
+    alias_other = other * 64 / alias_stride;
+    ring_cfg(0, 4, 1);
+    ring_cfg(1, 5, 1);
+    ring_cfg(2, 4, 1);
+    commit();
+    rows = '{alias_row, alias_other};
+    single = '{alias_row};
+    rc_write_warm(1, 1, rows, "race, table 1");
+
+    race_lo = emb_row_addr(0, row);
+    race_hi = race_lo + 64;
+    for (int i = 0; i < 64; i++) race_old[i] = 8'(emb_mem_r32(race_lo + (i & ~3)) >> (8 * (i % 4)));
+    race_aw_cycle = -1;
+    race_land_cycle = -1;
+    race_old_beats = 0;
+    race_new_beats = 0;
+    race_ars = 0;
+    race_run = 1'b1;
+    fork
+      race_monitor();
+    join_none
+
+    // slowed writes
+    if (mode == 0) begin
+      cfg_w_bp = 100;
+    end else begin
+      cfg_wr_apply_gap = gap;
+      js_basic(2, 64, 1, 1);
+      emb_js_set("mem", 1);
+      submit_only(2, k);
+      doorbell(2);
+    end
+
+    // update and barrier read
+    js_bwd(0, 1, 1, 1, 0);
+    emb_js_set("idx_lo", row);
+    emb_js_set("idx_hi", row + 1);
+    emb_js_force(0, row);
+    submit_only(0, kb);
+    rc_write_job(0, 1, 1, single, 1, 0, 0, kf);
+    doorbell(0);
+    start = cycle;
+    while (race_aw_cycle < 0 && cycle - start < 20000) @(posedge clk);
+    if (race_aw_cycle < 0) begin
+      cfg_w_bp = 20;
+      cfg_wr_apply_gap = 0;
+      race_run = 1'b0;
+      fail("the update's write address was not seen within 20,000 cycles");
+      return;
+    end
+
+    // reads through table 1 until the row lands
+    rc_mark_now();
+    if (mode == 0) begin
+      while (cycle < race_aw_cycle + window) race_feed(alias_row, alias_other);
+    end else begin
+      while (race_land_cycle < 0 && cycle - race_aw_cycle < 20000) race_feed(alias_row, alias_other);
+    end
+    rc_delta(window_delta);
+    cfg_w_bp = 20;
+    wait_done(100000);
+    cfg_wr_apply_gap = 0;
+    race_run = 1'b0;
+    $display("race: mode %0d, write address at %0d, row landed at %0d; reads through table 1 meanwhile: %0d hits, %0d misses, %0d merges, %0d bypass; %0d row reads after the write address, beats %0d old, %0d new",
+             mode, race_aw_cycle, race_land_cycle, window_delta[0], window_delta[1], window_delta[2],
+             window_delta[3], race_ars, race_old_beats, race_new_beats);
+    $display("METRIC race_old_beats_after_walk %0d none", race_old_beats);
+    if (race_old_beats == 0 || window_delta[3] != 0)
+      fail_unreached("race", "no read through table 1 allocated and returned the old row after the update's write address");
+    else
+      $display("race: the case was reached");
+
+    // barrier read once every record is written
+    wait_records(0);
+    wait_records(1);
+    rc_mark_now();
+    rc_write_job(0, 1, 1, single, 1, 0, 0, kf);
+    doorbell(0);
+    wait_done(50000);
+    rc_delta(delta);
+    $display("race: barrier read after the records: %0d hits, %0d misses, %0d merges, %0d bypass", delta[0],
+             delta[1], delta[2], delta[3]);
+  endtask
