@@ -693,6 +693,9 @@
   longint race_hi;
   longint race_aw_cycle;
   longint race_land_cycle;
+  longint race_b_cycle;
+  longint race_first_ar;
+  int     race_port;
   int     race_old_beats;
   int     race_new_beats;
   int     race_ars;
@@ -763,18 +766,26 @@
             burst_id[p].push_back(id);
             burst_seq[p].push_back(issued[p][id]);
             burst_beat[p].push_back(0);
-            if (race_aw_cycle >= 0) race_ars++;
+            if (race_aw_cycle >= 0) begin
+              race_ars++;
+              if (race_first_ar < 0) race_first_ar = cycle;
+            end
           end
           issued[p][id]++;
         end
 
-        // write address of the update
-        if (m_axi_awvalid[p] === 1'b1 && m_axi_awready[p] === 1'b1 && race_aw_cycle < 0 &&
-            m_axi_awid[p*AXI_ID_W+:AXI_ID_W] == 8'h02) begin
+        // write address of the update, from the cycle it is presented
+        if (m_axi_awvalid[p] === 1'b1 && race_aw_cycle < 0 && m_axi_awid[p*AXI_ID_W+:AXI_ID_W] == 8'h02) begin
           longint lo = longint'(m_axi_awaddr[p*ADDR_W+:ADDR_W]);
           longint hi = lo + longint'(BEAT_BYTES) * (int'(m_axi_awlen[p*AXI_LEN_W+:AXI_LEN_W]) + 1);
-          if (lo < race_hi && hi > race_lo) race_aw_cycle = cycle;
+          if (lo < race_hi && hi > race_lo) begin
+            race_aw_cycle = cycle;
+            race_port = p;
+          end
         end
+        if (p == race_port && m_axi_bvalid[p] === 1'b1 && m_axi_bready[p] === 1'b1 && race_b_cycle < 0 &&
+            m_axi_bid[p*AXI_ID_W+:AXI_ID_W] == 8'h02)
+          race_b_cycle = cycle;
       end
     end
   endtask
@@ -802,10 +813,11 @@
     repeat (20) @(posedge clk);
   endtask
 
-  // Write data is held from before the update (mode 0), or write beats land one every gap cycles
-  // behind the bags of a memory-output job of ring 2 (mode 1)
+  // The write is slowed in one of three ways: write data held for race_window cycles (mode 0),
+  // write beats landing one every race_gap cycles behind the bags of a memory-output job of ring 2
+  // (mode 1), or the write address held for race_window cycles (mode 2)
   task automatic test_rc_write_bwd_race();
-    int mode = plusarg_int("race_mode", 1);
+    int mode = plusarg_int("race_mode", 2);
     int window = plusarg_int("race_window", 800);
     int gap = plusarg_int("race_gap", 60);
     int alias_stride = plusarg_int("race_alias_stride", 128);
@@ -836,6 +848,9 @@
     for (int i = 0; i < 64; i++) race_old[i] = 8'(emb_mem_r32(race_lo + (i & ~3)) >> (8 * (i % 4)));
     race_aw_cycle = -1;
     race_land_cycle = -1;
+    race_b_cycle = -1;
+    race_first_ar = -1;
+    race_port = -1;
     race_old_beats = 0;
     race_new_beats = 0;
     race_ars = 0;
@@ -847,6 +862,8 @@
     // slowed writes
     if (mode == 0) begin
       cfg_w_bp = 100;
+    end else if (mode == 2) begin
+      cfg_aw_bp = 100;
     end else begin
       cfg_wr_apply_gap = gap;
       js_basic(2, 64, 1, 1);
@@ -867,6 +884,7 @@
     while (race_aw_cycle < 0 && cycle - start < 20000) @(posedge clk);
     if (race_aw_cycle < 0) begin
       cfg_w_bp = 20;
+      cfg_aw_bp = 10;
       cfg_wr_apply_gap = 0;
       race_run = 1'b0;
       fail("the update's write address was not seen within 20,000 cycles");
@@ -875,19 +893,20 @@
 
     // reads through table 1 until the row lands
     rc_mark_now();
-    if (mode == 0) begin
+    if (mode != 1) begin
       while (cycle < race_aw_cycle + window) race_feed(alias_row, alias_other);
     end else begin
       while (race_land_cycle < 0 && cycle - race_aw_cycle < 20000) race_feed(alias_row, alias_other);
     end
     rc_delta(window_delta);
     cfg_w_bp = 20;
+    cfg_aw_bp = 10;
     wait_done(100000);
     cfg_wr_apply_gap = 0;
     race_run = 1'b0;
-    $display("race: mode %0d, write address at %0d, row landed at %0d; reads through table 1 meanwhile: %0d hits, %0d misses, %0d merges, %0d bypass; %0d row reads after the write address, beats %0d old, %0d new",
-             mode, race_aw_cycle, race_land_cycle, window_delta[0], window_delta[1], window_delta[2],
-             window_delta[3], race_ars, race_old_beats, race_new_beats);
+    $display("race: mode %0d, write address from %0d on port %0d, row landed at %0d, write response at %0d; reads through table 1 meanwhile: %0d hits, %0d misses, %0d merges, %0d bypass; %0d row reads after the write address, the first at %0d, beats %0d old, %0d new",
+             mode, race_aw_cycle, race_port, race_land_cycle, race_b_cycle, window_delta[0], window_delta[1],
+             window_delta[2], window_delta[3], race_ars, race_first_ar, race_old_beats, race_new_beats);
     $display("METRIC race_old_beats_after_walk %0d none", race_old_beats);
     if (race_old_beats == 0 || window_delta[3] != 0)
       fail_unreached("race", "no read through table 1 allocated and returned the old row after the update's write address");
