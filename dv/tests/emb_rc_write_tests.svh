@@ -604,9 +604,13 @@
       total += left[r];
     end
     rw_memory();
+    // The model takes every whole 32-byte write into a completion ring as a record, so no bag is
+    // written there, and while ring 3 runs the rows under its records are not read either.
     if (cpl_round) begin
       rw_set(rw_cpl_lo, rw_cpl_lo + 512, -3);
       rw_cpl_rounds++;
+    end else begin
+      rw_set(rw_cpl_lo, rw_cpl_lo + 512, -2);
     end
     if (bwd_round) rw_set(rw_rlo[RW_BWD_REGION], rw_rhi[RW_BWD_REGION], 1 + bwd_pos);
     else rw_bwd_rows.delete();
@@ -813,11 +817,11 @@
     repeat (20) @(posedge clk);
   endtask
 
-  // The write is slowed in one of three ways: write data held for race_window cycles (mode 0),
-  // write beats landing one every race_gap cycles behind the bags of a memory-output job of ring 2
-  // (mode 1), or the write address held for race_window cycles (mode 2)
+  // The write is slowed in one of three ways, taken from the seed: write data held for race_window
+  // cycles (mode 0), write beats landing one every race_gap cycles behind the bags of a
+  // memory-output job of ring 2 (mode 1), or the write address held for race_window cycles (mode 2)
   task automatic test_rc_write_bwd_race();
-    int mode = plusarg_int("race_mode", 2);
+    int mode = plusarg_int("race_mode", seed % 3);
     int window = plusarg_int("race_window", 800);
     int gap = plusarg_int("race_gap", 60);
     int alias_stride = plusarg_int("race_alias_stride", 128);
