@@ -599,6 +599,8 @@ module emb_tb;
       "rc_write_alias_bwd": test_rc_write_alias_bwd();
       "rc_write_cpl_record": test_rc_write_cpl_record();
       "deq_slow_fast_mix": test_deq_slow_fast_mix();
+      "rc_write_random": test_rc_write_random();
+      "rc_write_bwd_race": test_rc_write_bwd_race();
       default: fail({"unknown test ", test_name});
     endcase
     errlog_poll = 1'b0;
