@@ -141,7 +141,9 @@ was simulated).
 | `make coverage` | Verilator line, branch and toggle coverage and the covergroups over the top-level tests and unit testbenches of both builds, against 90% of the line and of the branch points of each unit and every bin, report in `doc/coverage_report.txt` | no |
 | `make flops` | Yosys elaboration of each large-build unit with the macros as black boxes, and its flop bits per register or array | no |
 | `make synth` | ASAP7 synthesis and OpenSTA at 2,500 ps at the slow corner of every unit and port slice of both builds, then `syn/report.py`, a pass taking hours (`make synth-large-runs`, `make synth-small-runs`, or one run with `make synth-<build>/<unit>`) | no |
-| `make sta-top` | OpenSTA at 2,500 ps at the slow corner of the assembled `emb_top` of each build (`make sta-top-large`, `make sta-top-small`), linked from the netlists of `make synth` and of the glue run `make synth-<build>/emb_top`, each checked against the RTL's files, failing on negative slack | no |
+| `make sta-top` | OpenSTA at 2,500 ps at the slow corner of the assembled `emb_top` of each build (`make sta-top-large`, `make sta-top-small`), linked from the netlists of `make synth` and of the glue run `make synth-<build>/emb_top`, each checked against the RTL's files, failing on negative slack, with the worst path through each pin list of `syn/top_paths.txt` | no |
+| `make sta-top-model-<build>`, `make sta-top-compare-<build>` | the same design with each unit cut to its interface logic and the port slice replaced by timing models with a 10 ps margin (`STA_TOP_EXACT` keeps named instances exact), and its unit pins compared with those of `make sta-top-<build>` | no |
+| `make sta-paths-<build>/<unit>` | OpenSTA on one `make synth` netlist, the worst path through each pin list of `STA_PATHS` (by default `syn/slice_paths.txt`) | no |
 | `make gls` | the netlists of `make synth` (`GLS_SYNTH_DIR`): every run of the small build released from reset in Icarus with all flops at X, failing on any unknown control output, and one top-level test on the small top with its units taken from their netlists | no |
 | `make pnr` | ASAP7 layout through detailed routing at 2,500 ps of `emb_csr`, `emb_tdt`, `emb_cq`, `emb_bxp` and `emb_rd` of the large build, then `syn/pnr_report.py` (setup and hold at WC and BC, DRC, unrouted nets, macros placed) | no |
 
@@ -177,7 +179,8 @@ R stalls) on FP16 rows, 32 rows per bag, indices uniform over four million
 rows and bursts returned out of order after 150 to 400 cycles. Backward
 throughput is row write beats per cycle of one port on FP32 rows of
 dimension 128 with 30% duplicate rows. Each figure is from seed 1 unless the
-row says otherwise. The runs on earlier RTL and the analysis of each miss
+row says otherwise, and figures in parentheses are of 2bb9f56, before the
+write invalidation. The runs on earlier RTL and the analysis of each miss
 are in the results notes.
 
 | run | target | large | small | make target | RTL |
@@ -191,13 +194,20 @@ are in the results notes.
 | other tables while one is committed every 2,000 cycles, share of steady state (`tp_swap`, `commit_swap`) | 0.95 | 1.008, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles | `make throughput` | 0bdc70b |
 | backward SGD (`tp_bwd_sgd`) | 0.6 | 0.856 | 0.672 | `make throughput-bwd` | 0bdc70b |
 | backward row-wise Adagrad (`tp_bwd_adagrad`) | 0.6 | 0.856 | 0.624 (seed 1; 0.576 and 0.592 on seeds 2 and 7 on b4c279c, listed) | `make throughput-bwd` (seed 1), seeds 2 to 8 by `dv/run_tests.py` | 0bdc70b |
-| forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.960 (seed 1; 0.938 on seed 2 on b4c279c, listed) | 0.930, 0.963, 0.921, 0.944 on seeds 1 to 4, missed on 1, 3 and 4 (listed) | `make throughput-bwd` (seed 1), seeds 2 to 4 by the test binary | 0bdc70b |
+| forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.960, 0.951 on seeds 1 and 2 | 0.930, 0.963, 0.921, 0.944 on seeds 1 to 4, missed on 1, 3 and 4 (listed) | `make throughput-bwd` (seed 1), seeds 2 to 4 by the test binary | 0bdc70b |
 | cache-hit bag latency, cycles | 48 (large) | 48 | 58 | `make latency` (the `latency` test) | 0bdc70b |
+| backward SGD, FP32 rows of dimension 64 (one line), seeds 1 to 3 (`tp_bwd_sgd_d64`) | reported | 0.547, 0.561, 0.570 (0.613, 0.626, 0.627 on 2bb9f56) | 0.648, 0.669, 0.673 (0.635, 0.663, 0.663 on 2bb9f56) | `make throughput` | 0bdc70b |
+| backward row-wise Adagrad, dimension 64, seeds 1 to 3 (`tp_bwd_adagrad_d64`) | reported | 0.570, 0.569, 0.572 (0.574, 0.573, 0.574) | 0.567, 0.584, 0.565 (0.582, 0.589, 0.551) | `make throughput` | 0bdc70b |
+| backward SGD, dimension 16, seeds 1 to 3 (`tp_bwd_sgd_d16`) | reported | 0.137, 0.142, 0.143 (0.165, 0.166, 0.165) | 0.272, 0.286, 0.285 (0.282, 0.298, 0.298) | `make throughput` | 0bdc70b |
+| backward row-wise Adagrad, dimension 16, seeds 1 to 3 (`tp_bwd_adagrad_d16`) | reported | 0.143, 0.143, 0.143 (0.149, 0.149, 0.148) | 0.265, 0.269, 0.271 (0.266, 0.269, 0.270) | `make throughput` | 0bdc70b |
+| forward FP32 rows of dimension 16, four-row bags, bags per cycle, stream and memory output at a 4 KB stride (`tp_fwd_r4_stream`, `tp_fwd_r4_mem`) | reported | 0.0732, 0.0734 (0.0731, 0.0744) | 0.0198, 0.0200 (0.0198, 0.0201) | `make throughput` | 0bdc70b |
+| the same, one-row bags, indices below row 256 (`tp_fwd_hit_r1_stream`, `tp_fwd_hit_r1_mem`) | reported | 0.0831, 0.0758 (0.0831, 0.0804) | 0.0378, 0.0348 (0.0378, 0.0342) | `make throughput` | 0bdc70b |
+| the same, one-row bags, latency 20 to 40 cycles, no R stalls (`tp_fwd_fast_r1_stream`, `tp_fwd_fast_r1_mem`) | reported | 0.467, 0.195 (0.467, 0.468) | 0.129, 0.129 (0.129, 0.129) | `make throughput` | 0bdc70b |
 
 | check | result | make target | RTL |
 |---|---|---|---|
 | C model numerics against NumPy with ml-dtypes | equal, rsqrt within 1.73 ulp against 2 | `make crosscheck` | none (C model) |
-| Murphi models | both pass (life cycle 2,864,976 states, pipeline 393,672), all twelve planted bugs found | `make model` | none (models) |
+| Murphi models | both pass (life cycle 2,864,976 states, pipeline 1,026,060), all seventeen planted bugs found | `make model` | none (models) |
 | proofs | all 10 pass | `make formal` (in `.ci/run` of f89a22d) | b4c279c |
 | proofs, one at a time | all 10 pass in 272 s | `make formal FORMAL_JOBS=1` | b4c279c |
 | release proofs, one at a time | `rob_kind` (k-induction, 16 beats, 2 rows) 140 s, `rob_small` (10 cycles) 70 s, `haz6` 591 s, all pass, 802 s in all | `make formal-release FORMAL_JOBS=1` | b4c279c |
@@ -240,9 +250,9 @@ The large build:
 | `emb_rc` (73530be) | hierarchical | 174,906 | 8 x fakeram7_256x256 | 329.7 | `u_mshr/g_mshr[63].state_q[1]` to `g_tag[5].u_ram/rdata[1]` | met |
 | `emb_out` (0bdc70b) | hierarchical | 239,434 | 44 x fakeregfile_128x64 | 200.9 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
 | `emb_red` | hierarchical | 513,853 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
-| `emb_opt` | hierarchical | 482,729 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 331.3 | `u_haz/hdr_tag_q[1]` to `opt_tag_busy[0]` | met |
-| `emb_bwd` | hierarchical | 668,205 | 160 x fakeregfile_128x64 | 37.8 | `u_comb/scale_s1[30]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | met |
-| port slice `emb_slice` | hierarchical | 1,028,109 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 104.5 | `u_red/u_fin/f1_scaled` to `u_red/u_fin/g_scale[17].u_scale/mul_hi_s1[35]` | met |
+| `emb_opt` (0bdc70b) | hierarchical | 482,729 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 331.3 | `u_haz/hdr_tag_q[1]` to `opt_tag_busy[0]` | met |
+| `emb_bwd` (0bdc70b) | hierarchical | 668,205 | 160 x fakeregfile_128x64 | 37.8 | `u_comb/scale_s1[30]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | met |
+| port slice `emb_slice` (0bdc70b) | hierarchical | 1,033,740 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 104.8 | `u_red/u_fin/f1_scaled` to `u_red/u_fin/g_scale[24].u_scale/mul_hi_s1[35]` | met |
 
 The small build:
 
@@ -267,7 +277,8 @@ The small build:
 Layout comes from `make pnr` (OpenROAD flow on ASAP7 through detailed
 routing at 2,500 ps, setup and hold at each corner from the routed
 parasitics), one unit of the large build at a time. The results notes
-(Layout) give the run history.
+(Layout) give the run history. The layout run folders were not kept, and the
+table gives the figures recorded when each run was made.
 
 | unit | RTL | cells | macros | setup WNS / TNS, WC (ps) | hold WNS, BC (ps) | core area (um²) | utilization | DRC | result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -286,15 +297,16 @@ notes that gives the detail.
 - Forward throughput beside back-to-back backward jobs misses 0.95 of
   steady state on some seeds. On 0bdc70b `tp_bwd_beside` misses on seeds
   1, 3 and 4 of the small build (0.930, 0.921, 0.944), so `make
-  throughput-bwd`, which runs seed 1, fails on the small build. On b4c279c
-  it missed on seed 3 of the small build (0.928) and on seed 2 of the large
-  build (0.938), and `bwd_beside_fwd_short` (`make test`) on seed 4 of the
-  small build (0.887). The large seed 2 and the `bwd_beside_fwd_short`
-  seeds were not run again on 0bdc70b. The small build's fall came with the
-  write invalidation and has not been analysed. The misses move between
-  seeds from one RTL to the next. The loss is in the memory's R channel and the in-order
-  wait for older rows, which the engine cannot reorder. The misses are
-  listed in `dv/tests/known_issues.list` (results notes, Throughput and
+  throughput-bwd`, which runs seed 1, fails on the small build, and
+  `bwd_beside_fwd_short` (`make test`) misses on seed 4 of the small build
+  (0.887). The large build gives 0.960 and 0.951 on seeds 1 and 2. The
+  ratio of two noisy windows misses on 8 of seeds 1 to 16 on 0bdc70b
+  (mean 0.947) and on 6 on 2bb9f56 (mean 0.954). The write invalidation is
+  not the cause: in this run its walks hold back at most 4 forward lookups
+  per window and clear no line, and they shift the memory model's random
+  draws by moving one AR by a cycle. The loss is in the memory's R channel
+  and the in-order wait for older rows, which the engine cannot reorder.
+  The misses are listed in `dv/tests/known_issues.list` (results notes,
   Forward reads beside backward jobs).
 - `bwd_b2_slow_fill` and `bwd_fwd_barrier` do not reach their B2 case on
   either build and are listed. By our reading of the row fence the case
@@ -341,14 +353,23 @@ notes that gives the detail.
   covers the case where the rows were cached before the update, not this
   race (design review, W6).
 - Registering the invalidation broadcast in `emb_inv` adds a cycle to each
-  of the optimizer's walks. Backward throughput is measured on rows of two
-  lines (FP32, dimension 128), and rows of one 256-byte line have not been
-  measured. One walk is out at a time for all ports, so memory-output jobs
-  of small bags at a large stride are limited to about one bag per five
-  cycles (design review, W3 and W4).
-- The pipeline model of `make model` (`model/rc_pipe.m`) does not model
-  the walks of writes, only the life-cycle model does (design notes,
-  Models).
+  of the optimizer's walks, and backward updates of rows of one 256-byte
+  line or less run at about one row per 7 cycles against 6 before. On the
+  large build backward SGD on FP32 rows of dimension 64 falls from 0.613 to
+  0.547 of one port's write beats (seed 1, `tp_bwd_sgd_d64`), below 0.6,
+  and at dimension 16 from 0.165 to 0.137. Row-wise Adagrad at dimension 64
+  was below 0.6 before (0.574) and gives 0.570. The target is held on rows
+  of dimension 128 (`tp_bwd_sgd`, `tp_bwd_adagrad`), which meet it. One
+  walk is out at a time for all ports, so memory output of one-row bags at
+  a 4 KB stride is held to 0.195 bags per cycle against 0.467 streamed on
+  the large build at 20 to 40 cycles of latency. With the memory latency of
+  the forward target it costs little (design review, W3 and W4, results
+  notes, Rows of one line and Memory output of small bags).
+- The pipeline model of `make model` checks write walks with one sector. A
+  walk that meets a sector fill of a line already present is checked only
+  by a planted bug on a two-sector copy, whose clean run takes over five
+  minutes and was made once by hand without its liveness property (design
+  notes, Models, design review, W1).
 - `rc_cancel_merge` reaches its case (a cancel in the cycle a merge lands
   in `emb_rc`) within its six rounds with little margin. On b4c279c seed 3
   of the large build needed all six and seed 4 of the small build five
@@ -385,11 +406,6 @@ notes that gives the detail.
   CI, failed on a machine at a load of 25 because the M208 proof reached
   the 1,200 s limit of its proof script. Alone on a quiet machine M208 was
   proved in 320 s (results notes, Continuous integration runs).
-- Mutant M074 (`emb_deq.v` line 395, the slow-path busy flag) survived
-  its five top-level tests in the clean-clone run of `make mutants` on
-  0bdc70b. They killed it before the write invalidation changed the timing
-  of completions. It is listed in `dv/mutants/known_survivors.tsv` and
-  needs a test that holds a row on that cycle.
 - The mutant waivers M060 and M425 are argued and not proved, and several
   equivalence proofs hold at reduced sizes or with read assumptions.
   M264 was run only against `make test-unit-opt`, where
