@@ -400,9 +400,14 @@ notes that gives the detail.
   netlists, `latency`, `regs`, `smoke` and `commit` pass. No build with the
   port slice, `emb_bwd` or `emb_opt` netlist has been made, so the whole top
   has not run at gate level.
-- CI on two cores has about 10 minutes of margin under the 90-minute
-  target (80 minutes on 819438b, before eleven short tests joined
-  `make test`), and the top-level mutant rows decide when it ends. `make mutants-slow`, not in
+- CI on two cores no longer stays under the 90 minutes that the split of
+  `make mutants-slow` aims at. A clean-clone `.ci/run` of 1bfbf49 on two cores (`taskset -c
+  6,7`), with the rest of the machine at a load of 10 to 16 that also ran
+  on those cores, passed in 6,864 s (114 minutes), against 80 minutes on
+  819438b. The `make test` and `make mutants` lane set the time (3,033 s
+  and 3,724 s), and the processor time of all targets came to 11,343 s,
+  which is 95 minutes on two free cores at best. Three tests joined `make
+  test` after that run. `make mutants-slow`, not in
   CI, failed on a machine at a load of 25 because the M208 proof reached
   the 1,200 s limit of its proof script. Alone on a quiet machine M208 was
   proved in 320 s (results notes, Continuous integration runs).
