@@ -44,8 +44,15 @@ $(addprefix sta-top-,$(BUILDS)): sta-top-%:
 # unit that keep their interface logic instead. The unit runs time the paths inside each unit.
 STA_TOP_MODELS     ?= emb_slice
 STA_TOP_EXACT      ?=
-STA_TOP_MODEL_SLEW := 160
 STA_TOP_MARGIN     := 10
+
+# Input slew (ps) at which each build's models are written. The report fails when a model input
+# sees more. In the large build the broadcasts into the four slices (ver_dead of emb_tdt above
+# all) are nets that synthesis leaves unbuffered and reach 525.4 ps, so its models are written at
+# 560 ps, which is pessimistic for the other inputs.
+STA_TOP_SLEW_large := 560
+STA_TOP_SLEW_small := 160
+STA_TOP_MODEL_SLEW ?= $(STA_TOP_SLEW_$*)
 TOP_MODEL_DIR      := $(BUILD_DIR)/sta_top_model
 
 .PHONY: $(addprefix sta-top-model-,$(BUILDS)) $(addprefix sta-top-compare-,$(BUILDS))
