@@ -1277,9 +1277,75 @@ peak), and ``make sta-top-compare-small`` passes. The slice pins lie from 52.2 p
 pessimistic to 2.1 ps optimistic against the full run, and the largest
 model input slew is 155.8 ps, close to the 160 ps of the model.
 
-The large build was not timed. Its ``emb_rc`` and ``emb_out`` runs are on
-the RTL of 0bdc70b (README table), but the large port slice, ``emb_red``,
-``emb_opt``, ``emb_bwd`` and the glue have no run on it.
+Assembled large build
+~~~~~~~~~~~~~~~~~~~~~
+
+``make sta-top-model-large`` timed the assembled large build on the RTL of
+0bdc70b. It linked the glue run (``make synth-large/emb_top``) and the ten
+unit runs. The port slice, ``emb_bwd``, ``emb_opt``, ``emb_out`` and the
+glue were synthesized on 0bdc70b, and the other six units on 2bb9f56, whose
+files for those units equal those of 0bdc70b. Every unit is cut to its
+interface logic and the four slices are timing models of the slice netlist.
+The full run (``make sta-top-large``) was not made, because by the small
+build's figures it needs about 38 GB and the machine has 24 GB.
+
+The design meets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - worst slack
+     - 187.2 ps, inside ``emb_idx`` (its own worst path in the README table)
+   * - worst path that crosses a unit boundary
+     - 199.8 ps, ``u_idx/ex_ctx[0]`` through ``emb_out`` back into
+       ``u_idx/u_bag/steer_slice[1]``
+   * - worst path into a slice model
+     - 202.3 ps, ``commit_pending`` of ``emb_tdt`` through ``emb_cq`` into
+       ``bwd_busy[65]`` of every slice, against the 10 ps margin
+   * - failing endpoints, TNS
+     - 0, 0.0 ps
+   * - cells, OpenSTA
+     - 669,715, 3 min 16 s and 4.6 GB after 13 min 30 s of preparation
+       (6.6 GB)
+
+The models are written for an input slew of 560 ps. A first run with the
+160 ps of the small build gave the same worst figures but failed its slew
+check: 968 of the 6,644 model inputs see more than 160 ps, up to 525.4 ps
+at ``ver_dead[65]``. These are the broadcasts into the four slices
+(``ver_dead``, ``bwd_busy``, ``inv_addr``, ``wfn_set_addr``,
+``cq_cancel``), which synthesis leaves unbuffered. A model written at
+560 ps is pessimistic for every input below it, and the run still meets.
+
+The paths of ``syn/top_paths.txt`` in the same run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Through
+     - Slack (ps)
+     - Arrival (ps)
+     - Timed on
+     - Start, end
+   * - ``desc_rd_table`` of ``emb_cq``
+     - 462.2
+     - 1,987.8
+     - netlist
+     - ``u_ctl.u_csr/init_count_q[4]``, the read address of the
+       descriptor RAM of ``emb_tdt``
+   * - the ``sreq_*`` inputs of a slice, then its ``rd_tag_busy``
+     - 1,733.2
+     - 753.0
+     - model
+     - ``u_idx/u_row/g_slice[3].o_ctx_q[1]``,
+       ``u_ctl.u_cq/u_job.job_active_q[1]``
+   * - ``ow_valid`` of a slice, then ``ow_ready``
+     - 1,566.2
+     - 618.1
+     - model
+     - ``ow_valid`` of slice 0 through the arbiter of ``emb_out`` into
+       ``ow_ready`` of slice 1
 
 Paths that cross two units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -218,21 +218,35 @@ are in the results notes.
 
 Synthesis comes from `make synth`, which times the ASAP7 netlist with
 OpenSTA at 2,500 ps at the slow corner, with no wires and no buffering of
-nets. Every run of both tables is on the release RTL (b4c279c), made with
-`make synth-<build>/<unit>` in a clone of 6f46d6a, except the rows that
-name their own RTL commit, and all 30 meet.
-`syn/report.py` passed on the 30 runs of b4c279c read together as one
-table, and has not been run on the table with the later rows, because it
-requires one RTL commit. The large port slice row is of b4c279c, before the
-change of `emb_rc`, and the large slice has not been synthesized since. Each
-build is synthesized unit by unit, with its port slice whole. A run of the
-small build as one design never finished, and these runs take its place
-(results notes, Synthesis). `make sta-top-small` links the small build's
-runs under `emb_top` and times the assembled design of 0bdc70b, which meets
-with 167.1 ps, and with 242.2 ps on the worst path between units.
-`make sta-top-model-small`, which cuts the units to their interface logic
-and models the slice, meets in 3.7 GB against 10.8 GB. The large build has
-not been timed whole.
+nets, and all 30 rows meet. The rows without their own RTL commit were
+first made on the release RTL (b4c279c) with `make synth-<build>/<unit>` in
+a clone of 6f46d6a, and those run folders were not kept. The kept runs of
+those rows are on 2bb9f56 (b4c279c with one comment changed) and give the
+same figures, and `syn/report.py` passes on the 24 of them together. The
+large `emb_red` row has no kept run, and its figures are those recorded
+with the b4c279c run (`emb_red` is inside the port slice, whose large run
+of 0bdc70b is kept). The rows that name their own commit have kept runs.
+`syn/report.py` requires one RTL commit and has not been run on the table
+as a whole. Each build is synthesized unit by unit, with its port slice
+whole. A run of the small build as one design never finished, and these
+runs take its place (results notes, Synthesis).
+
+The assembled design of each build is timed from these runs on 0bdc70b,
+and both meet at 2,500 ps (results notes, Assembled small build and
+Assembled large build):
+
+| build | run | cells | worst slack (ps) | worst path between units (ps) | OpenSTA | result |
+|---|---|---|---|---|---|---|
+| small | `make sta-top-small`, the whole netlist | 1,651,647 | 167.1, inside `emb_out` | 242.2, `emb_bxp` through `emb_bwd` and back | 10.8 GB | met |
+| small | `make sta-top-model-small`, interface logic and slice models | 500,189 | 167.1 | every unit pin within the model's margin of the full run (`make sta-top-compare-small`) | 3.5 GB | met |
+| large | `make sta-top-model-large`, interface logic and slice models written at 560 ps | 669,715 | 187.2, inside `emb_idx` | 199.8, `emb_idx` through `emb_out` and back | 4.6 GB | met |
+
+The whole large netlist (`make sta-top-large`) was not timed, because by
+the small build's figures it needs about 38 GB. The paths that cross two
+units and leave the slice meet on the large build with 462.2 ps
+(`desc_rd_table`), 1,733.2 ps (`rd_tag_busy`) and 1,566.2 ps (output word
+handshake), and on the small build with 627.9, 1,844.4 and 1,913.8 ps
+(`make sta-top-model-small STA_TOP_EXACT='g_slice[0].u_slice'`).
 
 The large build:
 
