@@ -685,14 +685,17 @@
   endtask
 
   // BACKWARD UPDATE RACING A FILL THROUGH ANOTHER DESCRIPTOR
-  // Tables 0 and 1 describe the same bytes. Ring 0 runs a backward SGD job on row 8 of table 0 and
-  // a barrier job that reads the same bytes through table 1. The update's write is slowed while
-  // ring 1 keeps reading those bytes through table 1, so a miss of table 1 after the optimizer's
-  // walk can read the old row. The case is reached when a read issued after the update's write
-  // address returned the old bytes, and no lookup meanwhile was read without allocating, so that
-  // read was a line fill. Ring 1 weights the row by +0 beside another row,
-  // so its bags do not depend on the version they saw, which the specification leaves undefined.
-  // The barrier job, and a second barrier job once every record is written, must see the update.
+  // Tables 0 and 1 describe the same bytes. Ring 0 runs a backward SGD job on row 9 of table 0 and
+  // a barrier job that reads the same bytes through table 1, whose 128-byte row 4 covers rows 8
+  // and 9 of table 0 in one line. That row starts below the updated one, so the slice's row fence,
+  // which matches start addresses, does not hold its reads. The update's write is slowed while
+  // ring 1 keeps reading the row through table 1, so a miss of table 1 after the optimizer's walk
+  // can read the old bytes. The case is reached when a read issued after the update's write
+  // address and before its write response returned the old bytes, and no lookup meanwhile was read
+  // without allocating, so that read was a line fill. Ring 1 weights the row by +0 beside another
+  // row, so its bags do not depend on the version they saw, which the specification leaves
+  // undefined. The barrier job, and a second barrier job once every record is written, write their
+  // bag to memory and must see the update.
   longint race_lo;
   longint race_hi;
   longint race_aw_cycle;
@@ -705,6 +708,28 @@
   int     race_ars;
   bit     race_run;
   bit [7:0] race_old[64];
+
+  // Compares the barrier bag with the row in memory and counts it when it differs
+  task automatic race_check_row(input longint out, input longint alias_addr, input int dim, input string label,
+                                inout int stale);
+    int first = int'(race_lo - alias_addr) / 4, wrong = -1, old_words = 0;
+    for (int e = 0; e < dim; e++) begin
+      bit [31:0] want = emb_mem_r32(alias_addr + 4 * e), seen = emb_mem_r32(out + 4 * e);
+      if (seen != want && wrong < 0) wrong = e;
+      if (e >= first && e < first + 16 && seen != want &&
+          seen == {race_old[4*(e-first)+3], race_old[4*(e-first)+2], race_old[4*(e-first)+1], race_old[4*(e-first)]})
+        old_words++;
+    end
+    $display("race: %s, element 0 expected 0x%08h seen 0x%08h, element %0d (first of the updated row) expected 0x%08h seen 0x%08h, %0d old words",
+             label, emb_mem_r32(alias_addr), emb_mem_r32(out), first, emb_mem_r32(alias_addr + 4 * first),
+             emb_mem_r32(out + 4 * first), old_words);
+    if (wrong >= 0) begin
+      stale++;
+      fail_metric("w6_stale_rows", $sformatf("%s: element %0d expected 0x%08h, seen 0x%08h, %0d words of the old row",
+                                            label, wrong, emb_mem_r32(alias_addr + 4 * wrong),
+                                            emb_mem_r32(out + 4 * wrong), old_words));
+    end
+  endtask
 
   task automatic race_monitor();
     longint burst_addr[NUM_PORTS][$];
@@ -825,8 +850,10 @@
     int window = plusarg_int("race_window", 800);
     int gap = plusarg_int("race_gap", 60);
     int alias_stride = plusarg_int("race_alias_stride", 128);
-    int row = 8, other = 40, alias_row, alias_other, k, kb, kf, rows[$], single[$];
-    longint base0, start, window_delta[4], delta[4];
+    int alias_dim = plusarg_int("race_alias_dim", 32);
+    int row = plusarg_int("race_row", 9), other = 40, alias_row, alias_other, k, kb, kf, rows[$], single[$];
+    int stale = 0;
+    longint base0, start, window_delta[4], delta[4], alias_addr, out;
     set_fast();
     cfg_lat_min = 5;
     cfg_lat_max = 12;
@@ -835,7 +862,7 @@
     base0 = emb_tbl_prepare(0, FMT_FP32, 16, 64, 64, 0, 0, 0, 0);
     table_write(0);
     table_cfg(2, FMT_FP32, 16, 64, 64, 0, 0, 0);
-    void'(emb_tbl_prepare_at(1, base0, FMT_FP32, 16, 64 * 64 / alias_stride, alias_stride, 0));
+    void'(emb_tbl_prepare_at(1, base0, FMT_FP32, alias_dim, 64 * 64 / alias_stride, alias_stride, 0));
     table_write(1);
     alias_row = row * 64 / alias_stride;
     alias_other = other * 64 / alias_stride;
@@ -849,6 +876,16 @@
 
     race_lo = emb_row_addr(0, row);
     race_hi = race_lo + 64;
+    alias_addr = emb_row_addr(1, alias_row);
+    $display("race: table 0 row %0d at 0x%0h, table 1 row %0d at 0x%0h, %0d bytes", row, race_lo, alias_row,
+             alias_addr, 4 * alias_dim);
+    if (alias_addr == race_lo || alias_addr > race_lo || alias_addr + 4 * alias_dim < race_hi ||
+        (alias_addr >> 8) != (race_lo >> 8)) begin
+      fail("table 1's row must start below the updated row and cover it within its line");
+      return;
+    end
+    out = emb_alloc(2 * 4 * alias_dim, 4096);
+    emb_region_noise(out, 2 * 4 * alias_dim);
     for (int i = 0; i < 64; i++) race_old[i] = 8'(emb_mem_r32(race_lo + (i & ~3)) >> (8 * (i % 4)));
     race_aw_cycle = -1;
     race_land_cycle = -1;
@@ -882,7 +919,7 @@
     emb_js_set("idx_hi", row + 1);
     emb_js_force(0, row);
     submit_only(0, kb);
-    rc_write_job(0, 1, 1, single, 1, 0, 0, kf);
+    rc_write_job(0, 1, 1, single, 1, out, 4 * alias_dim, kf);
     doorbell(0);
     start = cycle;
     while (race_aw_cycle < 0 && cycle - start < 20000) @(posedge clk);
@@ -912,19 +949,23 @@
              mode, race_aw_cycle, race_port, race_land_cycle, race_b_cycle, window_delta[0], window_delta[1],
              window_delta[2], window_delta[3], race_ars, race_first_ar, race_old_beats, race_new_beats);
     $display("METRIC race_old_beats_after_walk %0d none", race_old_beats);
-    if (race_old_beats == 0 || window_delta[3] != 0)
-      fail_unreached("race", "no read through table 1 allocated and returned the old row after the update's write address");
+    if (race_old_beats == 0 || window_delta[3] != 0 || race_first_ar < 0 || race_b_cycle < 0 ||
+        race_first_ar >= race_b_cycle)
+      fail_unreached("race", "no read through table 1 allocated and returned the old row between the update's write address and its write response");
     else
       $display("race: the case was reached");
 
     // barrier read once every record is written
     wait_records(0);
     wait_records(1);
+    race_check_row(out, alias_addr, alias_dim, "barrier job behind the update", stale);
     rc_mark_now();
-    rc_write_job(0, 1, 1, single, 1, 0, 0, kf);
+    rc_write_job(0, 1, 1, single, 1, out + 4 * alias_dim, 4 * alias_dim, kf);
     doorbell(0);
     wait_done(50000);
     rc_delta(delta);
     $display("race: barrier read after the records: %0d hits, %0d misses, %0d merges, %0d bypass", delta[0],
              delta[1], delta[2], delta[3]);
+    race_check_row(out + 4 * alias_dim, alias_addr, alias_dim, "barrier job after the records", stale);
+    $display("METRIC w6_stale_rows %0d 0", stale);
   endtask
