@@ -656,6 +656,7 @@ typedef struct {
   int need_fault_code;
   int fault_seen;
   int fwd_any;
+  int own_check;
   struct bwd_job *bwd;
   int late_check;
   int cpl_write_error;
@@ -748,7 +749,7 @@ typedef struct {
   long long op, table, nbags, len_min, len_max, pool, ofmt, idx64, wflag, mem, irq, barrier;
   long long oor_pct, empty_pct, repeat_pct, idx_lo, idx_hi, ostride, off0;
   long long bad_offsets, big_offset, misalign, wmix, opcode_raw;
-  long long opt, lr, eps, gstride, fwd_any, lean, gmix, gerr_bag, out;
+  long long opt, lr, eps, gstride, fwd_any, lean, gmix, gerr_bag, out, own_check;
 } jobspec_t;
 
 static jobspec_t js;
@@ -794,7 +795,7 @@ void emb_js_set(const char *key, long long v)
               {"eps", &js.eps},         {"gstride", &js.gstride},
               {"fwd_any", &js.fwd_any}, {"lean", &js.lean},
               {"gmix", &js.gmix},       {"gerr_bag", &js.gerr_bag},
-              {"out", &js.out}};
+              {"out", &js.out},         {"own_check", &js.own_check}};
   unsigned i;
   for (i = 0; i < sizeof(keys) / sizeof(keys[0]); i++) {
     if (!strcmp(keys[i].name, key)) {
@@ -932,6 +933,7 @@ int emb_js_submit(int ring)
   cmd_put(c, 0x28, ostride, 4);
   cmd_put(c, 0x2C, j->cookie, 4);
   j->fwd_any = (int)js.fwd_any;
+  j->own_check = (int)js.own_check;
   if (js.op == 2 && bwd_enabled) bwd_submit(j);
   for (i = 0; i < 64; i++) mem_wr8((uint64_t)emb_cmd_addr(ring, k) + i, c[i]);
   r->sub_next = (r->sub_next + 1) & 0xFFFF;
@@ -1213,6 +1215,8 @@ static void check_bag(jobctx_t *x, int b, int status, const uint8_t *got, int go
   job_t *j = x->j;
   int exact_ok;
   int closed_flag = status == ST_ABORTED ? 0x40 : 0x20;
+  /* the test checks these bags itself */
+  if (j->own_check) return;
   if (j->fwd_any && bwd_fwd_any_ok(x, b, got, got_bytes)) return;
   exact_ok = bag_compute(x, b, &res, 0);
   if (got_bytes != x->bag_bytes) {

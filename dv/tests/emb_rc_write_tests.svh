@@ -709,6 +709,20 @@
   bit     race_run;
   bit [7:0] race_old[64];
 
+  // Barrier read of the alias row to memory. The test compares the bag with the row itself, so
+  // that a stale row fails by its own metric, and the C model leaves the bag alone.
+  task automatic race_barrier_job(input int tbl, input int row, input longint out, input int stride,
+                                  output int k);
+    js_basic(tbl, 1, 1, 1);
+    emb_js_set("barrier", 1);
+    emb_js_set("mem", 1);
+    emb_js_set("out", out);
+    emb_js_set("ostride", stride);
+    emb_js_set("own_check", 1);
+    emb_js_force(0, row);
+    submit_only(0, k);
+  endtask
+
   // Compares the barrier bag with the row in memory and counts it when it differs
   task automatic race_check_row(input longint out, input longint alias_addr, input int dim, input string label,
                                 inout int stale);
@@ -851,7 +865,8 @@
     int gap = plusarg_int("race_gap", 60);
     int alias_stride = plusarg_int("race_alias_stride", 128);
     int alias_dim = plusarg_int("race_alias_dim", 32);
-    int row = plusarg_int("race_row", 9), other = 40, alias_row, alias_other, k, kb, kf, rows[$], single[$];
+    int row = plusarg_int("race_row", 9), other = 40, alias_row, alias_other, k, kb, kf, rows[$];
+    bit reached;
     int stale = 0;
     longint base0, start, window_delta[4], delta[4], alias_addr, out;
     set_fast();
@@ -871,7 +886,6 @@
     ring_cfg(2, 4, 1);
     commit();
     rows = '{alias_row, alias_other};
-    single = '{alias_row};
     rc_write_warm(1, 1, rows, "race, table 1");
 
     race_lo = emb_row_addr(0, row);
@@ -919,7 +933,7 @@
     emb_js_set("idx_hi", row + 1);
     emb_js_force(0, row);
     submit_only(0, kb);
-    rc_write_job(0, 1, 1, single, 1, out, 4 * alias_dim, kf);
+    race_barrier_job(1, alias_row, out, 4 * alias_dim, kf);
     doorbell(0);
     start = cycle;
     while (race_aw_cycle < 0 && cycle - start < 20000) @(posedge clk);
@@ -949,18 +963,16 @@
              mode, race_aw_cycle, race_port, race_land_cycle, race_b_cycle, window_delta[0], window_delta[1],
              window_delta[2], window_delta[3], race_ars, race_first_ar, race_old_beats, race_new_beats);
     $display("METRIC race_old_beats_after_walk %0d none", race_old_beats);
-    if (race_old_beats == 0 || window_delta[3] != 0 || race_first_ar < 0 || race_b_cycle < 0 ||
-        race_first_ar >= race_b_cycle)
-      fail_unreached("race", "no read through table 1 allocated and returned the old row between the update's write address and its write response");
-    else
-      $display("race: the case was reached");
+    reached = !(race_old_beats == 0 || window_delta[3] != 0 || race_first_ar < 0 || race_b_cycle < 0 ||
+                race_first_ar >= race_b_cycle);
+    if (reached) $display("race: the case was reached");
 
     // barrier read once every record is written
     wait_records(0);
     wait_records(1);
     race_check_row(out, alias_addr, alias_dim, "barrier job behind the update", stale);
     rc_mark_now();
-    rc_write_job(0, 1, 1, single, 1, out + 4 * alias_dim, 4 * alias_dim, kf);
+    race_barrier_job(1, alias_row, out + 4 * alias_dim, 4 * alias_dim, kf);
     doorbell(0);
     wait_done(50000);
     rc_delta(delta);
@@ -968,4 +980,8 @@
              delta[1], delta[2], delta[3]);
     race_check_row(out + 4 * alias_dim, alias_addr, alias_dim, "barrier job after the records", stale);
     $display("METRIC w6_stale_rows %0d 0", stale);
+
+    // A stale barrier row shows that a fill of the old bytes was installed after the walk
+    if (!reached && stale == 0)
+      fail_unreached("race", "no read through table 1 allocated and returned the old row between the update's write address and its write response");
   endtask
