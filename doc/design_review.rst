@@ -507,4 +507,7 @@ with memory-output writes over cached lines before the RTL was merged.
        walk after each backward write response would cost the invalidation
        budget that backward throughput needs. Listed as a known issue.
      - ``rc_write_alias_bwd`` covers the sequential case (rows cached
-       through the other descriptor before the update), not the race
+       through the other descriptor before the update).
+       ``rc_write_bwd_race`` reaches the race with a row of the other
+       descriptor that starts 64 bytes below the updated row, so the row
+       fence does not hold it, and fails on both builds (listed)

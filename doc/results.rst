@@ -1027,7 +1027,8 @@ of its output buffer to ``buf_rd_armed_q`` (``make synth-large/emb_out`` and
 allocation decision to the ``fnc_next_addr`` output. It crosses the unit in
 one cycle, as the design notes (Interfaces inside the port slice) say, and
 in this run it takes the 500 ps budgets of both ports. The large slice keeps
-104.5 ps in the reducer's finish stage, as on 6933cb8, and the small slice
+104.5 ps in the reducer's finish stage, as on 6933cb8 (104.8 ps on 0bdc70b,
+``make synth-large/emb_slice``), and the small slice
 has 204.3 ps (212.6 ps on 6933cb8) on a path from the reorder buffer's head
 queue into ``emb_rd``'s row counts. The small slice of 73530be, whose slice
 files are those of 0bdc70b, has 231.7 ps on the same kind of path. The large
@@ -1358,12 +1359,16 @@ boundaries, and so do the handshake term of ``rd_tag_busy`` (from
 handshake (from ``emb_red`` through ``emb_out`` and back). The design notes
 (Interfaces inside the port slice) list them. The paths inside the slice
 meet on the small slice of 73530be with 286.8 ps or more (``make
-sta-paths-small/emb_slice``, Release RTL above), and met on the large slice
-of b4c279c with 423.4 ps or more, a figure whose netlist was not kept. The
-two handshakes leave the slice. In the assembled small build of 0bdc70b
-they meet with 1,844.4 ps (``rd_tag_busy``) and 1,913.8 ps (output word),
-and ``desc_rd_table`` between ``emb_cq`` and ``emb_tdt`` with 627.9 ps
-(Assembled small build, above). Whether any of them meets after placement
+sta-paths-small/emb_slice``, Release RTL above), and on the large slice of
+0bdc70b with 377.4 ps or more (``make sta-paths-large/emb_slice``: 680.4 ps
+through ``alc_*``, 377.4 ps through ``lkp_*``, 633.6 ps through
+``fnc_next_addr``, 794.4 ps through ``fnc_stall`` and 1,339.6 ps through
+``lkp_ready``, the first three from the ``bwd_read_limit`` input). The two
+handshakes leave the slice. In the assembled small build of 0bdc70b they
+meet with 1,844.4 ps (``rd_tag_busy``) and 1,913.8 ps (output word), and
+``desc_rd_table`` between ``emb_cq`` and ``emb_tdt`` with 627.9 ps, and in
+the assembled large build with 1,733.2, 1,566.2 and 462.2 ps (Assembled
+small build and Assembled large build, above). Whether any of them meets after placement
 is not known, because the slice has no layout.
 
 The wrapper inputs that still come from logic in the port slice

@@ -353,19 +353,27 @@ notes that gives the detail.
   biased low (results notes, Table swaps).
 - The allocation decision of `emb_rd` and two handshakes still cross two
   unit boundaries in the port slice, against the rule that no path crosses
-  more than one. In the large slice on b4c279c every path through the
-  allocation outputs meets with 423.4 ps or more (OpenSTA `-through` the
-  `alc_*`, `lkp_*` and `fnc_next_addr` pins of the `make synth` netlist).
+  more than one. On 0bdc70b every path through the allocation outputs
+  meets with 377.4 ps or more in the large slice and 286.8 ps or more in
+  the small one (`make sta-paths-<build>/emb_slice`, the small slice run of
+  73530be with the same files), the worst from the `bwd_read_limit` input
+  with its 500 ps budget. In the assembled designs the `rd_tag_busy` and
+  output word handshakes meet with 1,733.2 and 1,566.2 ps (large) and
+  1,844.4 and 1,913.8 ps (small).
   RAM wrapper inputs driven by logic remain in the slice and the control
   units, and the slice has no layout (results notes, Synthesis, and design
   notes, Registered RAM inputs).
 - A table descriptor over the same bytes as a table under a backward update
   can keep an old row in the cache. Its forward miss can read the row after
   the optimizer's walk and before the write lands, and install it, because
-  only misses of the updated table version are held off. A later barrier
-  job through that descriptor then hits the old row. `rc_write_alias_bwd`
-  covers the case where the rows were cached before the update, not this
-  race (design review, W6).
+  only misses of the updated table version are held off and the row fence
+  holds only rows that start at the updated row's address. A later barrier
+  job through that descriptor then hits the old row. `rc_write_bwd_race`
+  (`make test`) shows it on both builds and seeds 1 to 3 with a row of the
+  other descriptor that starts 64 bytes below the updated one, and it is
+  listed in `dv/tests/known_issues.list`. The interface specification
+  leaves such shared bytes undefined while both jobs are in flight, not
+  after them (design review, W6).
 - Registering the invalidation broadcast in `emb_inv` adds a cycle to each
   of the optimizer's walks, and backward updates of rows of one 256-byte
   line or less run at about one row per 7 cycles against 6 before. On the
