@@ -199,42 +199,27 @@ proc on_model {path} {
     return 0
 }
 
-set spec [open $::env(EMB_STA_PATHS) r]
+source [file join [file dirname [info script]] through.tcl]
+
 set fh [open $out_dir/through.txt w]
 sta::redirect_file_begin $out_dir/through.rpt
-foreach line [split [read $spec] "\n"] {
-    set line [string trim $line]
-    if {$line eq "" || [string index $line 0] eq "#"} {
-        continue
-    }
+foreach line [path_specs $::env(EMB_STA_PATHS)] {
     set name [lindex $line 0]
-    set through {}
-    set missing {}
-    foreach pattern [lrange $line 1 end] {
-        set pins [get_pins -quiet $pattern]
-        if {[llength $pins] == 0} {
-            lappend missing $pattern
-        }
-        lappend through -through $pins
-    }
+    lassign [worst_through [lrange $line 1 end]] counts missing path
     if {[llength $missing] > 0} {
         puts $fh "$name nopins [join $missing ,]"
         continue
     }
-    set paths [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack {*}$through]
-    if {[llength $paths] == 0} {
+    if {$path eq ""} {
         puts $fh "$name none"
         continue
     }
-    set path [lindex $paths 0]
-    set arrival [get_property [lindex [get_property $path points] end] arrival]
-    puts $fh "$name [format %.1f $arrival] [expr {[on_model $path] ? "model" : "netlist"}]\
+    puts $fh "$name [format %.1f [path_arrival $path]] [expr {[on_model $path] ? "model" : "netlist"}]\
         [path_line $path]"
     sta::report_path_end $path
 }
 sta::redirect_file_end
 close $fh
-close $spec
 
 # BOUNDARY PINS
 # The worst slack through a data pin of a unit is the worst slack of the leaf loads and top
