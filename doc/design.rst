@@ -4204,7 +4204,9 @@ replaced before OpenSTA links the design:
 * The units named in ``STA_TOP_MODELS`` (the port slice by default) are
   replaced by extracted timing models. ``syn/top_etm.tcl`` writes each one
   with OpenSTA's ``write_timing_model`` from the unit netlist, against the
-  clock alone and with every input at a slew of ``STA_TOP_MODEL_SLEW``. A
+  clock alone and with every input at a slew of ``STA_TOP_MODEL_SLEW``
+  (160 ps for the small build and 560 ps for the large one, whose
+  broadcasts into four slices are slower). A
   model holds one delay or setup value per arc at that slew, with a table
   over the output load. Delays grow with the input slew, so the report
   fails when a model input sees a larger slew in the assembled design.
