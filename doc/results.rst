@@ -1319,6 +1319,18 @@ at ``ver_dead[65]``. These are the broadcasts into the four slices
 ``cq_cancel``), which synthesis leaves unbuffered. A model written at
 560 ps is pessimistic for every input below it, and the run still meets.
 
+We checked the model against the exact interface logic of one slice with
+``make sta-top-model-large STA_TOP_EXACT='g_slice[0].u_slice'``, which
+keeps slice 0 exact beside the models of the other three (1,006,879 cells,
+9 min 3 s and 6.9 GB in OpenSTA after 27 min of preparation at 9.4 GB
+peak). It meets with the same 187.2 ps. Over the 3,563 pins of slice 0 with
+a path in both runs, the model's slack lies from 159.7 ps below the exact
+one (``sreq_valid``) to 2.1 ps above it (``odl_valid``), inside the 10 ps
+margin. The comparison is of slice 0 alone, whose paths through port 0's
+control reads differ from those of the other slices, and it was made with
+a short script over the two ``pins.txt`` files, not with ``make
+sta-top-compare-large``, which needs the full run.
+
 The paths of ``syn/top_paths.txt`` in the same run:
 
 .. list-table::
