@@ -1326,10 +1326,10 @@ keeps slice 0 exact beside the models of the other three (1,006,879 cells,
 peak). It meets with the same 187.2 ps. Over the 3,563 pins of slice 0 with
 a path in both runs, the model's slack lies from 159.7 ps below the exact
 one (``sreq_valid``) to 2.1 ps above it (``odl_valid``), inside the 10 ps
-margin. The comparison is of slice 0 alone, whose paths through port 0's
-control reads differ from those of the other slices, and it was made with
-a short script over the two ``pins.txt`` files, not with ``make
-sta-top-compare-large``, which needs the full run.
+margin, and ``make sta-top-compare-large STA_TOP_REFERENCE=<folder of the
+run with slice 0 exact>`` passes on the two runs. Only slice 0 was checked,
+and its paths through port 0's control reads differ from those of the
+other slices.
 
 The paths of ``syn/top_paths.txt`` in the same run:
 

@@ -73,6 +73,9 @@ $(addprefix sta-top-model-,$(BUILDS)): sta-top-model-%:
 	    $(TOP_MODEL_DIR)/$*
 	$(PYTHON) syn/report.py --mixed-commits $(addprefix $(SYNTH_DIR)/$*/,$(TOP_UNITS))
 
-# Every boundary pin of the model run against the full run of the same netlists.
+# Every boundary pin of the model run against the full run of the same netlists. Where the full
+# run does not fit in memory, STA_TOP_REFERENCE can name a kept model run with more units exact.
+STA_TOP_REFERENCE ?= $(TOP_DIR)/$*
+
 $(addprefix sta-top-compare-,$(BUILDS)): sta-top-compare-%:
-	$(PYTHON) syn/top_compare.py --margin $(STA_TOP_MARGIN) $(TOP_DIR)/$* $(TOP_MODEL_DIR)/$*
+	$(PYTHON) syn/top_compare.py --margin $(STA_TOP_MARGIN) $(STA_TOP_REFERENCE) $(TOP_MODEL_DIR)/$*

@@ -245,7 +245,8 @@ The whole large netlist (`make sta-top-large`) was not timed, because by
 the small build's figures it needs about 38 GB. With slice 0 kept exact
 (`STA_TOP_EXACT='g_slice[0].u_slice'`) the large run meets with the same
 187.2 ps, and the model's slack at the pins of slice 0 lies from 159.7 ps
-below the exact slack to 2.1 ps above it, inside the 10 ps margin. The paths that cross two
+below the exact slack to 2.1 ps above it, inside the 10 ps margin
+(`make sta-top-compare-large` with `STA_TOP_REFERENCE` naming that run). The paths that cross two
 units and leave the slice meet on the large build with 462.2 ps
 (`desc_rd_table`), 1,733.2 ps (`rd_tag_busy`) and 1,566.2 ps (output word
 handshake), and on the small build with 627.9, 1,844.4 and 1,913.8 ps
