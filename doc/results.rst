@@ -763,6 +763,9 @@ Continuous integration runs
    * - Check
      - Result
      - Target
+   * - ``.ci/run`` from a clean clone of 3cc85db (RTL of 0bdc70b) with an empty HOME on the eight-core machine, beside two timing runs and top-level simulations
+     - passed, 582 passed and 0 failed, in 2,055 s: ``make lint`` 50 s, ``make elab`` 72 s, ``make test`` 658 s (3,259 processor seconds), ``make mutants`` 1,270 s (7,509 processor seconds, 252 rows, 218 killed, 32 proved, M060 and M425 waived, no survivor), ``make test-macros-short`` 528 s (858), ``make model`` 974 s (592) and ``make formal`` 146 s (329)
+     - none on eight cores
    * - ``.ci/run`` from a clean clone of 1bfbf49 (RTL of 0bdc70b) on two cores (``taskset -c 6,7``) with an empty HOME, the machine at a load of 10 to 16 that also ran on those two cores
      - passed, 565 passed and 0 failed, in 6,864 s (114 minutes): ``make lint`` 39 s, ``make elab`` 64 s, ``make test`` 3,033 s (3,016 processor seconds), ``make mutants`` 3,724 s (6,632 processor seconds, 217 killed, 32 proved, M060 and M425 waived, M074 a listed survivor), ``make test-macros-short`` 1,453 s (813 processor seconds), ``make model`` 1,011 s (412) and ``make formal`` 229 s (328). The processor time of all targets, 11,343 s, is 95 minutes on two free cores at best
      - under 90 minutes on two cores (the requirements aim at half an hour)

@@ -213,6 +213,7 @@ are in the results notes.
 | release proofs, one at a time | `rob_kind` (k-induction, 16 beats, 2 rows) 140 s, `rob_small` (10 cycles) 70 s, `haz6` 591 s, all pass, 802 s in all | `make formal-release FORMAL_JOBS=1` | b4c279c |
 | mutants | 220 killed, 38 proved equivalent, M060 and M425 waived, no survivor: the 252 rows of `make mutants` (218, 32, 2) and the eight of `make mutants-slow` (M067 and M110 killed, five proved, M208 proved alone with `dv/mutants/run.sh M208`) | `make mutants` (`.ci/run` of f89a22d), `make mutants-slow` | b4c279c |
 | coverage with toggle points, the 71 runs per build of `dv/tests/tests.list` before eleven short tests joined it | every unit at 96.8% of its line points and 93.5% of its branch points or more on the large build, 97.1% and 93.5% on the small one, 263 of 263 functional bins on both; toggle points 94.1% of 295,978 (large, lowest unit `emb_csr` 75.6%) and 96.5% of 301,876 (small, lowest `emb_tdt` 87.6%) | `make coverage` | b4c279c |
+| CI from a clean clone, empty HOME, eight cores shared with two timing runs and two helpers' simulations | passed, 582 passed and 0 failed, in 2,055 s (`make mutants` 252 rows: 218 killed, 32 proved, 2 waived, no survivor) | `.ci/run` of 3cc85db | 0bdc70b |
 | CI from a clean clone, empty HOME, eight cores shared with a layout run | passed, 530 passed and 0 failed, in 1,836 s (`make mutants` 252 rows: 218 killed, 32 proved, 2 waived) | `.ci/run` of c165f7f | 2bb9f56 (b4c279c with one comment changed) |
 | CI from a clean clone, two cores (`taskset -c 0,1`), empty HOME, the other six cores busy | passed in 4,805 s (80 minutes), 446 passed and 0 failed, `make mutants` 252 rows (218 killed, 32 proved, 2 waived) | `.ci/run` of 819438b | b4c279c |
 
@@ -433,7 +434,9 @@ notes that gives the detail.
   819438b. The `make test` and `make mutants` lane set the time (3,033 s
   and 3,724 s), and the processor time of all targets came to 11,343 s,
   which is 95 minutes on two free cores at best. Three tests joined `make
-  test` after that run. `make mutants-slow`, not in
+  test` after that run, and the eight-core run of 3cc85db took 12,735
+  processor seconds on a shared machine, where they run higher than on two
+  cores for the same work. `make mutants-slow`, not in
   CI, failed on a machine at a load of 25 because the M208 proof reached
   the 1,200 s limit of its proof script. Alone on a quiet machine M208 was
   proved in 320 s (results notes, Continuous integration runs).
