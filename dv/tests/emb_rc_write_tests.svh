@@ -3,8 +3,8 @@
 
   // Forward job with bags of len rows each, bag b reading rows[len*b] onwards. The bags go to
   // memory at out with the given stride, or to the stream when out is 0.
-  task automatic rc_write_job(input int r, input int tbl, input int len, input int rows[$],
-                              input bit barrier, input longint out, input int stride, output int k);
+  task automatic rc_write_spec(input int tbl, input int len, input int rows[$], input bit barrier,
+                               input longint out, input int stride);
     js_basic(tbl, rows.size() / len, len, len);
     emb_js_set("barrier", barrier);
     if (out != 0) begin
@@ -13,6 +13,11 @@
       emb_js_set("ostride", stride);
     end
     foreach (rows[i]) emb_js_force(i, rows[i]);
+  endtask
+
+  task automatic rc_write_job(input int r, input int tbl, input int len, input int rows[$],
+                              input bit barrier, input longint out, input int stride, output int k);
+    rc_write_spec(tbl, len, rows, barrier, out, stride);
     submit_only(r, k);
   endtask
 
@@ -713,13 +718,8 @@
   // that a stale row fails by its own metric, and the C model leaves the bag alone.
   task automatic race_barrier_job(input int tbl, input int row, input longint out, input int stride,
                                   output int k);
-    js_basic(tbl, 1, 1, 1);
-    emb_js_set("barrier", 1);
-    emb_js_set("mem", 1);
-    emb_js_set("out", out);
-    emb_js_set("ostride", stride);
+    rc_write_spec(tbl, 1, '{row}, 1, out, stride);
     emb_js_set("own_check", 1);
-    emb_js_force(0, row);
     submit_only(0, k);
   endtask
 
