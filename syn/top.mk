@@ -3,6 +3,7 @@
 # emb_rst_sync) is the glue run <build>/emb_top, synthesized with these units as black boxes.
 TOP_UNITS := emb_csr emb_tdt emb_cq emb_crd_arb emb_idx emb_bxp emb_bwd emb_opt emb_slice emb_out
 TOP_DIR   := $(BUILD_DIR)/sta_top
+TOP_PATHS := syn/top_paths.txt
 
 GLUE_MAKE = $(MAKE) -S -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(abspath $(SYNTH_DIR)/$*/emb_top/config.mk) \
@@ -31,12 +32,12 @@ $(addprefix sta-top-,$(BUILDS)): sta-top-%:
 	rm -rf $(TOP_DIR)/$*
 	mkdir -p $(TOP_DIR)/$*/netlists
 	$(PYTHON) syn/top_prepare.py --build $* --synth-dir $(SYNTH_DIR) --out $(TOP_DIR)/$* $(TOP_UNITS)
-	EMB_BUILD=$* EMB_STA_DIR=$(TOP_DIR)/$* SDC_FILE=syn/emb.sdc EMB_STA_PATHS=syn/top_paths.txt \
+	EMB_BUILD=$* EMB_STA_DIR=$(TOP_DIR)/$* SDC_FILE=syn/emb.sdc EMB_STA_PATHS=$(TOP_PATHS) \
 	LIB_FILES="$$($(call LIB_QUERY,$(SYNTH_DIR)/$*/emb_top/config.mk))" \
 	    /usr/bin/time -v -o $(TOP_DIR)/$*/sta_time.txt \
 	    sta -no_init -no_splash -exit syn/sta_top.tcl > $(TOP_DIR)/$*/sta.log 2>&1 \
 	    || { tail -30 $(TOP_DIR)/$*/sta.log; exit 1; }
-	$(PYTHON) syn/top_report.py $(TOP_DIR)/$*
+	$(PYTHON) syn/top_report.py --paths $(TOP_PATHS) $(TOP_DIR)/$*
 
 # INTERFACE MODELS
 # The same design with each unit cut down to its interface logic, and the units listed in
@@ -64,12 +65,12 @@ $(addprefix sta-top-model-,$(BUILDS)): sta-top-model-%:
 	SDC_FILE=syn/emb.sdc /usr/bin/time -v -o $(TOP_MODEL_DIR)/$*/prepare_time.txt \
 	    $(PYTHON) syn/top_ilm.py --dir $(TOP_MODEL_DIR)/$* --models "$(STA_TOP_MODELS)" \
 	    --exact "$(STA_TOP_EXACT)" --model-slew $(STA_TOP_MODEL_SLEW) $$LIB_FILES && \
-	EMB_BUILD=$* EMB_STA_DIR=$(TOP_MODEL_DIR)/$* SDC_FILE=syn/emb.sdc EMB_STA_PATHS=syn/top_paths.txt \
+	EMB_BUILD=$* EMB_STA_DIR=$(TOP_MODEL_DIR)/$* SDC_FILE=syn/emb.sdc EMB_STA_PATHS=$(TOP_PATHS) \
 	    LIB_FILES="$$LIB_FILES" \
 	    /usr/bin/time -v -o $(TOP_MODEL_DIR)/$*/sta_time.txt \
 	    sta -no_init -no_splash -exit syn/sta_top.tcl > $(TOP_MODEL_DIR)/$*/sta.log 2>&1 \
 	    || { tail -30 $(TOP_MODEL_DIR)/$*/sta.log; exit 1; }
-	$(PYTHON) syn/top_report.py --margin $(STA_TOP_MARGIN) --model-slew $(STA_TOP_MODEL_SLEW) \
+	$(PYTHON) syn/top_report.py --paths $(TOP_PATHS) --margin $(STA_TOP_MARGIN) --model-slew $(STA_TOP_MODEL_SLEW) \
 	    $(TOP_MODEL_DIR)/$*
 	$(PYTHON) syn/report.py --mixed-commits $(addprefix $(SYNTH_DIR)/$*/,$(TOP_UNITS))
 

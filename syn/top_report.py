@@ -6,7 +6,6 @@ import sys
 from pathlib import Path
 
 SDC = Path(__file__).resolve().parent / "emb.sdc"
-NAMED = Path(__file__).resolve().parent / "top_paths.txt"
 NUMBER = r"-?\d+(?:\.\d+)?"
 PATH = rf"({NUMBER}) (\S+) (\S+) (\S+) (\S+) (\S+)"
 PATH_FORM = re.compile(PATH)
@@ -108,6 +107,8 @@ def path_row(groups):
 def main():
     parser = argparse.ArgumentParser(description="Check the timing of the assembled emb_top.")
     parser.add_argument("sta_dir", type=Path, help="build/sta_top/<build>")
+    parser.add_argument("--paths", type=Path, required=True,
+                        help="the list of named paths that sta_top.tcl timed (EMB_STA_PATHS)")
     parser.add_argument("--margin", type=float, default=0.0,
                         help="slack that every path through a timing model must keep (ps)")
     parser.add_argument("--model-slew", type=float, default=0.0,
@@ -126,8 +127,8 @@ def main():
         check = read_lines(sta_dir / "check_setup.rpt")
         pins = parse(sta_dir / "pins.txt", PIN_FORM)
         named = parse(sta_dir / "through.txt", THROUGH_FORM)
-        names = [line.split()[0] for line in read_lines(NAMED)
-                 if line.strip() and not line.startswith("#")]
+        names = [line.split()[0] for line in read_lines(args.paths)
+                 if line.strip() and not line.strip().startswith("#")]
         slews = parse(sta_dir / "model_slews.txt", SLEW_FORM)
         constants = set(read_lines(sta_dir / "model_constants.txt"))
         memory, elapsed = read_memory(sta_dir / "sta_time.txt")
@@ -184,11 +185,11 @@ def main():
     table(("slack", "launch", "through", "capture", "path"), [path_row(row) for row in routes])
 
     # Named paths
-    print(f"worst path through the pins of each line of {NAMED.name}")
+    print(f"worst path through the pins of each line of {args.paths.name}")
     rows = []
     for name, none, missing, arrival, kind, *path in named:
         if missing:
-            errors.append(f"{NAMED.name}: no pin matches {missing} ({name})")
+            errors.append(f"{args.paths.name}: no pin matches {missing} ({name})")
             rows.append([name, "", "", f"no pin {missing}", "", "", "", ""])
         elif none:
             rows.append([name, "", "", "no path", "", "", "", ""])
@@ -196,7 +197,7 @@ def main():
             rows.append([name, arrival, kind] + path_row(path))
     table(("name", "arrival", "timed on", "slack", "launch", "through", "capture", "path"), rows)
     if [row[0] for row in named] != names:
-        errors.append(f"through.txt has {[row[0] for row in named]}, {NAMED.name} names {names}")
+        errors.append(f"through.txt has {[row[0] for row in named]}, {args.paths.name} names {names}")
 
     if failing:
         print(f"failing endpoints ({len(failing)}, the worst {SHOWN_FAILING} shown)")
