@@ -367,6 +367,9 @@ module emb_top (
   wire                              wfn_set_valid;
   wire [ORQ_ENTRY_W-1:0]            wfn_set_entry;
   wire [ADDR_W-1:0]                 wfn_set_addr;
+  wire [ADDR_W-1:0]                 wfn_set_last;
+  wire                              wfn_set_state_valid;
+  wire [ADDR_W-1:0]                 wfn_set_state;
   wire                              wfn_clr_valid;
   wire [ORQ_ENTRY_W-1:0]            wfn_clr_entry;
   wire [NUM_PORTS-1:0]              odl_valid;
@@ -819,6 +822,9 @@ module emb_top (
       .wfn_set_valid    (wfn_set_valid),
       .wfn_set_entry    (wfn_set_entry),
       .wfn_set_addr     (wfn_set_addr),
+      .wfn_set_last     (wfn_set_last),
+      .wfn_set_state_valid(wfn_set_state_valid),
+      .wfn_set_state    (wfn_set_state),
       .wfn_clr_valid    (wfn_clr_valid),
       .wfn_clr_entry    (wfn_clr_entry),
       .fnc_passed       (fnc_passed),
@@ -999,6 +1005,9 @@ module emb_top (
           .wfn_set_valid    (wfn_set_valid),
           .wfn_set_entry    (wfn_set_entry),
           .wfn_set_addr     (wfn_set_addr),
+          .wfn_set_last     (wfn_set_last),
+          .wfn_set_state_valid(wfn_set_state_valid),
+          .wfn_set_state    (wfn_set_state),
           .wfn_clr_valid    (wfn_clr_valid),
           .wfn_clr_entry    (wfn_clr_entry),
           .fnc_passed       (fnc_passed[port*FNC_CNT_W+:FNC_CNT_W]),

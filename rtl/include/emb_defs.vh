@@ -71,6 +71,7 @@ localparam RC_SETS         = CACHE_BYTES / NUM_PORTS / LINE_BYTES / CACHE_WAYS;
 localparam RC_SET_W        = (RC_SETS == 32) ? 5 : 4;
 localparam RC_LINES        = RC_SETS * CACHE_WAYS;
 localparam RC_LINE_ADDR_W  = ADDR_W - 8;              // line address, byte address bits 47..8
+localparam RC_SECTOR_ADDR_W = ADDR_W - 6;             // sector address, byte address bits 47..6
 localparam RC_LTAG_W       = RC_LINE_ADDR_W - RC_SET_W;
 localparam RC_WAY_W        = 3;
 localparam RC_SECTORS      = LINE_BYTES / SECTOR_BYTES;

@@ -53,6 +53,9 @@ module emb_opt (
     wfn_set_valid,
     wfn_set_entry,
     wfn_set_addr,
+    wfn_set_last,
+    wfn_set_state_valid,
+    wfn_set_state,
     wfn_clr_valid,
     wfn_clr_entry,
     fnc_passed,
@@ -173,6 +176,9 @@ module emb_opt (
   output wire wfn_set_valid;
   output wire [ENTRY_W-1:0] wfn_set_entry;
   output wire [ADDR_W-1:0] wfn_set_addr;
+  output wire [ADDR_W-1:0] wfn_set_last;
+  output wire wfn_set_state_valid;
+  output wire [ADDR_W-1:0] wfn_set_state;
   output wire wfn_clr_valid;
   output wire [ENTRY_W-1:0] wfn_clr_entry;
   input wire [NUM_PORTS*16-1:0] fnc_passed;
@@ -511,6 +517,9 @@ module emb_opt (
       .wfn_set_valid   (wfn_set_valid),
       .wfn_set_entry   (wfn_set_entry),
       .wfn_set_addr    (wfn_set_addr),
+      .wfn_set_last    (wfn_set_last),
+      .wfn_set_state_valid(wfn_set_state_valid),
+      .wfn_set_state   (wfn_set_state),
       .fnc_passed      (fnc_passed),
       .fnc_delivered   (fnc_delivered),
       .fn_drained      (fn_drained)

@@ -65,6 +65,9 @@ module emb_opt_addr (
     wfn_set_valid,
     wfn_set_entry,
     wfn_set_addr,
+    wfn_set_last,
+    wfn_set_state_valid,
+    wfn_set_state,
     fnc_passed,
     fnc_delivered,
     fn_drained
@@ -80,7 +83,7 @@ module emb_opt_addr (
   localparam ORDER_ADDR_W = 6;
   localparam INV_DEPTH = 8;
   localparam INV_ADDR_W = 3;
-  localparam INV_W = ENTRY_W + TABLE_W + VER_W + ADDR_W + BYTES_W;
+  localparam INV_W = ENTRY_W + TABLE_W + VER_W + ADDR_W + BYTES_W + 1 + ADDR_W;
 
   input wire clk;
   input wire rst_n;
@@ -164,7 +167,10 @@ module emb_opt_addr (
   // ROW FENCE
   output reg wfn_set_valid;
   output reg [ENTRY_W-1:0] wfn_set_entry;
-  output reg [ADDR_W-1:0] wfn_set_addr;
+  output reg [ADDR_W-1:0] wfn_set_addr;  // first byte of the row
+  output reg [ADDR_W-1:0] wfn_set_last;  // last byte of the row
+  output reg wfn_set_state_valid;  // the row has an Adagrad state word
+  output reg [ADDR_W-1:0] wfn_set_state;
   input wire [NUM_PORTS*16-1:0] fnc_passed;
   input wire [NUM_PORTS*16-1:0] fnc_delivered;
   output wire [ENTRIES-1:0] fn_drained;
@@ -332,6 +338,9 @@ module emb_opt_addr (
   end
 
   // INVALIDATION
+  // An Adagrad row is walked twice, its own lines and then its state word's
+  // line, and counts as invalidated after the second walk. Each walk is
+  // followed by a gap cycle.
   wire                 invq_valid;
   wire                 invq_pop;
   wire [    INV_W-1:0] invq_data;
@@ -341,8 +350,12 @@ module emb_opt_addr (
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [NUM_PORTS-1:0] inv_got_q;
   reg                  inv_gap_q;
+  reg                  inv_more_q;  // the state word's walk follows the walk out
+  reg  [   ADDR_W-1:0] inv_state_addr_q;
   wire [NUM_PORTS-1:0] inv_got = inv_got_q | inv_ready;
-  assign inv_complete = inv_valid && (&inv_got);
+  wire                 inv_walked = inv_valid && (&inv_got);
+  wire                 inv_state_go = inv_more_q && !inv_valid && !inv_gap_q;
+  assign inv_complete = inv_walked && !inv_more_q;
 
   emb_fifo #(
       .WIDTH (INV_W),
@@ -358,7 +371,9 @@ module emb_opt_addr (
         job_table[ad2_tag_q*TABLE_W+:TABLE_W],
         job_version[ad2_tag_q*VER_W+:VER_W],
         ad2_addr_q,
-        job_bytes[ad2_tag_q*BYTES_W+:BYTES_W]
+        job_bytes[ad2_tag_q*BYTES_W+:BYTES_W],
+        job_adagrad[ad2_tag_q],
+        ad2_state_addr_q
       }),
       .out_valid(invq_valid),
       .out_ready(invq_pop),
@@ -366,25 +381,33 @@ module emb_opt_addr (
       .level(inv_level)
   );
 
-  assign invq_pop = invq_valid && !inv_valid && !inv_gap_q;
+  assign invq_pop = invq_valid && !inv_valid && !inv_gap_q && !inv_more_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inv_valid   <= 1'b0;
-      inv_table   <= {TABLE_W{1'b0}};
-      inv_version <= {VER_W{1'b0}};
-      inv_addr    <= {ADDR_W{1'b0}};
-      inv_bytes   <= {BYTES_W{1'b0}};
-      inv_entry_q <= {ENTRY_W{1'b0}};
-      inv_got_q   <= {NUM_PORTS{1'b0}};
-      inv_gap_q   <= 1'b0;
+      inv_valid        <= 1'b0;
+      inv_table        <= {TABLE_W{1'b0}};
+      inv_version      <= {VER_W{1'b0}};
+      inv_addr         <= {ADDR_W{1'b0}};
+      inv_bytes        <= {BYTES_W{1'b0}};
+      inv_entry_q      <= {ENTRY_W{1'b0}};
+      inv_got_q        <= {NUM_PORTS{1'b0}};
+      inv_gap_q        <= 1'b0;
+      inv_more_q       <= 1'b0;
+      inv_state_addr_q <= {ADDR_W{1'b0}};
     end else begin
-      inv_gap_q <= inv_complete;
+      inv_gap_q <= inv_walked;
       if (invq_pop) begin
         inv_valid <= 1'b1;
-        {inv_entry_q, inv_table, inv_version, inv_addr, inv_bytes} <= invq_data;
+        {inv_entry_q, inv_table, inv_version, inv_addr, inv_bytes, inv_more_q, inv_state_addr_q} <= invq_data;
         inv_got_q <= {NUM_PORTS{1'b0}};
-      end else if (inv_complete) begin
+      end else if (inv_state_go) begin
+        inv_valid  <= 1'b1;
+        inv_addr   <= inv_state_addr_q;
+        inv_bytes  <= 13'd4;
+        inv_more_q <= 1'b0;
+        inv_got_q  <= {NUM_PORTS{1'b0}};
+      end else if (inv_walked) begin
         inv_valid <= 1'b0;
         inv_got_q <= {NUM_PORTS{1'b0}};
       end else if (inv_valid) begin
@@ -423,6 +446,9 @@ module emb_opt_addr (
       wfn_set_valid    <= 1'b0;
       wfn_set_entry    <= {ENTRY_W{1'b0}};
       wfn_set_addr     <= {ADDR_W{1'b0}};
+      wfn_set_last     <= {ADDR_W{1'b0}};
+      wfn_set_state_valid <= 1'b0;
+      wfn_set_state    <= {ADDR_W{1'b0}};
       fn_delay_valid_q <= 2'b00;
       fn_delay_entry_q <= {(2 * ENTRY_W) {1'b0}};
       fn_pending_q     <= {ENTRIES{1'b0}};
@@ -433,6 +459,10 @@ module emb_opt_addr (
       wfn_set_valid    <= ad2_valid_q;
       wfn_set_entry    <= ad2_entry_q;
       wfn_set_addr     <= ad2_addr_q;
+      wfn_set_last     <= ad2_addr_q + {{(ADDR_W - BYTES_W) {1'b0}}, job_bytes[ad2_tag_q*BYTES_W+:BYTES_W]}
+          - 1'b1;
+      wfn_set_state_valid <= job_adagrad[ad2_tag_q];
+      wfn_set_state    <= ad2_state_addr_q;
       fn_delay_valid_q <= {fn_delay_valid_q[0], wfn_set_valid};
       fn_delay_entry_q <= {fn_delay_entry_q[0+:ENTRY_W], wfn_set_entry};
       if (!fn_busy_q) begin

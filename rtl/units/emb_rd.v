@@ -9,6 +9,7 @@ module emb_rd (
     sreq_addr,
     sreq_beats,
     sreq_row_last,
+    sreq_row_beats,
     sreq_tag,
     sreq_slot,
     sreq_bag_first,
@@ -121,6 +122,7 @@ module emb_rd (
     fil_last,
     rwr_next,
     fnc_next_addr,
+    fnc_next_last,
     fnc_stall,
     fnc_passed,
     fnc_delivered
@@ -135,7 +137,7 @@ module emb_rd (
   localparam ROW_IDS = (PORT_INDEX == 0) ? ROW_ID_LIMIT_P0 : NUM_IDS;
   localparam ID_CNT_W = AXI_ID_W + 1;
   localparam BUSY_W = ROW_W + 2;
-  localparam TOK_W = KIND_W + ADDR_W + PIECE_BEATS_W + 1 + TAG_W + BAG_SLOT_W + 2 + 32 + POS_W + BFLAG_W
+  localparam TOK_W = KIND_W + 2 * ADDR_W + PIECE_BEATS_W + 1 + TAG_W + BAG_SLOT_W + 2 + 32 + POS_W + BFLAG_W
                      + TABLE_W + VER_W + CLASS_W;
   localparam TOK_DEPTH = 32;  // a whole bag of one-piece rows
   localparam TOK_ADDR_W = 5;
@@ -156,6 +158,7 @@ module emb_rd (
   input wire [ADDR_W-1:0] sreq_addr;
   input wire [PIECE_BEATS_W-1:0] sreq_beats;
   input wire sreq_row_last;
+  input wire [ROW_BEATS_W-1:0] sreq_row_beats;
   input wire [TAG_W-1:0] sreq_tag;
   input wire [BAG_SLOT_W-1:0] sreq_slot;
   input wire sreq_bag_first;
@@ -292,6 +295,7 @@ module emb_rd (
 
   // ROW FENCE
   output wire [ADDR_W-1:0] fnc_next_addr;
+  output wire [ADDR_W-1:0] fnc_next_last;
   input wire fnc_stall;
   output reg [FNC_CNT_W-1:0] fnc_passed;
   output reg [FNC_CNT_W-1:0] fnc_delivered;
@@ -327,12 +331,22 @@ module emb_rd (
   wire [VER_W-1:0] tok_version;
   wire [CLASS_W-1:0] tok_class;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the row address of the next head goes to the fence.
+  // Only the row bounds of the next head go to the fence, and only the fence
+  // reads them.
+  wire [ADDR_W-1:0] tok_last;
   wire [TOK_W-1:0] tok_next_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign sreq_ready = tok_in_ready;
   assign slt_write  = sreq_take && sreq_bag_first;
+
+  // Last byte of the row's last beat, for the fence. A row of a stride of 64
+  // bytes or more starts on a beat, and one of a smaller stride lies in one
+  // beat, so the row's beats from its first beat cover it. The value is used
+  // only for the first piece of a row.
+  wire [ADDR_W-BEAT_SHIFT-1:0] sreq_last_beat = sreq_addr[ADDR_W-1:BEAT_SHIFT]
+      + {{(ADDR_W - BEAT_SHIFT - ROW_BEATS_W) {1'b0}}, sreq_row_beats} - 1'b1;
+  wire [ADDR_W-1:0] sreq_last = {sreq_last_beat, {BEAT_SHIFT{1'b1}}};
 
   // The queue holds a whole bag of one-piece rows while the ROB is full. Each slice has its
   // own request register in emb_idx, so a full queue holds up only this slice's bags.
@@ -349,6 +363,7 @@ module emb_rd (
       .in_data({
         sreq_kind,
         sreq_addr,
+        sreq_last,
         sreq_beats,
         sreq_row_last,
         sreq_tag,
@@ -368,7 +383,7 @@ module emb_rd (
       .next_data(tok_next_data)
   );
 
-  assign {tok_kind, tok_addr, tok_beats, tok_row_last, tok_tag, tok_slot, tok_bag_first,
+  assign {tok_kind, tok_addr, tok_last, tok_beats, tok_row_last, tok_tag, tok_slot, tok_bag_first,
           tok_bag_last, tok_weight, tok_pos, tok_flags, tok_table, tok_version, tok_class} = tok_data;
 
   // Beats of pieces taken but not yet given ROB space.
@@ -456,6 +471,7 @@ module emb_rd (
   // The fence answers from a flop for the token that heads the queue in the
   // next cycle. Only the first piece of a forward row heeds the answer.
   assign fnc_next_addr = tok_next_data[TOK_W-KIND_W-1-:ADDR_W];
+  assign fnc_next_last = tok_next_data[TOK_W-KIND_W-ADDR_W-1-:ADDR_W];
 
   assign alc_valid = sel_valid && alc_rows_ok && (sel_opt || !fwd_fenced)
                      && (!sel_is_row || (alc_beats_ok && lkp_ready));

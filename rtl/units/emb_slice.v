@@ -118,6 +118,9 @@ module emb_slice (
     wfn_set_valid,
     wfn_set_entry,
     wfn_set_addr,
+    wfn_set_last,
+    wfn_set_state_valid,
+    wfn_set_state,
     wfn_clr_valid,
     wfn_clr_entry,
     fnc_passed,
@@ -142,10 +145,7 @@ module emb_slice (
   input wire [ADDR_W-1:0] sreq_addr;
   input wire [PIECE_BEATS_W-1:0] sreq_beats;
   input wire sreq_row_last;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The reorder buffer counts the beats of each piece, so the row total is not needed.
   input wire [ROW_BEATS_W-1:0] sreq_row_beats;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [TAG_W-1:0] sreq_tag;
   input wire [BAG_SLOT_W-1:0] sreq_slot;
   input wire sreq_bag_first;
@@ -270,6 +270,9 @@ module emb_slice (
   input wire wfn_set_valid;
   input wire [ORQ_ENTRY_W-1:0] wfn_set_entry;
   input wire [ADDR_W-1:0] wfn_set_addr;
+  input wire [ADDR_W-1:0] wfn_set_last;
+  input wire wfn_set_state_valid;
+  input wire [ADDR_W-1:0] wfn_set_state;
   input wire wfn_clr_valid;
   input wire [ORQ_ENTRY_W-1:0] wfn_clr_entry;
   output wire [FNC_CNT_W-1:0] fnc_passed;
@@ -348,6 +351,7 @@ module emb_slice (
 
   // ROW FENCE CHECK
   wire [ADDR_W-1:0] fnc_next_addr;
+  wire [ADDR_W-1:0] fnc_next_last;
   wire fnc_stall;
 
 
@@ -411,6 +415,7 @@ module emb_slice (
       .sreq_addr      (sreq_addr),
       .sreq_beats     (sreq_beats),
       .sreq_row_last  (sreq_row_last),
+      .sreq_row_beats (sreq_row_beats),
       .sreq_tag       (sreq_tag),
       .sreq_slot      (sreq_slot),
       .sreq_bag_first (sreq_bag_first),
@@ -523,6 +528,7 @@ module emb_slice (
       .fil_last       (fil_last),
       .rwr_next       (rwr_next),
       .fnc_next_addr  (fnc_next_addr),
+      .fnc_next_last  (fnc_next_last),
       .fnc_stall      (fnc_stall),
       .fnc_passed     (fnc_passed),
       .fnc_delivered  (fnc_delivered)
@@ -532,13 +538,17 @@ module emb_slice (
   emb_fence u_fence (
       .clk          (clk),
       .rst_n        (rst_n),
-      .wfn_set_valid(wfn_set_valid),
-      .wfn_set_entry(wfn_set_entry),
-      .wfn_set_addr (wfn_set_addr),
-      .wfn_clr_valid(wfn_clr_valid),
-      .wfn_clr_entry(wfn_clr_entry),
-      .fnc_next_addr(fnc_next_addr),
-      .fnc_stall    (fnc_stall)
+      .wfn_set_valid      (wfn_set_valid),
+      .wfn_set_entry      (wfn_set_entry),
+      .wfn_set_addr       (wfn_set_addr),
+      .wfn_set_last       (wfn_set_last),
+      .wfn_set_state_valid(wfn_set_state_valid),
+      .wfn_set_state      (wfn_set_state),
+      .wfn_clr_valid      (wfn_clr_valid),
+      .wfn_clr_entry      (wfn_clr_entry),
+      .fnc_next_addr      (fnc_next_addr),
+      .fnc_next_last      (fnc_next_last),
+      .fnc_stall          (fnc_stall)
   );
 
   // ROW CACHE
