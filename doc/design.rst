@@ -1143,8 +1143,8 @@ of ``emb_rd`` takes flops of ``emb_rob`` (``rob_free_*``), ``emb_rc``
 (``lkp_ready``) and ``emb_fence`` (``fnc_stall``), and its decision goes
 on, in the same cycle, into ``emb_rob`` (``alc_*``), ``emb_rc``
 (``lkp_*``) and, through the choice of the intake queue's next head, into
-the compare of ``emb_fence`` (``fnc_next_addr``). Those paths have logic in
-two units but cross two unit boundaries. Keeping them from doing so would
+the compare of ``emb_fence`` (``fnc_next_addr`` and ``fnc_next_last``).
+Those paths have logic in two units but cross two unit boundaries. Keeping them from doing so would
 need local copies of the free counts and the ready terms in ``emb_rd``, and
 they were left as they are. ``emb_slice`` itself only wires the units together. No signal passes
 through a unit as a bare wire. The row cache's ROB beat and row entry
@@ -1216,7 +1216,7 @@ pointers for that reason, not through ``emb_rd``.
      - emb_rob to emb_rd
      - the delivery sequencer's pop
      - counters in ``emb_rd`` (tag busy, optimizer beats, ``fnc_delivered``)
-   * - ``fnc_next_addr``
+   * - ``fnc_next_addr``, ``fnc_next_last``
      - emb_rd to emb_fence
      - the intake queue's next head, chosen by the allocation logic's pop
      - the entry compare, ending in ``fnc_stall``

@@ -389,6 +389,8 @@ module emb_top (
   wire [VER_W-1:0]                  opt_inv_version;
   wire [ADDR_W-1:0]                 opt_inv_addr;
   wire [BAG_BYTES_W-1:0]            opt_inv_bytes;
+  wire                              opt_inv_state_valid;
+  wire [ADDR_W-1:0]                 opt_inv_state_addr;
   wire [NUM_PORTS-1:0]              opt_inv_ready;
   wire [NUM_PORTS-1:0]              winv_valid;
   wire [NUM_PORTS*ADDR_W-1:0]       winv_addr;
@@ -400,6 +402,8 @@ module emb_top (
   wire [VER_W-1:0]                  inv_version;
   wire [ADDR_W-1:0]                 inv_addr;
   wire [BAG_BYTES_W-1:0]            inv_bytes;
+  wire                              inv_state_valid;
+  wire [ADDR_W-1:0]                 inv_state_addr;
   wire [NUM_PORTS-1:0]              inv_ready;
   wire [NUM_PORTS*FNC_CNT_W-1:0]    fnc_passed;
   wire [NUM_PORTS*FNC_CNT_W-1:0]    fnc_delivered;
@@ -818,6 +822,8 @@ module emb_top (
       .inv_version      (opt_inv_version),
       .inv_addr         (opt_inv_addr),
       .inv_bytes        (opt_inv_bytes),
+      .inv_state_valid  (opt_inv_state_valid),
+      .inv_state_addr   (opt_inv_state_addr),
       .inv_ready        (opt_inv_ready),
       .wfn_set_valid    (wfn_set_valid),
       .wfn_set_entry    (wfn_set_entry),
@@ -866,6 +872,8 @@ module emb_top (
       .opt_inv_version  (opt_inv_version),
       .opt_inv_addr     (opt_inv_addr),
       .opt_inv_bytes    (opt_inv_bytes),
+      .opt_inv_state_valid(opt_inv_state_valid),
+      .opt_inv_state_addr(opt_inv_state_addr),
       .opt_inv_ready    (opt_inv_ready),
       .winv_valid       (winv_valid),
       .winv_addr        (winv_addr),
@@ -877,6 +885,8 @@ module emb_top (
       .inv_version      (inv_version),
       .inv_addr         (inv_addr),
       .inv_bytes        (inv_bytes),
+      .inv_state_valid  (inv_state_valid),
+      .inv_state_addr   (inv_state_addr),
       .inv_ready        (inv_ready)
   );
 
@@ -977,6 +987,8 @@ module emb_top (
           .inv_version      (inv_version),
           .inv_addr         (inv_addr),
           .inv_bytes        (inv_bytes),
+          .inv_state_valid  (inv_state_valid),
+          .inv_state_addr   (inv_state_addr),
           .inv_ready        (inv_ready[port]),
           .rc_hits          (rc_hits[port*32+:32]),
           .rc_misses        (rc_misses[port*32+:32]),

@@ -152,18 +152,26 @@ Invalidation
 One invalidation is broadcast at a time, in read order, with the table and
 version of the job and the row's start and byte count. It stays valid until
 every slice has raised ``inv_ready`` once and is then dropped for two
-cycles. A row is written only after its invalidation.
+cycles. The invalidation of an Adagrad row also carries its state word's
+address (``inv_state_valid``, ``inv_state_addr``), and every slice walks
+that word's line after the row's own lines, because a table descriptor may
+lie over the state words. A row is written only after its invalidation.
 
 Row fence
 ^^^^^^^^^
 
 A forward job without a barrier must see each row whole, before or after its
-update. ``emb_opt`` sets a fence entry with the row's start address before
-the row is invalidated or written, and clears it at the write's B response.
-Every slice holds a copy of the 64 entries in ``emb_fence`` and checks each
-forward row once, at its first piece and before the cache lookup. A row whose
-start address matches a set entry is held at the check until the entry is
-cleared.
+update, and no fill may install the old bytes of a row after its
+invalidation has started. ``emb_opt`` sets a fence entry with the row's
+first and last byte, and for Adagrad its state word's address, before the
+row is invalidated or written, and clears it at the write's last B
+response. Every slice holds a copy of the 64 entries in ``emb_fence`` and
+checks each forward row once, at its first piece and before the cache
+lookup. A row is held at the check until the entry is cleared when one of
+its 64-byte sectors is a sector of the entry's row or holds the entry's
+state word, whatever table the forward row is read through. A fill installs
+whole sectors, so a row that only shares a sector with the updated row is
+held too.
 
 Rows that passed the check just before the set may still be reading the
 row. Each slice counts forward rows that passed its check (``fnc_passed``)
@@ -182,7 +190,7 @@ that value (compared as a signed 16-bit difference).
    * - ``wfn_set_valid``
      - 1
      - in
-     - set entry ``wfn_set_entry`` to ``wfn_set_addr``
+     - set entry ``wfn_set_entry`` from the other ``wfn_set_*`` ports
    * - ``wfn_set_entry``
      - 6
      - in
@@ -190,7 +198,19 @@ that value (compared as a signed 16-bit difference).
    * - ``wfn_set_addr``
      - 48
      - in
-     - start byte address of the row
+     - first byte address of the row
+   * - ``wfn_set_last``
+     - 48
+     - in
+     - last byte address of the row
+   * - ``wfn_set_state_valid``
+     - 1
+     - in
+     - the row has an Adagrad state word
+   * - ``wfn_set_state``
+     - 48
+     - in
+     - byte address of the state word
    * - ``wfn_clr_valid``
      - 1
      - in
@@ -204,11 +224,15 @@ that value (compared as a signed 16-bit difference).
      - in
      - start byte address of the token that heads the slice's intake queue
        in the next cycle
+   * - ``fnc_next_last``
+     - 48
+     - in
+     - last byte address of that token's row, to the end of its last beat
    * - ``fnc_stall``
      - 1
      - out
-     - hold the row, a flop set from ``fnc_next_addr`` and the entries as
-       they will be in the next cycle
+     - hold the row, a flop set from ``fnc_next_*`` and the entries as they
+       will be in the next cycle
 
 The rules for the slice side are:
 

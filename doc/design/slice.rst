@@ -209,9 +209,14 @@ Row fence
 
 ``emb_fence`` sits in the slice beside the intake queue. In every cycle the
 intake queue works out which token will be at its head in the next cycle,
-and ``emb_rd`` sends that token's address on ``fnc_next_addr``. The fence
-compares it with its entries as they will be in the next cycle (this
+and ``emb_rd`` sends that token's first byte on ``fnc_next_addr`` and the
+last byte of its row's last beat on ``fnc_next_last``. The fence compares
+the row's sectors with its entries as they will be in the next cycle (this
 cycle's set and clear applied) and registers the answer as ``fnc_stall``.
+The last byte is worked out as each token enters the intake queue, from its
+address and the row's beat count ``sreq_row_beats``, and travels in the
+token. It is exact because a row of a stride of 64 bytes or more starts on
+a sector and one of a smaller stride lies in one beat.
 The first piece of a forward row heeds ``fnc_stall`` in every cycle that it
 waits at the head. While it is high the row is neither looked up nor
 allocated, and allocation goes on with optimizer groups. ``wfn_*`` come

@@ -7,6 +7,8 @@ module emb_inv (
     opt_inv_version,
     opt_inv_addr,
     opt_inv_bytes,
+    opt_inv_state_valid,
+    opt_inv_state_addr,
     opt_inv_ready,
     winv_valid,
     winv_addr,
@@ -18,6 +20,8 @@ module emb_inv (
     inv_version,
     inv_addr,
     inv_bytes,
+    inv_state_valid,
+    inv_state_addr,
     inv_ready
 );
 
@@ -34,6 +38,8 @@ module emb_inv (
   input wire [VER_W-1:0] opt_inv_version;
   input wire [ADDR_W-1:0] opt_inv_addr;
   input wire [BAG_BYTES_W-1:0] opt_inv_bytes;
+  input wire opt_inv_state_valid;
+  input wire [ADDR_W-1:0] opt_inv_state_addr;
   output wire [NUM_PORTS-1:0] opt_inv_ready;
 
   // WRITE REQUESTS
@@ -49,6 +55,8 @@ module emb_inv (
   output reg [VER_W-1:0] inv_version;
   output reg [ADDR_W-1:0] inv_addr;
   output reg [BAG_BYTES_W-1:0] inv_bytes;
+  output reg inv_state_valid;  // the optimizer's walk also takes this state word's line
+  output reg [ADDR_W-1:0] inv_state_addr;
   input wire [NUM_PORTS-1:0] inv_ready;
 
   integer p;
@@ -95,26 +103,30 @@ module emb_inv (
   // need to rearm their walk.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inv_valid   <= 1'b0;
-      inv_any     <= 1'b0;
-      inv_table   <= {TABLE_W{1'b0}};
-      inv_version <= {VER_W{1'b0}};
-      inv_addr    <= {ADDR_W{1'b0}};
-      inv_bytes   <= {BAG_BYTES_W{1'b0}};
-      inv_src_q   <= {SOURCES{1'b0}};
-      inv_got_q   <= {NUM_PORTS{1'b0}};
-      winv_done_q <= {NUM_PORTS{1'b0}};
+      inv_valid       <= 1'b0;
+      inv_any         <= 1'b0;
+      inv_table       <= {TABLE_W{1'b0}};
+      inv_version     <= {VER_W{1'b0}};
+      inv_addr        <= {ADDR_W{1'b0}};
+      inv_bytes       <= {BAG_BYTES_W{1'b0}};
+      inv_state_valid <= 1'b0;
+      inv_state_addr  <= {ADDR_W{1'b0}};
+      inv_src_q       <= {SOURCES{1'b0}};
+      inv_got_q       <= {NUM_PORTS{1'b0}};
+      winv_done_q     <= {NUM_PORTS{1'b0}};
     end else begin
       winv_done_q <= inv_complete ? inv_src_q[SOURCES-1:1] : {NUM_PORTS{1'b0}};
       if (src_take) begin
-        inv_valid   <= 1'b1;
-        inv_any     <= !src_grant[0];
-        inv_table   <= src_grant[0] ? opt_inv_table : {TABLE_W{1'b0}};
-        inv_version <= src_grant[0] ? opt_inv_version : {VER_W{1'b0}};
-        inv_addr    <= src_addr;
-        inv_bytes   <= src_bytes;
-        inv_src_q   <= src_grant;
-        inv_got_q   <= {NUM_PORTS{1'b0}};
+        inv_valid       <= 1'b1;
+        inv_any         <= !src_grant[0];
+        inv_table       <= src_grant[0] ? opt_inv_table : {TABLE_W{1'b0}};
+        inv_version     <= src_grant[0] ? opt_inv_version : {VER_W{1'b0}};
+        inv_addr        <= src_addr;
+        inv_bytes       <= src_bytes;
+        inv_state_valid <= src_grant[0] && opt_inv_state_valid;
+        inv_state_addr  <= opt_inv_state_addr;
+        inv_src_q       <= src_grant;
+        inv_got_q       <= {NUM_PORTS{1'b0}};
       end else if (inv_complete) begin
         inv_valid <= 1'b0;
       end else if (inv_valid) begin

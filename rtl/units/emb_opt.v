@@ -49,6 +49,8 @@ module emb_opt (
     inv_version,
     inv_addr,
     inv_bytes,
+    inv_state_valid,
+    inv_state_addr,
     inv_ready,
     wfn_set_valid,
     wfn_set_entry,
@@ -170,6 +172,8 @@ module emb_opt (
   output wire [VER_W-1:0] inv_version;
   output wire [ADDR_W-1:0] inv_addr;
   output wire [BYTES_W-1:0] inv_bytes;
+  output wire inv_state_valid;
+  output wire [ADDR_W-1:0] inv_state_addr;
   input wire [NUM_PORTS-1:0] inv_ready;
 
   // ROW FENCE
@@ -511,6 +515,8 @@ module emb_opt (
       .inv_version     (inv_version),
       .inv_addr        (inv_addr),
       .inv_bytes       (inv_bytes),
+      .inv_state_valid (inv_state_valid),
+      .inv_state_addr  (inv_state_addr),
       .inv_ready       (inv_ready),
       .inv_complete    (inv_complete),
       .inv_entry_q     (inv_entry_q),

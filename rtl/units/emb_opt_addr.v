@@ -59,6 +59,8 @@ module emb_opt_addr (
     inv_version,
     inv_addr,
     inv_bytes,
+    inv_state_valid,
+    inv_state_addr,
     inv_ready,
     inv_complete,
     inv_entry_q,
@@ -160,6 +162,8 @@ module emb_opt_addr (
   output reg [VER_W-1:0] inv_version;
   output reg [ADDR_W-1:0] inv_addr;
   output reg [BYTES_W-1:0] inv_bytes;
+  output reg inv_state_valid;  // the walk also takes the line of the row's state word
+  output reg [ADDR_W-1:0] inv_state_addr;
   input wire [NUM_PORTS-1:0] inv_ready;
   output wire inv_complete;
   output reg [ENTRY_W-1:0] inv_entry_q;
@@ -338,9 +342,8 @@ module emb_opt_addr (
   end
 
   // INVALIDATION
-  // An Adagrad row is walked twice, its own lines and then its state word's
-  // line, and counts as invalidated after the second walk. Each walk is
-  // followed by a gap cycle.
+  // The walk of an Adagrad row also takes its state word's line, because a
+  // table may lie over the state words.
   wire                 invq_valid;
   wire                 invq_pop;
   wire [    INV_W-1:0] invq_data;
@@ -350,12 +353,8 @@ module emb_opt_addr (
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [NUM_PORTS-1:0] inv_got_q;
   reg                  inv_gap_q;
-  reg                  inv_more_q;  // the state word's walk follows the walk out
-  reg  [   ADDR_W-1:0] inv_state_addr_q;
   wire [NUM_PORTS-1:0] inv_got = inv_got_q | inv_ready;
-  wire                 inv_walked = inv_valid && (&inv_got);
-  wire                 inv_state_go = inv_more_q && !inv_valid && !inv_gap_q;
-  assign inv_complete = inv_walked && !inv_more_q;
+  assign inv_complete = inv_valid && (&inv_got);
 
   emb_fifo #(
       .WIDTH (INV_W),
@@ -381,33 +380,27 @@ module emb_opt_addr (
       .level(inv_level)
   );
 
-  assign invq_pop = invq_valid && !inv_valid && !inv_gap_q && !inv_more_q;
+  assign invq_pop = invq_valid && !inv_valid && !inv_gap_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inv_valid        <= 1'b0;
-      inv_table        <= {TABLE_W{1'b0}};
-      inv_version      <= {VER_W{1'b0}};
-      inv_addr         <= {ADDR_W{1'b0}};
-      inv_bytes        <= {BYTES_W{1'b0}};
-      inv_entry_q      <= {ENTRY_W{1'b0}};
-      inv_got_q        <= {NUM_PORTS{1'b0}};
-      inv_gap_q        <= 1'b0;
-      inv_more_q       <= 1'b0;
-      inv_state_addr_q <= {ADDR_W{1'b0}};
+      inv_valid       <= 1'b0;
+      inv_table       <= {TABLE_W{1'b0}};
+      inv_version     <= {VER_W{1'b0}};
+      inv_addr        <= {ADDR_W{1'b0}};
+      inv_bytes       <= {BYTES_W{1'b0}};
+      inv_state_valid <= 1'b0;
+      inv_state_addr  <= {ADDR_W{1'b0}};
+      inv_entry_q     <= {ENTRY_W{1'b0}};
+      inv_got_q       <= {NUM_PORTS{1'b0}};
+      inv_gap_q       <= 1'b0;
     end else begin
-      inv_gap_q <= inv_walked;
+      inv_gap_q <= inv_complete;
       if (invq_pop) begin
         inv_valid <= 1'b1;
-        {inv_entry_q, inv_table, inv_version, inv_addr, inv_bytes, inv_more_q, inv_state_addr_q} <= invq_data;
+        {inv_entry_q, inv_table, inv_version, inv_addr, inv_bytes, inv_state_valid, inv_state_addr} <= invq_data;
         inv_got_q <= {NUM_PORTS{1'b0}};
-      end else if (inv_state_go) begin
-        inv_valid  <= 1'b1;
-        inv_addr   <= inv_state_addr_q;
-        inv_bytes  <= 13'd4;
-        inv_more_q <= 1'b0;
-        inv_got_q  <= {NUM_PORTS{1'b0}};
-      end else if (inv_walked) begin
+      end else if (inv_complete) begin
         inv_valid <= 1'b0;
         inv_got_q <= {NUM_PORTS{1'b0}};
       end else if (inv_valid) begin

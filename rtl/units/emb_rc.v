@@ -52,6 +52,8 @@ module emb_rc (
     inv_version,
     inv_addr,
     inv_bytes,
+    inv_state_valid,
+    inv_state_addr,
     inv_ready,
     rc_hits,
     rc_misses,
@@ -132,6 +134,11 @@ module emb_rc (
   input wire [VER_W-1:0] inv_version;
   input wire [ADDR_W-1:0] inv_addr;
   input wire [BAG_BYTES_W-1:0] inv_bytes;
+  input wire inv_state_valid;  // an Adagrad state word's line follows the range
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the line of the state word is walked.
+  input wire [ADDR_W-1:0] inv_state_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg inv_ready;
 
   // COUNTERS
@@ -156,6 +163,8 @@ module emb_rc (
   reg inv_any_q;
   reg [RC_LINE_ADDR_W-1:0] inv_line_q;
   reg [RC_LINE_ADDR_W-1:0] inv_end_q;
+  reg inv_state_q;  // the state word's line is still to be walked
+  reg [RC_LINE_ADDR_W-1:0] inv_state_line_q;
   reg [TABLE_W-1:0] inv_table_q;
   reg [VER_W-1:0] inv_version_q;
   wire inv_start = inv_valid && !inv_done_q && !inv_busy_q;
@@ -163,7 +172,8 @@ module emb_rc (
   // Only the line of the last byte is needed.
   wire [ADDR_W-1:0] inv_last_byte = inv_addr + {{(ADDR_W - BAG_BYTES_W) {1'b0}}, inv_bytes} - 1'b1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire inv_last = inv_busy_q && (inv_line_q == inv_end_q);
+  wire inv_range_end = inv_busy_q && (inv_line_q == inv_end_q);
+  wire inv_last = inv_range_end && !inv_state_q;
 
   // INSTALL
   wire inst_valid;
@@ -489,14 +499,16 @@ module emb_rc (
   // INVALIDATION WALK
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inv_busy_q    <= 1'b0;
-      inv_done_q    <= 1'b0;
-      inv_any_q     <= 1'b0;
-      inv_ready     <= 1'b0;
-      inv_line_q    <= {RC_LINE_ADDR_W{1'b0}};
-      inv_end_q     <= {RC_LINE_ADDR_W{1'b0}};
-      inv_table_q   <= {TABLE_W{1'b0}};
-      inv_version_q <= {VER_W{1'b0}};
+      inv_busy_q       <= 1'b0;
+      inv_done_q       <= 1'b0;
+      inv_any_q        <= 1'b0;
+      inv_ready        <= 1'b0;
+      inv_line_q       <= {RC_LINE_ADDR_W{1'b0}};
+      inv_end_q        <= {RC_LINE_ADDR_W{1'b0}};
+      inv_state_q      <= 1'b0;
+      inv_state_line_q <= {RC_LINE_ADDR_W{1'b0}};
+      inv_table_q      <= {TABLE_W{1'b0}};
+      inv_version_q    <= {VER_W{1'b0}};
     end else begin
       inv_ready <= c_inv_q && c_inv_last_q;
       if (inv_last) begin
@@ -505,12 +517,18 @@ module emb_rc (
         inv_done_q <= 1'b0;
       end
       if (inv_start) begin
-        inv_busy_q    <= 1'b1;
-        inv_any_q     <= inv_any;
-        inv_line_q    <= inv_addr[ADDR_W-1:8];
-        inv_end_q     <= inv_last_byte[ADDR_W-1:8];
-        inv_table_q   <= inv_table;
-        inv_version_q <= inv_version;
+        inv_busy_q       <= 1'b1;
+        inv_any_q        <= inv_any;
+        inv_line_q       <= inv_addr[ADDR_W-1:8];
+        inv_end_q        <= inv_last_byte[ADDR_W-1:8];
+        inv_state_q      <= inv_state_valid;
+        inv_state_line_q <= inv_state_addr[ADDR_W-1:8];
+        inv_table_q      <= inv_table;
+        inv_version_q    <= inv_version;
+      end else if (inv_range_end && inv_state_q) begin
+        inv_line_q  <= inv_state_line_q;
+        inv_end_q   <= inv_state_line_q;
+        inv_state_q <= 1'b0;
       end else if (inv_busy_q) begin
         inv_busy_q <= !inv_last;
         inv_line_q <= inv_line_q + 1'b1;

@@ -90,6 +90,8 @@ module emb_slice (
     inv_version,
     inv_addr,
     inv_bytes,
+    inv_state_valid,
+    inv_state_addr,
     inv_ready,
     rc_hits,
     rc_misses,
@@ -238,6 +240,8 @@ module emb_slice (
   input wire [VER_W-1:0] inv_version;
   input wire [ADDR_W-1:0] inv_addr;
   input wire [BAG_BYTES_W-1:0] inv_bytes;
+  input wire inv_state_valid;
+  input wire [ADDR_W-1:0] inv_state_addr;
   output wire inv_ready;
   output wire [31:0] rc_hits;
   output wire [31:0] rc_misses;
@@ -607,6 +611,8 @@ module emb_slice (
       .inv_version      (inv_version),
       .inv_addr         (inv_addr),
       .inv_bytes        (inv_bytes),
+      .inv_state_valid  (inv_state_valid),
+      .inv_state_addr   (inv_state_addr),
       .inv_ready        (inv_ready),
       .rc_hits          (rc_hits),
       .rc_misses        (rc_misses),
