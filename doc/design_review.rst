@@ -502,12 +502,31 @@ with memory-output writes over cached lines before the RTL was merged.
        optimizer's walk and before the write lands, and install them.
        A later barrier job through that table hits the old row.
      - medium
-     - None. Misses of the updated table version neither allocate nor
-       merge, but those of another descriptor over the same bytes do. A
-       walk after each backward write response would cost the invalidation
-       budget that backward throughput needs. Listed as a known issue.
+     - The row fence holds a forward row, whatever table it is read
+       through, when one of its 64-byte sectors is a sector of a row being
+       written, from before the optimizer's walk until the write's last
+       response. It used to hold only rows that started at the updated
+       row's address. Fills install whole sectors, so rows that only share
+       a sector with the updated row are held too.
      - ``rc_write_alias_bwd`` covers the sequential case (rows cached
        through the other descriptor before the update).
-       ``rc_write_bwd_race`` reaches the race with a row of the other
-       descriptor that starts 64 bytes below the updated row, so the row
-       fence does not hold it, and fails on both builds (listed)
+       ``rc_write_bwd_race`` runs the race with a row of the other
+       descriptor that starts 64 bytes below the updated row and covers
+       it, and its geometry variants (RACE_VARIANTS) the other ways of
+       sharing bytes or a sector. The sector rules of the fence are tested
+       in ``make test-unit-rob`` (FENCE_UNIT_TESTS)
+   * - W7
+     - A table descriptor over the Adagrad state words keeps old state
+       words cached after a backward job has written them, because the
+       optimizer walks only the row's lines. A barrier job through that
+       descriptor reads the old words. The race of W6 applies to the state
+       word as well.
+     - medium
+     - The invalidation of an Adagrad row carries its state word's
+       address, and every slice walks that line after the row's lines in
+       the same walk, at the cost of one cycle. A fence entry also holds
+       forward rows whose sectors hold the state word. A walk of its own
+       would add the fixed cost of a walk, about six cycles, to every
+       Adagrad row, which would take ``tp_bwd_adagrad`` on the large build
+       below its target.
+     - STATE_TESTS

@@ -96,9 +96,10 @@ was simulated).
 - Backward jobs on FP32, FP16 and BF16 tables with sum, weighted-sum and
   mean pooling: each bag's pooled gradient is scattered to its rows,
   duplicates are combined in batch order, and SGD or row-wise Adagrad is
-  applied by read-modify-write, at most one per row at a time. The row is
-  invalidated in every cache slice before it is written, and a forward row
-  read sees the row either before or after its update. Backward jobs on a
+  applied by read-modify-write, at most one per row at a time. The row and
+  its Adagrad state word are invalidated in every cache slice before they
+  are written, and a forward row read sees the row either before or after
+  its update, through any table descriptor. Backward jobs on a
   table with a commit pending wait, and the commit waits for the backward
   jobs on its tables. Out-of-range indices, gradient read errors and write
   errors are handled as the specification says. While a port has forward
@@ -368,17 +369,11 @@ notes that gives the detail.
   RAM wrapper inputs driven by logic remain in the slice and the control
   units, and the slice has no layout (results notes, Synthesis, and design
   notes, Registered RAM inputs).
-- A table descriptor over the same bytes as a table under a backward update
-  can keep an old row in the cache. Its forward miss can read the row after
-  the optimizer's walk and before the write lands, and install it, because
-  only misses of the updated table version are held off and the row fence
-  holds only rows that start at the updated row's address. A later barrier
-  job through that descriptor then hits the old row. `rc_write_bwd_race`
-  (`make test`) shows it on both builds and seeds 1 to 3 with a row of the
-  other descriptor that starts 64 bytes below the updated one, and it is
-  listed in `dv/tests/known_issues.list`. The interface specification
-  leaves such shared bytes undefined while both jobs are in flight, not
-  after them (design review, W6).
+- The row fence holds a forward row that shares only a 64-byte sector with
+  a row being updated, as rows of tables with a stride of 8, 16 or 32
+  bytes do with their neighbours, because a fill installs the whole sector.
+  This costs forward reads of such tables beside a backward job on the
+  same rows' sectors, and it has not been measured (design review, W6).
 - Registering the invalidation broadcast in `emb_inv` adds a cycle to each
   of the optimizer's walks, and backward updates of rows of one 256-byte
   line or less run at about one row per 7 cycles against 6 before. On the
