@@ -99,7 +99,7 @@ was simulated).
   applied by read-modify-write, at most one per row at a time. The row and
   its Adagrad state word are invalidated in every cache slice before they
   are written, and a forward row read sees the row either before or after
-  its update, through any table descriptor. Backward jobs on a
+  its update. Backward jobs on a
   table with a commit pending wait, and the commit waits for the backward
   jobs on its tables. Out-of-range indices, gradient read errors and write
   errors are handled as the specification says. While a port has forward
