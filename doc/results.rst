@@ -582,38 +582,47 @@ the same figure.
      - Build
      - 2bb9f56
      - 0bdc70b
+     - 27f25f5
    * - SGD, dimension 64 (``tp_bwd_sgd_d64``)
      - large
      - 0.613, 0.626, 0.627, mean 0.622
+     - 0.547, 0.561, 0.570, mean 0.559
      - 0.547, 0.561, 0.570, mean 0.559
    * - Adagrad, dimension 64 (``tp_bwd_adagrad_d64``)
      - large
      - 0.574, 0.573, 0.574, mean 0.574
      - 0.570, 0.569, 0.572, mean 0.570
+     - 0.477, 0.483, 0.490, mean 0.483
    * - SGD, dimension 16 (``tp_bwd_sgd_d16``)
      - large
      - 0.165, 0.166, 0.165, mean 0.165
+     - 0.137, 0.142, 0.143, mean 0.141
      - 0.137, 0.142, 0.143, mean 0.141
    * - Adagrad, dimension 16 (``tp_bwd_adagrad_d16``)
      - large
      - 0.149, 0.149, 0.148, mean 0.149
      - 0.143, 0.143, 0.143, mean 0.143
+     - 0.121, 0.123, 0.123, mean 0.122
    * - SGD, dimension 64 (``tp_bwd_sgd_d64``)
      - small
      - 0.635, 0.663, 0.663, mean 0.654
+     - 0.648, 0.669, 0.673, mean 0.663
      - 0.648, 0.669, 0.673, mean 0.663
    * - Adagrad, dimension 64 (``tp_bwd_adagrad_d64``)
      - small
      - 0.582, 0.589, 0.551, mean 0.574
      - 0.567, 0.584, 0.565, mean 0.572
+     - 0.573, 0.590, 0.566, mean 0.576
    * - SGD, dimension 16 (``tp_bwd_sgd_d16``)
      - small
      - 0.282, 0.298, 0.298, mean 0.293
+     - 0.272, 0.286, 0.285, mean 0.281
      - 0.272, 0.286, 0.285, mean 0.281
    * - Adagrad, dimension 16 (``tp_bwd_adagrad_d16``)
      - small
      - 0.266, 0.269, 0.270, mean 0.268
      - 0.265, 0.269, 0.271, mean 0.268
+     - 0.241, 0.246, 0.246, mean 0.244
 
 On the large build these rows are limited per row, not per beat. A row of
 dimension 64 is four beats and one of dimension 16 is one, and both give
@@ -621,7 +630,11 @@ about 0.14 rows per cycle on 0bdc70b, one row per 7.1 cycles with SGD and
 7.0 with Adagrad. On 2bb9f56 SGD took 6.4 cycles per row at dimension 64
 and 6.1 at dimension 16, so the extra cycle of W3 costs SGD 10% at
 dimension 64 and 15% at dimension 16. Adagrad, which was already near 7
-cycles per row, loses 1% and 4%.
+cycles per row, loses 1% and 4%. On 27f25f5 the walk of an Adagrad row
+also takes its state word's line (design review, W7), and Adagrad falls
+to one row per 8.3 cycles at dimension 64 and 8.2 at dimension 16 on the
+large build, with SGD unchanged. The small build's Adagrad falls at
+dimension 16 (0.122 rows per cycle) and not at dimension 64.
 
 The small build reaches the same per-row rate at dimension 16 (two beats per
 row, 0.140 rows per cycle with SGD on 0bdc70b against 0.146 on 2bb9f56).

@@ -186,24 +186,24 @@ are in the results notes.
 
 | run | target | large | small | make target | RTL |
 |---|---|---|---|---|---|
-| dimension 128, 20% R stalls (`tp_d128_stall20`) | 0.85 | 0.868 | 0.869 | `make throughput` | 0bdc70b |
-| the same over 100,000 cycles, seeds 1 to 4 (`tp_d128_long`) | 0.85 | 0.874, 0.864, 0.863, 0.868 | 0.884, 0.876, 0.882, 0.873 | `make throughput` | 0bdc70b |
-| dimension 128, no R stalls (`tp_d128_nostall`) | 0.85 | 0.934 | 0.938 | `make throughput` | 0bdc70b |
-| dimension 128, weighted INT64 jobs, no R stalls (`tp_wsum_int64`) | 0.85 | 0.857 | 0.891 | `make throughput` | 0bdc70b |
-| dimension 64, 20% R stalls (`tp_d64`) | reported | 0.777 | 0.828 | `make throughput` | 0bdc70b |
-| dimension 16, 20% R stalls (`tp_d16`) | reported | 0.545 | 0.486 | `make throughput` | 0bdc70b |
-| other tables while one is committed every 2,000 cycles, share of steady state (`tp_swap`, `commit_swap`) | 0.95 | 1.008, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles | `make throughput` | 0bdc70b |
-| backward SGD (`tp_bwd_sgd`) | 0.6 | 0.856 | 0.672 | `make throughput-bwd` | 0bdc70b |
-| backward row-wise Adagrad (`tp_bwd_adagrad`) | 0.6 | 0.856 | 0.624 (seed 1; 0.576 and 0.592 on seeds 2 and 7 on b4c279c, listed) | `make throughput-bwd` (seed 1), seeds 2 to 8 by `dv/run_tests.py` | 0bdc70b |
-| forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.960, 0.951 on seeds 1 and 2 | 0.930, 0.963, 0.921, 0.944 on seeds 1 to 4, missed on 1, 3 and 4 (listed) | `make throughput-bwd` (seed 1), seeds 2 to 4 by the test binary | 0bdc70b |
-| cache-hit bag latency, cycles | 48 (large) | 48 | 58 | `make latency` (the `latency` test) | 0bdc70b |
-| backward SGD, FP32 rows of dimension 64 (one line), seeds 1 to 3 (`tp_bwd_sgd_d64`) | reported | 0.547, 0.561, 0.570 (0.613, 0.626, 0.627 on 2bb9f56) | 0.648, 0.669, 0.673 (0.635, 0.663, 0.663 on 2bb9f56) | `make throughput` | 0bdc70b |
-| backward row-wise Adagrad, dimension 64, seeds 1 to 3 (`tp_bwd_adagrad_d64`) | reported | 0.570, 0.569, 0.572 (0.574, 0.573, 0.574) | 0.567, 0.584, 0.565 (0.582, 0.589, 0.551) | `make throughput` | 0bdc70b |
-| backward SGD, dimension 16, seeds 1 to 3 (`tp_bwd_sgd_d16`) | reported | 0.137, 0.142, 0.143 (0.165, 0.166, 0.165) | 0.272, 0.286, 0.285 (0.282, 0.298, 0.298) | `make throughput` | 0bdc70b |
-| backward row-wise Adagrad, dimension 16, seeds 1 to 3 (`tp_bwd_adagrad_d16`) | reported | 0.143, 0.143, 0.143 (0.149, 0.149, 0.148) | 0.265, 0.269, 0.271 (0.266, 0.269, 0.270) | `make throughput` | 0bdc70b |
-| forward FP32 rows of dimension 16, four-row bags, bags per cycle, stream and memory output at a 4 KB stride (`tp_fwd_r4_stream`, `tp_fwd_r4_mem`) | reported | 0.0732, 0.0734 (0.0731, 0.0744) | 0.0198, 0.0200 (0.0198, 0.0201) | `make throughput` | 0bdc70b |
-| the same, one-row bags, indices below row 256 (`tp_fwd_hit_r1_stream`, `tp_fwd_hit_r1_mem`) | reported | 0.0831, 0.0758 (0.0831, 0.0804) | 0.0378, 0.0348 (0.0378, 0.0342) | `make throughput` | 0bdc70b |
-| the same, one-row bags, latency 20 to 40 cycles, no R stalls (`tp_fwd_fast_r1_stream`, `tp_fwd_fast_r1_mem`) | reported | 0.467, 0.195 (0.467, 0.468) | 0.129, 0.129 (0.129, 0.129) | `make throughput` | 0bdc70b |
+| dimension 128, 20% R stalls (`tp_d128_stall20`) | 0.85 | 0.868 | 0.869 | `make throughput` | 27f25f5 |
+| the same over 100,000 cycles, seeds 1 to 4 (`tp_d128_long`) | 0.85 | 0.874, 0.864, 0.863, 0.868 | 0.884, 0.876, 0.882, 0.873 | `make throughput` | 27f25f5 |
+| dimension 128, no R stalls (`tp_d128_nostall`) | 0.85 | 0.934 | 0.938 | `make throughput` | 27f25f5 |
+| dimension 128, weighted INT64 jobs, no R stalls (`tp_wsum_int64`) | 0.85 | 0.857 | 0.891 | `make throughput` | 27f25f5 |
+| dimension 64, 20% R stalls (`tp_d64`) | reported | 0.777 | 0.828 | `make throughput` | 27f25f5 |
+| dimension 16, 20% R stalls (`tp_d16`) | reported | 0.545 | 0.486 | `make throughput` | 27f25f5 |
+| other tables while one is committed every 2,000 cycles, share of steady state (`tp_swap`, `commit_swap`) | 0.95 | 1.008, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles | `make throughput` | 27f25f5 |
+| backward SGD (`tp_bwd_sgd`) | 0.6 | 0.856 | 0.672 | `make throughput-bwd` | 27f25f5 |
+| backward row-wise Adagrad (`tp_bwd_adagrad`) | 0.6 | 0.857 | 0.606 (seed 1; 0.576 and 0.592 on seeds 2 and 7 on b4c279c, listed) | `make throughput-bwd` (seed 1), seeds 2 to 8 by `dv/run_tests.py` | 27f25f5 (seed 1) |
+| forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.960 (seed 1), 0.951 on seed 2 on 0bdc70b | 0.930 (seed 1), 0.963, 0.921, 0.944 on seeds 2 to 4 on 0bdc70b, missed on 1, 3 and 4 (listed) | `make throughput-bwd` (seed 1), seeds 2 to 4 by the test binary | 27f25f5 (seed 1) |
+| cache-hit bag latency, cycles | 48 (large) | 48 | 58 | `make latency` (the `latency` test) | 27f25f5 |
+| backward SGD, FP32 rows of dimension 64 (one line), seeds 1 to 3 (`tp_bwd_sgd_d64`) | reported | 0.547, 0.561, 0.570 (0.613, 0.626, 0.627 on 2bb9f56) | 0.648, 0.669, 0.673 (0.635, 0.663, 0.663 on 2bb9f56) | `make throughput` | 27f25f5 |
+| backward row-wise Adagrad, dimension 64, seeds 1 to 3 (`tp_bwd_adagrad_d64`) | reported | 0.477, 0.483, 0.490 (0.570, 0.569, 0.572 on 0bdc70b) | 0.573, 0.590, 0.566 (0.567, 0.584, 0.565 on 0bdc70b) | `make throughput` | 27f25f5 |
+| backward SGD, dimension 16, seeds 1 to 3 (`tp_bwd_sgd_d16`) | reported | 0.137, 0.142, 0.143 (0.165, 0.166, 0.165) | 0.272, 0.286, 0.285 (0.282, 0.298, 0.298) | `make throughput` | 27f25f5 |
+| backward row-wise Adagrad, dimension 16, seeds 1 to 3 (`tp_bwd_adagrad_d16`) | reported | 0.121, 0.123, 0.123 (0.143, 0.143, 0.143 on 0bdc70b) | 0.241, 0.246, 0.246 (0.265, 0.269, 0.271 on 0bdc70b) | `make throughput` | 27f25f5 |
+| forward FP32 rows of dimension 16, four-row bags, bags per cycle, stream and memory output at a 4 KB stride (`tp_fwd_r4_stream`, `tp_fwd_r4_mem`) | reported | 0.0732, 0.0734 (0.0731, 0.0744) | 0.0198, 0.0200 (0.0198, 0.0201) | `make throughput` | 27f25f5 |
+| the same, one-row bags, indices below row 256 (`tp_fwd_hit_r1_stream`, `tp_fwd_hit_r1_mem`) | reported | 0.0831, 0.0758 (0.0831, 0.0804) | 0.0378, 0.0348 (0.0378, 0.0342) | `make throughput` | 27f25f5 |
+| the same, one-row bags, latency 20 to 40 cycles, no R stalls (`tp_fwd_fast_r1_stream`, `tp_fwd_fast_r1_mem`) | reported | 0.467, 0.195 (0.467, 0.468) | 0.129, 0.129 (0.129, 0.129) | `make throughput` | 27f25f5 |
 
 | check | result | make target | RTL |
 |---|---|---|---|
