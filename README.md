@@ -347,8 +347,8 @@ notes that gives the detail.
   `make throughput` runs, passes by 0.003 (results notes, Throughput).
 - The small build's backward Adagrad misses 0.6 on seeds 2 and 7 (0.576
   and 0.592, mean 0.606 over seeds 1 to 8, b4c279c), which are listed in
-  `dv/tests/known_issues.list`. `make throughput-bwd` runs seed 1 (0.609)
-  and passes. The rate is set by the optimizer's 512-beat buffers per port
+  `dv/tests/known_issues.list`. `make throughput-bwd` runs seed 1 (0.606
+  on 27f25f5) and passes. The rate is set by the optimizer's 512-beat buffers per port
   and the reorder buffer, which hold each row until every older row of the
   port has arrived. The fall of the small build's SGD figure from 0.685
   (6933cb8) to 0.639 is the scatter of one window (means of 0.657 and 0.649
@@ -380,7 +380,8 @@ notes that gives the detail.
   large build backward SGD on FP32 rows of dimension 64 falls from 0.613 to
   0.547 of one port's write beats (seed 1, `tp_bwd_sgd_d64`), below 0.6,
   and at dimension 16 from 0.165 to 0.137. Row-wise Adagrad at dimension 64
-  was below 0.6 before (0.574) and gives 0.570. The target is held on rows
+  was below 0.6 before (0.574), and with the state word's line in its walk
+  it gives 0.477 on 27f25f5 (0.121 at dimension 16). The target is held on rows
   of dimension 128 (`tp_bwd_sgd`, `tp_bwd_adagrad`), which meet it. One
   walk is out at a time for all ports, so memory output of one-row bags at
   a 4 KB stride is held to 0.195 bags per cycle against 0.467 streamed on
