@@ -597,10 +597,12 @@ module emb_tb;
       "rc_write_mem_out": test_rc_write_mem_out();
       "rc_write_wide_bag": test_rc_write_wide_bag();
       "rc_write_alias_bwd": test_rc_write_alias_bwd();
+      "rc_write_state_alias": test_rc_write_state_alias();
       "rc_write_cpl_record": test_rc_write_cpl_record();
       "deq_slow_fast_mix": test_deq_slow_fast_mix();
       "rc_write_random": test_rc_write_random();
       "rc_write_bwd_race": test_rc_write_bwd_race();
+      "rc_write_state_race": test_rc_write_state_race();
       default: fail({"unknown test ", test_name});
     endcase
     errlog_poll = 1'b0;

@@ -192,6 +192,59 @@
     rc_write_reached("alias, read behind the barrier", 5, delta);
   endtask
 
+  // ADAGRAD STATE UNDER ANOTHER DESCRIPTOR
+  // Table 1 describes the Adagrad state words of table 0, sixteen to a row. Table 1 is read into
+  // the cache, a backward Adagrad job on table 0 updates rows 0 to 7 and 100 to 103, whose state
+  // words lie in rows 0 and 6 of table 1, and a barrier job writes table 1 to memory. Rows 8 to 15
+  // of table 1 share no line with an updated state word. The C model checks the barrier bags.
+  task automatic test_rc_write_state_alias();
+    longint state, out, delta[4];
+    int k, rows[$], changed = 0, old_words = 0;
+    bit [31:0] old[16][16];
+    rows = '{0, 1, 6, 7, 8, 9, 12, 13, 15};
+    set_fast();
+    void'(emb_tbl_prepare(0, FMT_FP32, 16, 256, 64, 0, 0, 0, 0));
+    table_write(0);
+    ring_cfg(0, 4, 1);
+    commit();
+    state = emb_bwd_state_addr(0, 0);
+    void'(emb_tbl_prepare_at(1, state, FMT_FP32, 16, 16, 64, 0));
+    table_write(1);
+    commit();
+    $display("state: table 0 state base 0x%0h, table 1 at 0x%0h", state, emb_row_addr(1, 0));
+    rc_write_warm(0, 1, rows, "state, table 1");
+    foreach (rows[i])
+      for (int e = 0; e < 16; e++) old[i][e] = emb_mem_r32(emb_row_addr(1, rows[i]) + 4 * e);
+
+    // update, then the barrier read
+    out = emb_alloc(64 * rows.size(), 4096);
+    emb_region_noise(out, 64 * rows.size());
+    rc_mark_now();
+    js_bwd(0, 4, 3, 3, 1);
+    emb_js_set("idx_lo", 0);
+    emb_js_set("idx_hi", 8);
+    for (int i = 0; i < 12; i++) emb_js_force(i, i < 8 ? i : 92 + i);
+    submit_only(0, k);
+    rc_write_job(0, 1, 1, rows, 1, out, 64, k);
+    doorbell(0);
+    wait_done(100000);
+    rc_delta(delta);
+
+    // state words that changed, and those the barrier job still read old
+    foreach (rows[i])
+      for (int e = 0; e < 16; e++) begin
+        bit [31:0] now = emb_mem_r32(emb_row_addr(1, rows[i]) + 4 * e);
+        if (now != old[i][e]) begin
+          changed++;
+          if (emb_mem_r32(out + 64 * i + 4 * e) == old[i][e]) old_words++;
+        end
+      end
+    $display("state: %0d state words changed by the update, %0d of them read old by the barrier job",
+             changed, old_words);
+    if (changed == 0) fail("state: the update changed no state word, the case was not reached");
+    rc_write_reached("state, read behind the barrier", 5, delta);
+  endtask
+
   // COMPLETION RECORDS OVER CACHED ROWS
   // The completion ring of ring 1 (eight slots, 256 bytes) starts at the base of table 0. Three
   // records of ring 1 land on rows 0 and 1, and once CPL_PI shows them a job of ring 0 reads the
@@ -692,26 +745,37 @@
   // BACKWARD UPDATE RACING A FILL THROUGH ANOTHER DESCRIPTOR
   // Tables 0 and 1 describe the same bytes. Ring 0 runs a backward SGD job on row 9 of table 0 and
   // a barrier job that reads the same bytes through table 1, whose 128-byte row 4 covers rows 8
-  // and 9 of table 0 in one line. That row starts below the updated one, so the slice's row fence,
-  // which matches start addresses, does not hold its reads. The update's write is slowed while
+  // and 9 of table 0 in one line. That row starts below the updated one, so a row fence that
+  // compared start addresses alone would not hold its reads. The update's write is slowed while
   // ring 1 keeps reading the row through table 1, so a miss of table 1 after the optimizer's walk
-  // can read the old bytes. The case is reached when a read issued after the update's write
-  // address and before its write response returned the old bytes, and no lookup meanwhile was read
-  // without allocating, so that read was a line fill. Ring 1 weights the row by +0 beside another
-  // row, so its bags do not depend on the version they saw, which the specification leaves
-  // undefined. The barrier job, and a second barrier job once every record is written, write their
-  // bag to memory and must see the update.
-  longint race_lo;
+  // could read the old bytes. Ring 1 weights the row by +0 beside another row, so its bags do not
+  // depend on the version they saw, which the specification leaves undefined. The barrier job, and
+  // a second barrier job once every record is written, write their bag to memory and must see the
+  // update.
+  //
+  // The state variant watches the Adagrad state word of the updated row instead. Table 1 then
+  // describes the state words of table 0, and its row 0 holds the state word of row 9 at byte 36.
+  //
+  // The case is reached when a read issued after the update's write address and before the
+  // watched write's response returned the old bytes, and no lookup meanwhile was read without
+  // allocating, so that read was a line fill. The state variant also takes it as reached when ring
+  // 1 dispatched at least two bags between the write address and the watched write's response,
+  // because a fence that holds those reads until the response leaves no such fill to see.
+  longint race_lo;       // watched bytes
   longint race_hi;
+  longint race_row_lo;   // updated row, whose write can come before the watched one
+  longint race_row_hi;
   longint race_aw_cycle;
   longint race_land_cycle;
   longint race_b_cycle;
   longint race_first_ar;
   int     race_port;
+  int     race_b_order;  // position of the watched write among the port's writes with AWID 0x02
   int     race_old_beats;
   int     race_new_beats;
   int     race_ars;
   bit     race_run;
+  string  race_metric;
   bit [7:0] race_old[64];
 
   // Barrier read of the alias row to memory. The test compares the bag with the row itself, so
@@ -726,22 +790,22 @@
   // Compares the barrier bag with the row in memory and counts it when it differs
   task automatic race_check_row(input longint out, input longint alias_addr, input int dim, input string label,
                                 inout int stale);
-    int first = int'(race_lo - alias_addr) / 4, wrong = -1, old_words = 0;
+    int first = int'(race_lo - alias_addr) / 4, words = int'(race_hi - race_lo) / 4, wrong = -1, old_words = 0;
     for (int e = 0; e < dim; e++) begin
       bit [31:0] want = emb_mem_r32(alias_addr + 4 * e), seen = emb_mem_r32(out + 4 * e);
       if (seen != want && wrong < 0) wrong = e;
-      if (e >= first && e < first + 16 && seen != want &&
+      if (e >= first && e < first + words && seen != want &&
           seen == {race_old[4*(e-first)+3], race_old[4*(e-first)+2], race_old[4*(e-first)+1], race_old[4*(e-first)]})
         old_words++;
     end
-    $display("race: %s, element 0 expected 0x%08h seen 0x%08h, element %0d (first of the updated row) expected 0x%08h seen 0x%08h, %0d old words",
+    $display("race: %s, element 0 expected 0x%08h seen 0x%08h, element %0d (first watched word) expected 0x%08h seen 0x%08h, %0d old words",
              label, emb_mem_r32(alias_addr), emb_mem_r32(out), first, emb_mem_r32(alias_addr + 4 * first),
              emb_mem_r32(out + 4 * first), old_words);
     if (wrong >= 0) begin
       stale++;
-      fail_metric("w6_stale_rows", $sformatf("%s: element %0d expected 0x%08h, seen 0x%08h, %0d words of the old row",
-                                            label, wrong, emb_mem_r32(alias_addr + 4 * wrong),
-                                            emb_mem_r32(out + 4 * wrong), old_words));
+      fail_metric(race_metric, $sformatf("%s: element %0d expected 0x%08h, seen 0x%08h, %0d old watched words",
+                                         label, wrong, emb_mem_r32(alias_addr + 4 * wrong),
+                                         emb_mem_r32(out + 4 * wrong), old_words));
     end
   endtask
 
@@ -753,22 +817,27 @@
     int     burst_beat[NUM_PORTS][$];
     int     issued[NUM_PORTS][256];
     int     served[NUM_PORTS][256];
-    for (int p = 0; p < NUM_PORTS; p++)
+    int     writes[NUM_PORTS];
+    int     responses[NUM_PORTS];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      writes[p] = 0;
+      responses[p] = 0;
       for (int i = 0; i < 256; i++) begin
         issued[p][i] = 0;
         served[p][i] = 0;
       end
+    end
     while (race_run) begin
       @(posedge clk);
 
-      // first cycle in which the memory holds new bytes of the row
+      // first cycle in which the memory holds new watched bytes
       if (race_aw_cycle >= 0 && race_land_cycle < 0)
-        for (int w = 0; w < 16; w++)
+        for (int w = 0; w < int'(race_hi - race_lo) / 4; w++)
           if (emb_mem_r32(race_lo + 4 * w) != {race_old[4*w+3], race_old[4*w+2], race_old[4*w+1], race_old[4*w]})
             race_land_cycle = cycle;
 
       for (int p = 0; p < NUM_PORTS; p++) begin
-        // R beats of bursts over the row
+        // R beats of bursts over the watched bytes
         if (m_axi_rvalid[p] === 1'b1 && m_axi_rready[p] === 1'b1) begin
           int id = int'(m_axi_rid[p*AXI_ID_W+:AXI_ID_W]);
           for (int i = 0; i < burst_id[p].size(); i++) begin
@@ -798,7 +867,7 @@
           if (m_axi_rlast[p] === 1'b1) served[p][id]++;
         end
 
-        // row reads over the row
+        // row reads over the watched bytes
         if (m_axi_arvalid[p] === 1'b1 && m_axi_arready[p] === 1'b1) begin
           int id = int'(m_axi_arid[p*AXI_ID_W+:AXI_ID_W]);
           longint lo = longint'(m_axi_araddr[p*ADDR_W+:ADDR_W]) & ~longint'(BEAT_BYTES - 1);
@@ -817,18 +886,24 @@
           issued[p][id]++;
         end
 
-        // write address of the update, from the cycle it is presented
-        if (m_axi_awvalid[p] === 1'b1 && race_aw_cycle < 0 && m_axi_awid[p*AXI_ID_W+:AXI_ID_W] == 8'h02) begin
+        // write addresses of the update, from the cycle each is presented
+        if (m_axi_awvalid[p] === 1'b1 && m_axi_awid[p*AXI_ID_W+:AXI_ID_W] == 8'h02) begin
           longint lo = longint'(m_axi_awaddr[p*ADDR_W+:ADDR_W]);
           longint hi = lo + longint'(BEAT_BYTES) * (int'(m_axi_awlen[p*AXI_LEN_W+:AXI_LEN_W]) + 1);
-          if (lo < race_hi && hi > race_lo) begin
-            race_aw_cycle = cycle;
+          bit watched = lo < race_hi && hi > race_lo;
+          if (race_aw_cycle < 0 && (watched || (lo < race_row_hi && hi > race_row_lo))) race_aw_cycle = cycle;
+          if (race_port < 0 && watched) begin
             race_port = p;
+            race_b_order = writes[p] + 1;
           end
+          if (m_axi_awready[p] === 1'b1) writes[p]++;
         end
-        if (p == race_port && m_axi_bvalid[p] === 1'b1 && m_axi_bready[p] === 1'b1 && race_b_cycle < 0 &&
-            m_axi_bid[p*AXI_ID_W+:AXI_ID_W] == 8'h02)
-          race_b_cycle = cycle;
+
+        // AXI returns the responses of one ID in order
+        if (m_axi_bvalid[p] === 1'b1 && m_axi_bready[p] === 1'b1 && m_axi_bid[p*AXI_ID_W+:AXI_ID_W] == 8'h02) begin
+          responses[p]++;
+          if (p == race_port && responses[p] == race_b_order) race_b_cycle = cycle;
+        end
       end
     end
   endtask
@@ -859,28 +934,38 @@
   // The write is slowed in one of three ways, taken from the seed: write data held for race_window
   // cycles (mode 0), write beats landing one every race_gap cycles behind the bags of a
   // memory-output job of ring 2 (mode 1), or the write address held for race_window cycles (mode 2)
-  task automatic test_rc_write_bwd_race();
+  task automatic race_test(input bit on_state);
     int mode = plusarg_int("race_mode", seed % 3);
     int window = plusarg_int("race_window", 800);
     int gap = plusarg_int("race_gap", 60);
-    int alias_stride = plusarg_int("race_alias_stride", 128);
-    int alias_dim = plusarg_int("race_alias_dim", 32);
-    int row = plusarg_int("race_row", 9), other = 40, alias_row, alias_other, k, kb, kf, rows[$];
-    bit reached;
+    int alias_stride = plusarg_int("race_alias_stride", on_state ? 64 : 128);
+    int alias_dim = plusarg_int("race_alias_dim", on_state ? 16 : 32);
+    int row = plusarg_int("race_row", 9), alias_row, alias_other, k, kb, kf, rows[$], ci, ci_start, ci_held, dispatched;
+    bit reached_old, reached_held;
     int stale = 0;
-    longint base0, start, window_delta[4], delta[4], alias_addr, out;
+    longint base0, alias_base, start, window_end, window_delta[4], delta[4], alias_addr, out;
     set_fast();
     cfg_lat_min = 5;
     cfg_lat_max = 12;
     cfg_r_stall = 0;
     cfg_w_bp = 0;
+    race_metric = on_state ? "stale_state_rows" : "w6_stale_rows";
     base0 = emb_tbl_prepare(0, FMT_FP32, 16, 64, 64, 0, 0, 0, 0);
     table_write(0);
     table_cfg(2, FMT_FP32, 16, 64, 64, 0, 0, 0);
-    void'(emb_tbl_prepare_at(1, base0, FMT_FP32, alias_dim, 64 * 64 / alias_stride, alias_stride, 0));
+    alias_base = base0;
+    if (on_state) begin
+      commit();
+      alias_base = emb_bwd_state_addr(0, 0);
+    end
+    void'(emb_tbl_prepare_at(1, alias_base, FMT_FP32, alias_dim, 4096 / alias_stride, alias_stride, 0));
     table_write(1);
-    alias_row = row * 64 / alias_stride;
-    alias_other = other * 64 / alias_stride;
+    race_row_lo = emb_row_addr(0, row);
+    race_row_hi = race_row_lo + 64;
+    race_lo = on_state ? emb_bwd_state_addr(0, row) : race_row_lo;
+    race_hi = on_state ? race_lo + 4 : race_row_hi;
+    alias_row = int'(race_lo - alias_base) / alias_stride;
+    alias_other = 2560 / alias_stride;
     ring_cfg(0, 4, 1);
     ring_cfg(1, 5, 1);
     ring_cfg(2, 4, 1);
@@ -888,24 +973,23 @@
     rows = '{alias_row, alias_other};
     rc_write_warm(1, 1, rows, "race, table 1");
 
-    race_lo = emb_row_addr(0, row);
-    race_hi = race_lo + 64;
     alias_addr = emb_row_addr(1, alias_row);
-    $display("race: table 0 row %0d at 0x%0h, table 1 row %0d at 0x%0h, %0d bytes", row, race_lo, alias_row,
-             alias_addr, 4 * alias_dim);
+    $display("race: table 0 row %0d at 0x%0h, watched bytes 0x%0h to 0x%0h, table 1 row %0d at 0x%0h, %0d bytes",
+             row, race_row_lo, race_lo, race_hi, alias_row, alias_addr, 4 * alias_dim);
     if (alias_addr == race_lo || alias_addr > race_lo || alias_addr + 4 * alias_dim < race_hi ||
         (alias_addr >> 8) != (race_lo >> 8)) begin
-      fail("table 1's row must start below the updated row and cover it within its line");
+      fail("table 1's row must start below the watched bytes and cover them within its line");
       return;
     end
     out = emb_alloc(2 * 4 * alias_dim, 4096);
     emb_region_noise(out, 2 * 4 * alias_dim);
-    for (int i = 0; i < 64; i++) race_old[i] = 8'(emb_mem_r32(race_lo + (i & ~3)) >> (8 * (i % 4)));
+    for (int i = 0; i < race_hi - race_lo; i++) race_old[i] = 8'(emb_mem_r32(race_lo + (i & ~3)) >> (8 * (i % 4)));
     race_aw_cycle = -1;
     race_land_cycle = -1;
     race_b_cycle = -1;
     race_first_ar = -1;
     race_port = -1;
+    race_b_order = 0;
     race_old_beats = 0;
     race_new_beats = 0;
     race_ars = 0;
@@ -928,7 +1012,7 @@
     end
 
     // update and barrier read
-    js_bwd(0, 1, 1, 1, 0);
+    js_bwd(0, 1, 1, 1, on_state ? 1 : 0);
     emb_js_set("idx_lo", row);
     emb_js_set("idx_hi", row + 1);
     emb_js_force(0, row);
@@ -946,26 +1030,35 @@
       return;
     end
 
-    // reads through table 1 until the row lands
+    // reads through table 1 until the watched bytes land, and ring 1's dispatches before the response
     rc_mark_now();
-    if (mode != 1) begin
-      while (cycle < race_aw_cycle + window) race_feed(alias_row, alias_other);
-    end else begin
-      while (race_land_cycle < 0 && cycle - race_aw_cycle < 20000) race_feed(alias_row, alias_other);
+    rd(ring_reg(1, 'h18), ci_start);
+    ci_held = ci_start;
+    while (mode != 1 ? cycle < race_aw_cycle + window : race_land_cycle < 0 && cycle - race_aw_cycle < 20000) begin
+      race_feed(alias_row, alias_other);
+      if (race_b_cycle < 0) begin
+        rd(ring_reg(1, 'h18), ci);
+        if (race_b_cycle < 0) ci_held = ci;
+      end
     end
     rc_delta(window_delta);
+    window_end = cycle;
+    dispatched = (ci_held - ci_start) & 'hFFFF;
     cfg_w_bp = 20;
     cfg_aw_bp = 10;
     wait_done(100000);
     cfg_wr_apply_gap = 0;
     race_run = 1'b0;
-    $display("race: mode %0d, write address from %0d on port %0d, row landed at %0d, write response at %0d; reads through table 1 meanwhile: %0d hits, %0d misses, %0d merges, %0d bypass; %0d row reads after the write address, the first at %0d, beats %0d old, %0d new",
-             mode, race_aw_cycle, race_port, race_land_cycle, race_b_cycle, window_delta[0], window_delta[1],
-             window_delta[2], window_delta[3], race_ars, race_first_ar, race_old_beats, race_new_beats);
+    $display("race: mode %0d, write address from %0d, watched write on port %0d, watched bytes landed at %0d, write response at %0d; reads through table 1 until %0d: %0d hits, %0d misses, %0d merges, %0d bypass; %0d bags of ring 1 dispatched before the response; %0d reads of the watched bytes after the write address, the first at %0d, beats %0d old, %0d new",
+             mode, race_aw_cycle, race_port, race_land_cycle, race_b_cycle, window_end, window_delta[0],
+             window_delta[1], window_delta[2], window_delta[3], dispatched, race_ars,
+             race_first_ar, race_old_beats, race_new_beats);
     $display("METRIC race_old_beats_after_walk %0d none", race_old_beats);
-    reached = !(race_old_beats == 0 || window_delta[3] != 0 || race_first_ar < 0 || race_b_cycle < 0 ||
-                race_first_ar >= race_b_cycle);
-    if (reached) $display("race: the case was reached");
+    reached_old = !(race_old_beats == 0 || window_delta[3] != 0 || race_first_ar < 0 || race_b_cycle < 0 ||
+                    race_first_ar >= race_b_cycle);
+    reached_held = on_state && dispatched >= 2 && race_b_cycle >= 0 && race_land_cycle >= 0;
+    if (reached_old) $display("race: the case was reached, a fill after the write address returned the old bytes");
+    if (reached_held) $display("race: the case was reached, ring 1 read the row while the write was in flight");
 
     // barrier read once every record is written
     wait_records(0);
@@ -979,9 +1072,19 @@
     $display("race: barrier read after the records: %0d hits, %0d misses, %0d merges, %0d bypass", delta[0],
              delta[1], delta[2], delta[3]);
     race_check_row(out + 4 * alias_dim, alias_addr, alias_dim, "barrier job after the records", stale);
-    $display("METRIC w6_stale_rows %0d 0", stale);
+    $display("METRIC %s %0d 0", race_metric, stale);
 
     // A stale barrier row shows that a fill of the old bytes was installed after the walk
-    if (!reached && stale == 0)
-      fail_unreached("race", "no read through table 1 allocated and returned the old row between the update's write address and its write response");
+    if (!reached_old && !reached_held && stale == 0)
+      fail_unreached("race", on_state ?
+                     "ring 1 neither read the old bytes by a fill nor dispatched two bags between the update's write address and the watched write's response" :
+                     "no read through table 1 allocated and returned the old row between the update's write address and its write response");
+  endtask
+
+  task automatic test_rc_write_bwd_race();
+    race_test(1'b0);
+  endtask
+
+  task automatic test_rc_write_state_race();
+    race_test(1'b1);
   endtask
