@@ -292,7 +292,7 @@ The small build:
 | `emb_red` | hierarchical | 277,475 | 16 x fakeregfile_128x64 | 447.0 | `u_in_fifo/fifo_rd_ptr` to `g_mul[10].u_mul/mul_exp_s1[8]` | met |
 | `emb_opt` | hierarchical | 308,766 | 2 x fakeregfile_64x64, 32 x fakeregfile_128x64, 7 x fakeregfile_32x46 | 394.9 | `u_haz/hdr_tag_q[0]` to `opt_tag_busy[0]` | met |
 | `emb_bwd` | hierarchical | 375,586 | 152 x fakeregfile_128x64 | 359.3 | `btk_row[14]` to `btk_ready` | met |
-| port slice `emb_slice` (73530be) | hierarchical | 615,811 | 4 x fakeram7_256x256, 8 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 231.7 | `u_rob/u_head_fifo.fifo_rd_ptr[0]` to `u_rd/g_tag_busy[7].busy_rows_q[8]` | met |
+| port slice `emb_slice` (27f25f5) | hierarchical | 684,030 | 4 x fakeram7_256x256, 8 x fakeram7_64x256, 20 x fakeregfile_128x64, 5 x fakeregfile_32x46 | 190.1 | `sreq_addr[7]` input to `u_fence/fnc_stall` | met |
 
 Layout comes from `make pnr` (OpenROAD flow on ASAP7 through detailed
 routing at 2,500 ps, setup and hold at each corner from the routed
