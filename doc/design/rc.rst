@@ -380,9 +380,12 @@ table and version filled it, because the walk stands for a write to those
 bytes. In T every MSHR whose line is the walked line is marked stale, so it
 is stale before installs are allowed again. An optimizer invalidation
 (``inv_any`` low) also marks every MSHR of its (table, version) stale from
-its first line. In the cycle after the last line's C, ``inv_ready`` of the
-slice is high for one cycle, and the slice then ignores ``inv_valid`` until
-it has been low for a cycle.
+its first line. When ``inv_state_valid`` is high, which only the optimizer's
+walk of an Adagrad row sets, the line of ``inv_state_addr`` is walked in the
+same way in the cycle after the last line of the range. It is walked even
+when the range holds it. In the cycle after the C of the last line walked,
+``inv_ready`` of the slice is high for one cycle, and the slice then
+ignores ``inv_valid`` until it has been low for a cycle.
 
 A lookup that is already in C when a walk starts can still merge into an
 MSHR of a walked line, or allocate one, before the walk marks it. This is
@@ -407,6 +410,19 @@ side and elsewhere still hit. ``rc_opt_walk_misses`` checks that an
 optimizer walk clears other tables' lines over its bytes and still stales
 every miss of its own (table, version). ``rc_addr_inv_random`` mixes writes
 and both kinds of walk into random traffic with errors and stalls.
+``rc_state_walk`` puts a whole line of one table and two sectors of another
+on the line of an optimizer walk's state word, with misses of two more
+tables in flight on it (one slower than the walk), and checks that the line
+misses afterwards, that nothing merges into the stale fill and that the
+lines beside it still hit. ``rc_state_unset`` checks that with
+``inv_state_valid`` low the line of ``inv_state_addr`` keeps its sectors and
+its fill, on both kinds of walk. ``rc_state_inv_random`` is
+``rc_addr_inv_random`` with twice as many walks, half of them optimizer
+walks, and a state word written and walked on three quarters of those. In
+these tests, and in ``rc_addr_invalidate``, ``rc_opt_walk_misses`` and
+``rc_addr_inv_random``, the testbench also checks that the walk takes the
+lines of the range in order, then the state word's line, and answers only
+after the last of them.
 
 Invalidation broadcast
 ^^^^^^^^^^^^^^^^^^^^^^

@@ -68,6 +68,8 @@ module rc_tb;
   logic [VER_W-1:0] inv_version;
   logic [ADDR_W-1:0] inv_addr;
   logic [BAG_BYTES_W-1:0] inv_bytes;
+  logic inv_state_valid;
+  logic [ADDR_W-1:0] inv_state_addr;
   wire inv_ready;
   wire [31:0] rc_hits;
   wire [31:0] rc_misses;
@@ -129,6 +131,8 @@ module rc_tb;
       .inv_version(inv_version),
       .inv_addr(inv_addr),
       .inv_bytes(inv_bytes),
+      .inv_state_valid(inv_state_valid),
+      .inv_state_addr(inv_state_addr),
       .inv_ready(inv_ready),
       .rc_hits(rc_hits),
       .rc_misses(rc_misses),
@@ -506,6 +510,14 @@ module rc_tb;
     end
   end
 
+  // WALKED LINES
+  // Lines that a walk has in its C stage, in order.
+  longint walked[$];
+
+  always @(posedge clk) begin
+    if (running && u_dut.c_inv_q) walked.push_back(longint'(u_dut.c_line_q));
+  end
+
   always @(negedge clk) begin
     if (running) begin
       // R write stage of the beat picked one cycle ago
@@ -584,21 +596,36 @@ module rc_tb;
   endtask
 
   // One invalidation as emb_inv presents it: held until the answer, then low
-  // for a single cycle before the caller may present the next.
-  task automatic invalidate(bit any, int tbl, int ver, longint addr, int bytes);
+  // for a single cycle before the caller may present the next. inv_state_addr
+  // is driven whether or not the state word is valid, as emb_inv drives it.
+  // Before the answer the walk must have taken the lines of the range in
+  // order and then the state word's line, and no line after it.
+  task automatic invalidate(bit any, int tbl, int ver, longint addr, int bytes, bit state = 0,
+                            longint state_addr = 0);
     int c = 0;
     int readies = 0;
+    longint lines[$];
+    longint answered[$];
+    bit order_ok;
+    for (longint l = addr >> 8; l <= (addr + bytes - 1) >> 8; l++) lines.push_back(l);
+    if (state) lines.push_back(state_addr >> 8);
     @(negedge clk);
+    walked.delete();
     inv_any = any;
     inv_table = tbl[TABLE_W-1:0];
     inv_version = ver[VER_W-1:0];
     inv_addr = addr[ADDR_W-1:0];
     inv_bytes = BAG_BYTES_W'(bytes);
+    inv_state_valid = state;
+    inv_state_addr = state_addr[ADDR_W-1:0];
     inv_valid = 1'b1;
     while (readies == 0 && c < 200) begin
       @(posedge clk);
       c++;
-      if (inv_ready) readies++;
+      if (inv_ready) begin
+        readies++;
+        answered = walked;
+      end
     end
     @(negedge clk);
     inv_valid = 1'b0;
@@ -609,6 +636,16 @@ module rc_tb;
     @(posedge clk);
     if (inv_ready) begin
       $display("ERROR invalidation of %h answered twice", addr);
+      errors++;
+    end
+
+    // walk order and the answer after the last line
+    order_ok = (answered.size() == lines.size()) && (walked.size() == lines.size());
+    foreach (lines[i]) if (order_ok && answered[i] != lines[i]) order_ok = 0;
+    if (readies == 1 && !order_ok) begin
+      $display("ERROR invalidation of %h (%0d bytes, state %0d at %h): %0d lines walked before the answer, %0d in all, %0d expected",
+               addr, bytes, state, state_addr, answered.size(), walked.size(), lines.size());
+      foreach (walked[i]) $display("  walked line %h", walked[i]);
       errors++;
     end
   endtask
@@ -656,6 +693,9 @@ module rc_tb;
     inv_version = '0;
     inv_addr = '0;
     inv_bytes = '0;
+    inv_state_valid = 1'b0;
+    inv_state_addr = '0;
+    walked.delete();
     piece_count = 0;
     nocache_count = 0;
     last_issue_lookup = 0;
@@ -1218,11 +1258,124 @@ module rc_tb;
     expect_counters("lines kept", 5, 0, 0, 0);
   endtask
 
+  // The optimizer's walk of an Adagrad row takes the line of the row's state
+  // word after the row's lines. It clears the sectors that any table and
+  // version hold on that line and stales the misses in flight on it, and the
+  // lines beside it stay.
+  task automatic test_state_walk();
+    longint base = make_addr(5, 8700, 0) + 128;
+    int bytes = 3 * 256;
+    longint first = base >> 8;
+    longint last = (base + bytes - 1) >> 8;
+    longint state = make_addr(14, 8800, 0) + 4 * 37;
+    longint sline = state >> 8;
+    longint beside = make_addr(14, 8801, 0) >> 8;  // same set, other tag
+    int slow;
+    for (longint l = first - 1; l <= last + 1; l++) begin
+      void'(add_piece(20, 1, 0, l << 8, LINE_BEATS));
+      void'(add_piece(21, 0, 0, l << 8, LINE_BEATS));
+    end
+    for (longint l = sline - 1; l <= sline + 1; l++) void'(add_piece(22, 1, 0, l << 8, LINE_BEATS));
+    void'(add_piece(22, 1, 0, beside << 8, LINE_BEATS));
+    void'(add_piece(23, 0, 0, (sline << 8) + (SB << BEAT_SHIFT), 2 * SB));
+    wait_idle();
+
+    // misses on the state line in flight across the walk, one slower than it
+    lkp_gap_pct = 0;
+    lat_min = 600;
+    lat_max = 600;
+    mark_counters();
+    slow = add_piece(24, 0, 0, sline << 8, LINE_BEATS);
+    wait_issued(slow);
+    lat_min = 103;
+    lat_max = 150;
+    wait_issued(add_piece(25, 0, 0, sline << 8, LINE_BEATS));
+    wait_cycles(100);
+
+    // the row of table 20 and its state word are written, then walked
+    write_lines('{20, 21}, '{1, 0}, first, last);
+    write_lines('{22, 23, 24, 25}, '{1, 0, 0, 0}, sline, sline);
+    invalidate(0, 20, 1, base, bytes, 1, state);
+    if (pieces[slow].t_first >= 0) begin
+      $display("ERROR the slow fill of the state line returned before the walk ended");
+      errors++;
+    end
+
+    // nothing merges into the stale fill, and a later miss installs
+    void'(add_piece(24, 0, 0, sline << 8, LINE_BEATS));
+    wait_idle();
+    expect_counters("misses on the state line across the walk", 0, 3, 0, 0);
+
+    mark_counters();
+    for (longint l = first; l <= last; l++) begin
+      void'(add_piece(20, 1, 0, l << 8, LINE_BEATS));
+      void'(add_piece(21, 0, 0, l << 8, LINE_BEATS));
+    end
+    void'(add_piece(22, 1, 0, sline << 8, LINE_BEATS));
+    void'(add_piece(23, 0, 0, (sline << 8) + (SB << BEAT_SHIFT), 2 * SB));
+    void'(add_piece(25, 0, 0, sline << 8, LINE_BEATS));
+    void'(add_piece(24, 0, 0, sline << 8, LINE_BEATS));
+    wait_idle();
+    expect_counters("walked lines and the state line", 1, 2 * (last - first + 1) + 3, 0, 0);
+
+    mark_counters();
+    void'(add_piece(20, 1, 0, (first - 1) << 8, LINE_BEATS));
+    void'(add_piece(21, 0, 0, (first - 1) << 8, LINE_BEATS));
+    void'(add_piece(20, 1, 0, (last + 1) << 8, LINE_BEATS));
+    void'(add_piece(21, 0, 0, (last + 1) << 8, LINE_BEATS));
+    void'(add_piece(22, 1, 0, (sline - 1) << 8, LINE_BEATS));
+    void'(add_piece(22, 1, 0, (sline + 1) << 8, LINE_BEATS));
+    void'(add_piece(22, 1, 0, beside << 8, LINE_BEATS));
+    wait_idle();
+    expect_counters("lines kept", 7, 0, 0, 0);
+  endtask
+
+  // With inv_state_valid low the line of inv_state_addr is left alone, on an
+  // optimizer walk and on an address walk: its sectors still hit and a miss
+  // in flight on it still installs.
+  task automatic test_state_unset();
+    for (int any = 0; any < 2; any++) begin
+      longint base = make_addr(7, 8900 + any, 0);
+      longint first = base >> 8;
+      longint last = first + 1;
+      longint state = make_addr(12, 9000 + any, 0) + 4 * 3;
+      longint sline = state >> 8;
+      int slow;
+      for (longint l = first; l <= last; l++) void'(add_piece(26, 0, 0, l << 8, LINE_BEATS));
+      void'(add_piece(26, 0, 0, sline << 8, LINE_BEATS));
+      void'(add_piece(27, 1, 0, (sline << 8) + (SB << BEAT_SHIFT), 2 * SB));
+      wait_idle();
+
+      lkp_gap_pct = 0;
+      lat_min = 300;
+      lat_max = 300;
+      slow = add_piece(28, 0, 0, sline << 8, LINE_BEATS);
+      wait_issued(slow);
+      write_lines('{26}, '{0}, first, last);
+      invalidate(any, 29, 0, base, 2 * 256, 0, state);
+      wait_idle();
+
+      lat_min = 20;
+      lat_max = 60;
+      mark_counters();
+      for (longint l = first; l <= last; l++) void'(add_piece(26, 0, 0, l << 8, LINE_BEATS));
+      void'(add_piece(26, 0, 0, sline << 8, LINE_BEATS));
+      void'(add_piece(27, 1, 0, (sline << 8) + (SB << BEAT_SHIFT), 2 * SB));
+      void'(add_piece(28, 0, 0, sline << 8, LINE_BEATS));
+      wait_idle();
+      expect_counters($sformatf("state line with the valid low, inv_any %0d", any), 3, 2, 0, 0);
+    end
+  endtask
+
   // Random traffic over a few lines of two tables and two versions, with a
   // write and its address invalidation every hundred pieces. Lookups are held
   // back from the write to the end of the walk, so every later piece must see
-  // the written data; data only.
-  task automatic test_addr_inv_random();
+  // the written data; data only. With state words the walks come every fifty
+  // pieces, half of them optimizer walks, three quarters of which also write
+  // and walk a state word among the same lines. The other walks carry a state
+  // address with the valid low.
+  task automatic addr_inv_random(bit state_words);
+    int period = state_words ? 50 : 100;
     lat_min = 5;
     lat_max = 300;
     err_pct = 5;
@@ -1234,17 +1387,33 @@ module rc_tb;
       int lb0 = $urandom_range(LINE_BEATS - 1);
       int beats = $urandom_range(LINE_BEATS - lb0, 1);
       void'(add_piece($urandom_range(1), $urandom_range(1), 0, make_addr(set, 40 + $urandom_range(3), lb0), beats));
-      if (i % 100 == 99) begin
+      if (i % period == period - 1) begin
         longint addr = make_addr($urandom_range(RC_SETS - 1), 40 + $urandom_range(3), 0) + 4 * $urandom_range(63);
         int bytes = $urandom_range(4096, 1);
         bit any = ($urandom_range(3) != 0);
+        bit state = 0;
+        longint state_addr = 0;
+        if (state_words) begin
+          any = $urandom_range(1);
+          state = !any && ($urandom_range(3) != 0);
+          state_addr = make_addr($urandom_range(RC_SETS - 1), 40 + $urandom_range(3), 0) + 4 * $urandom_range(63);
+        end
         while (send_queue.size() != 0) @(posedge clk);
         write_lines('{0, 0, 1, 1}, '{0, 1, 0, 1}, addr >> 8, (addr + bytes - 1) >> 8);
-        invalidate(any, $urandom_range(1), $urandom_range(1), addr, bytes);
+        if (state) write_lines('{0, 0, 1, 1}, '{0, 1, 0, 1}, state_addr >> 8, state_addr >> 8);
+        invalidate(any, $urandom_range(1), $urandom_range(1), addr, bytes, state, state_addr);
       end
     end
     wait_idle();
     check_counter_sum();
+  endtask
+
+  task automatic test_addr_inv_random();
+    addr_inv_random(0);
+  endtask
+
+  task automatic test_state_inv_random();
+    addr_inv_random(1);
   endtask
 
   // Mixed random traffic with errors, masks, deaths and invalidations; data only.
@@ -1309,12 +1478,15 @@ module rc_tb;
       "rc_addr_invalidate": test_addr_invalidate();
       "rc_opt_walk_misses": test_opt_walk_misses();
       "rc_addr_inv_random": test_addr_inv_random();
+      "rc_state_walk": test_state_walk();
+      "rc_state_unset": test_state_unset();
+      "rc_state_inv_random": test_state_inv_random();
       default: begin
         $display("ERROR unknown test %s", name);
         errors++;
       end
     endcase
-    if (name != "rc_random" && name != "rc_addr_inv_random") check_counter_sum();
+    if (name != "rc_random" && name != "rc_addr_inv_random" && name != "rc_state_inv_random") check_counter_sum();
     test_verdict(name, build_name, seed, errors - err_before,
                  $sformatf("pieces=%0d hits=%0d misses=%0d merges=%0d bypass=%0d cycles=%0d",
                            piece_count, rc_hits, rc_misses, rc_merges, rc_bypass, cycle));
@@ -1349,6 +1521,9 @@ module rc_tb;
       run("rc_addr_invalidate");
       run("rc_opt_walk_misses");
       run("rc_addr_inv_random");
+      run("rc_state_walk");
+      run("rc_state_unset");
+      run("rc_state_inv_random");
     end
     $display("%0d passed, %0d failed, %0d known", tests_passed, tests_failed, tests_known);
     if (tests_failed > 0 || tests_passed + tests_known == 0) $fatal(1, "emb_rc unit test failed");
