@@ -13,6 +13,8 @@ module emb_inv_sva #(
     input logic [VER_W-1:0] opt_inv_version,
     input logic [ADDR_W-1:0] opt_inv_addr,
     input logic [BYTES_W-1:0] opt_inv_bytes,
+    input logic opt_inv_state_valid,
+    input logic [ADDR_W-1:0] opt_inv_state_addr,
     input logic [P-1:0] opt_inv_ready,
     input logic [P-1:0] winv_valid,
     input logic [P*ADDR_W-1:0] winv_addr,
@@ -24,6 +26,8 @@ module emb_inv_sva #(
     input logic [VER_W-1:0] inv_version,
     input logic [ADDR_W-1:0] inv_addr,
     input logic [BYTES_W-1:0] inv_bytes,
+    input logic inv_state_valid,
+    input logic [ADDR_W-1:0] inv_state_addr,
     input logic [P-1:0] inv_ready,
     input logic [P:0] src_grant,
     input logic src_take
@@ -71,6 +75,10 @@ module emb_inv_sva #(
   assert property (inv_valid && !all_got |=> inv_valid && $stable(
       {inv_any, inv_table, inv_version, inv_addr, inv_bytes}
   ));
+  a_hold_while_valid :
+  assert property (inv_valid |=> !inv_valid || $stable(
+      {inv_any, inv_table, inv_version, inv_addr, inv_bytes, inv_state_valid, inv_state_addr}
+  ));
   a_low_between :
   assert property (complete |=> !inv_valid);
   a_rise_from_take :
@@ -85,10 +93,12 @@ module emb_inv_sva #(
   // OPTIMIZER REQUESTS
   a_opt_fields :
   assert property (src_take && src_grant[0] |=> !inv_any
-                   && {inv_table, inv_version, inv_addr, inv_bytes}
+                   && {inv_table, inv_version, inv_addr, inv_bytes, inv_state_valid, inv_state_addr}
                       == $past(
-      {opt_inv_table, opt_inv_version, opt_inv_addr, opt_inv_bytes}
+      {opt_inv_table, opt_inv_version, opt_inv_addr, opt_inv_bytes, opt_inv_state_valid, opt_inv_state_addr}
   ));
+  a_state_optimizer_only :
+  assert property (inv_valid && !owner_q[0] |-> !inv_state_valid);
   a_opt_once :
   assert property (src_take && src_grant[0] |-> opt_inv_valid && !opt_served_q);
   a_opt_ready_own :
@@ -104,7 +114,7 @@ module emb_inv_sva #(
     assert property (winv_valid[p] |-> winv_bytes[p*BYTES_W+:BYTES_W] != '0
                      && winv_bytes[p*BYTES_W+:BYTES_W] <= BYTES_W'(4096));
     a_write_fields :
-    assert property (src_take && src_grant[p+1] |=> inv_any && {inv_addr, inv_bytes} == $past(
+    assert property (src_take && src_grant[p+1] |=> inv_any && !inv_state_valid && {inv_addr, inv_bytes} == $past(
         {winv_addr[p*ADDR_W+:ADDR_W], winv_bytes[p*BYTES_W+:BYTES_W]}
     ));
     a_write_once :
@@ -125,6 +135,10 @@ module emb_inv_sva #(
   cover property (src_take && src_grant[0] && (|winv_valid));
   c_back_to_back :
   cover property (complete ##2 inv_valid);
+  c_state_walk :
+  cover property (complete && owner_q[0] && inv_state_valid);
+  c_write_after_state :
+  cover property (src_take && (|src_grant[P:1]) && inv_state_valid);
 
 endmodule
 

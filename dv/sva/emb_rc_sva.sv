@@ -2,7 +2,8 @@
 module emb_rc_sva #(
     parameter HITQ = 4,
     parameter ISSQ = 12,
-    parameter SETS = 32
+    parameter SETS = 32,
+    parameter LINE_W = 40
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +29,10 @@ module emb_rc_sva #(
     input logic bwd_blocked,
     input logic inst_take,
     input logic inv_busy_q,
+    input logic inv_start,
+    input logic inv_state_valid,
+    input logic [LINE_W+7:0] inv_state_addr,
+    input logic [LINE_W-1:0] c_line_q,
     input logic inv_ready,
     input logic sweep_wrap,
     input logic cwr_valid,
@@ -71,6 +76,28 @@ module emb_rc_sva #(
   a_no_install_in_invalidation :
   assert property (inst_take |-> !inv_busy_q && !(lkp_valid && !lkp_nocache));
 
+  // STATE WORD LINE
+  // A walk that carries a state word answers only after its C stage has had
+  // the word's line.
+  logic state_owed_q;
+  logic [LINE_W-1:0] state_line_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_owed_q <= 1'b0;
+      state_line_q <= '0;
+    end else if (inv_start) begin
+      state_owed_q <= inv_state_valid;
+      state_line_q <= inv_state_addr[LINE_W+7:8];
+    end else if (c_inv_q && c_line_q == state_line_q) begin
+      state_owed_q <= 1'b0;
+    end
+  end
+
+  a_state_line_walked :
+  assert property (inv_ready |-> !state_owed_q);
+  c_state_line_walked :
+  cover property (inv_ready && $past(state_owed_q));
+
   // PULSES
   a_inv_ready_pulse :
   assert property (inv_ready |=> !inv_ready);
@@ -94,7 +121,8 @@ endmodule
 bind emb_rc emb_rc_sva #(
     .HITQ(RC_HITQ),
     .ISSQ(RC_ISSQ),
-    .SETS(RC_SETS)
+    .SETS(RC_SETS),
+    .LINE_W(RC_LINE_ADDR_W)
 ) u_emb_rc_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -120,6 +148,10 @@ bind emb_rc emb_rc_sva #(
     .bwd_blocked(bwd_blocked),
     .inst_take(inst_take),
     .inv_busy_q(inv_busy_q),
+    .inv_start(inv_start),
+    .inv_state_valid(inv_state_valid),
+    .inv_state_addr(inv_state_addr),
+    .c_line_q(c_line_q),
     .inv_ready(inv_ready),
     .sweep_wrap(sweep_wrap),
     .cwr_valid(cwr_valid),
