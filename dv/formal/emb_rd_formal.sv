@@ -108,6 +108,7 @@ module emb_rd_formal #(
       .sreq_addr      ({ADDR_W{1'b0}}),
       .sreq_beats     (sreq_beats),
       .sreq_row_last  (sreq_row_last),
+      .sreq_row_beats ({ROW_BEATS_W{1'b0}}),
       .sreq_tag       (sreq_tag),
       .sreq_slot      ({BAG_SLOT_W{1'b0}}),
       .sreq_bag_first (sreq_bag_first),
@@ -220,6 +221,7 @@ module emb_rd_formal #(
       .fil_last       (),
       .rwr_next       (),
       .fnc_next_addr  (),
+      .fnc_next_last  (),
       .fnc_stall      (fnc_stall),
       .fnc_passed     (),
       .fnc_delivered  ()

@@ -2,6 +2,12 @@
 module emb_opt_sva (
     clk,
     rst_n,
+    bdsp_valid,
+    bdsp_ready,
+    bdsp_tag,
+    bdsp_cmd,
+    bdsp_dim,
+    bdsp_fmt,
     bop_valid,
     bop_ready,
     bop_head,
@@ -32,6 +38,10 @@ module emb_opt_sva (
     inv_ready,
     wfn_set_valid,
     wfn_set_entry,
+    wfn_set_addr,
+    wfn_set_last,
+    wfn_set_state_valid,
+    wfn_set_state,
     wfn_clr_valid,
     wfn_clr_entry,
     fnc_passed,
@@ -58,6 +68,7 @@ module emb_opt_sva (
     launch,
     launch_entry,
     ent_key_q,
+    ent_tag_q,
     ad2_valid_q,
     ad2_entry_q,
     ad2_addr_q,
@@ -87,6 +98,12 @@ module emb_opt_sva (
 
   input logic clk;
   input logic rst_n;
+  input logic bdsp_valid;
+  input logic bdsp_ready;
+  input logic [TAG_W-1:0] bdsp_tag;
+  input logic [CMD_W-1:0] bdsp_cmd;
+  input logic [DIM_W-1:0] bdsp_dim;
+  input logic [FMT_W-1:0] bdsp_fmt;
   input logic bop_valid;
   input logic bop_ready;
   input logic bop_head;
@@ -117,6 +134,10 @@ module emb_opt_sva (
   input logic [P-1:0] inv_ready;
   input logic wfn_set_valid;
   input logic [ENTRY_W-1:0] wfn_set_entry;
+  input logic [ADDR_W-1:0] wfn_set_addr;
+  input logic [ADDR_W-1:0] wfn_set_last;
+  input logic wfn_set_state_valid;
+  input logic [ADDR_W-1:0] wfn_set_state;
   input logic wfn_clr_valid;
   input logic [ENTRY_W-1:0] wfn_clr_entry;
   input logic [P*16-1:0] fnc_passed;
@@ -143,6 +164,7 @@ module emb_opt_sva (
   input logic launch;
   input logic [ENTRY_W-1:0] launch_entry;
   input logic [ENTRIES*KEY_W-1:0] ent_key_q;
+  input logic [ENTRIES*TAG_W-1:0] ent_tag_q;
   input logic ad2_valid_q;
   input logic [ENTRY_W-1:0] ad2_entry_q;
   input logic [ADDR_W-1:0] ad2_addr_q;
@@ -185,8 +207,27 @@ module emb_opt_sva (
   logic [ADDR_W-1:0] row_addr_q[ENTRIES];
   int unsigned age_q[ENTRIES];
 
-  // Invalidations are matched to entries by row address, whatever order they leave in
+  // JOB FIELDS
+  // Row bytes, Adagrad flag and state base of each tag, from the dispatch.
+  logic job_adagrad_q[NUM_TAGS];
+  logic [ADDR_W-1:0] job_state_base_q[NUM_TAGS];
+  logic [12:0] job_bytes_q[NUM_TAGS];
+
+  always_ff @(posedge clk) begin
+    if (bdsp_valid && bdsp_ready) begin
+      job_adagrad_q[bdsp_tag]    <= bdsp_cmd[CMD_MODE_LSB+MODE_OPT_BIT] == OPT_ADAGRAD;
+      job_state_base_q[bdsp_tag] <= bdsp_cmd[CMD_STATE_LSB+:ADDR_W];
+      job_bytes_q[bdsp_tag]      <= 13'(bdsp_dim) * ((bdsp_fmt == FMT_FP32) ? 13'd4 : 13'd2);
+    end
+  end
+
+  // Invalidations are matched to entries by address, whatever order they leave in.
+  // An Adagrad row needs a second walk, of its state word, after its own.
   logic [ENTRIES-1:0] inv_need_q;
+  logic [ENTRIES-1:0] state_need_q;
+  logic [ENTRIES-1:0] adagrad_q;
+  logic [ADDR_W-1:0] state_addr_q[ENTRIES];
+  logic [12:0] row_bytes_q[ENTRIES];
   int unsigned addr_order_q[ENTRIES];
   int unsigned addr_count_q;
   logic [P-1:0] inv_got_q;
@@ -217,7 +258,7 @@ module emb_opt_sva (
     return 1'b0;
   endfunction
 
-  // Oldest entry waiting for an invalidation of this address, ENTRIES if none
+  // Oldest entry waiting for the walk of its row at this address, ENTRIES if none
   function automatic int inv_owner(input logic [ADDR_W-1:0] addr);
     int owner = ENTRIES;
     for (int e = 0; e < ENTRIES; e++) begin
@@ -227,6 +268,26 @@ module emb_opt_sva (
     end
     return owner;
   endfunction
+
+  // Oldest entry whose row is walked and whose state word at this address is not
+  function automatic int state_owner(input logic [ADDR_W-1:0] addr);
+    int owner = ENTRIES;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (live_q[e] && state_need_q[e] && (state_addr_q[e] == addr)
+          && ((owner == ENTRIES) || (addr_order_q[e] < addr_order_q[owner])))
+        owner = e;
+    end
+    return owner;
+  endfunction
+
+  wire [TAG_W-1:0] ad2_tag = ent_tag_q[ad2_entry_q*TAG_W+:TAG_W];
+  wire [31:0] ad2_row = ent_key_q[ad2_entry_q*KEY_W+:32];
+  int row_walk;
+  int state_walk;
+  always_comb begin
+    row_walk   = inv_owner(inv_addr);
+    state_walk = state_owner(inv_addr);
+  end
 
   function automatic logic fence_drained(input logic [ENTRY_W-1:0] entry);
     for (int p = 0; p < P; p++) begin
@@ -252,6 +313,7 @@ module emb_opt_sva (
       inv_got_q    <= '0;
       set_seen_q   <= 1'b0;
       inv_need_q   <= '0;
+      state_need_q <= '0;
       addr_count_q <= 0;
       for (int e = 0; e < ENTRIES; e++) age_q[e] <= 0;
     end else begin
@@ -267,6 +329,7 @@ module emb_opt_sva (
         discard_q[free_entry]  <= 1'b0;
         inv_done_q[free_entry] <= 1'b0;
         inv_need_q[free_entry] <= 1'b0;
+        state_need_q[free_entry] <= 1'b0;
         snap_q[free_entry]     <= 1'b0;
         aw_q[free_entry]       <= 1'b0;
         final_q[free_entry]    <= 1'b0;
@@ -278,7 +341,11 @@ module emb_opt_sva (
       end
       if (ad2_valid_q) begin
         row_addr_q[ad2_entry_q]   <= ad2_addr_q;
+        row_bytes_q[ad2_entry_q]  <= job_bytes_q[ad2_tag];
+        adagrad_q[ad2_entry_q]    <= job_adagrad_q[ad2_tag];
+        state_addr_q[ad2_entry_q] <= job_state_base_q[ad2_tag] + {ad2_row, 2'b00};
         inv_need_q[ad2_entry_q]   <= 1'b1;
+        state_need_q[ad2_entry_q] <= 1'b0;
         addr_order_q[ad2_entry_q] <= addr_count_q;
         addr_count_q              <= addr_count_q + 1;
       end
@@ -296,12 +363,16 @@ module emb_opt_sva (
       if (upd_done_valid) done_q[upd_done_entry] <= 1'b1;
       if (row_aw) aw_q[row_aw_entry] <= 1'b1;
 
-      // Invalidation complete in every slice
+      // Walk complete in every slice
       if (inv_valid && inv_all) begin
         inv_got_q <= '0;
-        if (inv_owner(inv_addr) < ENTRIES) begin
-          inv_done_q[inv_owner(inv_addr)] <= 1'b1;
-          inv_need_q[inv_owner(inv_addr)] <= 1'b0;
+        if (row_walk < ENTRIES) begin
+          inv_need_q[row_walk] <= 1'b0;
+          if (adagrad_q[row_walk]) state_need_q[row_walk] <= 1'b1;
+          else inv_done_q[row_walk] <= 1'b1;
+        end else if (state_walk < ENTRIES) begin
+          state_need_q[state_walk] <= 1'b0;
+          inv_done_q[state_walk]   <= 1'b1;
         end
       end else if (inv_valid) begin
         inv_got_q <= inv_got_q | inv_ready;
@@ -406,8 +477,17 @@ module emb_opt_sva (
   ));
   a_inv_gap :
   assert property (inv_valid && inv_all |=> !inv_valid);
+  // Every walk is the row walk of an entry over the row's bytes, or the state
+  // word walk of an Adagrad entry whose row walk is done, over its 4 bytes.
   a_inv_row :
-  assert property (inv_valid |-> inv_owner(inv_addr) < ENTRIES);
+  assert property (inv_valid |-> (row_walk < ENTRIES && inv_bytes == row_bytes_q[row_walk])
+      || (row_walk == ENTRIES && state_walk < ENTRIES && inv_bytes == 13'd4));
+  // The fence entry holds the row's first and last byte and, for Adagrad, its state word.
+  a_fence_set_bounds :
+  assert property (wfn_set_valid |-> wfn_set_addr == row_addr_q[wfn_set_entry]
+      && wfn_set_last == row_addr_q[wfn_set_entry] + ADDR_W'(row_bytes_q[wfn_set_entry]) - 1'b1
+      && wfn_set_state_valid == adagrad_q[wfn_set_entry]
+      && (!wfn_set_state_valid || wfn_set_state == state_addr_q[wfn_set_entry]));
   a_fence_set_live :
   assert property (wfn_set_valid |-> rmw_q[wfn_set_entry]);
   a_fence_set_clear :
@@ -432,6 +512,8 @@ module emb_opt_sva (
   cover property (launch);
   c_discard :
   cover property (sel_take && sel_discard);
+  c_state_walk :
+  cover property (inv_valid && inv_all && row_walk == ENTRIES && state_walk < ENTRIES);
 
 endmodule
 

@@ -14,6 +14,7 @@ module emb_rd_sva #(
     input logic [47:0] sreq_addr,
     input logic [3:0] sreq_beats,
     input logic sreq_row_last,
+    input logic [7:0] sreq_row_beats,
     input logic [3:0] sreq_tag,
     input logic [SLOT_W-1:0] sreq_slot,
     input logic sreq_bag_first,
@@ -60,6 +61,8 @@ module emb_rd_sva #(
     input logic isq_in_ready,
     input logic [47:0] tok_addr,
     input logic [47:0] fnc_next_addr,
+    input logic [47:0] tok_last,
+    input logic [47:0] fnc_next_last,
     input logic row_take,
     input logic [7:0] fid_head,
     input logic [8:0] fid_level,
@@ -115,10 +118,12 @@ module emb_rd_sva #(
   // SLICE REQUEST INPUT
   a_sreq_stable :
   assert property (sreq_valid && !sreq_ready |=> sreq_valid && $stable(
-      {sreq_kind, sreq_addr, sreq_beats, sreq_row_last, sreq_tag, sreq_slot, sreq_bag_first, sreq_bag_last}
+      {sreq_kind, sreq_addr, sreq_beats, sreq_row_last, sreq_row_beats, sreq_tag, sreq_slot, sreq_bag_first,
+       sreq_bag_last}
   ));
   a_sreq_row_beats :
-  assert property (sreq_valid && sreq_kind == 2'd0 |-> sreq_beats != 0 && sreq_beats <= 4'(PIECE_BEATS));
+  assert property (sreq_valid && sreq_kind == 2'd0 |-> sreq_beats != 0 && sreq_beats <= 4'(PIECE_BEATS)
+                   && sreq_row_beats != 0);
   a_sreq_token_one_piece :
   assert property (sreq_valid && sreq_kind != 2'd0 |-> sreq_row_last && !sreq_row_open_q);
 
@@ -137,9 +142,37 @@ module emb_rd_sva #(
   assert property (alc_valid |-> lkp_nocache == alc_opt);
   a_fenced_row_held :
   assert property (alc_valid && !alc_opt && alc_first && fnc_check_valid |-> !fnc_stall);
-  // The fence registers its answer for the address sent a cycle before.
+  // The fence registers its answer for the bounds sent a cycle before.
   a_fence_next_head :
-  assert property (tok_valid && $past(rst_n) |-> tok_addr == $past(fnc_next_addr));
+  assert property (tok_valid && $past(rst_n) |-> tok_addr == $past(fnc_next_addr)
+                   && tok_last == $past(fnc_next_last));
+
+  // ROW BOUNDS AT THE FENCE
+  // The first piece of a forward row carries the last byte of the row's last
+  // beat, counted from the beat that holds the row's first byte.
+  logic [47:0] tok_last_m[$];
+  logic tok_first_m[$];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tok_last_m.delete();
+      tok_first_m.delete();
+    end else begin
+      if (alc_valid && !alc_opt && tok_last_m.size() != 0) begin
+        void'(tok_last_m.pop_front());
+        void'(tok_first_m.pop_front());
+      end
+      if (sreq_valid && sreq_ready) begin
+        tok_last_m.push_back((sreq_addr & ~48'((1 << BEAT_SHIFT) - 1)) + (48'(sreq_row_beats) << BEAT_SHIFT) - 48'd1);
+        tok_first_m.push_back(sreq_kind == 2'd0 && !sreq_row_open_q);
+      end
+    end
+  end
+
+  a_fence_row_last :
+  assert property (tok_valid && tok_is_row && tok_first_m.size() != 0 && tok_first_m[0]
+                   |-> tok_last == tok_last_m[0]);
+  a_fence_row_first :
+  assert property (fnc_check_valid |-> tok_first_m.size() != 0 && tok_first_m[0]);
 
   // BACKWARD SHARE
   a_opt_beats_in_rob :
@@ -297,6 +330,7 @@ bind emb_rd emb_rd_sva #(
     .sreq_addr(sreq_addr),
     .sreq_beats(sreq_beats),
     .sreq_row_last(sreq_row_last),
+    .sreq_row_beats(sreq_row_beats),
     .sreq_tag(sreq_tag),
     .sreq_slot(sreq_slot),
     .sreq_bag_first(sreq_bag_first),
@@ -343,6 +377,8 @@ bind emb_rd emb_rd_sva #(
     .isq_in_ready(isq_in_ready),
     .tok_addr(tok_addr),
     .fnc_next_addr(fnc_next_addr),
+    .tok_last(tok_last),
+    .fnc_next_last(fnc_next_last),
     .row_take(row_take),
     .fid_head(fid_head),
     .fid_level(fid_level),

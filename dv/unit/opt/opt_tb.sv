@@ -77,6 +77,9 @@ module opt_tb;
   wire wfn_set_valid;
   wire [5:0] wfn_set_entry;
   wire [ADDR_W-1:0] wfn_set_addr;
+  wire [ADDR_W-1:0] wfn_set_last;
+  wire wfn_set_state_valid;
+  wire [ADDR_W-1:0] wfn_set_state;
   wire wfn_clr_valid;
   wire [5:0] wfn_clr_entry;
   logic [P*16-1:0] fnc_passed;
@@ -195,18 +198,23 @@ module opt_tb;
   // Fence copy of one slice, checked against the set entries
   logic fnc_check_valid;
   logic [ADDR_W-1:0] fnc_check_addr;
+  logic [ADDR_W-1:0] fnc_check_last;
   wire fnc_stall;
 
   emb_fence u_fence (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .wfn_set_valid  (wfn_set_valid),
-      .wfn_set_entry  (wfn_set_entry),
-      .wfn_set_addr   (wfn_set_addr),
-      .wfn_clr_valid  (wfn_clr_valid),
-      .wfn_clr_entry  (wfn_clr_entry),
-      .fnc_next_addr  (fnc_check_addr),
-      .fnc_stall      (fnc_stall)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .wfn_set_valid      (wfn_set_valid),
+      .wfn_set_entry      (wfn_set_entry),
+      .wfn_set_addr       (wfn_set_addr),
+      .wfn_set_last       (wfn_set_last),
+      .wfn_set_state_valid(wfn_set_state_valid),
+      .wfn_set_state      (wfn_set_state),
+      .wfn_clr_valid      (wfn_clr_valid),
+      .wfn_clr_entry      (wfn_clr_entry),
+      .fnc_next_addr      (fnc_check_addr),
+      .fnc_next_last      (fnc_check_last),
+      .fnc_stall          (fnc_stall)
   );
 
   // TEST SETTINGS
@@ -347,38 +355,69 @@ module opt_tb;
     end
   end
 
-  // Fence copy check: a set entry stalls a check of its address from the next
-  // cycle. The fence answers from a flop for the address given a cycle before.
+  // Fence copy check: a set entry holds, from the next cycle, a checked row that
+  // has a 64-byte sector in common with the entry's row or holds its state word.
+  // The fence answers from a flop for the row given a cycle before.
   bit model_fence_live[64];
   longint model_fence_addr[64];
+  longint model_fence_last[64];
+  bit model_fence_state_valid[64];
+  longint model_fence_state[64];
   logic last_check_valid;
   logic [ADDR_W-1:0] last_check_addr;
+  logic [ADDR_W-1:0] last_check_last;
+  int fence_checks_held;
+
+  function automatic bit fence_rule(int e, longint first, longint last);
+    longint row_first = first / 64;
+    longint row_last = last / 64;
+    bit rows_meet = model_fence_addr[e] / 64 <= row_last && row_first <= model_fence_last[e] / 64;
+    bit state_in = model_fence_state_valid[e] && row_first <= model_fence_state[e] / 64
+        && model_fence_state[e] / 64 <= row_last;
+    return rows_meet || state_in;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && last_check_valid) begin
       automatic bit expect_stall;
       expect_stall = 0;
-      for (int e = 0; e < 64; e++) if (model_fence_live[e] && model_fence_addr[e] == last_check_addr) expect_stall = 1;
+      for (int e = 0; e < 64; e++)
+        if (model_fence_live[e] && fence_rule(e, longint'(last_check_addr), longint'(last_check_last))) expect_stall = 1;
       if (fnc_stall !== expect_stall) begin
         errors++;
-        $display("ERROR fence stall %0d for %h, expected %0d", fnc_stall, last_check_addr, expect_stall);
+        $display("ERROR fence stall %0d for %h to %h, expected %0d", fnc_stall, last_check_addr, last_check_last,
+                 expect_stall);
       end
+      if (expect_stall) fence_checks_held++;
     end
     last_check_valid <= rst_n && fnc_check_valid;
     last_check_addr  <= fnc_check_addr;
+    last_check_last  <= fnc_check_last;
     if (rst_n) begin
       if (wfn_set_valid) begin
         model_fence_live[wfn_set_entry] <= 1;
         model_fence_addr[wfn_set_entry] <= wfn_set_addr;
+        model_fence_last[wfn_set_entry] <= wfn_set_last;
+        model_fence_state_valid[wfn_set_entry] <= wfn_set_state_valid;
+        model_fence_state[wfn_set_entry] <= wfn_set_state;
       end
       if (wfn_clr_valid) model_fence_live[wfn_clr_entry] <= 0;
     end
   end
 
+  // Checked rows start a few sectors either side of an entry's row or state
+  // word and run for up to four sectors, so some meet it and some just miss.
   always @(negedge clk) begin
     int pick;
+    longint anchor;
+    longint first;
     fnc_check_valid <= $urandom_range(1);
     pick = $urandom_range(63);
-    fnc_check_addr <= model_fence_live[pick] && $urandom_range(1) ? model_fence_addr[pick] : (model_fence_addr[pick] ^ 48'h40);
+    anchor = model_fence_state_valid[pick] && $urandom_range(3) == 0 ? model_fence_state[pick] :
+        ($urandom_range(1) ? model_fence_addr[pick] : model_fence_last[pick]);
+    first = anchor + 64 * (longint'($urandom_range(6)) - 3) + longint'($urandom_range(63)) - 32;
+    fnc_check_addr <= ADDR_W'(first);
+    fnc_check_last <= ADDR_W'(first + longint'($urandom_range(4 * 64 - 1)));
   end
 
   // Fence snapshot and invalidation bookkeeping
@@ -1367,6 +1406,10 @@ module opt_tb;
       w_stall = 0;
       run_throughput(0);
       run_throughput(1);
+    end
+    if (fence_checks_held == 0) begin
+      errors++;
+      $display("ERROR the fence copy held no checked row");
     end
     if (errors == 0) $display("PASS opt_tb %s all tests cycles=%0d", run_text(), cycle);
     else $fatal(1, "FAIL opt_tb %0d errors", errors);

@@ -155,7 +155,8 @@ package rob_tb_pkg;
   // A ROW FENCE ENTRY HELD BY THE TESTBENCH
   class rob_fence;
     int entry;
-    longint addr;
+    longint addr;  // first byte of the updated row
+    longint last;  // last byte of the updated row
     longint set_at;  // loop cycle in which the set was driven
     longint clr_at;  // loop cycle in which the clear was driven, -1 before
     int hold;  // cycles held when no optimizer read clears it
@@ -197,6 +198,7 @@ module rob_tb;
   logic [ADDR_W-1:0] sreq_addr;
   logic [PIECE_BEATS_W-1:0] sreq_beats;
   logic sreq_row_last;
+  logic [ROW_BEATS_W-1:0] sreq_row_beats;
   logic [TAG_W-1:0] sreq_tag;
   logic [BAG_SLOT_W-1:0] sreq_slot;
   logic sreq_bag_first;
@@ -241,6 +243,9 @@ module rob_tb;
   logic wfn_set_valid;
   logic [ORQ_ENTRY_W-1:0] wfn_set_entry;
   logic [ADDR_W-1:0] wfn_set_addr;
+  logic [ADDR_W-1:0] wfn_set_last;
+  logic wfn_set_state_valid;
+  logic [ADDR_W-1:0] wfn_set_state;
   logic wfn_clr_valid;
   logic [ORQ_ENTRY_W-1:0] wfn_clr_entry;
   wire fnc_stall;
@@ -382,6 +387,7 @@ module rob_tb;
   wire [DATA_W-1:0] cwr_data;
   wire [1:0] cwr_resp;
   wire [ADDR_W-1:0] fnc_next_addr;
+  wire [ADDR_W-1:0] fnc_next_last;
   wire [FNC_CNT_W-1:0] fnc_passed;
   wire [FNC_CNT_W-1:0] fnc_delivered;
   wire sweep_wrap;
@@ -404,6 +410,7 @@ module rob_tb;
       .sreq_addr(sreq_addr),
       .sreq_beats(sreq_beats),
       .sreq_row_last(sreq_row_last),
+      .sreq_row_beats(sreq_row_beats),
       .sreq_tag(sreq_tag),
       .sreq_slot(sreq_slot),
       .sreq_bag_first(sreq_bag_first),
@@ -516,6 +523,7 @@ module rob_tb;
       .fil_last(fil_last),
       .rwr_next(rwr_next),
       .fnc_next_addr(fnc_next_addr),
+      .fnc_next_last(fnc_next_last),
       .fnc_stall(fnc_stall),
       .fnc_passed(fnc_passed),
       .fnc_delivered(fnc_delivered)
@@ -528,9 +536,13 @@ module rob_tb;
       .wfn_set_valid(wfn_set_valid),
       .wfn_set_entry(wfn_set_entry),
       .wfn_set_addr(wfn_set_addr),
+      .wfn_set_last(wfn_set_last),
+      .wfn_set_state_valid(wfn_set_state_valid),
+      .wfn_set_state(wfn_set_state),
       .wfn_clr_valid(wfn_clr_valid),
       .wfn_clr_entry(wfn_clr_entry),
       .fnc_next_addr(fnc_next_addr),
+      .fnc_next_last(fnc_next_last),
       .fnc_stall(fnc_stall)
   );
 
@@ -951,6 +963,7 @@ module rob_tb;
     sreq_addr <= ADDR_W'(token.addr);
     sreq_beats <= PIECE_BEATS_W'(token.beats);
     sreq_row_last <= token.row_last;
+    sreq_row_beats <= token.kind == ROW ? ROW_BEATS_W'(row_beat_count(row)) : '0;
     sreq_tag <= TAG_W'(row.tag);
     sreq_slot <= BAG_SLOT_W'(row.slot);
     sreq_bag_first <= row.bag_first;
@@ -1110,6 +1123,7 @@ module rob_tb;
     fence = new();
     fence.entry = pick(free);
     fence.addr = row.addr;
+    fence.last = row.addr + longint'(row.bytes) - 1;
     fence.set_at = -1;
     fence.clr_at = -1;
     fence.hold = $urandom_range(cfg.fence_hold_max, 20);
@@ -1304,6 +1318,9 @@ module rob_tb;
       wfn_set_valid <= 1'b1;
       wfn_set_entry <= ORQ_ENTRY_W'(fence.entry);
       wfn_set_addr <= ADDR_W'(fence.addr);
+      wfn_set_last <= ADDR_W'(fence.last);
+      wfn_set_state_valid <= 1'b0;
+      wfn_set_state <= '0;
     end
     foreach (fences[k]) begin
       rob_fence fence = fences[k];
@@ -1621,6 +1638,9 @@ module rob_tb;
         wfn_set_valid <= 1'b1;
         wfn_set_entry <= ORQ_ENTRY_W'(k);
         wfn_set_addr  <= ADDR_W'(64'h1_0000_0000 + longint'(k / 8) * 4096 + longint'(k % 8) * 64);
+        wfn_set_last  <= ADDR_W'(64'h1_0000_0000 + longint'(k / 8) * 4096 + longint'(k % 8) * 64 + 15);
+        wfn_set_state_valid <= 1'b0;
+        wfn_set_state <= '0;
         @(posedge clk);
       end
       wfn_set_valid <= 1'b0;
@@ -1925,6 +1945,7 @@ module rob_tb;
     sreq_addr <= kind == ROW ? ADDR_W'(IDLE_LINE) : '0;
     sreq_beats <= PIECE_BEATS_W'(beats);
     sreq_row_last <= 1'b1;
+    sreq_row_beats <= kind == ROW ? ROW_BEATS_W'(beats) : '0;
     sreq_tag <= TAG_W'(1);
     sreq_slot <= BAG_SLOT_W'(bag % BAG_SLOTS);
     sreq_bag_first <= 1'b1;
@@ -1998,6 +2019,9 @@ module rob_tb;
     sreq_valid <= 1'b0;
     orq_valid <= 1'b0;
     wfn_set_valid <= 1'b0;
+    wfn_set_last <= '0;
+    wfn_set_state_valid <= 1'b0;
+    wfn_set_state <= '0;
     wfn_clr_valid <= 1'b0;
     cq_cancel <= '0;
     cq_cancel_abort <= '0;
