@@ -227,6 +227,7 @@ module opt_tb;
   int fwd_rate;  // percent of cycles with a forward row per slice
   int fwd_max;  // forward row delivery latency
   int inv_max;  // invalidation response latency
+  int inv_state_max;  // the same for the walk of a state word
 
   // MEMORY
   byte unsigned mem[longint];
@@ -312,12 +313,12 @@ module opt_tb;
   // ENTRY MAP
   int entry_tag[64];
   longint entry_row_addr[64];
-  bit entry_inv[64];
   longint entry_snap_cycle[64];
   int entry_snap[64][P];
   bit entry_set[64];
   longint fence_addr[64];
   bit fence_live[64];
+  bit entry_fence_state_valid[64];
 
   // EVENTS SEEN
   typedef struct {
@@ -425,11 +426,22 @@ module opt_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (wfn_set_valid) begin
+        automatic int r = row_of(wfn_set_addr);
         entry_row_addr[wfn_set_entry] = wfn_set_addr;
         entry_set[wfn_set_entry] <= 1;
         entry_snap_cycle[wfn_set_entry] <= cycle + 2;
-        entry_inv[wfn_set_entry] <= 0;
+        entry_row_walked[wfn_set_entry] = 0;
+        entry_state_walked[wfn_set_entry] = 0;
+        entry_live[wfn_set_entry] = 1;
+        entry_fence_state_valid[wfn_set_entry] = wfn_set_state_valid;
+        if (longint'(wfn_set_addr) != row_addr(r) || longint'(wfn_set_last) != row_addr(r) + tb.dim * esize() - 1
+            || (wfn_set_state_valid && longint'(wfn_set_state) != state_addr(r))) begin
+          errors++;
+          $display("ERROR %s: fence set of entry %0d: row %h to %h, state %0d at %h, for row %0d", test_name,
+                   wfn_set_entry, wfn_set_addr, wfn_set_last, wfn_set_state_valid, wfn_set_state, r);
+        end
       end
+      if (wfn_clr_valid) entry_live[wfn_clr_entry] = 0;
       for (int e = 0; e < 64; e++) begin
         if (entry_set[e] && entry_snap_cycle[e] == cycle) begin
           for (int p = 0; p < P; p++) entry_snap[e][p] = int'(fnc_passed[p*16+:16]);
@@ -454,9 +466,10 @@ module opt_tb;
       inv_valid_d <= inv_valid;
       inv_ready <= '0;
       if (inv_valid && !inv_valid_d) begin
+        automatic bit state_walk = inv_addr >= tb.state_base && inv_addr < tb.state_base + 4 * longint'(tb.rows);
         for (int p = 0; p < P; p++) begin
           inv_done_port[p] = 0;
-          inv_wait[p] = $urandom_range(inv_max);
+          inv_wait[p] = $urandom_range(state_walk ? inv_state_max : inv_max);
         end
       end
       if (inv_valid) begin
@@ -471,11 +484,57 @@ module opt_tb;
         if (inv_ready == {P{1'b1}} || (&(inv_ready | inv_done_mask()))) begin
         end
       end
-      if (!inv_valid && inv_valid_d) begin
-        for (int e = 0; e < 64; e++) if (entry_set[e] && entry_row_addr[e] == inv_addr_d) entry_inv[e] <= 1;
-      end
+      if (!inv_valid && inv_valid_d) walk_done(inv_addr_d, int'(inv_bytes_d));
     end
   end
+
+  // WALKS
+  // A row is walked over its own bytes, and an Adagrad row then over the 4 bytes
+  // of its state word. Walks are matched to entries by address.
+  bit entry_row_walked[64];
+  bit entry_state_walked[64];
+  bit entry_live[64];  // from the fence set to the clear
+  int row_walks;
+  int state_walks;
+
+  function automatic longint state_addr(int row);
+    return tb.state_base + 4 * longint'(row);
+  endfunction
+
+  function automatic void walk_done(longint a, int bytes);
+    for (int e = 0; e < 64; e++) begin
+      if (entry_live[e] && !entry_row_walked[e] && entry_row_addr[e] == a) begin
+        if (bytes != tb.dim * esize()) begin
+          errors++;
+          $display("ERROR %s: walk of the row of entry %0d at %h over %0d bytes, %0d expected", test_name, e, a,
+                   bytes, tb.dim * esize());
+        end
+        entry_row_walked[e] = 1;
+        row_walks++;
+        return;
+      end
+    end
+    for (int e = 0; e < 64; e++) begin
+      if (entry_live[e] && !entry_state_walked[e] && state_addr(row_of(entry_row_addr[e])) == a) begin
+        if (!entry_row_walked[e] || bytes != 4) begin
+          errors++;
+          $display("ERROR %s: walk of the state word of entry %0d at %h over %0d bytes, row walked %0d", test_name,
+                   e, a, bytes, entry_row_walked[e]);
+        end
+        entry_state_walked[e] = 1;
+        state_walks++;
+        return;
+      end
+    end
+    errors++;
+    $display("ERROR %s: walk at %h over %0d bytes names no row being updated", test_name, a, bytes);
+  endfunction
+
+  // The walks an update needs are done: its row, and for Adagrad its state word
+  function automatic bit walks_done(int e);
+    bit adagrad = jobs.exists(entry_tag[e]) && jobs[entry_tag[e]].adagrad != 0;
+    return entry_row_walked[e] && entry_state_walked[e] == adagrad;
+  endfunction
 
   function automatic logic [P-1:0] inv_done_mask();
     logic [P-1:0] m;
@@ -484,7 +543,12 @@ module opt_tb;
   endfunction
 
   logic [ADDR_W-1:0] inv_addr_d;
-  always @(posedge clk) if (inv_valid) inv_addr_d <= inv_addr;
+  logic [12:0] inv_bytes_d;
+  always @(posedge clk)
+    if (inv_valid) begin
+      inv_addr_d  <= inv_addr;
+      inv_bytes_d <= inv_bytes;
+    end
 
   // Read requests
   always @(posedge clk) begin
@@ -585,10 +649,16 @@ module opt_tb;
           if (trace_addr != 0 && entry_row_addr[e] == trace_addr)
             $display("  trace %0d: aw entry %0d addr %h beats %0d+%0d final %0d", cycle, e, a,
                      opt_aw_beats_a[p*8+:8], opt_aw_beats_b[p*8+:8], opt_aw_final[p]);
-          if (a == (entry_row_addr[e] / BB) * BB) begin
-            if (!entry_inv[e]) begin
+          if (a == (entry_row_addr[e] / BB) * BB || a == (state_addr(row_of(entry_row_addr[e])) / BB) * BB) begin
+            if (!walks_done(e)) begin
               errors++;
-              $display("ERROR row write of entry %0d at %h before its invalidation", e, a);
+              $display("ERROR %s: write of entry %0d at %h before its walks (row %0d, state word %0d)", test_name, e,
+                       a, entry_row_walked[e], entry_state_walked[e]);
+            end
+            if (entry_fence_state_valid[e] != (jobs.exists(entry_tag[e]) && jobs[entry_tag[e]].adagrad != 0)) begin
+              errors++;
+              $display("ERROR %s: fence set of entry %0d with state flag %0d for tag %0d", test_name, e,
+                       entry_fence_state_valid[e], entry_tag[e]);
             end
             for (int q = 0; q < P; q++) begin
               if (!entry_set[e] || cycle < entry_snap_cycle[e]
@@ -902,7 +972,9 @@ module opt_tb;
     end
     for (int e = 0; e < 64; e++) begin
       entry_set[e] = 0;
-      entry_inv[e] = 0;
+      entry_row_walked[e] = 0;
+      entry_state_walked[e] = 0;
+      entry_live[e] = 0;
       model_fence_live[e] = 0;
     end
     mem.delete();
@@ -914,6 +986,8 @@ module opt_tb;
     state_err.delete();
     write_err.delete();
     write_beats = 0;
+    row_walks = 0;
+    state_walks = 0;
     first_write_cycle = 0;
     last_write_cycle = 0;
     repeat (5) @(posedge clk);
@@ -1107,6 +1181,15 @@ module opt_tb;
     end
   endtask
 
+  // Every update of an Adagrad job has its row and its state word walked, and no
+  // update of an SGD job has a state word walk.
+  task automatic check_walks(int adagrad);
+    if ((adagrad == 1 && (row_walks == 0 || state_walks != row_walks)) || (adagrad == 0 && state_walks != 0)) begin
+      errors++;
+      $display("ERROR %s: %0d row walks and %0d state word walks", test_name, row_walks, state_walks);
+    end
+  endtask
+
   // One test: jobs on one table, one after the other or two at once.
   task automatic run_test(string name, int fmt, int dim, int rows, int njobs, int n, int segment,
                           int dup_pct, int adagrad, int parallel, int cancel_after);
@@ -1155,6 +1238,7 @@ module opt_tb;
     occs = all;
     check_rows(all);
     check_events(all);
+    check_walks(adagrad);
     if (name == "read_error_fault" && events.size() == 0) begin
       errors++;
       $display("ERROR %s: no fault record", name);
@@ -1211,6 +1295,7 @@ module opt_tb;
     foreach (first[k]) all.push_back(first[k]);
     foreach (second[k]) all.push_back(second[k]);
     check_rows(all);
+    check_walks(adagrad);
     if (errors == start_errors) $display("PASS %s %s", test_name, run_text());
     else $display("FAIL %s %s (%0d errors)", test_name, run_text(), errors - start_errors);
     $fflush();
@@ -1313,6 +1398,7 @@ module opt_tb;
     probe_on = 0;
     probe_report();
     check_rows(list);
+    check_walks(adagrad);
     // State writes are not row beats.
     rate = real'(write_beats - (adagrad ? 600 : 0)) / real'(last_write_cycle - first_write_cycle + 1);
     $display("METRIC %s row_write_beats_per_cycle=%0.3f target=0.600", test_name, rate);
@@ -1342,6 +1428,7 @@ module opt_tb;
     fwd_rate = 10;
     fwd_max = 200;
     inv_max = 6;
+    inv_state_max = 6;
     err_resp = RESP_SLVERR;
 
     if (test_selected("sgd")) begin
@@ -1370,8 +1457,13 @@ module opt_tb;
     // write waits for them.
     if (test_selected("order")) begin
       inv_max = 600;
+      inv_state_max = 600;
       run_test("slow_invalidation", FMT_FP32, 128, 300, 1, 60, 20, 30, 1, 0, -1);
       inv_max = 6;
+      // The state word's walk alone is slow, so a write that followed the row's
+      // own walk would go out before it.
+      run_test("slow_state_walk", FMT_FP32, 100, 300, 1, 60, 20, 30, 1, 0, -1);
+      inv_state_max = 6;
       fwd_max = 1500;
       fwd_rate = 3;
       run_test("slow_forward_rows", FMT_FP32, 128, 300, 1, 60, 20, 30, 0, 0, -1);

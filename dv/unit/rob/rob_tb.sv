@@ -36,6 +36,7 @@ package rob_tb_pkg;
     int need_opt_cut;  // the test must see a cut optimizer read
     int read_limit;  // BWD_READ_LIMIT, -1 for its reset value
     int fence_preload;  // fences set while the reset is held, on the 16 row addresses of the test
+    int fence_ranges;  // fences over rows that meet or miss the fenced row's sectors, not the row itself
 
     function new(string test_name);
       name = test_name;
@@ -67,6 +68,7 @@ package rob_tb_pkg;
       need_opt_cut = 0;
       read_limit = -1;
       fence_preload = 0;
+      fence_ranges = 0;
     endfunction
 
     function void no_stalls();
@@ -155,14 +157,20 @@ package rob_tb_pkg;
   // A ROW FENCE ENTRY HELD BY THE TESTBENCH
   class rob_fence;
     int entry;
+    int form;  // how the entry lies against the forward row it was made for
+    rob_row row;
     longint addr;  // first byte of the updated row
     longint last;  // last byte of the updated row
+    bit state_valid;
+    longint state;  // Adagrad state word
     longint set_at;  // loop cycle in which the set was driven
     longint clr_at;  // loop cycle in which the clear was driven, -1 before
     int hold;  // cycles held when no optimizer read clears it
     int delay;  // cycles from the optimizer read's delivery to the clear
     rob_row group;  // optimizer row read whose delivery lets it clear
     bit stalled;  // the fenced row was seen held
+    bit own_held;  // the row it was made for was held while it was set
+    bit own_passed;  // that row passed the check while it was set
   endclass
 
 endpackage
@@ -749,6 +757,9 @@ module rob_tb;
   int fences_made;
   int fences_unstalled;  // fences cleared before their row reached the check
   int fence_stall_cycles;
+  localparam int FENCE_FORMS = 8;
+  int form_held[FENCE_FORMS];  // fences whose own row was held
+  int form_passed[FENCE_FORMS];  // fences whose own row passed while they were set
 
   `include "dv/unit/unit_verdict.svh"
 
@@ -1111,6 +1122,88 @@ module rob_tb;
     orq_state <= token.group.state;
   endtask
 
+  // FENCE FORMS
+  // An entry lies against the row it is made for in one of these ways. The row
+  // is held when one of its 64-byte sectors is a sector of the entry's row or
+  // holds the entry's state word, whatever table either belongs to.
+  localparam int FORM_ROW = 0;  // the entry is the row itself
+  localparam int FORM_BELOW_INTO = 1;  // the row starts below the entry's first sector and ends inside
+  localparam int FORM_INSIDE_ABOVE = 2;  // the row starts inside the entry and ends above it
+  localparam int FORM_WITHIN = 3;  // the row lies wholly inside the entry
+  localparam int FORM_JUST_BELOW = 4;  // the entry ends in the sector below the row
+  localparam int FORM_JUST_ABOVE = 5;  // the entry starts in the sector above the row
+  localparam int FORM_STATE_IN = 6;  // the entry's state word lies in the row
+  localparam int FORM_STATE_UNFLAGGED = 7;  // the same word, on an entry without a state word
+  localparam longint SECTOR = longint'(SECTOR_BYTES);
+  localparam longint FENCE_FAR = 64'h5_0000_0000;  // entry rows that meet no forward row
+  localparam longint FENCE_STATE_FAR = 64'h5_8000_0000;
+
+  function automatic bit form_holds(int form);
+    return form <= FORM_WITHIN || form == FORM_STATE_IN;
+  endfunction
+
+  function automatic longint row_last_byte(rob_row row);
+    return row.addr + longint'(row.bytes) - 1;
+  endfunction
+
+  function automatic bit fence_holds(rob_fence fence, rob_row row);
+    longint first = row.addr / SECTOR;
+    longint last = row_last_byte(row) / SECTOR;
+    bit rows_meet = fence.addr / SECTOR <= last && first <= fence.last / SECTOR;
+    bit state_in = fence.state_valid && first <= fence.state / SECTOR && fence.state / SECTOR <= last;
+    return rows_meet || state_in;
+  endfunction
+
+  // A fence in force at a loop cycle, as the loop samples the fence's answer
+  function automatic bit fence_live(rob_fence fence, longint at);
+    return fence.set_at >= 0 && at >= fence.set_at + 2 && (fence.clr_at < 0 || at <= fence.clr_at + 1);
+  endfunction
+
+  // Bytes of an entry from its first to its last sector, word aligned
+  function automatic void place_entry(rob_fence fence, longint first_sector, longint last_sector);
+    int low = $urandom_range(SECTOR_BYTES / 4 - 1);
+    int high = first_sector == last_sector ? $urandom_range(SECTOR_BYTES / 4 - 1, low) :
+        $urandom_range(SECTOR_BYTES / 4 - 1);
+    fence.addr = first_sector * SECTOR + 4 * longint'(low);
+    fence.last = last_sector * SECTOR + 4 * longint'(high) + 3;
+  endfunction
+
+  function automatic void shape_fence(rob_cfg cfg, rob_fence fence, rob_row row);
+    longint first = row.addr / SECTOR;
+    longint last = row_last_byte(row) / SECTOR;
+    int forms[$];
+    fence.addr = row.addr;
+    fence.last = row_last_byte(row);
+    fence.state_valid = 0;
+    fence.state = 0;
+    fence.form = FORM_ROW;
+    if (cfg.fence_ranges == 0) return;
+
+    for (int form = 0; form < FENCE_FORMS; form++)
+      if ((form != FORM_BELOW_INTO && form != FORM_INSIDE_ABOVE) || last > first) forms.push_back(form);
+    fence.form = pick(forms);
+    case (fence.form)
+      FORM_BELOW_INTO: place_entry(fence, longint'($urandom_range(int'(last - first), 1)) + first,
+                                   last + longint'($urandom_range(3)));
+      FORM_INSIDE_ABOVE: place_entry(fence, first - longint'($urandom_range(3)),
+                                     first + longint'($urandom_range(int'(last - first) - 1)));
+      FORM_WITHIN: place_entry(fence, first - longint'($urandom_range(3, 1)), last + longint'($urandom_range(3, 1)));
+      FORM_JUST_BELOW: place_entry(fence, first - 1 - longint'($urandom_range(3)), first - 1);
+      FORM_JUST_ABOVE: place_entry(fence, last + 1, last + 1 + longint'($urandom_range(3)));
+      FORM_STATE_IN, FORM_STATE_UNFLAGGED: begin
+        longint far = FENCE_FAR / SECTOR + longint'($urandom_range(1 << 20));
+        place_entry(fence, far, far + longint'($urandom_range(3)));
+        fence.state_valid = fence.form == FORM_STATE_IN;
+        fence.state = first * SECTOR + 4 * longint'($urandom_range(int'((last - first + 1) * SECTOR / 4) - 1));
+      end
+      default: ;
+    endcase
+    if (fence.form < FORM_STATE_IN && chance(50)) begin
+      fence.state_valid = 1;
+      fence.state = FENCE_STATE_FAR + 4 * longint'($urandom_range(1 << 20));
+    end
+  endfunction
+
   // A forward row may be fenced right after it is made. With optimizer traffic
   // the fence waits for an optimizer read queued behind it, which only passes if
   // the held row does not block optimizer reads.
@@ -1122,14 +1215,16 @@ module rob_tb;
     if (free.size() == 0) return;
     fence = new();
     fence.entry = pick(free);
-    fence.addr = row.addr;
-    fence.last = row.addr + longint'(row.bytes) - 1;
+    fence.row = row;
+    shape_fence(cfg, fence, row);
     fence.set_at = -1;
     fence.clr_at = -1;
     fence.hold = $urandom_range(cfg.fence_hold_max, 20);
     fence.delay = $urandom_range(30);
     fence.group = cfg.opt_rows > 0 ? make_opt(cfg, fence.entry, free_tag()) : null;
     fence.stalled = 0;
+    fence.own_held = 0;
+    fence.own_passed = 0;
     entry_busy[fence.entry] = 1;
     fences.push_back(fence);
     fence_sets.push_back(fence);
@@ -1275,7 +1370,8 @@ module rob_tb;
   // FENCE AND COUNTERS
   // Forward rows are allocated in token order, so the allocation port names the
   // row. A fenced row must not be allocated from two cycles after its set to
-  // one cycle after its clear, as the loop samples them.
+  // one cycle after its clear, as the loop samples them, and a row is held only
+  // in those cycles of a fence that holds it.
   task automatic check_fence();
     if (int'(fnc_passed) != (fwd_allocs & 16'hFFFF))
       error($sformatf("fnc_passed=%0d after %0d forward rows allocated", fnc_passed, fwd_allocs));
@@ -1285,8 +1381,26 @@ module rob_tb;
       error($sformatf("%0d forward rows released and %0d delivered", fwd_pops, fwd_delivered));
 
     if (u_rd.fnc_check_valid && fnc_stall) begin
+      rob_row row = fwd_alloc_order.size() > 0 ? fwd_alloc_order[0] : null;
+      bit held = 0;
       fence_stall_cycles++;
-      foreach (fences[k]) if (fences[k].addr == longint'(u_rd.tok_addr)) fences[k].stalled = 1;
+      if (row == null || longint'(u_rd.tok_addr) != row.addr)
+        error($sformatf("row at %h held at the fence out of token order", u_rd.tok_addr));
+      else begin
+        foreach (fences[k])
+          if (fence_live(fences[k], cycle) && fence_holds(fences[k], row)) begin
+            held = 1;
+            fences[k].stalled = 1;
+            if (fences[k].row == row) fences[k].own_held = 1;
+          end
+        if (!held)
+          error($sformatf(
+                "row %0d at %h (%0d bytes) held with no fence over its sectors or a state word in them",
+                row.number,
+                row.addr,
+                row.bytes
+                ));
+      end
     end
 
     if (u_rd.alc_valid && u_rd.alc_first && !u_rd.alc_opt && u_rd.alc_kind == KIND_ROW) begin
@@ -1294,17 +1408,24 @@ module rob_tb;
       if (row == null || longint'(u_rd.lkp_addr) != row.addr)
         error($sformatf("forward row allocated at %h out of token order", u_rd.lkp_addr));
       else
-        foreach (fences[k])
-          if (fences[k].addr == row.addr && fences[k].set_at >= 0 && cycle >= fences[k].set_at + 2 &&
-              (fences[k].clr_at < 0 || cycle <= fences[k].clr_at + 1))
+        foreach (fences[k]) begin
+          if (fence_live(fences[k], cycle) && fence_holds(fences[k], row))
             error($sformatf(
-                  "row %0d at %h allocated while fence entry %0d held it (set %0d, clear %0d)",
+                  "row %0d at %h (%0d bytes) allocated while fence entry %0d (form %0d, %h to %h, state %0d at %h) held it (set %0d, clear %0d)",
                   row.number,
                   row.addr,
+                  row.bytes,
                   fences[k].entry,
+                  fences[k].form,
+                  fences[k].addr,
+                  fences[k].last,
+                  fences[k].state_valid,
+                  fences[k].state,
                   fences[k].set_at,
                   fences[k].clr_at
                   ));
+          if (fence_live(fences[k], cycle) && fences[k].row == row) fences[k].own_passed = 1;
+        end
       fwd_allocs++;
     end
     if (u_rob.rel_valid && u_rob.rel_row) fwd_pops++;
@@ -1319,8 +1440,8 @@ module rob_tb;
       wfn_set_entry <= ORQ_ENTRY_W'(fence.entry);
       wfn_set_addr <= ADDR_W'(fence.addr);
       wfn_set_last <= ADDR_W'(fence.last);
-      wfn_set_state_valid <= 1'b0;
-      wfn_set_state <= '0;
+      wfn_set_state_valid <= fence.state_valid;
+      wfn_set_state <= ADDR_W'(fence.state);
     end
     foreach (fences[k]) begin
       rob_fence fence = fences[k];
@@ -1336,6 +1457,8 @@ module rob_tb;
     end
     while (fences.size() > 0 && fences[0].clr_at >= 0 && cycle > fences[0].clr_at + 2) begin
       if (!fences[0].stalled) fences_unstalled++;
+      if (fences[0].own_held) form_held[fences[0].form]++;
+      if (fences[0].own_passed) form_passed[fences[0].form]++;
       void'(fences.pop_front());
     end
   endtask
@@ -1626,6 +1749,10 @@ module rob_tb;
     fences_made = 0;
     fences_unstalled = 0;
     fence_stall_cycles = 0;
+    foreach (form_held[f]) begin
+      form_held[f]   = 0;
+      form_passed[f] = 0;
+    end
 
     // reset and initialization sweep
     class_mask <= '0;
@@ -1897,6 +2024,17 @@ module rob_tb;
     if (errors == 0 && cfg.fence_pct > 0 && (fences_made == 0 || fence_stall_cycles == 0))
       error($sformatf(
             "%0d fences made, held rows for %0d cycles", fences_made, fence_stall_cycles));
+    // every form must have met its own row at the check, held or passed as the rule says
+    if (errors == 0 && cfg.fence_ranges != 0)
+      for (int form = 0; form < FENCE_FORMS; form++)
+        if (form_holds(form) ? form_held[form] == 0 : form_passed[form] == 0)
+          error($sformatf(
+                "no fence of form %0d had its row %s while set (held %0d, passed %0d)",
+                form,
+                form_holds(form) ? "held" : "pass",
+                form_held[form],
+                form_passed[form]
+                ));
     if (errors == 0 && rd_tag_busy != '0)
       error($sformatf("rd_tag_busy=%h with nothing outstanding", rd_tag_busy));
     if (errors == 0 && int'(slc_free_beats) != ROB_BEATS)
@@ -1918,11 +2056,20 @@ module rob_tb;
     test_verdict(
         cfg.name, build_name, seed, errors,
         $sformatf(
-            "rows=%0d r_beats=%0d meta=%0d errored=%0d events=%0d cut=%0d opt=%0d opt_errored=%0d opt_cut=%0d fences=%0d fence_stall_cycles=%0d cycles=%0d",
+            "rows=%0d r_beats=%0d meta=%0d errored=%0d events=%0d cut=%0d opt=%0d opt_errored=%0d opt_cut=%0d fences=%0d fence_stall_cycles=%0d%s cycles=%0d",
             rows_made, total_r_beats, meta_items, rows_errored, events_seen, rows_cut,
             opt_groups_seen, opt_errored_seen, opt_cut_seen, fences_made, fence_stall_cycles,
-            cycle - start));
+            form_text(cfg), cycle - start));
   endtask
+
+  function automatic string form_text(rob_cfg cfg);
+    string text = "";
+    if (cfg.fence_ranges == 0) return text;
+    text = " forms held/passed=";
+    for (int form = 0; form < FENCE_FORMS; form++)
+      text = {text, $sformatf("%s%0d/%0d", form == 0 ? "" : ",", form_held[form], form_passed[form])};
+    return text;
+  endfunction
 
   // IDLE TIMING
   // Single tokens on an idle buffer, each in a bag of its own and sent once the one before has
@@ -2194,6 +2341,27 @@ module rob_tb;
     cfg.error_pct = 5;
     cfg.cancels = 2;
     cfg.sreq_gap_pct = 0;
+    run_selected(cfg);
+
+    // Entries over other rows than the fenced one: rows that meet an entry's
+    // sectors or hold its state word wait, rows just outside pass, and a state
+    // word counts only on an entry that has one.
+    cfg = new("fence_ranges");
+    cfg.rows = 1200;
+    cfg.fence_pct = 25;
+    cfg.fence_ranges = 1;
+    cfg.fence_hold_max = 200;
+    cfg.error_pct = 3;
+    cfg.sreq_gap_pct = 0;
+    run_selected(cfg);
+
+    // The same with optimizer reads that the held rows must let pass.
+    cfg = new("fence_ranges_opt");
+    cfg.opt_rows = 300;
+    cfg.rows = 900;
+    cfg.fence_pct = 25;
+    cfg.fence_ranges = 1;
+    cfg.error_pct = 3;
     run_selected(cfg);
 
     // Optimizer reads alone must stream, as the backward rate needs many in flight.
