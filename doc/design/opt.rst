@@ -191,6 +191,18 @@ that value (compared as a signed 16-bit difference).
      - 48
      - in
      - start byte address of the row
+   * - ``wfn_set_last``
+     - 48
+     - in
+     - last byte address of the row
+   * - ``wfn_set_state_valid``
+     - 1
+     - in
+     - the row has an Adagrad state word
+   * - ``wfn_set_state``
+     - 48
+     - in
+     - byte address of the state word
    * - ``wfn_clr_valid``
      - 1
      - in
@@ -204,6 +216,10 @@ that value (compared as a signed 16-bit difference).
      - in
      - start byte address of the token that heads the slice's intake queue
        in the next cycle
+   * - ``fnc_next_last``
+     - 48
+     - in
+     - last byte address of that token's row, at the end of its last beat
    * - ``fnc_stall``
      - 1
      - out
@@ -340,19 +356,24 @@ flags and checks:
 * reads, deliveries, the update, the row write and the write responses of
   an entry come in that order, and deliveries arrive only for entries with
   a read issued;
-* a row write is issued only after its invalidation completed in every
-  slice and after every slice delivered the forward rows counted two
-  cycles after its fence set;
+* every walk is the walk of a live entry's row over the row's bytes, or
+  of an Adagrad entry's state word over 4 bytes after its row's walk, and
+  a fence set carries the row's first and last byte and, for Adagrad, the
+  state word;
+* a row write is issued only after its walks (the row's and, for
+  Adagrad, the state word's) completed in every slice and after every
+  slice delivered the forward rows counted two cycles after its fence set;
 * an entry is released once, after its final write response or its
   discard, and lives at most 100,000 cycles;
 * ``bop``, ``orq``, ``inv`` and the error records hold their payload until
   taken, pushes into ``emb_out_wr`` find room, and a fence entry is never
   set and cleared in one cycle.
 
-Two runs of ``opt_tb`` make the invalidation (up to 600 cycles) and the
+Three runs of ``opt_tb`` make the invalidation (up to 600 cycles), the
+state word's walk alone (``slow_state_walk``, up to 600 cycles) and the
 forward rows ahead of a fence (up to 1,500 cycles) slower than the row
-reads, so a write that does not wait for either is seen by the testbench
-and by the checker.
+reads, so a write that does not wait for any of them is seen by the
+testbench and by the checker.
 
 Mutants M046 to M051 are drawn in the ``emb_opt*`` files and run in ``make
 mutants`` against ``make test-unit-opt`` on the large build. Five are

@@ -219,8 +219,8 @@ straight from ``emb_opt``'s registers, so an entry holds rows from the cycle
 after its set and frees them in the cycle after its clear, exactly as the
 unregistered compare of the earlier design did. The contract with
 ``emb_opt`` below is therefore unchanged, and the bound checkers assert
-that the head address equals the address sent a cycle before and that the
-registered answer equals a compare of that cycle's entries.
+that the head's address and last byte equal those sent a cycle before and
+that the registered answer follows the hold rule for that cycle's entries.
 
 .. list-table::
    :header-rows: 1
@@ -337,8 +337,8 @@ slice as follows. Cycle 0 is the cycle it heads the intake queue.
      - Event
    * - -1
      - ``emb_rd``, ``emb_fence``
-     - the piece is the next head, its address goes out on
-       ``fnc_next_addr`` and the answer is registered
+     - the piece is the next head, its first and last byte go out on
+       ``fnc_next_addr`` and ``fnc_next_last`` and the answer is registered
    * - 0
      - ``emb_rd``, ``emb_rob``, ``emb_rc``
      - ROB allocation and tag read (T)
@@ -461,10 +461,12 @@ Unit test
 ``emb_rob`` and ``emb_fence`` against a memory model with random latency,
 return order, R gaps and error beats, on both builds. Forward rows and
 optimizer groups are checked against the testbench's own expectation of every
-item, and the AR stream against the pieces in order. The fence tests hold
-forward rows at addresses that the testbench fences, and check
-that no such row is allocated from two cycles after the set to one cycle
-after the clear, and that the counters follow allocation and release exactly.
+item, and the AR stream against the pieces in order. The fence tests set
+entries over forward rows, and check that no row with a sector in an
+entry's row or holding its state word is allocated from two cycles after
+the set to one cycle after the clear, that a row is held only in those
+cycles of such an entry, and that the counters follow allocation and
+release exactly.
 
 .. list-table::
    :header-rows: 1
@@ -483,6 +485,14 @@ after the clear, and that the counters follow allocation and release exactly.
        behind them is delivered
    * - ``fence_counters``
      - fences without optimizer traffic, with errors and cancels
+   * - ``fence_ranges``
+     - entries that end inside the row, start inside it, contain it, end
+       or start one sector outside it, or hold a state word inside it with
+       and without the state flag, each of which must meet its row at the
+       check at least once, held or passed as the rule says
+   * - ``fence_ranges_opt``
+     - the same beside optimizer reads, with each entry cleared after an
+       optimizer group queued behind its row is delivered
    * - ``idle_timing``
      - single tokens on an idle buffer, with the cache's class 0 allowed
        every way: a one-beat hit row, a ZERO token and an END token must
