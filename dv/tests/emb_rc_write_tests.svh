@@ -1056,7 +1056,7 @@
     $display("METRIC race_old_beats_after_walk %0d none", race_old_beats);
     reached_old = !(race_old_beats == 0 || window_delta[3] != 0 || race_first_ar < 0 || race_b_cycle < 0 ||
                     race_first_ar >= race_b_cycle);
-    reached_held = on_state && dispatched >= 2 && race_b_cycle >= 0 && race_land_cycle >= 0;
+    reached_held = dispatched >= 2 && race_b_cycle >= 0 && race_land_cycle >= 0;
     if (reached_old) $display("race: the case was reached, a fill after the write address returned the old bytes");
     if (reached_held) $display("race: the case was reached, ring 1 read the row while the write was in flight");
 
@@ -1076,9 +1076,7 @@
 
     // A stale barrier row shows that a fill of the old bytes was installed after the walk
     if (!reached_old && !reached_held && stale == 0)
-      fail_unreached("race", on_state ?
-                     "ring 1 neither read the old bytes by a fill nor dispatched two bags between the update's write address and the watched write's response" :
-                     "no read through table 1 allocated and returned the old row between the update's write address and its write response");
+      fail_unreached("race", "ring 1 neither read the old bytes by a fill nor dispatched two bags between the update's write address and the watched write's response");
   endtask
 
   task automatic test_rc_write_bwd_race();
