@@ -514,7 +514,7 @@ with memory-output writes over cached lines before the RTL was merged.
        descriptor that starts 64 bytes below the updated row and covers
        it, and its geometry variants (RACE_VARIANTS) the other ways of
        sharing bytes or a sector. The sector rules of the fence are tested
-       in ``make test-unit-rob`` (FENCE_UNIT_TESTS)
+       in ``make test-unit-rob`` (``fence_ranges``, ``fence_ranges_opt``)
    * - W7
      - A table descriptor over the Adagrad state words keeps old state
        words cached after a backward job has written them, because the
@@ -529,4 +529,9 @@ with memory-output writes over cached lines before the RTL was merged.
        would add the fixed cost of a walk, about six cycles, to every
        Adagrad row, which would take ``tp_bwd_adagrad`` on the large build
        below its target.
-     - STATE_TESTS
+     - ``rc_write_state_alias`` (state words cached through a table over
+       them before an Adagrad update, then a barrier job through that
+       table) and ``rc_write_state_race`` (reads of the state word through
+       that table while its write is slowed), both failing on the earlier
+       RTL. The walk of the state line is tested in ``make test-unit-rc``
+       (``rc_state_walk``, ``rc_state_unset``, ``rc_state_inv_random``)
