@@ -270,7 +270,7 @@ The large build:
 | `emb_rc` (73530be) | hierarchical | 174,906 | 8 x fakeram7_256x256 | 329.7 | `u_mshr/g_mshr[63].state_q[1]` to `g_tag[5].u_ram/rdata[1]` | met |
 | `emb_out` (0bdc70b) | hierarchical | 239,434 | 44 x fakeregfile_128x64 | 200.9 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
 | `emb_red` | hierarchical | 513,853 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
-| `emb_opt` (0bdc70b) | hierarchical | 482,729 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 331.3 | `u_haz/hdr_tag_q[1]` to `opt_tag_busy[0]` | met |
+| `emb_opt` (27f25f5) | hierarchical | 485,220 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 331.3 | `u_haz/hdr_tag_q[1]` to `opt_tag_busy[0]` | met |
 | `emb_bwd` (0bdc70b) | hierarchical | 668,205 | 160 x fakeregfile_128x64 | 37.8 | `u_comb/scale_s1[30]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | met |
 | port slice `emb_slice` (0bdc70b) | hierarchical | 1,033,740 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 104.8 | `u_red/u_fin/f1_scaled` to `u_red/u_fin/g_scale[24].u_scale/mul_hi_s1[35]` | met |
 
