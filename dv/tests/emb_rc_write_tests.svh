@@ -743,23 +743,30 @@
   endtask
 
   // BACKWARD UPDATE RACING A FILL THROUGH ANOTHER DESCRIPTOR
-  // Tables 0 and 1 describe the same bytes. Ring 0 runs a backward SGD job on row 9 of table 0 and
-  // a barrier job that reads the same bytes through table 1, whose 128-byte row 4 covers rows 8
-  // and 9 of table 0 in one line. That row starts below the updated one, so a row fence that
-  // compared start addresses alone would not hold its reads. The update's write is slowed while
-  // ring 1 keeps reading the row through table 1, so a miss of table 1 after the optimizer's walk
-  // could read the old bytes. Ring 1 weights the row by +0 beside another row, so its bags do not
-  // depend on the version they saw, which the specification leaves undefined. The barrier job, and
-  // a second barrier job once every record is written, write their bag to memory and must see the
-  // update.
+  // Tables 0 and 1 describe the same 4 KB. Ring 0 runs a backward SGD job on one row of table 0
+  // and a barrier job that reads the same bytes through table 1. By default the 128-byte row 4 of
+  // table 1 covers rows 8 and 9 of table 0 in one line, starting below the updated row 9, so a row
+  // fence that compared start addresses alone would not hold its reads. The update's write is
+  // slowed while ring 1 keeps reading a row of table 1 that meets the updated row within its line,
+  // so a miss of table 1 after the optimizer's walk could read the old bytes. Ring 1 weights the
+  // row by +0 beside another row, so its bags do not depend on the version they saw, which the
+  // specification leaves undefined. The barrier job, and a second barrier job once every record is
+  // written, write the row of table 1 over the updated bytes to memory and must see the update.
+  //
+  // The plusarg race_shape names how the row of table 1 meets the watched bytes:
+  //   cover   starts below them and ends at or above their end
+  //   below   starts below them and ends inside them
+  //   above   starts inside them and ends above them
+  //   inside  lies wholly inside them at another start
+  //   sector  a row of a 16- or 32-byte stride in one of their sectors, sharing none of their bytes
   //
   // The state variant watches the Adagrad state word of the updated row instead. Table 1 then
   // describes the state words of table 0, and its row 0 holds the state word of row 9 at byte 36.
   //
   // The case is reached when a read issued after the update's write address and before the
   // watched write's response returned the old bytes, and no lookup meanwhile was read without
-  // allocating, so that read was a line fill. The state variant also takes it as reached when ring
-  // 1 dispatched at least two bags between the write address and the watched write's response,
+  // allocating, so that read was a line fill. It is also taken as reached when ring 1
+  // dispatched at least two bags between the write address and the watched write's response,
   // because a fence that holds those reads until the response leaves no such fill to see.
   longint race_lo;       // watched bytes
   longint race_hi;
@@ -769,6 +776,8 @@
   longint race_land_cycle;
   longint race_b_cycle;
   longint race_first_ar;
+  longint race_sector_lo; // sectors of the watched bytes
+  longint race_sector_hi;
   int     race_port;
   int     race_b_order;  // position of the watched write among the port's writes with AWID 0x02
   int     race_old_beats;
@@ -776,9 +785,14 @@
   int     race_ars;
   bit     race_run;
   string  race_metric;
-  bit [7:0] race_old[64];
+  bit [7:0] race_old[256];
 
-  // Barrier read of the alias row to memory. The test compares the bag with the row itself, so
+  function automatic bit [31:0] race_old_word(input longint addr);
+    int i = int'(addr - race_lo);
+    return {race_old[i+3], race_old[i+2], race_old[i+1], race_old[i]};
+  endfunction
+
+  // Barrier read of one row of table 1 to memory. The test compares the bag with the row itself, so
   // that a stale row fails by its own metric, and the C model leaves the bag alone.
   task automatic race_barrier_job(input int tbl, input int row, input longint out, input int stride,
                                   output int k);
@@ -788,23 +802,25 @@
   endtask
 
   // Compares the barrier bag with the row in memory and counts it when it differs
-  task automatic race_check_row(input longint out, input longint alias_addr, input int dim, input string label,
+  task automatic race_check_row(input longint out, input longint addr, input int dim, input string label,
                                 inout int stale);
-    int first = int'(race_lo - alias_addr) / 4, words = int'(race_hi - race_lo) / 4, wrong = -1, old_words = 0;
+    int first = -1, wrong = -1, old_words = 0;
     for (int e = 0; e < dim; e++) begin
-      bit [31:0] want = emb_mem_r32(alias_addr + 4 * e), seen = emb_mem_r32(out + 4 * e);
+      longint at = addr + 4 * e;
+      bit [31:0] want = emb_mem_r32(at), seen = emb_mem_r32(out + 4 * e);
       if (seen != want && wrong < 0) wrong = e;
-      if (e >= first && e < first + words && seen != want &&
-          seen == {race_old[4*(e-first)+3], race_old[4*(e-first)+2], race_old[4*(e-first)+1], race_old[4*(e-first)]})
-        old_words++;
+      if (at >= race_lo && at < race_hi) begin
+        if (first < 0) first = e;
+        if (seen != want && seen == race_old_word(at)) old_words++;
+      end
     end
     $display("race: %s, element 0 expected 0x%08h seen 0x%08h, element %0d (first watched word) expected 0x%08h seen 0x%08h, %0d old words",
-             label, emb_mem_r32(alias_addr), emb_mem_r32(out), first, emb_mem_r32(alias_addr + 4 * first),
+             label, emb_mem_r32(addr), emb_mem_r32(out), first, emb_mem_r32(addr + 4 * first),
              emb_mem_r32(out + 4 * first), old_words);
     if (wrong >= 0) begin
       stale++;
       fail_metric(race_metric, $sformatf("%s: element %0d expected 0x%08h, seen 0x%08h, %0d old watched words",
-                                         label, wrong, emb_mem_r32(alias_addr + 4 * wrong),
+                                         label, wrong, emb_mem_r32(addr + 4 * wrong),
                                          emb_mem_r32(out + 4 * wrong), old_words));
     end
   endtask
@@ -832,9 +848,8 @@
 
       // first cycle in which the memory holds new watched bytes
       if (race_aw_cycle >= 0 && race_land_cycle < 0)
-        for (int w = 0; w < int'(race_hi - race_lo) / 4; w++)
-          if (emb_mem_r32(race_lo + 4 * w) != {race_old[4*w+3], race_old[4*w+2], race_old[4*w+1], race_old[4*w]})
-            race_land_cycle = cycle;
+        for (longint a = race_lo; a < race_hi; a += 4)
+          if (emb_mem_r32(a) != race_old_word(a)) race_land_cycle = cycle;
 
       for (int p = 0; p < NUM_PORTS; p++) begin
         // R beats of bursts over the watched bytes
@@ -867,21 +882,19 @@
           if (m_axi_rlast[p] === 1'b1) served[p][id]++;
         end
 
-        // row reads over the watched bytes
+        // row reads over the watched sectors, counted from the write address to the response
         if (m_axi_arvalid[p] === 1'b1 && m_axi_arready[p] === 1'b1) begin
           int id = int'(m_axi_arid[p*AXI_ID_W+:AXI_ID_W]);
           longint lo = longint'(m_axi_araddr[p*ADDR_W+:ADDR_W]) & ~longint'(BEAT_BYTES - 1);
           longint hi = lo + longint'(BEAT_BYTES) * (int'(m_axi_arlen[p*AXI_LEN_W+:AXI_LEN_W]) + 1);
-          if (lo < race_hi && hi > race_lo && !(p == 0 && id >= 'hC0)) begin
+          if (lo < race_sector_hi && hi > race_sector_lo && !(p == 0 && id >= 'hC0)) begin
             burst_addr[p].push_back(longint'(m_axi_araddr[p*ADDR_W+:ADDR_W]));
             burst_at[p].push_back(cycle);
             burst_id[p].push_back(id);
             burst_seq[p].push_back(issued[p][id]);
             burst_beat[p].push_back(0);
-            if (race_aw_cycle >= 0) begin
-              race_ars++;
-              if (race_first_ar < 0) race_first_ar = cycle;
-            end
+            if (race_aw_cycle >= 0 && race_first_ar < 0) race_first_ar = cycle;
+            if (race_aw_cycle >= 0 && race_b_cycle < 0) race_ars++;
           end
           issued[p][id]++;
         end
@@ -931,6 +944,20 @@
     repeat (20) @(posedge clk);
   endtask
 
+  // Geometry of the shape, within one line
+  function automatic bit race_shape_ok(input string shape, input longint lo, input longint hi,
+                                       input int stride);
+    bit ok = 1'b0;
+    if (shape == "cover") ok = lo < race_lo && hi >= race_hi;
+    else if (shape == "below") ok = lo < race_lo && hi > race_lo && hi < race_hi;
+    else if (shape == "above") ok = lo > race_lo && lo < race_hi && hi > race_hi;
+    else if (shape == "inside") ok = lo > race_lo && hi <= race_hi;
+    else if (shape == "sector")
+      ok = (stride == 16 || stride == 32) && (hi <= race_lo || lo >= race_hi) && lo < race_sector_hi &&
+           hi > race_sector_lo;
+    return ok && (lo >> 8) == (race_lo >> 8) && ((hi - 1) >> 8) == ((race_hi - 1) >> 8);
+  endfunction
+
   // The write is slowed in one of three ways, taken from the seed: write data held for race_window
   // cycles (mode 0), write beats landing one every race_gap cycles behind the bags of a
   // memory-output job of ring 2 (mode 1), or the write address held for race_window cycles (mode 2)
@@ -938,19 +965,25 @@
     int mode = plusarg_int("race_mode", seed % 3);
     int window = plusarg_int("race_window", 800);
     int gap = plusarg_int("race_gap", 60);
+    int dim = plusarg_int("race_dim", 16);
+    int stride = plusarg_int("race_stride", 64);
     int alias_stride = plusarg_int("race_alias_stride", on_state ? 64 : 128);
     int alias_dim = plusarg_int("race_alias_dim", on_state ? 16 : 32);
-    int row = plusarg_int("race_row", 9), alias_row, alias_other, k, kb, kf, rows[$], ci, ci_start, ci_held, dispatched;
+    int row = plusarg_int("race_row", 9), alias_row, alias_other, check_row, k, kb, kf, rows[$], ci, ci_start,
+        ci_held, dispatched;
+    int out_stride = (4 * alias_dim + 63) / 64 * 64;
+    string shape = "cover";
     bit reached_old, reached_held;
     int stale = 0;
-    longint base0, alias_base, start, window_end, window_delta[4], delta[4], alias_addr, out;
+    longint base0, alias_base, start, window_end, window_delta[4], delta[4], alias_lo, alias_hi, check_addr, out;
+    void'($value$plusargs("race_shape=%s", shape));
     set_fast();
     cfg_lat_min = 5;
     cfg_lat_max = 12;
     cfg_r_stall = 0;
     cfg_w_bp = 0;
     race_metric = on_state ? "stale_state_rows" : "w6_stale_rows";
-    base0 = emb_tbl_prepare(0, FMT_FP32, 16, 64, 64, 0, 0, 0, 0);
+    base0 = emb_tbl_prepare(0, FMT_FP32, dim, 4096 / stride, stride, 0, 0, 0, 0);
     table_write(0);
     table_cfg(2, FMT_FP32, 16, 64, 64, 0, 0, 0);
     alias_base = base0;
@@ -960,29 +993,55 @@
     end
     void'(emb_tbl_prepare_at(1, alias_base, FMT_FP32, alias_dim, 4096 / alias_stride, alias_stride, 0));
     table_write(1);
-    race_row_lo = emb_row_addr(0, row);
-    race_row_hi = race_row_lo + 64;
-    race_lo = on_state ? emb_bwd_state_addr(0, row) : race_row_lo;
-    race_hi = on_state ? race_lo + 4 : race_row_hi;
-    alias_row = int'(race_lo - alias_base) / alias_stride;
-    alias_other = 2560 / alias_stride;
     ring_cfg(0, 4, 1);
     ring_cfg(1, 5, 1);
     ring_cfg(2, 4, 1);
     commit();
-    rows = '{alias_row, alias_other};
-    rc_write_warm(1, 1, rows, "race, table 1");
 
-    alias_addr = emb_row_addr(1, alias_row);
-    $display("race: table 0 row %0d at 0x%0h, watched bytes 0x%0h to 0x%0h, table 1 row %0d at 0x%0h, %0d bytes",
-             row, race_row_lo, race_lo, race_hi, alias_row, alias_addr, 4 * alias_dim);
-    if (alias_addr == race_lo || alias_addr > race_lo || alias_addr + 4 * alias_dim < race_hi ||
-        (alias_addr >> 8) != (race_lo >> 8)) begin
-      fail("table 1's row must start below the watched bytes and cover them within its line");
+    // rows and their geometry
+    race_row_lo = emb_row_addr(0, row);
+    race_row_hi = race_row_lo + 4 * dim;
+    race_lo = on_state ? emb_bwd_state_addr(0, row) : race_row_lo;
+    race_hi = on_state ? race_lo + 4 : race_row_hi;
+    race_sector_lo = race_lo & ~longint'(63);
+    race_sector_hi = (race_hi + 63) & ~longint'(63);
+    alias_row = plusarg_int("race_alias_row", int'(race_lo - alias_base) / alias_stride);
+    alias_lo = emb_row_addr(1, alias_row);
+    alias_hi = alias_lo + 4 * alias_dim;
+    check_row = shape == "sector" ? int'(race_lo - alias_base) / alias_stride : alias_row;
+    check_addr = emb_row_addr(1, check_row);
+    alias_other = (2560 + alias_stride - 1) / alias_stride;
+    while (((alias_other * alias_stride) >> 8) != ((alias_other * alias_stride + 4 * alias_dim - 1) >> 8))
+      alias_other++;
+    $display("race: shape %s, table 0 row %0d at 0x%0h, %0d bytes, watched bytes 0x%0h to 0x%0h, table 1 row %0d at 0x%0h, %0d bytes, barrier jobs on table 1 row %0d at 0x%0h",
+             shape, row, race_row_lo, race_row_hi - race_row_lo, race_lo, race_hi, alias_row, alias_lo,
+             alias_hi - alias_lo, check_row, check_addr);
+    if (!race_shape_ok(shape, alias_lo, alias_hi, alias_stride) || check_addr >= race_hi ||
+        check_addr + 4 * alias_dim <= race_lo) begin
+      fail($sformatf("race: table 1 row %0d at 0x%0h to 0x%0h is not of shape %s against the watched bytes at 0x%0h to 0x%0h in one line, or table 1 row %0d shares no byte with them",
+                     alias_row, alias_lo, alias_hi, shape, race_lo, race_hi, check_row));
       return;
     end
-    out = emb_alloc(2 * 4 * alias_dim, 4096);
-    emb_region_noise(out, 2 * 4 * alias_dim);
+
+    // Rows of a 16- or 32-byte stride may be read without allocating, so they are read three times
+    // and not checked
+    rows = '{alias_row, alias_other};
+    if (shape != "sector") begin
+      rc_write_warm(1, 1, rows, "race, table 1");
+    end else begin
+      for (int pass = 0; pass < 3; pass++) begin
+        rc_mark_now();
+        rc_write_job(1, 1, 1, rows, 0, 0, 0, k);
+        doorbell(1);
+        wait_done(50000);
+        rc_delta(delta);
+        $display("race, table 1: read %0d of 2 rows, %0d hits, %0d misses, %0d merges, %0d bypass", pass,
+                 delta[0], delta[1], delta[2], delta[3]);
+      end
+    end
+
+    out = emb_alloc(2 * out_stride, 4096);
+    emb_region_noise(out, 2 * out_stride);
     for (int i = 0; i < race_hi - race_lo; i++) race_old[i] = 8'(emb_mem_r32(race_lo + (i & ~3)) >> (8 * (i % 4)));
     race_aw_cycle = -1;
     race_land_cycle = -1;
@@ -1017,7 +1076,7 @@
     emb_js_set("idx_hi", row + 1);
     emb_js_force(0, row);
     submit_only(0, kb);
-    race_barrier_job(1, alias_row, out, 4 * alias_dim, kf);
+    race_barrier_job(1, check_row, out, out_stride, kf);
     doorbell(0);
     start = cycle;
     while (race_aw_cycle < 0 && cycle - start < 20000) @(posedge clk);
@@ -1049,11 +1108,12 @@
     wait_done(100000);
     cfg_wr_apply_gap = 0;
     race_run = 1'b0;
-    $display("race: mode %0d, write address from %0d, watched write on port %0d, watched bytes landed at %0d, write response at %0d; reads through table 1 until %0d: %0d hits, %0d misses, %0d merges, %0d bypass; %0d bags of ring 1 dispatched before the response; %0d reads of the watched bytes after the write address, the first at %0d, beats %0d old, %0d new",
+    $display("race: mode %0d, write address from %0d, watched write on port %0d, watched bytes landed at %0d, write response at %0d; reads through table 1 until %0d: %0d hits, %0d misses, %0d merges, %0d bypass; %0d bags of ring 1 dispatched before the response; %0d reads of the watched sectors before the response, the first after the write address at %0d, beats %0d old, %0d new",
              mode, race_aw_cycle, race_port, race_land_cycle, race_b_cycle, window_end, window_delta[0],
              window_delta[1], window_delta[2], window_delta[3], dispatched, race_ars,
              race_first_ar, race_old_beats, race_new_beats);
     $display("METRIC race_old_beats_after_walk %0d none", race_old_beats);
+    $display("METRIC race_reads_before_response %0d none", race_ars);
     reached_old = !(race_old_beats == 0 || window_delta[3] != 0 || race_first_ar < 0 || race_b_cycle < 0 ||
                     race_first_ar >= race_b_cycle);
     reached_held = dispatched >= 2 && race_b_cycle >= 0 && race_land_cycle >= 0;
@@ -1063,15 +1123,15 @@
     // barrier read once every record is written
     wait_records(0);
     wait_records(1);
-    race_check_row(out, alias_addr, alias_dim, "barrier job behind the update", stale);
+    race_check_row(out, check_addr, alias_dim, "barrier job behind the update", stale);
     rc_mark_now();
-    race_barrier_job(1, alias_row, out + 4 * alias_dim, 4 * alias_dim, kf);
+    race_barrier_job(1, check_row, out + out_stride, out_stride, kf);
     doorbell(0);
     wait_done(50000);
     rc_delta(delta);
     $display("race: barrier read after the records: %0d hits, %0d misses, %0d merges, %0d bypass", delta[0],
              delta[1], delta[2], delta[3]);
-    race_check_row(out + 4 * alias_dim, alias_addr, alias_dim, "barrier job after the records", stale);
+    race_check_row(out + out_stride, check_addr, alias_dim, "barrier job after the records", stale);
     $display("METRIC %s %0d 0", race_metric, stale);
 
     // A stale barrier row shows that a fill of the old bytes was installed after the walk
