@@ -512,8 +512,13 @@ with memory-output writes over cached lines before the RTL was merged.
        through the other descriptor before the update).
        ``rc_write_bwd_race`` runs the race with a row of the other
        descriptor that starts 64 bytes below the updated row and covers
-       it, and its geometry variants (RACE_VARIANTS) the other ways of
-       sharing bytes or a sector. The sector rules of the fence are tested
+       it, and its variants the other ways of sharing bytes or a sector
+       (``rc_write_bwd_race_below``, ``_above``, ``_inside``,
+       ``_sector32`` and ``_sector16``). All failed with stale rows on the
+       earlier RTL except the sector variants on the small build, which
+       reads such rows without allocating. The race counts as reached
+       when ring 1 dispatches bags on the row while the write is in
+       flight, which shows that reads were due, not that they were held The sector rules of the fence are tested
        in ``make test-unit-rob`` (``fence_ranges``, ``fence_ranges_opt``)
    * - W7
      - A table descriptor over the Adagrad state words keeps old state
