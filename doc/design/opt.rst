@@ -349,8 +349,8 @@ the C numerics, untouched bytes between rows, the order of invalidation,
 fence and write, one read-modify-write per row, the error records and the
 tag status.
 A test fails after 50,000 cycles without a transfer on any of its
-interfaces. A whole run of the testbench takes about 110,000 cycles on the
-large build and 122,000 on the small one (seed 1), so a hang is reported
+interfaces. A whole run of the testbench takes about 163,000 cycles on
+either build (seed 1), so a hang is reported
 well before the wall-clock limit of the unit tests, which the cycle
 watchdog of 20,000,000 cycles cannot do on a loaded machine.
 
@@ -364,21 +364,25 @@ flags and checks:
 * reads, deliveries, the update, the row write and the write responses of
   an entry come in that order, and deliveries arrive only for entries with
   a read issued;
-* every walk is the walk of a live entry's row over the row's bytes, or
-  of an Adagrad entry's state word over 4 bytes after its row's walk, and
-  a fence set carries the row's first and last byte and, for Adagrad, the
-  state word;
-* a row write is issued only after its walks (the row's and, for
-  Adagrad, the state word's) completed in every slice and after every
-  slice delivered the forward rows counted two cycles after its fence set;
+* every walk is the one walk of a live entry's row over the row's bytes,
+  an Adagrad row's walk names its state word (``inv_state_valid`` high,
+  ``inv_state_addr`` the word's address) and an SGD row's walk names none,
+  and a fence set carries the row's first and last byte and, for Adagrad,
+  the state word;
+* a row write, and the state write after it, is issued only after the
+  row's walk completed in every slice and after every slice delivered the
+  forward rows counted two cycles after its fence set;
 * an entry is released once, after its final write response or its
   discard, and lives at most 100,000 cycles;
-* ``bop``, ``orq``, ``inv`` and the error records hold their payload until
-  taken, pushes into ``emb_out_wr`` find room, and a fence entry is never
-  set and cleared in one cycle.
+* ``bop``, ``orq``, ``inv`` (``inv_state_*`` included) and the error
+  records hold their payload until taken, pushes into ``emb_out_wr`` find
+  room, and a fence entry is never set and cleared in one cycle.
 
-Three runs of ``opt_tb`` make the invalidation (up to 600 cycles), the
-state word's walk alone (``slow_state_walk``, up to 600 cycles) and the
+The slice model of ``opt_tb`` answers a walk after a random delay for the
+row's lines and, when ``inv_state_valid`` is high, a further delay for the
+state word's line. Three runs make the walk (up to 600 cycles for the row's
+lines and 600 for the state word's line), the state word's line alone
+(``slow_state_line``, an Adagrad and an SGD job side by side) and the
 forward rows ahead of a fence (up to 1,500 cycles) slower than the row
 reads, so a write that does not wait for any of them is seen by the
 testbench and by the checker.

@@ -35,6 +35,8 @@ module emb_opt_sva (
     inv_version,
     inv_addr,
     inv_bytes,
+    inv_state_valid,
+    inv_state_addr,
     inv_ready,
     wfn_set_valid,
     wfn_set_entry,
@@ -81,6 +83,7 @@ module emb_opt_sva (
     upd_done_entry,
     row_aw,
     row_aw_entry,
+    state_aw,
     is_valid_q,
     upd_full,
     upd_slot_pop,
@@ -131,6 +134,8 @@ module emb_opt_sva (
   input logic [VER_W-1:0] inv_version;
   input logic [ADDR_W-1:0] inv_addr;
   input logic [12:0] inv_bytes;
+  input logic inv_state_valid;
+  input logic [ADDR_W-1:0] inv_state_addr;
   input logic [P-1:0] inv_ready;
   input logic wfn_set_valid;
   input logic [ENTRY_W-1:0] wfn_set_entry;
@@ -176,6 +181,7 @@ module emb_opt_sva (
   input logic upd_done_valid;
   input logic [ENTRY_W-1:0] upd_done_entry;
   input logic row_aw;
+  input logic state_aw;  // the state write of the head row, after its row write
   input logic [ENTRY_W-1:0] row_aw_entry;
   input logic is_valid_q;
   input logic upd_full;
@@ -222,9 +228,7 @@ module emb_opt_sva (
   end
 
   // Invalidations are matched to entries by address, whatever order they leave in.
-  // An Adagrad row needs a second walk, of its state word, after its own.
   logic [ENTRIES-1:0] inv_need_q;
-  logic [ENTRIES-1:0] state_need_q;
   logic [ENTRIES-1:0] adagrad_q;
   logic [ADDR_W-1:0] state_addr_q[ENTRIES];
   logic [12:0] row_bytes_q[ENTRIES];
@@ -269,25 +273,10 @@ module emb_opt_sva (
     return owner;
   endfunction
 
-  // Oldest entry whose row is walked and whose state word at this address is not
-  function automatic int state_owner(input logic [ADDR_W-1:0] addr);
-    int owner = ENTRIES;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (live_q[e] && state_need_q[e] && (state_addr_q[e] == addr)
-          && ((owner == ENTRIES) || (addr_order_q[e] < addr_order_q[owner])))
-        owner = e;
-    end
-    return owner;
-  endfunction
-
   wire [TAG_W-1:0] ad2_tag = ent_tag_q[ad2_entry_q*TAG_W+:TAG_W];
   wire [31:0] ad2_row = ent_key_q[ad2_entry_q*KEY_W+:32];
   int row_walk;
-  int state_walk;
-  always_comb begin
-    row_walk   = inv_owner(inv_addr);
-    state_walk = state_owner(inv_addr);
-  end
+  always_comb row_walk = inv_owner(inv_addr);
 
   function automatic logic fence_drained(input logic [ENTRY_W-1:0] entry);
     for (int p = 0; p < P; p++) begin
@@ -313,7 +302,6 @@ module emb_opt_sva (
       inv_got_q    <= '0;
       set_seen_q   <= 1'b0;
       inv_need_q   <= '0;
-      state_need_q <= '0;
       addr_count_q <= 0;
       for (int e = 0; e < ENTRIES; e++) age_q[e] <= 0;
     end else begin
@@ -329,7 +317,6 @@ module emb_opt_sva (
         discard_q[free_entry]  <= 1'b0;
         inv_done_q[free_entry] <= 1'b0;
         inv_need_q[free_entry] <= 1'b0;
-        state_need_q[free_entry] <= 1'b0;
         snap_q[free_entry]     <= 1'b0;
         aw_q[free_entry]       <= 1'b0;
         final_q[free_entry]    <= 1'b0;
@@ -345,7 +332,6 @@ module emb_opt_sva (
         adagrad_q[ad2_entry_q]    <= job_adagrad_q[ad2_tag];
         state_addr_q[ad2_entry_q] <= job_state_base_q[ad2_tag] + {ad2_row, 2'b00};
         inv_need_q[ad2_entry_q]   <= 1'b1;
-        state_need_q[ad2_entry_q] <= 1'b0;
         addr_order_q[ad2_entry_q] <= addr_count_q;
         addr_count_q              <= addr_count_q + 1;
       end
@@ -368,11 +354,7 @@ module emb_opt_sva (
         inv_got_q <= '0;
         if (row_walk < ENTRIES) begin
           inv_need_q[row_walk] <= 1'b0;
-          if (adagrad_q[row_walk]) state_need_q[row_walk] <= 1'b1;
-          else inv_done_q[row_walk] <= 1'b1;
-        end else if (state_walk < ENTRIES) begin
-          state_need_q[state_walk] <= 1'b0;
-          inv_done_q[state_walk]   <= 1'b1;
+          inv_done_q[row_walk] <= 1'b1;
         end
       end else if (inv_valid) begin
         inv_got_q <= inv_got_q | inv_ready;
@@ -467,21 +449,24 @@ module emb_opt_sva (
   assert property (row_aw |-> taken_q[row_aw_entry] && !discard_q[row_aw_entry] && !aw_q[row_aw_entry]);
   a_write_invalidated :
   assert property (row_aw |-> inv_done_q[row_aw_entry]);
+  a_state_write_invalidated :
+  assert property (state_aw |-> adagrad_q[row_aw_entry] && aw_q[row_aw_entry] && inv_done_q[row_aw_entry]);
   a_write_fenced :
   assert property (row_aw |-> snap_q[row_aw_entry] && fence_drained(row_aw_entry));
 
   // INVALIDATION AND FENCE
   a_inv_hold :
   assert property (inv_valid && !inv_all |=> inv_valid && $stable(
-      {inv_table, inv_version, inv_addr, inv_bytes}
+      {inv_table, inv_version, inv_addr, inv_bytes, inv_state_valid, inv_state_addr}
   ));
   a_inv_gap :
   assert property (inv_valid && inv_all |=> !inv_valid);
-  // Every walk is the row walk of an entry over the row's bytes, or the state
-  // word walk of an Adagrad entry whose row walk is done, over its 4 bytes.
+  // Every walk is the one walk of an entry's row over the row's bytes. An
+  // Adagrad row's walk also names its state word, an SGD row's names none.
   a_inv_row :
-  assert property (inv_valid |-> (row_walk < ENTRIES && inv_bytes == row_bytes_q[row_walk])
-      || (row_walk == ENTRIES && state_walk < ENTRIES && inv_bytes == 13'd4));
+  assert property (inv_valid |-> row_walk < ENTRIES && inv_bytes == row_bytes_q[row_walk]
+      && inv_state_valid == adagrad_q[row_walk]
+      && (!inv_state_valid || inv_state_addr == state_addr_q[row_walk]));
   // The fence entry holds the row's first and last byte and, for Adagrad, its state word.
   a_fence_set_bounds :
   assert property (wfn_set_valid |-> wfn_set_addr == row_addr_q[wfn_set_entry]
@@ -513,7 +498,9 @@ module emb_opt_sva (
   c_discard :
   cover property (sel_take && sel_discard);
   c_state_walk :
-  cover property (inv_valid && inv_all && row_walk == ENTRIES && state_walk < ENTRIES);
+  cover property (inv_valid && inv_all && inv_state_valid);
+  c_row_walk :
+  cover property (inv_valid && inv_all && !inv_state_valid);
 
 endmodule
 
@@ -530,6 +517,7 @@ bind emb_opt emb_opt_sva u_sva (
     .is_valid_q(u_wb.is_valid_q),
     .row_aw(u_wb.u_upd.sq_start),
     .row_aw_entry(u_wb.u_upd.hd_entry),
+    .state_aw(u_wb.u_upd.sq_state),
     .upd_full(u_wb.u_upd.slot_count == u_wb.u_upd.SLOTS),
     .upd_slot_pop(u_wb.u_upd.slot_pop),
     .upd_slot_head(u_wb.u_upd.slot_head),

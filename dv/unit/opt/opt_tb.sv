@@ -73,6 +73,8 @@ module opt_tb;
   wire [VER_W-1:0] inv_version;
   wire [ADDR_W-1:0] inv_addr;
   wire [12:0] inv_bytes;
+  wire inv_state_valid;
+  wire [ADDR_W-1:0] inv_state_addr;
   logic [P-1:0] inv_ready;
   wire wfn_set_valid;
   wire [5:0] wfn_set_entry;
@@ -227,7 +229,7 @@ module opt_tb;
   int fwd_rate;  // percent of cycles with a forward row per slice
   int fwd_max;  // forward row delivery latency
   int inv_max;  // invalidation response latency
-  int inv_state_max;  // the same for the walk of a state word
+  int inv_state_max;  // added by the state word's line of an Adagrad walk
 
   // MEMORY
   byte unsigned mem[longint];
@@ -431,7 +433,6 @@ module opt_tb;
         entry_set[wfn_set_entry] <= 1;
         entry_snap_cycle[wfn_set_entry] <= cycle + 2;
         entry_row_walked[wfn_set_entry] = 0;
-        entry_state_walked[wfn_set_entry] = 0;
         entry_live[wfn_set_entry] = 1;
         entry_fence_state_valid[wfn_set_entry] = wfn_set_state_valid;
         if (longint'(wfn_set_addr) != row_addr(r) || longint'(wfn_set_last) != row_addr(r) + tb.dim * esize() - 1
@@ -465,11 +466,11 @@ module opt_tb;
     end else begin
       inv_valid_d <= inv_valid;
       inv_ready <= '0;
+      // A slice answers after the row's lines and, for Adagrad, the state word's line.
       if (inv_valid && !inv_valid_d) begin
-        automatic bit state_walk = inv_addr >= tb.state_base && inv_addr < tb.state_base + 4 * longint'(tb.rows);
         for (int p = 0; p < P; p++) begin
           inv_done_port[p] = 0;
-          inv_wait[p] = $urandom_range(state_walk ? inv_state_max : inv_max);
+          inv_wait[p] = $urandom_range(inv_max) + (inv_state_valid ? $urandom_range(inv_state_max, 1) : 0);
         end
       end
       if (inv_valid) begin
@@ -484,24 +485,23 @@ module opt_tb;
         if (inv_ready == {P{1'b1}} || (&(inv_ready | inv_done_mask()))) begin
         end
       end
-      if (!inv_valid && inv_valid_d) walk_done(inv_addr_d, int'(inv_bytes_d));
+      if (!inv_valid && inv_valid_d) walk_done(inv_addr_d, int'(inv_bytes_d), inv_state_valid_d, inv_state_addr_d);
     end
   end
 
   // WALKS
-  // A row is walked over its own bytes, and an Adagrad row then over the 4 bytes
-  // of its state word. Walks are matched to entries by address.
+  // A row is walked once over its own bytes, and the walk of an Adagrad row also
+  // names its state word. Walks are matched to entries by address.
   bit entry_row_walked[64];
-  bit entry_state_walked[64];
   bit entry_live[64];  // from the fence set to the clear
   int row_walks;
-  int state_walks;
+  int state_walks;  // walks that named a state word
 
   function automatic longint state_addr(int row);
     return tb.state_base + 4 * longint'(row);
   endfunction
 
-  function automatic void walk_done(longint a, int bytes);
+  function automatic void walk_done(longint a, int bytes, bit state_valid, longint state);
     for (int e = 0; e < 64; e++) begin
       if (entry_live[e] && !entry_row_walked[e] && entry_row_addr[e] == a) begin
         if (bytes != tb.dim * esize()) begin
@@ -509,31 +509,20 @@ module opt_tb;
           $display("ERROR %s: walk of the row of entry %0d at %h over %0d bytes, %0d expected", test_name, e, a,
                    bytes, tb.dim * esize());
         end
+        if (state_valid != entry_fence_state_valid[e]
+            || (state_valid && state != state_addr(row_of(entry_row_addr[e])))) begin
+          errors++;
+          $display("ERROR %s: walk of entry %0d at %h names state word %0d at %h, fence set %0d", test_name, e, a,
+                   state_valid, state, entry_fence_state_valid[e]);
+        end
         entry_row_walked[e] = 1;
         row_walks++;
-        return;
-      end
-    end
-    for (int e = 0; e < 64; e++) begin
-      if (entry_live[e] && !entry_state_walked[e] && state_addr(row_of(entry_row_addr[e])) == a) begin
-        if (!entry_row_walked[e] || bytes != 4) begin
-          errors++;
-          $display("ERROR %s: walk of the state word of entry %0d at %h over %0d bytes, row walked %0d", test_name,
-                   e, a, bytes, entry_row_walked[e]);
-        end
-        entry_state_walked[e] = 1;
-        state_walks++;
+        if (state_valid) state_walks++;
         return;
       end
     end
     errors++;
     $display("ERROR %s: walk at %h over %0d bytes names no row being updated", test_name, a, bytes);
-  endfunction
-
-  // The walks an update needs are done: its row, and for Adagrad its state word
-  function automatic bit walks_done(int e);
-    bit adagrad = jobs.exists(entry_tag[e]) && jobs[entry_tag[e]].adagrad != 0;
-    return entry_row_walked[e] && entry_state_walked[e] == adagrad;
   endfunction
 
   function automatic logic [P-1:0] inv_done_mask();
@@ -544,10 +533,14 @@ module opt_tb;
 
   logic [ADDR_W-1:0] inv_addr_d;
   logic [12:0] inv_bytes_d;
+  logic inv_state_valid_d;
+  logic [ADDR_W-1:0] inv_state_addr_d;
   always @(posedge clk)
     if (inv_valid) begin
-      inv_addr_d  <= inv_addr;
-      inv_bytes_d <= inv_bytes;
+      inv_addr_d        <= inv_addr;
+      inv_bytes_d       <= inv_bytes;
+      inv_state_valid_d <= inv_state_valid;
+      inv_state_addr_d  <= inv_state_addr;
     end
 
   // Read requests
@@ -650,10 +643,9 @@ module opt_tb;
             $display("  trace %0d: aw entry %0d addr %h beats %0d+%0d final %0d", cycle, e, a,
                      opt_aw_beats_a[p*8+:8], opt_aw_beats_b[p*8+:8], opt_aw_final[p]);
           if (a == (entry_row_addr[e] / BB) * BB || a == (state_addr(row_of(entry_row_addr[e])) / BB) * BB) begin
-            if (!walks_done(e)) begin
+            if (!entry_row_walked[e]) begin
               errors++;
-              $display("ERROR %s: write of entry %0d at %h before its walks (row %0d, state word %0d)", test_name, e,
-                       a, entry_row_walked[e], entry_state_walked[e]);
+              $display("ERROR %s: write of entry %0d at %h before its walk", test_name, e, a);
             end
             if (entry_fence_state_valid[e] != (jobs.exists(entry_tag[e]) && jobs[entry_tag[e]].adagrad != 0)) begin
               errors++;
@@ -973,7 +965,6 @@ module opt_tb;
     for (int e = 0; e < 64; e++) begin
       entry_set[e] = 0;
       entry_row_walked[e] = 0;
-      entry_state_walked[e] = 0;
       entry_live[e] = 0;
       model_fence_live[e] = 0;
     end
@@ -1181,12 +1172,13 @@ module opt_tb;
     end
   endtask
 
-  // Every update of an Adagrad job has its row and its state word walked, and no
-  // update of an SGD job has a state word walk.
+  // Every walk of an Adagrad job names its state word and no walk of an SGD job
+  // does. Mixed jobs (2) have walks of both kinds.
   task automatic check_walks(int adagrad);
-    if ((adagrad == 1 && (row_walks == 0 || state_walks != row_walks)) || (adagrad == 0 && state_walks != 0)) begin
+    if (row_walks == 0 || (adagrad == 1 && state_walks != row_walks) || (adagrad == 0 && state_walks != 0)
+        || (adagrad == 2 && (state_walks == 0 || state_walks == row_walks))) begin
       errors++;
-      $display("ERROR %s: %0d row walks and %0d state word walks", test_name, row_walks, state_walks);
+      $display("ERROR %s: %0d walks, %0d of them with the state word", test_name, row_walks, state_walks);
     end
   endtask
 
@@ -1428,7 +1420,7 @@ module opt_tb;
     fwd_rate = 10;
     fwd_max = 200;
     inv_max = 6;
-    inv_state_max = 6;
+    inv_state_max = 2;
     err_resp = RESP_SLVERR;
 
     if (test_selected("sgd")) begin
@@ -1460,10 +1452,10 @@ module opt_tb;
       inv_state_max = 600;
       run_test("slow_invalidation", FMT_FP32, 128, 300, 1, 60, 20, 30, 1, 0, -1);
       inv_max = 6;
-      // The state word's walk alone is slow, so a write that followed the row's
-      // own walk would go out before it.
-      run_test("slow_state_walk", FMT_FP32, 100, 300, 1, 60, 20, 30, 1, 0, -1);
-      inv_state_max = 6;
+      // Only the state word's line is slow, so the walks of the Adagrad job
+      // take hundreds of cycles and those of the SGD job beside it a few.
+      run_test("slow_state_line", FMT_FP32, 100, 300, 2, 60, 20, 30, 2, 1, -1);
+      inv_state_max = 2;
       fwd_max = 1500;
       fwd_rate = 3;
       run_test("slow_forward_rows", FMT_FP32, 128, 300, 1, 60, 20, 30, 0, 0, -1);
