@@ -262,17 +262,17 @@ The large build:
 | `emb_csr` | flat | 4,759 | 2 x fakeregfile_64x64 | 1098.7 | `ext_ev_valid[0]` to `ext_ev_ready[7]` | met |
 | `emb_tdt` | flat | 40,469 | 2 x fakeregfile_128x64 | 1043.0 | `rb_addr[8]` to `rb_err` | met |
 | `emb_cq` | flat | 46,496 | 5 x fakeregfile_128x64, 12 x fakeregfile_32x46 | 245.9 | `rb_addr[8]` to `desc_rd_table[2]` | met |
-| `emb_rd` | flat | 64,856 | 4 x fakeregfile_32x46 | 542.6 | `rob_free_beats[2]` to `fnc_next_addr[38]` | met |
+| `emb_rd` (27f25f5) | flat | 66,686 | 5 x fakeregfile_32x46 | 506.0 | `sreq_addr[6]` to `fnc_next_last[46]` | met |
 | `emb_bxp` | flat | 54,924 | 24 x fakeregfile_32x46, 8 x fakeregfile_64x64 | 239.9 | `u_fetch.err_job` to `u_walk.wk_bag[31]` | met |
 | `emb_rob` | flat | 88,248 | 16 x fakeram7_64x256, 4 x fakeregfile_128x64 | 1054.4 | `rwr_valid` to `u_track.g_row[47].done_q` | met |
 | `emb_idx` | hierarchical | 126,403 | 12 x fakeregfile_32x46, 16 x fakeregfile_64x64 | 187.2 | `job_cut[1]` to `u_bag/ent_left[195]` | met |
 | `emb_deq` | flat | 145,817 | none | 595.8 | `dlv_row_first` to `dlv_ready` | met |
-| `emb_rc` (73530be) | hierarchical | 174,906 | 8 x fakeram7_256x256 | 329.7 | `u_mshr/g_mshr[63].state_q[1]` to `g_tag[5].u_ram/rdata[1]` | met |
+| `emb_rc` (27f25f5) | hierarchical | 171,875 | 8 x fakeram7_256x256 | 347.0 | `u_mshr/g_mshr[61].state_q[1]` to `g_tag[5].u_ram/g_array.mem[12][25]` | met |
 | `emb_out` (0bdc70b) | hierarchical | 239,434 | 44 x fakeregfile_128x64 | 200.9 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
 | `emb_red` | hierarchical | 513,853 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
 | `emb_opt` (27f25f5) | hierarchical | 485,220 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 331.3 | `u_haz/hdr_tag_q[1]` to `opt_tag_busy[0]` | met |
 | `emb_bwd` (0bdc70b) | hierarchical | 668,205 | 160 x fakeregfile_128x64 | 37.8 | `u_comb/scale_s1[30]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | met |
-| port slice `emb_slice` (0bdc70b) | hierarchical | 1,033,740 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 4 x fakeregfile_32x46 | 104.8 | `u_red/u_fin/f1_scaled` to `u_red/u_fin/g_scale[24].u_scale/mul_hi_s1[35]` | met |
+| port slice `emb_slice` (27f25f5) | hierarchical | 1,104,345 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 5 x fakeregfile_32x46 | -50.1 | `u_red/u_fin/f1_scaled` to `u_red/u_fin/g_scale[0].u_scale/mul_hi_s1[33]` | missed |
 
 The small build:
 
@@ -282,15 +282,15 @@ The small build:
 | `emb_csr` | flat | 3,389 | 2 x fakeregfile_64x64 | 1125.0 | `ext_ev_valid[0]` to `ext_ev_ready[5]` | met |
 | `emb_tdt` | flat | 42,174 | none | 998.1 | `rb_addr[1]` to `rb_err` | met |
 | `emb_cq` | flat | 100,040 | 10 x fakeregfile_32x46 | 607.4 | `rb_addr[14]` to `desc_rd_table[2]` | met |
-| `emb_rd` | flat | 63,603 | 4 x fakeregfile_32x46 | 553.4 | `rob_free_beats[4]` to `fnc_next_addr[38]` | met |
+| `emb_rd` (27f25f5) | flat | 64,764 | 5 x fakeregfile_32x46 | 589.3 | `rob_free_beats[6]` to `fnc_next_addr[20]` | met |
 | `emb_bxp` | flat | 48,903 | 12 x fakeregfile_32x46, 4 x fakeregfile_64x64 | 359.9 | `u_offs.or_addr[8]` to `u_fetch.fch_next[31]` | met |
 | `emb_rob` | flat | 62,212 | 8 x fakeram7_64x256, 4 x fakeregfile_128x64 | 1020.5 | `rwr_valid` to `rel_valid` | met |
 | `emb_idx` | flat | 74,279 | 8 x fakeregfile_128x64, 6 x fakeregfile_32x46 | 589.6 | `job_cut[3]` to `u_bag.ent_k[152]` | met |
 | `emb_deq` | flat | 75,283 | none | 580.5 | `dlv_dim[0]` to `dlv_ready` | met |
-| `emb_rc` (73530be) | hierarchical | 98,714 | 4 x fakeram7_256x256 | 305.0 | `u_mshr/g_mshr[61].state_q[1]` to `ls_valid_q[464]` | met |
+| `emb_rc` (27f25f5) | hierarchical | 100,420 | 4 x fakeram7_256x256 | 453.7 | `c_line_q[0]` to `u_mshr/g_mshr[19].head_q[0]` | met |
 | `emb_out` (0bdc70b) | flat | 81,903 | 44 x fakeregfile_128x64 | 167.1 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
 | `emb_red` | hierarchical | 277,475 | 16 x fakeregfile_128x64 | 447.0 | `u_in_fifo/fifo_rd_ptr` to `g_mul[10].u_mul/mul_exp_s1[8]` | met |
-| `emb_opt` | hierarchical | 308,766 | 2 x fakeregfile_64x64, 32 x fakeregfile_128x64, 7 x fakeregfile_32x46 | 394.9 | `u_haz/hdr_tag_q[0]` to `opt_tag_busy[0]` | met |
+| `emb_opt` (27f25f5) | hierarchical | 311,040 | 2 x fakeregfile_64x64, 32 x fakeregfile_128x64, 7 x fakeregfile_32x46 | 394.9 | `u_haz/hdr_tag_q[0]` to `opt_tag_busy[0]` | met |
 | `emb_bwd` | hierarchical | 375,586 | 152 x fakeregfile_128x64 | 359.3 | `btk_row[14]` to `btk_ready` | met |
 | port slice `emb_slice` (27f25f5) | hierarchical | 684,030 | 4 x fakeram7_256x256, 8 x fakeram7_64x256, 20 x fakeregfile_128x64, 5 x fakeregfile_32x46 | 190.1 | `sreq_addr[7]` input to `u_fence/fnc_stall` | met |
 
@@ -314,6 +314,17 @@ Each entry names the test or target that shows it, where there is one, and
 the section of the results notes (Euclase-EMB measured results) or design
 notes that gives the detail.
 
+- The large port slice of 27f25f5 misses 2,500 ps by 50.1 ps in
+  `make synth-large/emb_slice` (1,104,345 cells), inside `emb_red`, which
+  did not change: the finish scale path from `u_red/u_fin/f1_scaled` into
+  a multiplier's first stage, which met with 104.8 ps in the run of
+  0bdc70b. The row fence's group, whose compare widened, meets with 68.3
+  ps from the `sreq_addr` input. This is the first run on this RTL and the
+  cause of the change in `emb_red` has not been looked at. The assembled
+  timing (`make sta-top-model-<build>`) has not been run on 27f25f5,
+  because the unit runs of the unchanged units were not repeated on this
+  machine, and the figures of the assembled design in the results notes
+  are those of 0bdc70b.
 - Forward throughput beside back-to-back backward jobs misses 0.95 of
   steady state on some seeds. On 0bdc70b `tp_bwd_beside` misses on seeds
   1, 3 and 4 of the small build (0.930, 0.921, 0.944), so `make
