@@ -371,12 +371,14 @@ notes that gives the detail.
 - The allocation decision of `emb_rd` and two handshakes still cross two
   unit boundaries in the port slice, against the rule that no path crosses
   more than one. On 0bdc70b every path through the allocation outputs
-  meets with 377.4 ps or more in the large slice and 286.8 ps or more in
-  the small one (`make sta-paths-<build>/emb_slice`, the small slice run of
-  73530be with the same files), the worst from the `bwd_read_limit` input
-  with its 500 ps budget. In the assembled designs the `rd_tag_busy` and
-  output word handshakes meet with 1,733.2 and 1,566.2 ps (large) and
-  1,844.4 and 1,913.8 ps (small).
+  meets with 377.4 ps or more in the large slice (`make
+  sta-paths-large/emb_slice`), and on 27f25f5 with 190.1 ps or more in the
+  small one (`make sta-paths-small/emb_slice`: 236.5 ps through
+  `fnc_next_addr` from the `bwd_read_limit` input, 190.1 ps through
+  `fnc_next_last` from the `sreq_addr` input, each with its 500 ps budget).
+  The large slice's paths have not been run on 27f25f5. In the assembled
+  designs of 0bdc70b the `rd_tag_busy` and output word handshakes meet
+  with 1,733.2 and 1,566.2 ps (large) and 1,844.4 and 1,913.8 ps (small).
   RAM wrapper inputs driven by logic remain in the slice and the control
   units, and the slice has no layout (results notes, Synthesis, and design
   notes, Registered RAM inputs).
