@@ -1394,8 +1394,9 @@ the unit sections.
   the combined gradient and its sum of squares.
 * ``emb_opt`` admits a row through its 64-entry hazard table and reads the
   row, and the Adagrad state word, through the slice chosen by a hash of the
-  row (``orq_*`` and ``odl_*``, one set per slice). It invalidates the row in
-  every slice (``inv_*`` through ``emb_inv``, ``inv_ready`` per slice), sets and clears
+  row (``orq_*`` and ``odl_*``, one set per slice). It invalidates the row's
+  lines in every slice, and for an Adagrad row its state word's line in the
+  same walk (``inv_*`` through ``emb_inv``, ``inv_ready`` per slice), sets and clears
   the row fence (``wfn_*`` broadcast, ``fnc_passed`` and ``fnc_delivered``
   per slice), and writes through ``emb_out`` on the port that read the row
   (``opt_aw_*``, ``opt_w_*``, ``opt_b_*``). A row whose read had an error is
@@ -1560,9 +1561,9 @@ has been drawn in them.
 M412 to M416 were drawn with the seed ``after-merge``: one each in
 ``emb_opt_wb.v``, ``emb_bxp_fetch.v`` and ``emb_idx_ret.v``, which were left
 with three rows when M217, M230 and M260 did not build, and two in
-``emb_fence.v``, which brings the fence to eight rows like the other
-control-plane units. Each of the five passes the build check of
-``dv/mutants/run.sh``. M414 is a top-level row of ``emb_idx``.
+``emb_fence.v``, which then had four rows (five since M090 left). Each of
+the five new rows passes the build check of ``dv/mutants/run.sh``. M414 is
+a top-level row of ``emb_idx``.
 
 M434 was drawn with the seed ``fence-range`` in ``emb_opt_addr.v``, which
 was left with three rows when M219 left, and it passes the build check. It
@@ -2020,9 +2021,12 @@ so ``reset_sweep`` is on the large list too.
 
 M086 sets every fence entry valid at reset. It survived the reorder buffer
 testbench until ``fence_reset`` was added, which sets fence entries while
-the reset is held and then sends rows at their addresses. The address flops
-have no reset and keep those addresses, so with the fault every row stalls
-and the watchdog stops the test. M086 was run against ``fence_reset`` alone.
+the reset is held and then sends rows at their addresses. The sector flops
+of an entry have no reset and keep those rows' sectors, so with the fault
+every row stalls and the watchdog stops the test. M086 was run against
+``fence_reset`` alone. The fence checker now keeps its own entries, clear
+at reset, and in ``dv/mutants/run.sh`` on the RTL of 27f25f5 it stopped the
+first test of the reorder buffer testbench on ``a_stall_matches_entries``.
 
 M194 marks every job done at allocation, so a job whose tag no unit holds
 busy retires two cycles after dispatch. ``idx_tag_busy`` stands for control

@@ -312,8 +312,10 @@ The changes, each at its cause:
 
 The probe now shows headers waiting only for a free entry, so the table
 size and the two round trips set the rate. Figures are from ``make
-test-unit-opt`` (seed 1) on the RTL of b4c279c, FP32 rows of dimension 128,
-30% repeated rows, 150 to 400 cycles of read and write response latency.
+test-unit-opt`` (seed 1) on the RTL of 27f25f5, FP32 rows of dimension 128,
+30% repeated rows, 150 to 400 cycles of read and write response latency,
+and slices that answer a walk within 6 cycles plus 1 or 2 for an Adagrad
+row's state word line.
 
 .. list-table:: Row write beats per cycle, one port's rate is 1
    :header-rows: 1
@@ -324,12 +326,12 @@ test-unit-opt`` (seed 1) on the RTL of b4c279c, FP32 rows of dimension 128,
      - Small
    * - ``throughput_sgd``
      - 0.6
-     - 0.695
-     - 0.790
+     - 0.715
+     - 0.793
    * - ``throughput_adagrad``
      - 0.6
-     - 0.649
-     - 0.795
+     - 0.660
+     - 0.806
 
 Seeds 1 to 8 of the throughput runs alone (``+test=throughput``) gave 0.679
 to 0.701 (SGD) and 0.637 to 0.661 (Adagrad) on the large build, on the RTL

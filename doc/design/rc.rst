@@ -446,8 +446,9 @@ Row fence hook
 
 The first piece of every forward row holds its allocation, and so its
 lookup, while ``fnc_stall`` is high. ``fnc_stall`` is registered by
-``emb_fence`` from the address that ``emb_rd`` sent on ``fnc_next_addr``
-in the cycle before, so the fence's compare never reaches the lookup.
+``emb_fence`` from the row's first and last byte that ``emb_rd`` sent on
+``fnc_next_addr`` and ``fnc_next_last`` in the cycle before, so the fence's
+compare never reaches the lookup.
 ``emb_fence`` and the two counters are described with the port slice.
 
 Counters
