@@ -314,6 +314,12 @@ Each entry names the test or target that shows it, where there is one, and
 the section of the results notes (Euclase-EMB measured results) or design
 notes that gives the detail.
 
+- Mutant M434 (`emb_opt_addr.v`, every fence wait bit set at reset)
+  survives `make test-unit-opt` and is listed in
+  `dv/mutants/known_survivors.tsv`. By our reading it is equivalent while
+  the slices' fence counters are zero after reset, which they are in the
+  engine. A proof of `emb_opt_addr` alone under that assumption passed
+  outside the repository, and no proof at the `emb_opt` level was made.
 - The large port slice of 27f25f5 misses 2,500 ps by 50.1 ps in
   `make synth-large/emb_slice` (1,104,345 cells), inside `emb_red`, which
   did not change: the finish scale path from `u_red/u_fin/f1_scaled` into
