@@ -1,5 +1,9 @@
-// FP32 multiplier with two pipeline stages.
-module emb_fp32_mul (
+// FP32 multiplier with two pipeline stages. With B_REG set, b is taken one
+// cycle before a, into a register of the instance's own: an operand that
+// reaches many lanes then drives one flop in each, not their partial products.
+module emb_fp32_mul #(
+    parameter B_REG = 0
+) (
     input  wire        clk,
     input  wire        en,
     input  wire [31:0] a,
@@ -48,18 +52,33 @@ module emb_fp32_mul (
     end
   endfunction
 
+  // STAGE 0: B OPERAND
+  wire [31:0] b_s0;
+
+  generate
+    if (B_REG != 0) begin : g_b_reg
+      reg [31:0] b_q;
+      always @(posedge clk) begin
+        if (en) b_q <= b;
+      end
+      assign b_s0 = b_q;
+    end else begin : g_b_wire
+      assign b_s0 = b;
+    end
+  endgenerate
+
   // STAGE 1: PARTIAL PRODUCTS AND SHIFT AMOUNT
   wire [EXP_W-1:0] a_exp = a[30:23];
-  wire [EXP_W-1:0] b_exp = b[30:23];
+  wire [EXP_W-1:0] b_exp = b_s0[30:23];
   wire a_nan = (&a_exp) & (|a[22:0]);
-  wire b_nan = (&b_exp) & (|b[22:0]);
+  wire b_nan = (&b_exp) & (|b_s0[22:0]);
   wire a_inf = (&a_exp) & ~(|a[22:0]);
-  wire b_inf = (&b_exp) & ~(|b[22:0]);
+  wire b_inf = (&b_exp) & ~(|b_s0[22:0]);
   wire a_zero = ~(|a[30:0]);
-  wire b_zero = ~(|b[30:0]);
+  wire b_zero = ~(|b_s0[30:0]);
 
   wire [MANT_W-1:0] a_mant = {|a_exp, a[22:0]};
-  wire [MANT_W-1:0] b_mant = {|b_exp, b[22:0]};
+  wire [MANT_W-1:0] b_mant = {|b_exp, b_s0[22:0]};
   wire [EXP_W-1:0] a_exp_eff = (a_exp == 8'd0) ? 8'd1 : a_exp;
   wire [EXP_W-1:0] b_exp_eff = (b_exp == 8'd0) ? 8'd1 : b_exp;
 
@@ -104,7 +123,7 @@ module emb_fp32_mul (
       mul_shift_s1 <= shift_amount;
       mul_exp_s1   <= exp_base;
       mul_lost_s1  <= lost;
-      mul_sign_s1  <= a[31] ^ b[31];
+      mul_sign_s1  <= a[31] ^ b_s0[31];
       mul_nan_s1   <= a_nan | b_nan | (a_inf & b_zero) | (b_inf & a_zero);
       mul_inf_s1   <= a_inf | b_inf;
       mul_zero_s1  <= a_zero | b_zero;

@@ -213,7 +213,6 @@ module emb_red_fin (
   reg [OUT_ADDR_W-1:0] f1_out_addr;
   reg [OUT_ADDR_W-1:0] f2_out_addr;
   reg [OUT_ADDR_W-1:0] f3_out_addr;
-  reg [31:0] f1_scale;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,7 +238,6 @@ module emb_red_fin (
     f1_ofmt      <= fin_ofmt;
     f1_flags     <= fin_flags;
     f1_out_addr  <= fin_out_addr;
-    f1_scale     <= fin_recip;
     f2_scaled    <= f1_scaled;
     f2_slot      <= f1_slot;
     f2_zero      <= f1_zero;
@@ -265,15 +263,20 @@ module emb_red_fin (
   end
 
   // MEAN SCALING
+  // Each lane's multiplier takes the scale at issue into its own register, so that the scale
+  // reaches the partial products of every lane from a flop beside them.
   wire [CHUNK_BITS-1:0] fin_prod_f3;
+  wire [31:0] fin_mul_b = fin_scaled ? fin_recip : FP32_ONE;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_scale
-      emb_fp32_mul u_scale (
+      emb_fp32_mul #(
+          .B_REG(1)
+      ) u_scale (
           .clk (clk),
           .en  (1'b1),
           .a   (acc_data[lane*32+:32]),
-          .b   (f1_scaled ? f1_scale : FP32_ONE),
+          .b   (fin_mul_b),
           .prod(fin_prod_f3[lane*32+:32])
       );
     end
