@@ -77,8 +77,8 @@ module emb_rc_sva #(
   assert property (inst_take |-> !inv_busy_q && !(lkp_valid && !lkp_nocache));
 
   // STATE WORD LINE
-  // A walk that carries a state word answers only after its C stage has had
-  // the word's line.
+  // A walk that carries a state word answers no earlier than the cycle in
+  // which its C stage has the word's line.
   logic state_owed_q;
   logic [LINE_W-1:0] state_line_q;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -94,7 +94,7 @@ module emb_rc_sva #(
   end
 
   a_state_line_walked :
-  assert property (inv_ready |-> !state_owed_q);
+  assert property (inv_ready |-> !state_owed_q || (c_inv_q && c_line_q == state_line_q));
   c_state_line_walked :
   cover property (inv_ready && $past(state_owed_q));
 

@@ -343,7 +343,8 @@ module emb_opt_addr (
 
   // INVALIDATION
   // The walk of an Adagrad row also takes its state word's line, because a
-  // table may lie over the state words.
+  // table may lie over the state words. A request drops for the one cycle
+  // after it completes, so that the broadcast does not take it twice.
   wire                 invq_valid;
   wire                 invq_pop;
   wire [    INV_W-1:0] invq_data;
@@ -352,7 +353,6 @@ module emb_opt_addr (
   wire                 invq_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [NUM_PORTS-1:0] inv_got_q;
-  reg                  inv_gap_q;
   wire [NUM_PORTS-1:0] inv_got = inv_got_q | inv_ready;
   assign inv_complete = inv_valid && (&inv_got);
 
@@ -380,7 +380,7 @@ module emb_opt_addr (
       .level(inv_level)
   );
 
-  assign invq_pop = invq_valid && !inv_valid && !inv_gap_q;
+  assign invq_pop = invq_valid && !inv_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -393,9 +393,7 @@ module emb_opt_addr (
       inv_state_addr  <= {ADDR_W{1'b0}};
       inv_entry_q     <= {ENTRY_W{1'b0}};
       inv_got_q       <= {NUM_PORTS{1'b0}};
-      inv_gap_q       <= 1'b0;
     end else begin
-      inv_gap_q <= inv_complete;
       if (invq_pop) begin
         inv_valid <= 1'b1;
         {inv_entry_q, inv_table, inv_version, inv_addr, inv_bytes, inv_state_valid, inv_state_addr} <= invq_data;

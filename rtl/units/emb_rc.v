@@ -234,7 +234,6 @@ module emb_rc (
 
   // C STAGE REGISTERS
   reg c_inv_q;
-  reg c_inv_last_q;
   reg c_nocache_q;
   reg [RC_LINE_ADDR_W-1:0] c_line_q;
   reg [TABLE_W-1:0] c_table_q;
@@ -254,7 +253,6 @@ module emb_rc (
     if (!rst_n) begin
       c_look_q     <= 1'b0;
       c_inv_q      <= 1'b0;
-      c_inv_last_q <= 1'b0;
       c_nocache_q  <= 1'b0;
       c_line_q     <= {RC_LINE_ADDR_W{1'b0}};
       c_table_q    <= {TABLE_W{1'b0}};
@@ -273,7 +271,6 @@ module emb_rc (
       c_look_q     <= lkp_valid;
       c_nocache_q  <= lkp_valid && lkp_nocache;
       c_inv_q      <= inv_busy_q;
-      c_inv_last_q <= inv_last;
       if (inv_busy_q) begin
         c_line_q <= inv_line_q;
       end else if (lkp_valid) begin
@@ -497,6 +494,8 @@ module emb_rc (
   end
 
   // INVALIDATION WALK
+  // The answer comes in the cycle in which the C stage clears the last line's ways. The clears
+  // take effect at the end of that cycle, before anything that the answer starts.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inv_busy_q       <= 1'b0;
@@ -510,7 +509,7 @@ module emb_rc (
       inv_table_q      <= {TABLE_W{1'b0}};
       inv_version_q    <= {VER_W{1'b0}};
     end else begin
-      inv_ready <= c_inv_q && c_inv_last_q;
+      inv_ready <= inv_last;
       if (inv_last) begin
         inv_done_q <= 1'b1;
       end else if (!inv_valid && !c_inv_q) begin
