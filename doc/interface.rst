@@ -128,8 +128,8 @@ The engine issues INCR bursts of full-width beats (``AxSIZE`` = log2 of the
 beat bytes), with ``AxCACHE`` = 0011, ``AxPROT`` = 000, ``AxLOCK`` = 0 and
 ``AxQOS`` = 0. No burst crosses a 4 KB boundary. Read addresses are aligned
 to the beat, with two exceptions. A row read of a table whose stride is 8, 16
-or 32 bytes is sent at the row's own address, and an Adagrad state read is
-one beat at the state word's own address. Write addresses are aligned to the
+or 32 bytes is sent at the row's own address when it allocates no miss entry,
+and an Adagrad state read is one beat at the state word's own address. Write addresses are aligned to the
 beat. The memory may return read bursts of different IDs in any order and
 may interleave their beats. ``SLVERR`` and ``DECERR`` are handled as listed
 under Errors. ``EXOKAY`` is treated as ``OKAY``.
@@ -366,10 +366,10 @@ addresses of other slices are undefined. Each counter is reset to 0 and
 wraps modulo 2\ :sup:`32`. A row piece is the part of a row within one
 256-byte line. Every row piece that looks up the cache counts in exactly one
 of the four. A piece is read without allocating when no miss entry is free,
-the table's cache class permits no way or no way can be replaced, the piece
-covers no whole 64-byte sector, a fill of its line is in flight that does not
-cover it, or a backward job on the piece's table version is in flight. A piece merges into a
-fill only until the fill's last beat, so one that looks up the line between
+the table's cache class permits no way or no way can be replaced, the beats
+that the piece is read in cover no whole 64-byte sector, a fill of its line
+is in flight that does not cover it, or a backward job on the piece's table
+version is in flight. A piece merges into a fill only until the fill's last beat, so one that looks up the line between
 that beat and the line's install misses again. Pieces of backward jobs' row
 and state reads do not look up the cache and are not counted.
 

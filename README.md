@@ -388,15 +388,6 @@ notes that gives the detail.
   RAM wrapper inputs driven by logic remain in the slice and the control
   units, and the slice has no layout (results notes, Synthesis, and design
   notes, Registered RAM inputs).
-- The interface specification (cache counters) says that a row piece that
-  covers no whole 64-byte sector is read without allocating. On the large
-  build, whose beats are 64 bytes, a row of a table with a stride of 16 or
-  32 bytes is read as one whole beat, so it allocates and its fill installs
-  the whole sector (two misses and no bypass on a first read of two such
-  rows). The small build reads them without allocating. Either the
-  specification's rule should speak of the beats read or the large build
-  should not allocate such pieces. This was found while testing the row
-  fence and has not been mended.
 - The row fence holds a forward row that shares only a 64-byte sector with
   a row being updated, as rows of tables with a stride of 8, 16 or 32
   bytes do with their neighbours, because a fill installs the whole sector.
