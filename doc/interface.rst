@@ -129,9 +129,9 @@ beat bytes), with ``AxCACHE`` = 0011, ``AxPROT`` = 000, ``AxLOCK`` = 0 and
 ``AxQOS`` = 0. No burst crosses a 4 KB boundary. Read addresses are aligned
 to the beat, with two exceptions. A row read of a table whose stride is 8, 16
 or 32 bytes is sent at the row's own address when it allocates no miss entry,
-and an Adagrad state read is one beat at the state word's own address. Write addresses are aligned to the
-beat. The memory may return read bursts of different IDs in any order and
-may interleave their beats. ``SLVERR`` and ``DECERR`` are handled as listed
+and an Adagrad state read is one beat at the state word's own address.
+Write addresses are aligned to the beat. The memory may return read bursts
+of different IDs in any order and may interleave their beats. ``SLVERR`` and ``DECERR`` are handled as listed
 under Errors. ``EXOKAY`` is treated as ``OKAY``.
 
 Port 0 carries the control reads (commands, offsets, indices, weights and

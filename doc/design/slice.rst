@@ -41,8 +41,9 @@ the cache holds as credits. A read that finds the queue empty goes to the
 AR arbiter in the cycle it arrives. The piece at the head takes
 the oldest free ID from the free ID list and is sent as one INCR burst at
 ``sreq_addr`` with ``ARLEN`` = beats - 1. The address is used as given, so a
-row of an 8, 16 or 32-byte stride goes out at its own address and its byte
-offset in the beat is delivered on ``dlv_offset``. The free ID list is filled
+row of an 8, 16 or 32-byte stride that is read without allocating goes out at
+its own address and its byte offset in the beat is delivered on
+``dlv_offset``. The free ID list is filled
 with IDs 0x00 to 0xBF on port 0, or 0x00 to 0xFF on the other ports, during
 the initialization sweep, and an ID returns to it with the last beat of its
 burst.

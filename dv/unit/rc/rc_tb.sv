@@ -514,7 +514,9 @@ module rc_tb;
   // Lines that a walk has in its C stage, in order.
   longint walked[$];
 
-  always @(posedge clk) begin
+  // The answer can come in the cycle of the last line's C stage, so lines are
+  // taken at the falling edge, before the answer is sampled.
+  always @(negedge clk) begin
     if (running && u_dut.c_inv_q) walked.push_back(longint'(u_dut.c_line_q));
   end
 
