@@ -57,6 +57,13 @@ of a weight multiplier.
   the larger of the normal and the subnormal amount, and the exponent. It
   also decides whether the shift drops a non-zero bit, because the product
   has as many trailing zeros as the two mantissas together.
+* With ``B_REG`` set, the multiplier takes ``b`` one cycle before ``a`` into
+  a register of its own. An operand shared by many lanes (the mean scale of
+  ``emb_red_fin``) then drives one flop per lane, and each lane's partial
+  products are driven from its own flop. Synthesis keeps each multiplier as
+  a module and buffers nothing across its ports, so a shared operand fed
+  straight to the partial products of 128 lanes is one net of about 190
+  pins and 110 fF whose driver is sized without seeing that load.
 * Multiplier stage 2 adds the partial products (36 bits of carry), shifts
   right, takes one more bit when the product has its leading one one place
   higher, rounds and packs. We expect this to be the longest stage of the FP

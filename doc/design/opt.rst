@@ -151,8 +151,8 @@ Invalidation
 
 One invalidation is broadcast at a time, in read order, with the table and
 version of the job and the row's start and byte count. It stays valid until
-every slice has raised ``inv_ready`` once and is then dropped for two
-cycles. The invalidation of an Adagrad row also carries its state word's
+every slice has raised ``inv_ready`` once and is then dropped for one
+cycle, so that ``emb_inv`` does not take it twice. The invalidation of an Adagrad row also carries its state word's
 address (``inv_state_valid``, ``inv_state_addr``), and every slice walks
 that word's line after the row's own lines, because a table descriptor may
 lie over the state words. A row is written only after its invalidation.

@@ -383,9 +383,10 @@ is stale before installs are allowed again. An optimizer invalidation
 its first line. When ``inv_state_valid`` is high, which only the optimizer's
 walk of an Adagrad row sets, the line of ``inv_state_addr`` is walked in the
 same way in the cycle after the last line of the range. It is walked even
-when the range holds it. In the cycle after the C of the last line walked,
+when the range holds it. In the cycle of the C of the last line walked,
 ``inv_ready`` of the slice is high for one cycle, and the slice then
-ignores ``inv_valid`` until it has been low for a cycle.
+ignores ``inv_valid`` until it has been low for a cycle. The clears of that
+C take effect at the end of the cycle, before anything the answer starts.
 
 A lookup that is already in C when a walk starts can still merge into an
 MSHR of a walked line, or allocate one, before the walk marks it. This is
@@ -421,8 +422,8 @@ its fill, on both kinds of walk. ``rc_state_inv_random`` is
 walks, and a state word written and walked on three quarters of those. In
 these tests, and in ``rc_addr_invalidate``, ``rc_opt_walk_misses`` and
 ``rc_addr_inv_random``, the testbench also checks that the walk takes the
-lines of the range in order, then the state word's line, and answers only
-after the last of them.
+lines of the range in order, then the state word's line, and answers no
+earlier than the C of the last of them.
 
 Invalidation broadcast
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -435,7 +436,7 @@ protocol: it holds ``inv_valid`` until it has seen every slice's ready, and
 A write request is held by its port until ``winv_done``, a one-cycle pulse
 sent once every slice has answered, and it goes out with ``inv_any`` high,
 so the slices match lines alone and leave the optimizer's (table, version)
-staling out. A request of n lines takes n + 4 cycles from its grant to its
+staling out. A request of n lines takes n + 3 cycles from its grant to its
 done pulse, and the broadcast drops for at least a cycle between two
 requests. The checker bound to ``emb_inv`` asserts one owner at a time,
 stable fields, one answer per slice, the low cycle after completion, and

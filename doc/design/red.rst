@@ -107,9 +107,10 @@ bag. It shares the RAM read port with the loop. The loop wins unless the
 finish was refused in the previous cycle, so under contention the two
 alternate and each read of the finish costs the loop at most one cycle.
 
-Mean bags pass the multiplier with the stored reciprocal. Other bags skip
-it, and they wait until no scaled chunk is in flight so that words stay in
-order. Each lane is then rounded to FP16 or BF16 if needed, and lanes past
+Mean bags pass the multiplier with the stored reciprocal, which each lane's
+multiplier registers at issue (``B_REG``, FP32 blocks and row conversion).
+Other bags skip it, and they wait until no scaled chunk is in flight so
+that words stay in order. Each lane is then rounded to FP16 or BF16 if needed, and lanes past
 the bag's dimension are cleared, as is every lane of a bag that was cut,
 empty or received no row. Words are packed in the stream layout:
 
