@@ -694,7 +694,13 @@
     int warm = plusarg_int("tp_warm", 6000);
     longint base, beats0, start;
     real figure;
+    real floor = 0.0;
     string name;
+    string target = "none";
+    if ($value$plusargs("tp_floor=%f", floor) && !(floor > 0.0 && floor < 1.0)) begin
+      fail($sformatf("+tp_floor=%0.3f is not a write beat rate between 0 and 1", floor));
+      return;
+    end
     emb_bwd_enable(1);
     tp_memory(plusarg_int("tp_stall", 20));
     base = emb_tbl_prepare(0, FMT_FP32, dim, 4194304, 0, 0, 0, 0, 0);
@@ -713,12 +719,15 @@
     figure = real'(emb_wcount_beats() - beats0) / real'(cycle - start);
     name = $sformatf("bwd_sgd_fp32_d%0d_wbeats", dim);
     if (opt) name = $sformatf("bwd_adagrad_fp32_d%0d_wbeats", dim);
-    // 0.6 is held on rows of dimension 128, other dimensions are reported only
-    if (dim == 128) begin
-      $display("METRIC %s %0.3f 0.6", name, figure);
-      if (figure < 0.6) fail_metric(name, $sformatf("%s %0.3f below 0.6 of one port", name, figure));
-    end else begin
-      $display("METRIC %s %0.3f none", name, figure);
+    // 0.6 is held on rows of dimension 128, and a list row may add a floor of its own
+    if (dim == 128) target = "0.6";
+    if (floor > (dim == 128 ? 0.6 : 0.0)) target = $sformatf("%0.3f", floor);
+    $display("METRIC %s %0.3f %s", name, figure, target);
+    if (dim == 128 && figure < 0.6) begin
+      fail_metric(name, $sformatf("%s %0.3f below 0.6 of one port", name, figure));
+    end else if (floor > 0.0 && $rtoi(figure * 1000.0 + 0.5) < $rtoi(floor * 1000.0 + 0.5)) begin
+      // Compared at the three places printed, so that a run at the floor passes.
+      fail_metric(name, $sformatf("%s %0.3f below its floor of %0.3f", name, figure, floor));
     end
     bwd_feed_run = 1'b0;
     wait_done(1000000);
