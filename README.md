@@ -186,24 +186,24 @@ are in the results notes.
 
 | run | target | large | small | make target | RTL |
 |---|---|---|---|---|---|
-| dimension 128, 20% R stalls (`tp_d128_stall20`) | 0.85 | 0.868 | 0.869 | `make throughput` | 27f25f5 |
-| the same over 100,000 cycles, seeds 1 to 4 (`tp_d128_long`) | 0.85 | 0.874, 0.864, 0.863, 0.868 | 0.884, 0.876, 0.882, 0.873 | `make throughput` | 27f25f5 |
-| dimension 128, no R stalls (`tp_d128_nostall`) | 0.85 | 0.934 | 0.938 | `make throughput` | 27f25f5 |
-| dimension 128, weighted INT64 jobs, no R stalls (`tp_wsum_int64`) | 0.85 | 0.857 | 0.891 | `make throughput` | 27f25f5 |
-| dimension 64, 20% R stalls (`tp_d64`) | reported | 0.777 | 0.828 | `make throughput` | 27f25f5 |
-| dimension 16, 20% R stalls (`tp_d16`) | reported | 0.545 | 0.486 | `make throughput` | 27f25f5 |
-| other tables while one is committed every 2,000 cycles, share of steady state (`tp_swap`, `commit_swap`) | 0.95 | 1.008, every commit applied within 6 cycles | 0.974, every commit applied within 6 cycles | `make throughput` | 27f25f5 |
-| backward SGD (`tp_bwd_sgd`) | 0.6 | 0.856 | 0.672 | `make throughput-bwd` | 27f25f5 |
-| backward row-wise Adagrad (`tp_bwd_adagrad`) | 0.6 | 0.857 | 0.606 (seed 1; 0.576 and 0.592 on seeds 2 and 7 on b4c279c, listed) | `make throughput-bwd` (seed 1), seeds 2 to 8 by `dv/run_tests.py` | 27f25f5 (seed 1) |
-| forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.960 (seed 1), 0.951 on seed 2 on 0bdc70b | 0.930 (seed 1), 0.963, 0.921, 0.944 on seeds 2 to 4 on 0bdc70b, missed on 1, 3 and 4 (listed) | `make throughput-bwd` (seed 1), seeds 2 to 4 by the test binary | 27f25f5 (seed 1) |
-| cache-hit bag latency, cycles | 48 (large) | 48 | 58 | `make latency` (the `latency` test) | 27f25f5 |
-| backward SGD, FP32 rows of dimension 64 (one line), seeds 1 to 3 (`tp_bwd_sgd_d64`) | reported | 0.547, 0.561, 0.570 (0.613, 0.626, 0.627 on 2bb9f56) | 0.648, 0.669, 0.673 (0.635, 0.663, 0.663 on 2bb9f56) | `make throughput` | 27f25f5 |
-| backward row-wise Adagrad, dimension 64, seeds 1 to 3 (`tp_bwd_adagrad_d64`) | reported | 0.477, 0.483, 0.490 (0.570, 0.569, 0.572 on 0bdc70b) | 0.573, 0.590, 0.566 (0.567, 0.584, 0.565 on 0bdc70b) | `make throughput` | 27f25f5 |
-| backward SGD, dimension 16, seeds 1 to 3 (`tp_bwd_sgd_d16`) | reported | 0.137, 0.142, 0.143 (0.165, 0.166, 0.165) | 0.272, 0.286, 0.285 (0.282, 0.298, 0.298) | `make throughput` | 27f25f5 |
-| backward row-wise Adagrad, dimension 16, seeds 1 to 3 (`tp_bwd_adagrad_d16`) | reported | 0.121, 0.123, 0.123 (0.143, 0.143, 0.143 on 0bdc70b) | 0.241, 0.246, 0.246 (0.265, 0.269, 0.271 on 0bdc70b) | `make throughput` | 27f25f5 |
-| forward FP32 rows of dimension 16, four-row bags, bags per cycle, stream and memory output at a 4 KB stride (`tp_fwd_r4_stream`, `tp_fwd_r4_mem`) | reported | 0.0732, 0.0734 (0.0731, 0.0744) | 0.0198, 0.0200 (0.0198, 0.0201) | `make throughput` | 27f25f5 |
-| the same, one-row bags, indices below row 256 (`tp_fwd_hit_r1_stream`, `tp_fwd_hit_r1_mem`) | reported | 0.0831, 0.0758 (0.0831, 0.0804) | 0.0378, 0.0348 (0.0378, 0.0342) | `make throughput` | 27f25f5 |
-| the same, one-row bags, latency 20 to 40 cycles, no R stalls (`tp_fwd_fast_r1_stream`, `tp_fwd_fast_r1_mem`) | reported | 0.467, 0.195 (0.467, 0.468) | 0.129, 0.129 (0.129, 0.129) | `make throughput` | 27f25f5 |
+| dimension 128, 20% R stalls (`tp_d128_stall20`) | 0.85 | 0.868 | 0.869 | `make throughput` | 4d79b1c |
+| the same over 100,000 cycles, seeds 1 to 4 (`tp_d128_long`) | 0.85 | 0.874, 0.864, 0.863, 0.868 | 0.884, 0.876, 0.882, 0.873 | `make throughput` | 4d79b1c |
+| dimension 128, no R stalls (`tp_d128_nostall`) | 0.85 | 0.934 | 0.938 | `make throughput` | 4d79b1c |
+| dimension 128, weighted INT64 jobs, no R stalls (`tp_wsum_int64`) | 0.85 | 0.857 | 0.891 | `make throughput` | 4d79b1c |
+| dimension 64, 20% R stalls (`tp_d64`) | reported | 0.777 | 0.828 | `make throughput` | 4d79b1c |
+| dimension 16, 20% R stalls (`tp_d16`) | reported | 0.545 | 0.486 | `make throughput` | 4d79b1c |
+| other tables while one is committed every 2,000 cycles, share of steady state (`tp_swap`, `commit_swap`) | 0.95 | 0.982 (1.029, 0.998, 1.024 on seeds 2 to 4), every commit applied within 6 cycles | 0.974 (1.002, 0.949 and 0.968 on seeds 2 to 4 on 27f25f5, seed 3 listed), every commit applied within 6 cycles | `make throughput` | 4d79b1c |
+| backward SGD (`tp_bwd_sgd`) | 0.6 | 0.857 | 0.672 | `make throughput-bwd` | 4d79b1c |
+| backward row-wise Adagrad (`tp_bwd_adagrad`) | 0.6, and on the small build 0.624 (seed 1 of 0bdc70b) | 0.858 | 0.606, under 0.624 (listed); seeds 1 to 8 give 0.583 to 0.633, mean 0.610, against 0.611 on 0bdc70b, and seed 2 misses 0.6 (0.583, listed) | `make throughput` (seed 1), seeds 2 to 8 by `dv/run_tests.py` | 4d79b1c |
+| forward throughput beside back-to-back backward jobs, share of steady state (`tp_bwd_beside`) | 0.95 | 0.976 (seed 1), 0.951 on seed 2 on 0bdc70b | 0.930 (seed 1), 0.963, 0.921, 0.944 on seeds 2 to 4 on 0bdc70b, missed on 1, 3 and 4 (listed) | `make throughput-bwd` (seed 1), seeds 2 to 4 by the test binary | 4d79b1c (seed 1) |
+| cache-hit bag latency, cycles | 48 (large) | 48 | 58 | `make latency` (the `latency` test) | 4d79b1c |
+| backward SGD, FP32 rows of dimension 64 (one line), seeds 1 to 3 (`tp_bwd_sgd_d64`) | reported | 0.617, 0.627, 0.631 (0.613, 0.626, 0.627 on 2bb9f56) | 0.648, 0.669, 0.673 (0.635, 0.663, 0.663 on 2bb9f56) | `make throughput` | 4d79b1c |
+| backward row-wise Adagrad, dimension 64, seeds 1 to 3 (`tp_bwd_adagrad_d64`) | 0.569 (large) and 0.565 (small), the lowest seeds of 0bdc70b | 0.578, 0.573, 0.574 (0.570, 0.569, 0.572 on 0bdc70b) | 0.573, 0.590, 0.573 (0.567, 0.584, 0.565 on 0bdc70b) | `make throughput` | 4d79b1c |
+| backward SGD, dimension 16, seeds 1 to 3 (`tp_bwd_sgd_d16`) | reported | 0.167, 0.167, 0.167 (0.165, 0.166, 0.165 on 2bb9f56) | 0.286, 0.301, 0.298 (0.282, 0.298, 0.298 on 2bb9f56) | `make throughput` | 4d79b1c |
+| backward row-wise Adagrad, dimension 16, seeds 1 to 3 (`tp_bwd_adagrad_d16`) | 0.143 (large) and 0.265 (small), the lowest seeds of 0bdc70b | 0.149, 0.148, 0.148 (0.143, 0.143, 0.143 on 0bdc70b) | 0.267, 0.270, 0.270 (0.265, 0.269, 0.271 on 0bdc70b) | `make throughput` | 4d79b1c |
+| forward FP32 rows of dimension 16, four-row bags, bags per cycle, stream and memory output at a 4 KB stride (`tp_fwd_r4_stream`, `tp_fwd_r4_mem`) | reported | 0.0732, 0.0738 (0.0731, 0.0744) | 0.0198, 0.0198 (0.0198, 0.0201) | `make throughput` | 4d79b1c |
+| the same, one-row bags, indices below row 256 (`tp_fwd_hit_r1_stream`, `tp_fwd_hit_r1_mem`) | reported | 0.0831, 0.0765 (0.0831, 0.0804) | 0.0378, 0.0334 (0.0378, 0.0342) | `make throughput` | 4d79b1c |
+| the same, one-row bags, latency 20 to 40 cycles, no R stalls (`tp_fwd_fast_r1_stream`, `tp_fwd_fast_r1_mem`) | reported | 0.467, 0.244 (0.467, 0.468) | 0.129, 0.129 (0.129, 0.129) | `make throughput` | 4d79b1c |
 
 | check | result | make target | RTL |
 |---|---|---|---|
@@ -362,18 +362,23 @@ notes that gives the detail.
 - `tp_wsum_int64` gave 0.846 against 0.85 on seed 3 of the large build on
   02051f8. On b4c279c seeds 1 to 4 give 0.853 to 0.882, and seed 1, which
   `make throughput` runs, passes by 0.003 (results notes, Throughput).
-- The small build's backward Adagrad misses 0.6 on seeds 2 and 7 (0.576
-  and 0.592, mean 0.606 over seeds 1 to 8, b4c279c), which are listed in
-  `dv/tests/known_issues.list`. `make throughput-bwd` runs seed 1 (0.606
-  on 27f25f5) and passes. The rate is set by the optimizer's 512-beat buffers per port
-  and the reorder buffer, which hold each row until every older row of the
-  port has arrived. The fall of the small build's SGD figure from 0.685
-  (6933cb8) to 0.639 is the scatter of one window (means of 0.657 and 0.649
-  over seeds 1 to 8). Dimension 128 with 20% R stalls passes with little
-  margin (results notes, Backward throughput).
+- The small build's backward Adagrad misses 0.6 on seed 2 (0.583, listed
+  in `dv/tests/known_issues.list`), and seeds 1 to 8 give 0.583 to 0.633,
+  mean 0.610. Seed 1, which `make throughput` runs, gives 0.606, under the
+  0.624 that seed 1 gave on 0bdc70b, and its floor of 0.624 is listed. The
+  means of seeds 1 to 8 on 0bdc70b and 27f25f5 are 0.611 and 0.612, and
+  0bdc70b gives less than 0.624 on five of them, so the walks do not set
+  this rate. It is set by the optimizer's 512-beat buffers per port and the
+  reorder buffer, which hold each row until every older row of the port has
+  arrived. The fall of the small build's SGD figure from 0.685 (6933cb8) to
+  0.639 is the scatter of one window (means of 0.657 and 0.649 over seeds 1
+  to 8). Dimension 128 with 20% R stalls passes with little margin (results
+  notes, Backward throughput).
 - `commit_swap` and `tp_swap` (`make throughput`) and `bwd_beside_fwd_short`
   start their steady window inside a warm-up drift, so their shares may be
-  biased low (results notes, Table swaps).
+  biased low. `tp_swap` gives 0.949 against 0.95 on seed 3 of the small
+  build, on 27f25f5 and 4d79b1c alike, which is listed (results notes, Table
+  swaps).
 - The allocation decision of `emb_rd` and two handshakes still cross two
   unit boundaries in the port slice, against the rule that no path crosses
   more than one. On 0bdc70b every path through the allocation outputs
@@ -393,20 +398,26 @@ notes that gives the detail.
   bytes do with their neighbours, because a fill installs the whole sector.
   This costs forward reads of such tables beside a backward job on the
   same rows' sectors, and it has not been measured (design review, W6).
-- Registering the invalidation broadcast in `emb_inv` adds a cycle to each
-  of the optimizer's walks, and backward updates of rows of one 256-byte
-  line or less run at about one row per 7 cycles against 6 before. On the
-  large build backward SGD on FP32 rows of dimension 64 falls from 0.613 to
-  0.547 of one port's write beats (seed 1, `tp_bwd_sgd_d64`), below 0.6,
-  and at dimension 16 from 0.165 to 0.137. Row-wise Adagrad at dimension 64
-  was below 0.6 before (0.574), and with the state word's line in its walk
-  it gives 0.477 on 27f25f5 (0.121 at dimension 16). The target is held on rows
-  of dimension 128 (`tp_bwd_sgd`, `tp_bwd_adagrad`), which meet it. One
-  walk is out at a time for all ports, so memory output of one-row bags at
-  a 4 KB stride is held to 0.195 bags per cycle against 0.467 streamed on
-  the large build at 20 to 40 cycles of latency. With the memory latency of
-  the forward target it costs little (design review, W3 and W4, results
-  notes, Rows of one line and Memory output of small bags).
+- Backward updates of rows of one 256-byte line or less are limited by the
+  invalidation walks, of which one is out at a time for all ports. A walk
+  of a one-line row takes six cycles, one more for an Adagrad row's state
+  word line. Row-wise Adagrad on FP32 rows of dimension 64 gives 0.578,
+  0.573 and 0.574 of one port's write beats on the large build and 0.573,
+  0.590 and 0.573 on the small one (seeds 1 to 3, `tp_bwd_adagrad_d64`),
+  below 0.6, and SGD 0.617 and 0.648 (seed 1, `tp_bwd_sgd_d64`). The
+  target is held on rows of dimension 128 (`tp_bwd_sgd`, `tp_bwd_adagrad`),
+  which meet it. Memory output of one-row bags at a 4 KB stride is held to
+  0.244 bags per cycle against 0.467 streamed on the large build at 20 to
+  40 cycles of latency. With the memory latency of the forward target it
+  costs little (design review, W3 and W4, results notes, Rows of one line
+  and Memory output of small bags).
+- Some seed-1 figures of `make throughput` on 4d79b1c are below those of
+  27f25f5, with the same RTL elsewhere: `tp_swap` on the large build (0.982
+  against 1.008), and memory output of small bags on the small build
+  (`tp_fwd_r4_mem` 0.0198 against 0.0200, `tp_fwd_hit_r1_mem` 0.0334
+  against 0.0348). Over seeds 1 to 4 they lie within the scatter of
+  27f25f5 (for `tp_swap` 0.982 to 1.029 against 0.991 to 1.014), so we take
+  them as moved draws of the memory model, but the cause was not traced.
 - The pipeline model of `make model` checks write walks with one sector. A
   walk that meets a sector fill of a line already present is checked only
   by a planted bug on a two-sector copy, whose clean run takes over five
