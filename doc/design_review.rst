@@ -467,14 +467,17 @@ with memory-output writes over cached lines before the RTL was merged.
        optimizer invalidation, which could cost backward throughput on rows
        of one 256-byte line.
      - medium
-     - None yet.
+     - A slice answers in the cycle in which its C stage clears the last
+       line, and the optimizer sends its next walk in the cycle after a
+       completion, so a walk is two cycles shorter than with the register
+       alone.
      - ``tp_bwd_sgd`` and ``tp_bwd_adagrad`` (FP32 rows of dimension 128,
        two lines) meet 0.6. ``tp_bwd_sgd_d64``, ``tp_bwd_adagrad_d64``,
        ``tp_bwd_sgd_d16`` and ``tp_bwd_adagrad_d16`` of ``make throughput``
-       (rows of one line and of 64 bytes, reported) show the cost. On the
-       large build SGD falls by 10% at dimension 64 and 15% at dimension 16
-       against 2bb9f56, to one row per 7.1 cycles, and falls below 0.6 at
-       dimension 64 (results notes, Rows of one line)
+       (rows of one line and of 64 bytes) show the cost, and the Adagrad
+       rows hold floors at the figures before the state word's walk. On
+       the large build SGD gives one row per 6.4 cycles at dimension 64 and
+       6.0 at dimension 16, as on 2bb9f56 (results notes, Rows of one line)
    * - W4
      - One walk is out at a time for all ports, so memory-output jobs of
        small bags at a large stride are limited to about one bag per five
@@ -531,9 +534,9 @@ with memory-output writes over cached lines before the RTL was merged.
        address, and every slice walks that line after the row's lines in
        the same walk, at the cost of one cycle. A fence entry also holds
        forward rows whose sectors hold the state word. A walk of its own
-       would add the fixed cost of a walk, about six cycles, to every
-       Adagrad row, which would take ``tp_bwd_adagrad`` on the large build
-       below its target.
+       adds the fixed cost of a walk to every Adagrad row, and when it was
+       tried it took ``tp_bwd_adagrad`` on the large build to 0.533, below
+       its target.
      - ``rc_write_state_alias`` (state words cached through a table over
        them before an Adagrad update, then a barrier job through that
        table) and ``rc_write_state_race`` (reads of the state word through

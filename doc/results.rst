@@ -583,29 +583,35 @@ the same figure.
      - 2bb9f56
      - 0bdc70b
      - 27f25f5
+     - 4d79b1c
    * - SGD, dimension 64 (``tp_bwd_sgd_d64``)
      - large
      - 0.613, 0.626, 0.627, mean 0.622
      - 0.547, 0.561, 0.570, mean 0.559
      - 0.547, 0.561, 0.570, mean 0.559
+     - 0.617, 0.627, 0.631, mean 0.625
    * - Adagrad, dimension 64 (``tp_bwd_adagrad_d64``)
      - large
      - 0.574, 0.573, 0.574, mean 0.574
      - 0.570, 0.569, 0.572, mean 0.570
      - 0.477, 0.483, 0.490, mean 0.483
+     - 0.578, 0.573, 0.574, mean 0.575
    * - SGD, dimension 16 (``tp_bwd_sgd_d16``)
      - large
      - 0.165, 0.166, 0.165, mean 0.165
      - 0.137, 0.142, 0.143, mean 0.141
      - 0.137, 0.142, 0.143, mean 0.141
+     - 0.167, 0.167, 0.167, mean 0.167
    * - Adagrad, dimension 16 (``tp_bwd_adagrad_d16``)
      - large
      - 0.149, 0.149, 0.148, mean 0.149
      - 0.143, 0.143, 0.143, mean 0.143
      - 0.121, 0.123, 0.123, mean 0.122
+     - 0.149, 0.148, 0.148, mean 0.148
    * - SGD, dimension 64 (``tp_bwd_sgd_d64``)
      - small
      - 0.635, 0.663, 0.663, mean 0.654
+     - 0.648, 0.669, 0.673, mean 0.663
      - 0.648, 0.669, 0.673, mean 0.663
      - 0.648, 0.669, 0.673, mean 0.663
    * - Adagrad, dimension 64 (``tp_bwd_adagrad_d64``)
@@ -613,16 +619,19 @@ the same figure.
      - 0.582, 0.589, 0.551, mean 0.574
      - 0.567, 0.584, 0.565, mean 0.572
      - 0.573, 0.590, 0.566, mean 0.576
+     - 0.573, 0.590, 0.573, mean 0.579
    * - SGD, dimension 16 (``tp_bwd_sgd_d16``)
      - small
      - 0.282, 0.298, 0.298, mean 0.293
      - 0.272, 0.286, 0.285, mean 0.281
      - 0.272, 0.286, 0.285, mean 0.281
+     - 0.286, 0.301, 0.298, mean 0.295
    * - Adagrad, dimension 16 (``tp_bwd_adagrad_d16``)
      - small
      - 0.266, 0.269, 0.270, mean 0.268
      - 0.265, 0.269, 0.271, mean 0.268
      - 0.241, 0.246, 0.246, mean 0.244
+     - 0.267, 0.270, 0.270, mean 0.269
 
 On the large build these rows are limited per row, not per beat. A row of
 dimension 64 is four beats and one of dimension 16 is one, and both give
@@ -635,6 +644,19 @@ also takes its state word's line (design review, W7), and Adagrad falls
 to one row per 8.3 cycles at dimension 64 and 8.2 at dimension 16 on the
 large build, with SGD unchanged. The small build's Adagrad falls at
 dimension 16 (0.122 rows per cycle) and not at dimension 64.
+
+On 4d79b1c every walk is two cycles shorter. A slice answers in the cycle
+in which its C stage clears the last line, and ``emb_opt_addr`` sends its
+next walk in the cycle after a completion, where it used to wait a cycle
+more. A walk of a one-line row then takes five cycles from broadcast to
+broadcast, six with an Adagrad row's state word line. On the large build
+Adagrad runs at one row per 7.0 cycles at dimension 64 and 6.8 at
+dimension 16, and SGD at 6.4 and 6.0, which is at or above the rates of
+2bb9f56, before the write invalidation. The walks are then shorter than a
+row's time, so something else sets these rates, which we did not trace. The
+Adagrad rows of dimension 64 and 16 and the small build's dimension-128
+row of ``make throughput`` hold floors at the lowest seed of 0bdc70b, and
+all of them fail on 27f25f5 except the small build's dimension 64.
 
 The small build reaches the same per-row rate at dimension 16 (two beats per
 row, 0.140 rows per cycle with SGD on 0bdc70b against 0.146 on 2bb9f56).
