@@ -98,6 +98,12 @@ module emb_rc_sva #(
   c_state_line_walked :
   cover property (inv_ready && $past(state_owed_q));
 
+  // WALK ANSWER
+  // The answer comes with the last line in C and no line left in T. Its clears
+  // land at the end of that cycle, ahead of anything that the answer starts.
+  a_answer_with_last_line :
+  assert property (inv_ready |-> c_inv_q && !inv_busy_q);
+
   // PULSES
   a_inv_ready_pulse :
   assert property (inv_ready |=> !inv_ready);
