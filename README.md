@@ -220,79 +220,88 @@ are in the results notes.
 
 Synthesis comes from `make synth`, which times the ASAP7 netlist with
 OpenSTA at 2,500 ps at the slow corner, with no wires and no buffering of
-nets, and all 30 rows meet. The rows without their own RTL commit were
-first made on the release RTL (b4c279c) with `make synth-<build>/<unit>` in
-a clone of 6f46d6a, and those run folders were not kept. The kept runs of
-those rows are on 2bb9f56 (b4c279c with one comment changed) and give the
-same figures, and `syn/report.py` passes on the 24 of them together. The
-large `emb_red` row has no kept run, and its figures are those recorded
-with the b4c279c run (`emb_red` is inside the port slice, whose large run
-of 0bdc70b is kept). The rows that name their own commit have kept runs.
-`syn/report.py` requires one RTL commit and has not been run on the table
-as a whole. Each build is synthesized unit by unit, with its port slice
-whole. A run of the small build as one design never finished, and these
-runs take its place (results notes, Synthesis).
+nets, and all 30 rows meet. The RTL is that of 4d79b1c. Rows marked
+4d79b1c were run on it. Rows marked 27f25f5 were run on the RTL of
+27f25f5, and the files of those units are the same in 4d79b1c
+(`syn/top_prepare.py` checks this for every unit of the assembled timing).
+Where the table repeats a figure of 27f25f5, the unit gave the same cells
+and slack as its earlier run. The `emb_rd`, `emb_rob` and `emb_deq` rows
+were not run again. Their files are unchanged since the runs named in the
+results notes (Synthesis), and the units are inside the port slice, which
+was. Each build is synthesized unit by unit, with its port slice whole. A
+run of the small build as one design never finished, and these runs take
+its place (results notes, Synthesis).
 
-The assembled design of each build is timed from these runs on 0bdc70b,
+The large port slice of 27f25f5 missed by 50.1 ps in `emb_red_fin`, on the
+path from `f1_scaled` through the mean scale mux into the first stage of
+all 128 lane multipliers. The multipliers are kept as modules of their own,
+so the mux output of each bit drives about 190 pins (111 fF) of them on a
+net that nothing buffers, and its delay rests on the gate that synthesis
+picks for the mux without seeing that load (735 ps on a NAND2x1 with a
+1,584 ps slew in `emb_red_fin` alone on 27f25f5, where the path meets with
+199.4 ps). Since 4d79b1c each lane's multiplier registers the scale itself
+(`B_REG`), and `emb_red_fin` alone meets with 738.1 ps (results notes,
+Synthesis). The same shape remains in `emb_bwd` (`u_comb/scale_s1` into
+its 128 multipliers), which meets with 114.1 ps.
+
+The assembled design of each build is timed from these runs on 4d79b1c,
 and both meet at 2,500 ps (results notes, Assembled small build and
 Assembled large build):
 
 | build | run | cells | worst slack (ps) | worst path between units (ps) | OpenSTA | result |
 |---|---|---|---|---|---|---|
-| small | `make sta-top-small`, the whole netlist | 1,651,647 | 167.1, inside `emb_out` | 242.2, `emb_bxp` through `emb_bwd` and back | 10.8 GB | met |
-| small | `make sta-top-model-small`, interface logic and slice models | 500,189 | 167.1 | every unit pin within the model's margin of the full run (`make sta-top-compare-small`) | 3.5 GB | met |
-| large | `make sta-top-model-large`, interface logic and slice models written at 560 ps | 669,715 | 187.2, inside `emb_idx` | 199.8, `emb_idx` through `emb_out` and back | 4.6 GB | met |
+| small | `make sta-top-small`, the whole netlist | SMALLFULL |
+| small | `make sta-top-model-small`, interface logic and slice models | 500,671 | 167.1 | 242.2, `emb_bxp` through `emb_bwd` and back | 3.5 GB | met |
+| large | `make sta-top-model-large`, interface logic and slice models written at 560 ps | 670,230 | 178.4, from `commit_pending` of `emb_tdt` through `emb_cq` and `emb_tdt` to the `bwd_busy` input of each slice model, with its 10 ps margin | 178.4 | 4.7 GB | met |
 
 The whole large netlist (`make sta-top-large`) was not timed, because by
-the small build's figures it needs about 38 GB. With slice 0 kept exact
-(`STA_TOP_EXACT='g_slice[0].u_slice'`) the large run meets with the same
-187.2 ps, and the model's slack at the pins of slice 0 lies from 159.7 ps
-below the exact slack to 2.1 ps above it, inside the 10 ps margin
-(`make sta-top-compare-large` with `STA_TOP_REFERENCE` naming that run). The paths that cross two
-units and leave the slice meet on the large build with 462.2 ps
-(`desc_rd_table`), 1,733.2 ps (`rd_tag_busy`) and 1,566.2 ps (output word
-handshake), and on the small build with 627.9, 1,844.4 and 1,913.8 ps
-(`make sta-top-model-small STA_TOP_EXACT='g_slice[0].u_slice'`).
+the small build's figures it needs about 38 GB. The large slice model was
+checked against slice 0 kept exact on 0bdc70b (results notes, Assembled
+large build), and not again on 4d79b1c. The paths that cross two units and
+leave the slice meet on the large build with 462.2 ps (`desc_rd_table`),
+1,716.1 ps (`rd_tag_busy`) and 1,566.2 ps (output word handshake), and on
+the small build with 627.9, 1,828.7 and 1,875.9 ps, the last two timed
+through the slice models (`make sta-top-model-<build>`).
 
 The large build:
 
 | unit | synthesis | cells | macros | worst slack (ps) | worst path | result |
 |---|---|---|---|---|---|---|
-| `emb_crd_arb` | flat | 528 | none | 943.1 | `bwd_read_limit[7]` to `req_addr[0]` | met |
-| `emb_csr` | flat | 4,759 | 2 x fakeregfile_64x64 | 1098.7 | `ext_ev_valid[0]` to `ext_ev_ready[7]` | met |
-| `emb_tdt` | flat | 40,469 | 2 x fakeregfile_128x64 | 1043.0 | `rb_addr[8]` to `rb_err` | met |
-| `emb_cq` | flat | 46,496 | 5 x fakeregfile_128x64, 12 x fakeregfile_32x46 | 245.9 | `rb_addr[8]` to `desc_rd_table[2]` | met |
+| `emb_crd_arb` (27f25f5) | flat | 528 | none | 943.1 | `bwd_read_limit[7]` to `req_addr[0]` | met |
+| `emb_csr` (27f25f5) | flat | 4,759 | 2 x fakeregfile_64x64 | 1098.7 | `ext_ev_valid[0]` to `ext_ev_ready[7]` | met |
+| `emb_tdt` (27f25f5) | flat | 40,469 | 2 x fakeregfile_128x64 | 1043.0 | `rb_addr[8]` to `rb_err` | met |
+| `emb_cq` (27f25f5) | flat | 46,496 | 5 x fakeregfile_128x64, 12 x fakeregfile_32x46 | 245.9 | `rb_addr[8]` to `desc_rd_table[2]` | met |
 | `emb_rd` (27f25f5) | flat | 66,686 | 5 x fakeregfile_32x46 | 506.0 | `sreq_addr[6]` to `fnc_next_last[46]` | met |
-| `emb_bxp` | flat | 54,924 | 24 x fakeregfile_32x46, 8 x fakeregfile_64x64 | 239.9 | `u_fetch.err_job` to `u_walk.wk_bag[31]` | met |
+| `emb_bxp` (27f25f5) | flat | 54,924 | 24 x fakeregfile_32x46, 8 x fakeregfile_64x64 | 239.9 | `u_fetch.err_job` to `u_walk.wk_bag[31]` | met |
 | `emb_rob` | flat | 88,248 | 16 x fakeram7_64x256, 4 x fakeregfile_128x64 | 1054.4 | `rwr_valid` to `u_track.g_row[47].done_q` | met |
-| `emb_idx` | hierarchical | 126,403 | 12 x fakeregfile_32x46, 16 x fakeregfile_64x64 | 187.2 | `job_cut[1]` to `u_bag/ent_left[195]` | met |
+| `emb_idx` (27f25f5) | hierarchical | 126,403 | 12 x fakeregfile_32x46, 16 x fakeregfile_64x64 | 187.2 | `job_cut[1]` to `u_bag/ent_left[195]` | met |
 | `emb_deq` | flat | 145,817 | none | 595.8 | `dlv_row_first` to `dlv_ready` | met |
-| `emb_rc` (27f25f5) | hierarchical | 171,875 | 8 x fakeram7_256x256 | 347.0 | `u_mshr/g_mshr[61].state_q[1]` to `g_tag[5].u_ram/g_array.mem[12][25]` | met |
-| `emb_out` (0bdc70b) | hierarchical | 239,434 | 44 x fakeregfile_128x64 | 200.9 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
+| `emb_rc` (4d79b1c) | hierarchical | 175,436 | 8 x fakeram7_256x256 | 359.4 | `c_line_q[1]` to `u_mshr/g_mshr[57].head_q[0]` | met |
+| `emb_out` (27f25f5) | hierarchical | 239,434 | 44 x fakeregfile_128x64 | 200.9 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
 | `emb_red` | hierarchical | 513,853 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
-| `emb_opt` (27f25f5) | hierarchical | 485,220 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 331.3 | `u_haz/hdr_tag_q[1]` to `opt_tag_busy[0]` | met |
-| `emb_bwd` (0bdc70b) | hierarchical | 668,205 | 160 x fakeregfile_128x64 | 37.8 | `u_comb/scale_s1[30]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | met |
-| port slice `emb_slice` (27f25f5) | hierarchical | 1,104,345 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 5 x fakeregfile_32x46 | -50.1 | `u_red/u_fin/f1_scaled` to `u_red/u_fin/g_scale[0].u_scale/mul_hi_s1[33]` | missed |
+| `emb_opt` (4d79b1c) | hierarchical | 482,261 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 331.3 | `u_haz/hdr_tag_q[1]` to `opt_tag_busy[0]` | met |
+| `emb_bwd` (4d79b1c) | hierarchical | 665,389 | 160 x fakeregfile_128x64 | 114.1 | `u_comb/scale_s1[29]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | met |
+| port slice `emb_slice` (4d79b1c) | hierarchical | 1,113,369 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 5 x fakeregfile_32x46 | 15.5 | `sreq_addr[8]` input to `u_fence/fnc_stall` | met |
 
 The small build:
 
 | unit | synthesis | cells | macros | worst slack (ps) | worst path | result |
 |---|---|---|---|---|---|---|
-| `emb_crd_arb` | flat | 528 | none | 943.1 | `bwd_read_limit[7]` to `req_addr[0]` | met |
-| `emb_csr` | flat | 3,389 | 2 x fakeregfile_64x64 | 1125.0 | `ext_ev_valid[0]` to `ext_ev_ready[5]` | met |
-| `emb_tdt` | flat | 42,174 | none | 998.1 | `rb_addr[1]` to `rb_err` | met |
-| `emb_cq` | flat | 100,040 | 10 x fakeregfile_32x46 | 607.4 | `rb_addr[14]` to `desc_rd_table[2]` | met |
+| `emb_crd_arb` (27f25f5) | flat | 528 | none | 943.1 | `bwd_read_limit[7]` to `req_addr[0]` | met |
+| `emb_csr` (27f25f5) | flat | 3,389 | 2 x fakeregfile_64x64 | 1125.0 | `ext_ev_valid[0]` to `ext_ev_ready[5]` | met |
+| `emb_tdt` (27f25f5) | flat | 42,174 | none | 998.1 | `rb_addr[1]` to `rb_err` | met |
+| `emb_cq` (27f25f5) | flat | 100,040 | 10 x fakeregfile_32x46 | 607.4 | `rb_addr[14]` to `desc_rd_table[2]` | met |
 | `emb_rd` (27f25f5) | flat | 64,764 | 5 x fakeregfile_32x46 | 589.3 | `rob_free_beats[6]` to `fnc_next_addr[20]` | met |
-| `emb_bxp` | flat | 48,903 | 12 x fakeregfile_32x46, 4 x fakeregfile_64x64 | 359.9 | `u_offs.or_addr[8]` to `u_fetch.fch_next[31]` | met |
+| `emb_bxp` (27f25f5) | flat | 48,903 | 12 x fakeregfile_32x46, 4 x fakeregfile_64x64 | 359.9 | `u_offs.or_addr[8]` to `u_fetch.fch_next[31]` | met |
 | `emb_rob` | flat | 62,212 | 8 x fakeram7_64x256, 4 x fakeregfile_128x64 | 1020.5 | `rwr_valid` to `rel_valid` | met |
-| `emb_idx` | flat | 74,279 | 8 x fakeregfile_128x64, 6 x fakeregfile_32x46 | 589.6 | `job_cut[3]` to `u_bag.ent_k[152]` | met |
+| `emb_idx` (27f25f5) | flat | 74,279 | 8 x fakeregfile_128x64, 6 x fakeregfile_32x46 | 589.6 | `job_cut[3]` to `u_bag.ent_k[152]` | met |
 | `emb_deq` | flat | 75,283 | none | 580.5 | `dlv_dim[0]` to `dlv_ready` | met |
 | `emb_rc` (27f25f5) | hierarchical | 100,420 | 4 x fakeram7_256x256 | 453.7 | `c_line_q[0]` to `u_mshr/g_mshr[19].head_q[0]` | met |
-| `emb_out` (0bdc70b) | flat | 81,903 | 44 x fakeregfile_128x64 | 167.1 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
+| `emb_out` (27f25f5) | flat | 81,903 | 44 x fakeregfile_128x64 | 167.1 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
 | `emb_red` | hierarchical | 277,475 | 16 x fakeregfile_128x64 | 447.0 | `u_in_fifo/fifo_rd_ptr` to `g_mul[10].u_mul/mul_exp_s1[8]` | met |
-| `emb_opt` (27f25f5) | hierarchical | 311,040 | 2 x fakeregfile_64x64, 32 x fakeregfile_128x64, 7 x fakeregfile_32x46 | 394.9 | `u_haz/hdr_tag_q[0]` to `opt_tag_busy[0]` | met |
-| `emb_bwd` | hierarchical | 375,586 | 152 x fakeregfile_128x64 | 359.3 | `btk_row[14]` to `btk_ready` | met |
-| port slice `emb_slice` (27f25f5) | hierarchical | 684,030 | 4 x fakeram7_256x256, 8 x fakeram7_64x256, 20 x fakeregfile_128x64, 5 x fakeregfile_32x46 | 190.1 | `sreq_addr[7]` input to `u_fence/fnc_stall` | met |
+| `emb_opt` (4d79b1c) | hierarchical | 310,001 | 2 x fakeregfile_64x64, 32 x fakeregfile_128x64, 7 x fakeregfile_32x46 | 394.9 | `u_haz/hdr_tag_q[0]` to `opt_tag_busy[0]` | met |
+| `emb_bwd` (4d79b1c) | hierarchical | 385,114 | 152 x fakeregfile_128x64 | 368.8 | `btk_row[10]` to `btk_ready` | met |
+| port slice `emb_slice` (4d79b1c) | hierarchical | 688,361 | 4 x fakeram7_256x256, 8 x fakeram7_64x256, 20 x fakeregfile_128x64, 5 x fakeregfile_32x46 | 222.0 | `sreq_addr[5]` input to `u_fence/fnc_stall` | met |
 
 Layout comes from `make pnr` (OpenROAD flow on ASAP7 through detailed
 routing at 2,500 ps, setup and hold at each corner from the routed
@@ -320,17 +329,6 @@ notes that gives the detail.
   the slices' fence counters are zero after reset, which they are in the
   engine. A proof of `emb_opt_addr` alone under that assumption passed
   outside the repository, and no proof at the `emb_opt` level was made.
-- The large port slice of 27f25f5 misses 2,500 ps by 50.1 ps in
-  `make synth-large/emb_slice` (1,104,345 cells), inside `emb_red`, which
-  did not change: the finish scale path from `u_red/u_fin/f1_scaled` into
-  a multiplier's first stage, which met with 104.8 ps in the run of
-  0bdc70b. The row fence's group, whose compare widened, meets with 68.3
-  ps from the `sreq_addr` input. This is the first run on this RTL and the
-  cause of the change in `emb_red` has not been looked at. The assembled
-  timing (`make sta-top-model-<build>`) has not been run on 27f25f5,
-  because the unit runs of the unchanged units were not repeated on this
-  machine, and the figures of the assembled design in the results notes
-  are those of 0bdc70b.
 - Forward throughput beside back-to-back backward jobs misses 0.95 of
   steady state on some seeds. On 0bdc70b `tp_bwd_beside` misses on seeds
   1, 3 and 4 of the small build (0.930, 0.921, 0.944), so `make
@@ -381,18 +379,19 @@ notes that gives the detail.
   swaps).
 - The allocation decision of `emb_rd` and two handshakes still cross two
   unit boundaries in the port slice, against the rule that no path crosses
-  more than one. On 0bdc70b every path through the allocation outputs
-  meets with 377.4 ps or more in the large slice (`make
-  sta-paths-large/emb_slice`), and on 27f25f5 with 190.1 ps or more in the
-  small one (`make sta-paths-small/emb_slice`: 236.5 ps through
-  `fnc_next_addr` from the `bwd_read_limit` input, 190.1 ps through
-  `fnc_next_last` from the `sreq_addr` input, each with its 500 ps budget).
-  The large slice's paths have not been run on 27f25f5. In the assembled
-  designs of 0bdc70b the `rd_tag_busy` and output word handshakes meet
-  with 1,733.2 and 1,566.2 ps (large) and 1,844.4 and 1,913.8 ps (small).
-  RAM wrapper inputs driven by logic remain in the slice and the control
-  units, and the slice has no layout (results notes, Synthesis, and design
-  notes, Registered RAM inputs).
+  more than one. On 4d79b1c every path through the allocation outputs
+  meets with 15.5 ps or more in the large slice and 222.0 ps or more in
+  the small one (`make sta-paths-<build>/emb_slice`), each with its 500 ps
+  input budget. The least is the fence's path from the `sreq_addr` input
+  through `fnc_next_last` (the row's last byte, added on intake in
+  `emb_rd`) into the 64 entries' compares and `fnc_stall`, which leaves the
+  large slice 15.5 ps. In the assembled large design, where `sreq_addr`
+  comes from a flop of `emb_idx`, the paths into the slice models through
+  `sreq_addr` meet with 298.3 ps or more. The `rd_tag_busy`
+  and output word handshakes meet with 1,716.1 and 1,566.2 ps (large) and
+  1,828.7 and 1,875.9 ps (small). RAM wrapper inputs driven by logic remain
+  in the slice and the control units, and the slice has no layout (results
+  notes, Synthesis, and design notes, Registered RAM inputs).
 - The row fence holds a forward row that shares only a 64-byte sector with
   a row being updated, as rows of tables with a stride of 8, 16 or 32
   bytes do with their neighbours, because a fill installs the whole sector.
