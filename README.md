@@ -296,7 +296,7 @@ The small build:
 | `emb_rob` | flat | 62,212 | 8 x fakeram7_64x256, 4 x fakeregfile_128x64 | 1020.5 | `rwr_valid` to `rel_valid` | met |
 | `emb_idx` (27f25f5) | flat | 74,279 | 8 x fakeregfile_128x64, 6 x fakeregfile_32x46 | 589.6 | `job_cut[3]` to `u_bag.ent_k[152]` | met |
 | `emb_deq` | flat | 75,283 | none | 580.5 | `dlv_dim[0]` to `dlv_ready` | met |
-| `emb_rc` (27f25f5) | hierarchical | 100,420 | 4 x fakeram7_256x256 | 453.7 | `c_line_q[0]` to `u_mshr/g_mshr[19].head_q[0]` | met |
+| `emb_rc` (4d79b1c) | hierarchical | 99,254 | 4 x fakeram7_256x256 | 422.4 | `u_mshr/g_mshr[60].state_q[0]` to `ls_valid_q[213]` | met |
 | `emb_out` (27f25f5) | flat | 81,903 | 44 x fakeregfile_128x64 | 167.1 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
 | `emb_red` | hierarchical | 277,475 | 16 x fakeregfile_128x64 | 447.0 | `u_in_fifo/fifo_rd_ptr` to `g_mul[10].u_mul/mul_exp_s1[8]` | met |
 | `emb_opt` (4d79b1c) | hierarchical | 310,001 | 2 x fakeregfile_64x64, 32 x fakeregfile_128x64, 7 x fakeregfile_32x46 | 394.9 | `u_haz/hdr_tag_q[0]` to `opt_tag_busy[0]` | met |
