@@ -250,8 +250,8 @@ Assembled large build):
 
 | build | run | cells | worst slack (ps) | worst path between units (ps) | OpenSTA | result |
 |---|---|---|---|---|---|---|
-| small | `make sta-top-small`, the whole netlist | SMALLFULL |
-| small | `make sta-top-model-small`, interface logic and slice models | 500,671 | 167.1 | 242.2, `emb_bxp` through `emb_bwd` and back | 3.5 GB | met |
+| small | `make sta-top-small`, the whole netlist | 1,735,165 | 167.1, inside `emb_out` | 242.2, `emb_bxp` through `emb_bwd` and back | 11.3 GB | met |
+| small | `make sta-top-model-small`, interface logic and slice models | 500,671 | 167.1 | every unit pin within the model's margin of the full run (`make sta-top-compare-small`) | 3.5 GB | met |
 | large | `make sta-top-model-large`, interface logic and slice models written at 560 ps | 670,230 | 178.4, from `commit_pending` of `emb_tdt` through `emb_cq` and `emb_tdt` to the `bwd_busy` input of each slice model, with its 10 ps margin | 178.4 | 4.7 GB | met |
 
 The whole large netlist (`make sta-top-large`) was not timed, because by
@@ -259,9 +259,10 @@ the small build's figures it needs about 38 GB. The large slice model was
 checked against slice 0 kept exact on 0bdc70b (results notes, Assembled
 large build), and not again on 4d79b1c. The paths that cross two units and
 leave the slice meet on the large build with 462.2 ps (`desc_rd_table`),
-1,716.1 ps (`rd_tag_busy`) and 1,566.2 ps (output word handshake), and on
-the small build with 627.9, 1,828.7 and 1,875.9 ps, the last two timed
-through the slice models (`make sta-top-model-<build>`).
+1,716.1 ps (`rd_tag_busy`) and 1,566.2 ps (output word handshake), the
+last two through the slice models (`make sta-top-model-large`), and on the
+small build with 627.9, 1,864.2 and 1,913.8 ps in the whole netlist (`make
+sta-top-small`).
 
 The large build:
 
@@ -389,7 +390,7 @@ notes that gives the detail.
   comes from a flop of `emb_idx`, the paths into the slice models through
   `sreq_addr` meet with 298.3 ps or more. The `rd_tag_busy`
   and output word handshakes meet with 1,716.1 and 1,566.2 ps (large) and
-  1,828.7 and 1,875.9 ps (small). RAM wrapper inputs driven by logic remain
+  1,864.2 and 1,913.8 ps (small). RAM wrapper inputs driven by logic remain
   in the slice and the control units, and the slice has no layout (results
   notes, Synthesis, and design notes, Registered RAM inputs).
 - The row fence holds a forward row that shares only a 64-byte sector with
