@@ -1165,6 +1165,110 @@ port budget of ``syn/emb.sdc``. Small ``emb_cq`` has more cells than the
 large one because arrays that are macros in the large build stay in flops
 below 4,096 bits.
 
+RTL of 4d79b1c
+~~~~~~~~~~~~~~
+
+The RTL changed in ``emb_rd``, ``emb_rc``, ``emb_fence``, ``emb_inv``,
+``emb_opt``, ``emb_opt_addr``, ``emb_slice`` and ``emb_top`` on 27f25f5,
+and in ``emb_rc``, ``emb_opt_addr``, ``emb_red_fin`` and ``emb_fp32_mul``
+on 4d79b1c. ``emb_fp32_mul`` is in ``emb_bwd``, ``emb_opt`` and the port
+slice. We ran, two syntheses at a time on one machine beside simulations,
+the port slice, ``emb_bwd``, ``emb_opt``, ``emb_rc``, ``emb_red`` and the glue
+of both builds on 4d79b1c, and ``emb_crd_arb``, ``emb_csr``, ``emb_tdt``,
+``emb_cq``, ``emb_bxp``, ``emb_idx`` and ``emb_out`` of both builds on
+27f25f5, whose files for those units are the same. Those seven gave the
+cells and slack of their earlier runs. The large port slice took 56 min and
+4.3 GB in synthesis, the small one 37 min, the large ``emb_bwd`` 26 min and
+``emb_opt`` 16 min.
+
+The large slice of 27f25f5 missed by 50.1 ps on the path from
+``u_red/u_fin/f1_scaled`` through the mean scale mux into the first stage
+of a lane multiplier, a path that met with 104.8 ps on 0bdc70b with the
+same ``emb_red``. We synthesized ``emb_red_fin`` alone on 27f25f5
+(``SYNTH_UNITS=emb_red_fin SYNTH_HIER=large/emb_red_fin``, 207,748 cells).
+It meets there with 199.4 ps, and its worst path shows the cause. Each of
+the 128 multipliers is a module of its own in the netlist, so the mux
+output of each scale bit drives 193 pins (111.2 fF) of them on a net that
+synthesis does not buffer. ABC sizes the mux gate without that load, here
+a NAND2x1, whose output takes 735.4 ps with a slew of 1,583.9 ps, and the
+multiplier's first stage adds about 1,200 ps. The slack of the path thus
+rests on one gate choice and the slew it gives, which is how the same RTL
+gave 104.8 ps in one slice run and -50.1 ps in the next. We did not have
+the netlist of the failing run to compare. On 4d79b1c each multiplier
+registers the scale itself (``B_REG``), taken from the mux at issue, so the
+net ends at one flop per lane. ``emb_red_fin`` alone then meets with
+738.1 ps (worst path from its ``acc_data`` input), the large slice with
+15.5 ps and its ``u_red`` group with 308.5 ps. ``emb_bwd`` has the same
+shape in ``u_comb/scale_s1`` and meets with 114.1 ps on 4d79b1c (37.8 ps
+on 0bdc70b).
+
+The large slice's worst path is now the fence's compare from the
+``sreq_addr`` input, which carries its 500 ps budget, through the row's
+last byte that ``emb_rd`` adds on intake (``fnc_next_last``) into
+``fnc_stall``. ``make sta-paths-<build>/emb_slice`` on 4d79b1c:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Through
+     - Large, slack (ps)
+     - Small, slack (ps)
+   * - ``alc_*``
+     - 654.8
+     - 593.3
+   * - ``lkp_*``
+     - 359.3
+     - 253.9
+   * - ``fnc_next_addr``
+     - 245.6
+     - 246.0
+   * - ``fnc_next_last``
+     - 15.5
+     - 222.0
+   * - ``fnc_stall``
+     - 782.4
+     - 695.9
+   * - ``lkp_ready``
+     - 1,004.5
+     - 1,076.7
+
+The assembled designs on 4d79b1c:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Worst slack (ps)
+     - OpenSTA
+   * - ``make sta-top-small``, whole netlist
+     - 1,735,165
+     - 167.1 inside ``emb_out``, 242.2 across units (``emb_bxp`` through
+       ``emb_bwd`` and back)
+     - 6 min 12 s, 11.3 GB
+   * - ``make sta-top-model-small``
+     - 500,671
+     - 167.1, 257.0 at a slice model pin (``bwd_busy[25]``)
+     - 2 min 39 s, 3.5 GB, 12 min in all
+   * - ``make sta-top-model-large``
+     - 670,230
+     - 178.4 at the ``bwd_busy[33]`` pin of every slice model, from
+       ``commit_pending`` of ``emb_tdt`` through ``emb_cq`` and
+       ``emb_tdt``, against the 10 ps margin
+     - 3 min 38 s, 4.7 GB, 22 min in all
+
+``make sta-top-compare-small`` passes: at every unit pin the model run's
+slack lies from 52.3 ps below the full run's (``wfn_set_last[15]`` of
+``emb_opt``) to 2.1 ps above it. The large slice model was not checked
+against an exact slice on 4d79b1c. The largest model input slew of the
+large run is 491.9 ps (``ver_dead[165]``), under the 560 ps the models are
+written for. In the large run the paths from ``emb_idx`` into the slice
+models through ``sreq_addr`` meet with 298.3 ps or more. The named paths:
+``desc_rd_table`` 462.2 ps (large) and 627.9 ps (small), ``rd_tag_busy``
+1,716.1 and 1,864.2 ps, output word handshake 1,566.2 and 1,913.8 ps, on
+the large build through the slice models and on the small build in the
+whole netlist.
+
 Assembled small build
 ~~~~~~~~~~~~~~~~~~~~~
 
