@@ -279,7 +279,7 @@ The large build:
 | `emb_deq` | flat | 145,817 | none | 595.8 | `dlv_row_first` to `dlv_ready` | met |
 | `emb_rc` (4d79b1c) | hierarchical | 175,436 | 8 x fakeram7_256x256 | 359.4 | `c_line_q[1]` to `u_mshr/g_mshr[57].head_q[0]` | met |
 | `emb_out` (27f25f5) | hierarchical | 239,434 | 44 x fakeregfile_128x64 | 200.9 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
-| `emb_red` | hierarchical | 513,853 | 16 x fakeregfile_128x64 | 130.5 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[33]` | met |
+| `emb_red` (4d79b1c) | hierarchical | 509,690 | 16 x fakeregfile_128x64 | 128.3 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_lo_s1[35]` | met |
 | `emb_opt` (4d79b1c) | hierarchical | 482,261 | 2 x fakeregfile_64x64, 128 x fakeregfile_128x64, 13 x fakeregfile_32x46 | 331.3 | `u_haz/hdr_tag_q[1]` to `opt_tag_busy[0]` | met |
 | `emb_bwd` (4d79b1c) | hierarchical | 665,389 | 160 x fakeregfile_128x64 | 114.1 | `u_comb/scale_s1[29]` to `u_comb/g_mul[0].u_mul/mul_exp_s1[8]` | met |
 | port slice `emb_slice` (4d79b1c) | hierarchical | 1,113,369 | 8 x fakeram7_256x256, 16 x fakeram7_64x256, 20 x fakeregfile_128x64, 5 x fakeregfile_32x46 | 15.5 | `sreq_addr[8]` input to `u_fence/fnc_stall` | met |
