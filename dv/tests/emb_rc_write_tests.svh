@@ -21,19 +21,30 @@
     submit_only(r, k);
   endtask
 
-  // Reads the rows until two passes in a row hit throughout. The first pass must find none of
-  // them in the cache. Rows that share a line with one whose fill is in flight may be read without
-  // allocating on that pass, and the later passes install them.
+  // Reads the rows until every slice holds all of them. The first pass, one row to a bag, must find
+  // none of them in the cache. Later passes read the whole row list in each of two bags per slice,
+  // in two jobs because a job forces at most 64 indices. A bag goes to a slice by load, so a later
+  // bag of one row may go to any slice, and only a pass in which every slice hit throughout shows
+  // that each slice holds every row. Rows that share a line with one whose fill is in flight may be
+  // read without allocating on a pass, and later passes install them.
   task automatic rc_write_warm(input int r, input int tbl, input int rows[$], input string label);
     longint delta[4], pieces = 0;
-    int k, settled = 0, pass;
-    for (pass = 0; pass < 12 && settled < 2; pass++) begin
+    int k, pass, now[NUM_PORTS][4], every[$];
+    bit settled = 0;
+    for (int b = 0; b < NUM_PORTS; b++) every = {every, rows};
+    if (every.size() > 64) begin
+      fail($sformatf("%s: %0d rows to a bag, more than a job of %0d bags can force", label, rows.size(), NUM_PORTS));
+      return;
+    end
+    for (pass = 0; pass < 12 && !settled; pass++) begin
       rc_mark_now();
-      rc_write_job(r, tbl, 1, rows, 0, 0, 0, k);
+      if (pass == 0) rc_write_job(r, tbl, 1, rows, 0, 0, 0, k);
+      else
+        for (int j = 0; j < 2; j++) rc_write_job(r, tbl, rows.size(), every, 0, 0, 0, k);
       doorbell(r);
       wait_done(50000);
-      rc_delta(delta);
       if (pass == 0) begin
+        rc_delta(delta);
         pieces = delta[0] + delta[1] + delta[2] + delta[3];
         $display("%s: first read of %0d rows, %0d hits, %0d misses, %0d merges, %0d bypass", label,
                  rows.size(), delta[0], delta[1], delta[2], delta[3]);
@@ -43,10 +54,19 @@
         end
         rc_write_pieces_per_row = int'(pieces / rows.size());
       end else begin
-        settled = delta[0] == pieces ? settled + 1 : 0;
+        rc_read(now);
+        settled = 1;
+        for (int p = 0; p < NUM_PORTS; p++)
+          if (now[p][0] == rc_mark[p][0] || now[p][1] != rc_mark[p][1] || now[p][2] != rc_mark[p][2] ||
+              now[p][3] != rc_mark[p][3])
+            settled = 0;
       end
     end
-    if (settled < 2) fail($sformatf("%s: the rows still missed after %0d passes, the case was not reached", label, pass));
+    if (!settled)
+      fail($sformatf("%s: some slice still missed or read none of the rows after %0d passes, the case was not reached",
+                     label, pass));
+    else
+      $display("%s: every slice hit every row on pass %0d", label, pass - 1);
   endtask
 
   // Rows left alone by the write must hit in the read behind it, which shows that the lines of
@@ -137,11 +157,12 @@
   // WIDE BAG OVER CACHED ROWS
   // Two bags of dimension 1,024 (4,096 bytes each) go to memory over rows 0 to 127 of table 2,
   // whose rows are 64 bytes. Rows from 128 on are not written. Table 3 is in a class without
-  // ways, so its rows take no line from table 2.
+  // ways, so its rows take no line from table 2. The unwritten rows lead the read behind the
+  // barrier, so in every slice they are looked up before any miss of that read allocates a way.
   task automatic test_rc_write_wide_bag();
     longint base2, delta[4];
     int k, rows[$], sources[$];
-    rows = '{0, 1, 31, 32, 62, 63, 64, 65, 100, 126, 127, 128, 129, 140, 159};
+    rows = '{128, 129, 140, 159, 0, 1, 31, 32, 62, 63, 64, 65, 100, 126, 127};
     sources = '{1, 2, 5, 6};
     set_fast();
     base2 = emb_tbl_prepare(2, FMT_FP32, 16, 160, 64, 0, 0, 0, 0);
