@@ -299,7 +299,7 @@ The small build:
 | `emb_deq` | flat | 75,283 | none | 580.5 | `dlv_dim[0]` to `dlv_ready` | met |
 | `emb_rc` (4d79b1c) | hierarchical | 99,254 | 4 x fakeram7_256x256 | 422.4 | `u_mshr/g_mshr[60].state_q[0]` to `ls_valid_q[213]` | met |
 | `emb_out` (27f25f5) | flat | 81,903 | 44 x fakeregfile_128x64 | 167.1 | `rd_ptr_q[4]` to `buf_rd_armed_q` | met |
-| `emb_red` | hierarchical | 277,475 | 16 x fakeregfile_128x64 | 447.0 | `u_in_fifo/fifo_rd_ptr` to `g_mul[10].u_mul/mul_exp_s1[8]` | met |
+| `emb_red` (4d79b1c) | hierarchical | 282,833 | 16 x fakeregfile_128x64 | 331.0 | `u_in_fifo/fifo_rd_ptr` to `g_mul[0].u_mul/mul_hi_s1[35]` | met |
 | `emb_opt` (4d79b1c) | hierarchical | 310,001 | 2 x fakeregfile_64x64, 32 x fakeregfile_128x64, 7 x fakeregfile_32x46 | 394.9 | `u_haz/hdr_tag_q[0]` to `opt_tag_busy[0]` | met |
 | `emb_bwd` (4d79b1c) | hierarchical | 385,114 | 152 x fakeregfile_128x64 | 368.8 | `btk_row[10]` to `btk_ready` | met |
 | port slice `emb_slice` (4d79b1c) | hierarchical | 688,361 | 4 x fakeram7_256x256, 8 x fakeram7_64x256, 20 x fakeregfile_128x64, 5 x fakeregfile_32x46 | 222.0 | `sreq_addr[5]` input to `u_fence/fnc_stall` | met |
