@@ -753,8 +753,9 @@ typedef struct {
 } jobspec_t;
 
 static jobspec_t js;
-static int js_force_pos[64];
-static long long js_force_val[64];
+#define JS_FORCE_MAX 256
+static int js_force_pos[JS_FORCE_MAX];
+static long long js_force_val[JS_FORCE_MAX];
 static int js_force_count;
 
 void emb_js_clear(void)
@@ -808,11 +809,13 @@ void emb_js_set(const char *key, long long v)
 
 void emb_js_force(int pos, long long value)
 {
-  if (js_force_count < 64) {
-    js_force_pos[js_force_count] = pos;
-    js_force_val[js_force_count] = value;
-    js_force_count++;
+  if (js_force_count == JS_FORCE_MAX) {
+    failf("more than %d forced indices in one job", JS_FORCE_MAX);
+    return;
   }
+  js_force_pos[js_force_count] = pos;
+  js_force_val[js_force_count] = value;
+  js_force_count++;
 }
 
 static void cmd_put(uint8_t *c, int at, uint64_t v, int n)

@@ -23,7 +23,7 @@
 
   // Reads the rows until every slice holds all of them. The first pass, one row to a bag, must find
   // none of them in the cache. Later passes read the whole row list in each of two bags per slice,
-  // in two jobs because a job forces at most 64 indices. A bag goes to a slice by load, so a later
+  // in two jobs of one bag per slice. A bag goes to a slice by load, so a later
   // bag of one row may go to any slice, and only a pass in which every slice hit throughout shows
   // that each slice holds every row. Rows that share a line with one whose fill is in flight may be
   // read without allocating on a pass, and later passes install them.
@@ -32,7 +32,7 @@
     int k, pass, now[NUM_PORTS][4], every[$];
     bit settled = 0;
     for (int b = 0; b < NUM_PORTS; b++) every = {every, rows};
-    if (every.size() > 64) begin
+    if (every.size() > 256) begin
       fail($sformatf("%s: %0d rows to a bag, more than a job of %0d bags can force", label, rows.size(), NUM_PORTS));
       return;
     end
