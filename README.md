@@ -364,7 +364,8 @@ notes that gives the detail.
 - The small build's backward Adagrad misses 0.6 on seed 2 (0.583, listed
   in `dv/tests/known_issues.list`), and seeds 1 to 8 give 0.583 to 0.633,
   mean 0.610. Seed 1, which `make throughput` runs, gives 0.606, under the
-  0.624 that seed 1 gave on 0bdc70b, and its floor of 0.624 is listed. The
+  0.624 that seed 1 gave on 0bdc70b, and its floor of 0.624 is listed
+  (`make throughput-bwd`, which does not read the list, fails on it). The
   means of seeds 1 to 8 on 0bdc70b and 27f25f5 are 0.611 and 0.612, and
   0bdc70b gives less than 0.624 on five of them, so the walks do not set
   this rate. It is set by the optimizer's 512-beat buffers per port and the
