@@ -413,7 +413,7 @@ notes that gives the detail.
   costs little (design review, W3 and W4, results notes, Rows of one line
   and Memory output of small bags).
 - Some seed-1 figures of `make throughput` on 4d79b1c are below those of
-  27f25f5, with the same RTL elsewhere: `tp_swap` on the large build (0.982
+  27f25f5: `tp_swap` on the large build (0.982
   against 1.008), and memory output of small bags on the small build
   (`tp_fwd_r4_mem` 0.0198 against 0.0200, `tp_fwd_hit_r1_mem` 0.0334
   against 0.0348). Over seeds 1 to 4 they lie within the scatter of
