@@ -405,7 +405,11 @@ notes that gives the detail.
   word line. Row-wise Adagrad on FP32 rows of dimension 64 gives 0.578,
   0.573 and 0.574 of one port's write beats on the large build and 0.573,
   0.590 and 0.573 on the small one (seeds 1 to 3, `tp_bwd_adagrad_d64`),
-  below 0.6, and SGD 0.617 and 0.648 (seed 1, `tp_bwd_sgd_d64`). The
+  below 0.6, and SGD 0.617 and 0.648 (seed 1, `tp_bwd_sgd_d64`). Every
+  Adagrad figure of rows of one line or less is at or above that of
+  0bdc70b, before the state word's line was walked, except seed 3 of the
+  small build's `tp_bwd_adagrad_d16` (0.270 against 0.271), which is above
+  its floor of 0.265. The
   target is held on rows of dimension 128 (`tp_bwd_sgd`, `tp_bwd_adagrad`),
   which meet it. Memory output of one-row bags at a 4 KB stride is held to
   0.244 bags per cycle against 0.467 streamed on the large build at 20 to
