@@ -798,6 +798,9 @@ Continuous integration runs
    * - Check
      - Result
      - Target
+   * - ``.ci/run`` from a clean clone of ee3cfbe (RTL of 4d79b1c) with an empty HOME on the eight-core machine, nothing else running
+     - passed, 640 passed and 0 failed, in 1,855 s: ``make lint`` 38 s, ``make elab`` 56 s, ``make test`` 679 s (3,178 processor seconds), ``make mutants`` 1,075 s (7,215 processor seconds, 251 rows, 217 killed, 31 proved, M060 and M425 waived, M434 a listed survivor), ``make test-macros-short`` 420 s (726), ``make model`` 648 s (492) and ``make formal`` 88 s (220)
+     - none on eight cores
    * - ``.ci/run`` from a clean clone of 3cc85db (RTL of 0bdc70b) with an empty HOME on the eight-core machine, beside two timing runs and top-level simulations
      - passed, 582 passed and 0 failed, in 2,055 s: ``make lint`` 50 s, ``make elab`` 72 s, ``make test`` 658 s (3,259 processor seconds), ``make mutants`` 1,270 s (7,509 processor seconds, 252 rows, 218 killed, 32 proved, M060 and M425 waived, no survivor), ``make test-macros-short`` 528 s (858), ``make model`` 974 s (592) and ``make formal`` 146 s (329)
      - none on eight cores

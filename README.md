@@ -209,11 +209,12 @@ are in the results notes.
 |---|---|---|---|
 | C model numerics against NumPy with ml-dtypes | equal, rsqrt within 1.73 ulp against 2 | `make crosscheck` | none (C model) |
 | Murphi models | both pass (life cycle 2,864,976 states, pipeline 1,026,060), all seventeen planted bugs found | `make model` | none (models) |
-| proofs | all 10 pass | `make formal` (in `.ci/run` of f89a22d) | b4c279c |
+| proofs | all 10 pass | `make formal` (in `.ci/run` of ee3cfbe) | 4d79b1c |
 | proofs, one at a time | all 10 pass in 272 s | `make formal FORMAL_JOBS=1` | b4c279c |
 | release proofs, one at a time | `rob_kind` (k-induction, 16 beats, 2 rows) 140 s, `rob_small` (10 cycles) 70 s, `haz6` 591 s, all pass, 802 s in all | `make formal-release FORMAL_JOBS=1` | b4c279c |
-| mutants | 220 killed, 38 proved equivalent, M060 and M425 waived, no survivor: the 252 rows of `make mutants` (218, 32, 2) and the eight of `make mutants-slow` (M067 and M110 killed, five proved, M208 proved alone with `dv/mutants/run.sh M208`) | `make mutants` (`.ci/run` of f89a22d), `make mutants-slow` | b4c279c |
+| mutants | the 251 rows of `make mutants`: 217 killed, 31 proved equivalent, M060 and M425 waived, M434 a listed survivor. The eight rows of `make mutants-slow` were last run on b4c279c (M067 and M110 killed, five proved, M208 proved alone with `dv/mutants/run.sh M208`) | `make mutants` (`.ci/run` of ee3cfbe), `make mutants-slow` | 4d79b1c (`make mutants`), b4c279c (`make mutants-slow`) |
 | coverage with toggle points, the 71 runs per build of `dv/tests/tests.list` before eleven short tests joined it | every unit at 96.8% of its line points and 93.5% of its branch points or more on the large build, 97.1% and 93.5% on the small one, 263 of 263 functional bins on both; toggle points 94.1% of 295,978 (large, lowest unit `emb_csr` 75.6%) and 96.5% of 301,876 (small, lowest `emb_tdt` 87.6%) | `make coverage` | b4c279c |
+| CI from a clean clone, empty HOME, eight cores, nothing else running | passed, 640 passed and 0 failed, in 1,855 s (`make mutants` 251 rows: 217 killed, 31 proved, M060 and M425 waived, M434 a listed survivor) | `.ci/run` of ee3cfbe | 4d79b1c |
 | CI from a clean clone, empty HOME, eight cores shared with two timing runs and two helpers' simulations | passed, 582 passed and 0 failed, in 2,055 s (`make mutants` 252 rows: 218 killed, 32 proved, 2 waived, no survivor) | `.ci/run` of 3cc85db | 0bdc70b |
 | CI from a clean clone, empty HOME, eight cores shared with a layout run | passed, 530 passed and 0 failed, in 1,836 s (`make mutants` 252 rows: 218 killed, 32 proved, 2 waived) | `.ci/run` of c165f7f | 2bb9f56 (b4c279c with one comment changed) |
 | CI from a clean clone, two cores (`taskset -c 0,1`), empty HOME, the other six cores busy | passed in 4,805 s (80 minutes), 446 passed and 0 failed, `make mutants` 252 rows (218 killed, 32 proved, 2 waived) | `.ci/run` of 819438b | b4c279c |
