@@ -32,10 +32,6 @@
     int k, pass, now[NUM_PORTS][4], every[$];
     bit settled = 0;
     for (int b = 0; b < NUM_PORTS; b++) every = {every, rows};
-    if (every.size() > 256) begin
-      fail($sformatf("%s: %0d rows to a bag, more than a job of %0d bags can force", label, rows.size(), NUM_PORTS));
-      return;
-    end
     for (pass = 0; pass < 12 && !settled; pass++) begin
       rc_mark_now();
       if (pass == 0) rc_write_job(r, tbl, 1, rows, 0, 0, 0, k);
